@@ -1,0 +1,872 @@
+Felting-NPU interface specification
+===================================
+
+Felting-NPU runs speculative decoding of one W4A8 target model and one
+vector-quantized draft model. Two hardware contexts run step programs from
+on-chip program banks: context 0 is the target and context 1 is the draft. The
+speculation controller launches steps, checks the target's tokens against the
+draft's, commits tokens and KV lengths, and squashes the draft when its work is
+wrong. This document defines everything that can be seen at the ports and
+registers. The reference model and the tests are written from it, and where the
+RTL disagrees with it, this document decides which one is fixed.
+
+The numerics of every datapath operation are in :doc:`numerics`, which is part
+of this specification.
+
+Ports
+-----
+
+There is one clock and one reset. AXI channels are packed structs from
+``fn_axi_pkg``, bundled per direction (``*_req_t`` from the manager,
+``*_rsp_t`` to it).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``clk_i``
+     - logic
+     - 384 MHz clock
+   * - ``rst_ni``
+     - logic
+     - asynchronous active-low reset, released synchronously inside
+   * - ``s_axil_req_i`` / ``s_axil_rsp_o``
+     - ``lite_req_t`` / ``lite_rsp_t``
+     - AXI4-Lite subordinate, 32-bit data, 12-bit address
+   * - ``m_axi_lpr0_req_o`` / ``m_axi_lpr0_rsp_i``
+     - ``lp_rd_req_t`` / ``lp_rd_rsp_t``
+     - LPDDR read manager 0, 256-bit data, 40-bit address
+   * - ``m_axi_lpr1_req_o`` / ``m_axi_lpr1_rsp_i``
+     - ``lp_rd_req_t`` / ``lp_rd_rsp_t``
+     - LPDDR read manager 1
+   * - ``m_axi_lpw_req_o`` / ``m_axi_lpw_rsp_i``
+     - ``lp_wr_req_t`` / ``lp_wr_rsp_t``
+     - LPDDR write manager, 256-bit data with byte strobes
+   * - ``m_axi_nm_req_o`` / ``m_axi_nm_rsp_i``
+     - ``nm_rd_req_t`` / ``nm_rd_rsp_t``
+     - near-memory store (NMS) read manager, 512-bit data
+   * - ``irq_o``
+     - logic
+     - level interrupt, the OR of the enabled bits of IRQ_STATUS
+
+Reset
+-----
+
+While ``rst_ni`` is low every valid and ready output is low, so no port
+accepts or starts a transfer. The reset is released through a two-stage
+synchronizer, so the block takes its first transfer on the third rising edge
+after ``rst_ni`` rises. A register access presented in that first cycle is
+accepted and answered normally. After reset every register holds its reset
+value, both contexts are idle, both program banks of each context are invalid,
+every counter is zero and every epoch is zero.
+
+Reset is the only whole-block reset. A context abort (a squash, a fault or a
+host abort through CTX_ABORT) resets one context only: its queues are emptied,
+its unissued work is dropped, its epoch is incremented, and once its issued
+writes have drained its counters are cleared. The other context keeps running
+throughout. The abort sequence is given under `Squash and abort`_.
+
+AXI managers
+------------
+
+Every manager uses INCR bursts of whole 32-byte (LPDDR) or 64-byte (NMS) beats,
+AxSIZE equal to the bus width, AxCACHE 4'b0011 and AxPROT 3'b000. No burst
+crosses a 4 KB boundary. Each manager has at most 16 bursts outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Manager
+     - Bursts
+     - IDs
+     - Order
+   * - LPDDR read 0 and 1
+     - 1 to 16 beats (at most 512 B), aligned to 32 B
+     - ``lp_id_t``: context, client (data, program, history) and tracker slot
+     - responses may return in any order across IDs, and beats of
+       different IDs may interleave
+   * - LPDDR write
+     - 1 to 16 beats, byte strobes for partial rows
+     - ``lp_id_t`` with client data or history
+     - W beats are sent in AW order, B responses may return in any order
+   * - NMS read
+     - 1 to 16 beats (at most 1 KB), aligned to 64 B
+     - tracker slot in the low 4 bits, bit 4 zero
+     - responses in any order across IDs
+
+Each outstanding burst has a unique ID, so the block never relies on the
+order of responses. A read request is split into bursts that are issued on
+whichever LPDDR read manager has a free tracker slot, so one stream uses both
+ports. Read data is written straight into the scratchpad as it returns.
+
+An SLVERR or DECERR on a burst of the current epoch of its context faults that
+context (cause 10 or 11) and no other. The data of a failed read beat is still
+written to the scratchpad, so the owner must not use it, and the fault stops
+the owner before it can. A response carrying an old epoch is dropped: its data
+touches no buffer, its completion touches no counter and an error only counts
+in the fault log. Program fetches and token-history accesses are tagged with
+their own client and are exempt from epochs (see `Program banks`_).
+
+Registers
+---------
+
+The register port is AXI4-Lite with 32-bit registers on 4-byte addresses. A
+write with a strobe other than 4'b1111 is refused. Reads of write-only bits
+return zero. Each access gets one of these responses:
+
+* OKAY for a legal access.
+* SLVERR for an unmapped address, a write to a read-only register, a partial
+  strobe, an out-of-range value, a shadow write while the context's arm is
+  pending, or a stopped-only register written while the run is active.
+  A refused write changes nothing.
+
+Reads and writes are handled one at a time in arrival order. When a read and a
+write arrive in the same cycle the write is performed first.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields and meaning
+   * - 0x000
+     - ID
+     - RO
+     - 0x464E5055
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+   * - 0x008
+     - RUN_CTRL
+     - WO
+     - bit 0 START starts a run if none is active (ignored otherwise). Bit 1
+       STOP ends the run after the steps in flight.
+   * - 0x00C
+     - RUN_CFG
+     - RW
+     - [1:0] mode (0 target-only, 1 sequential, 2 adaptive parallel, 3
+       refused), [6:4] draft depth k, 1 to 7 (0 refused), [7] EOS enable.
+       Read at every step launch. Reset 0x10 (target-only, k = 1).
+   * - 0x010
+     - MAX_TOKENS
+     - RW
+     - number of generated tokens after which the run ends, 0 means no limit
+   * - 0x014
+     - EOS_ID
+     - RW
+     - [16:0] end-of-sequence token id
+   * - 0x018, 0x01C
+     - HIST_BASE_LO, HIST_BASE_HI
+     - RW, stopped only
+     - byte address of the token-history ring (HI holds bits 39:32), 4-byte
+       aligned
+   * - 0x020
+     - HIST_SIZE_LOG2
+     - RW, stopped only
+     - [4:0] log2 of the ring's entry count, 6 to 24
+   * - 0x024
+     - PROMPT_LEN
+     - RW, stopped only
+     - number of prompt tokens in the history, 1 or more
+   * - 0x028
+     - COMMITTED
+     - RO
+     - committed target KV length Lt
+   * - 0x02C
+     - GENERATED
+     - RO
+     - tokens generated in this run
+   * - 0x030
+     - STATUS
+     - RO
+     - [0] run active, [1] run done, [6:4] context 0 state, [10:8] context
+       1 state (0 idle, 1 running, 2 squashing, 3 faulted, 4 parked)
+   * - 0x034
+     - IRQ_STATUS
+     - RW1C
+     - [0] done, [1] fault 0, [2] fault 1, [3] parked 0, [4] parked 1, [5]
+       token committed, [6] arm taken 0, [7] arm taken 1
+   * - 0x038
+     - IRQ_ENABLE
+     - RW
+     - one enable per IRQ_STATUS bit
+   * - 0x03C
+     - CTX_ABORT
+     - WO
+     - bit c aborts context c (host abort, cause 13)
+   * - 0x040
+     - PERF_CTRL
+     - RW
+     - bit 0 clear (write 1, reads 0), bit 1 freeze
+   * - 0x044
+     - LAST_RESTART
+     - RO
+     - cycles from the last write response of the last squash to the first
+       issue of the restarted step
+   * - 0x050 to 0x06C
+     - CYCLES, MAC_BUSY, WEIGHTS, CB_READS
+     - RO
+     - 64-bit counters as LO, HI pairs. Reading LO captures HI, so a LO then
+       HI read pair is consistent.
+   * - 0x070 to 0x07C
+     - ACCEPTED, REJECTED, SQUASHES, STEPS
+     - RO
+     - 32-bit counters
+
+The performance counters count while the run is active and not frozen:
+CYCLES every cycle, MAC_BUSY every cycle in which the tensor engine adds
+products of a valid input channel, WEIGHTS the weights produced by the
+decompressor, CB_READS the codebook reads from the NMS, ACCEPTED and REJECTED
+the draft tokens accepted and rejected by verification, SQUASHES every squash
+and STEPS every retired step.
+
+Context registers
+~~~~~~~~~~~~~~~~~
+
+Context c has a bank at 0x200 (context 0) or 0x400 (context 1). The class
+column says when a shadow register takes effect (see `Arming`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Class
+     - Fields and meaning
+   * - 0x000, 0x004
+     - PROG_BASE_LO, PROG_BASE_HI
+     - program
+     - byte address of the program, 32-byte aligned
+   * - 0x008
+     - PROG_LEN
+     - program
+     - [10:0] instructions, 1 to 1,024
+   * - 0x00C
+     - ARM
+     - WO bit 0, RO 3:0
+     - write bit 0 to arm. Read: [0] pending, [1] program loading, [2]
+       active bank valid, [3] active bank
+   * - 0x010 to 0x01C
+     - LSIZE0 to LSIZE3
+     - layer
+     - [17:0] layer sizes, used by size operands
+   * - 0x020, 0x024
+     - KV_BASE_LO, KV_BASE_HI
+     - step
+     - base register 1 at every step start
+   * - 0x028
+     - KV_CAP_LOG2
+     - step
+     - [3:0] log2 of the KV capacity C, 6 to 13
+   * - 0x02C
+     - KV_SEED_LEN
+     - stopped only
+     - KV length the context starts the run from (normally 0)
+   * - 0x030
+     - KV_LEN
+     - RO
+     - running KV length
+   * - 0x034
+     - TB_WIN_BASE
+     - step
+     - [14:0] first TB word the context may touch
+   * - 0x038
+     - TB_WIN_LIMIT
+     - step
+     - [15:0] TB word after the last one the context may touch
+   * - 0x040 to 0x06C
+     - BASE2 to BASE7
+     - step
+     - LO at 0x040 + 8 (n - 2), HI at 0x044 + 8 (n - 2). Base register n at
+       every step start.
+   * - 0x070
+     - WDOG_LIMIT
+     - direct
+     - cycles without issue or completion before a watchdog fault, 0 off
+   * - 0x074
+     - RETRY_BUDGET
+     - direct
+     - [7:0] relaunches allowed after faults before the context is parked
+   * - 0x078
+     - FAULT_INFO
+     - RO
+     - [3:0] cause of the last fault, [15:8] its epoch, [31] valid
+   * - 0x07C, 0x080
+     - FAULT_ADDR_LO, FAULT_ADDR_HI
+     - RO
+     - address of the failing burst, or the program index for a decode fault
+   * - 0x084
+     - CTX_STATUS
+     - RO
+     - [2:0] state, [15:8] epoch, [16] active bank, [17] other bank valid
+   * - 0x090
+     - ROT_N
+     - step
+     - [14:0] channels n of the rotated vector, 1 to 16,384 (0 means 16,384)
+   * - 0x094
+     - ROT_UPPER
+     - step
+     - [2:0] k (1 to 6), [12:8] m - 1, [23:16] blocks of the upper pass
+   * - 0x098
+     - ROT_LOWER
+     - step
+     - the same for the lower pass
+   * - 0x100 to 0x17C
+     - HMAT_UPPER
+     - step
+     - row r of the upper order-m matrix at 0x100 + 4r, bit j set for -1
+   * - 0x180 to 0x1FC
+     - HMAT_LOWER
+     - step
+     - the same for the lower pass
+
+Arming
+~~~~~~
+
+Every register of class program, layer or step is a shadow register with its
+own dirty bit. A write sets the value and the dirty bit. Writing ARM bit 0
+takes the dirty registers into an armed set, clears the dirty bits and sets
+the pending bit. While pending is set, a write to any shadow register of that
+context, or to ARM, gets SLVERR. The armed set takes effect as follows:
+
+* If the armed set holds PROG_BASE or PROG_LEN, the program is loaded into
+  the context's idle program bank in the background. The whole armed set,
+  layer sizes included, becomes active at the first step launch of the
+  context after the load has completed, together with the bank switch.
+* Otherwise, layer registers become active at the next layer-boundary marker
+  or step start of the context, whichever comes first, and step registers at
+  the next step start.
+* While the context is idle (the run has not started or the context is
+  parked), an armed set without program registers becomes active at once, and
+  one with program registers when its load completes.
+
+Pending clears, and IRQ bit 6 + c is set, when the last armed register has
+become active. Because operands are resolved at decode, an instruction decoded
+before a layer register becomes active uses the old value and every later one
+the new value. The running KV length belongs to the speculation controller.
+KV_SEED_LEN only seeds it at START.
+
+Program banks
+~~~~~~~~~~~~~
+
+Each context has two program banks of 1,024 instructions. A program load
+reads PROG_LEN instructions from PROG_BASE through the LPDDR read managers
+with the program client. Program loads are not part of any step, so a squash
+or abort of the context neither drops nor discards them, and their responses
+carry no epoch. The bank becomes valid only when every burst of the load has
+returned OKAY. A load with an error response leaves the bank invalid, faults
+the context with cause 10 or 11 and clears the pending bit without activating
+the armed set. START requires a valid active bank for context 0, and for
+context 1 unless the mode is target-only. Otherwise START is ignored.
+
+Instruction set
+---------------
+
+Instructions are 128 bits wide, stored little-endian in memory (bits 7:0 at
+the lowest byte address), two to a 32-byte word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 127:122
+     - opcode
+   * - 121:118
+     - wait mask: bit q names parent queue q (0 LD, 1 DWL, 2 CMP, 3 ST)
+   * - 117:114
+     - signal mask: bit q names child queue q
+   * - 113:0
+     - operands, laid out by the opcode's struct in ``fn_pkg``, the first
+       struct member at the most significant bits
+
+The queue of an instruction follows from its opcode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Queue
+     - Operands (``fn_pkg`` struct)
+   * - 0x00
+     - NOP
+     - fetch
+     - none
+   * - 0x01
+     - END
+     - fetch
+     - none
+   * - 0x02
+     - LOOP
+     - fetch
+     - ``loop_ops_t``: level (0 outer, 1 inner), count 1 to 65,535
+   * - 0x03
+     - ENDLOOP
+     - fetch
+     - ``loop_ops_t``: level
+   * - 0x04
+     - BASESET
+     - fetch
+     - ``base_set_ops_t``: br[dest] = value
+   * - 0x05
+     - BASEADD
+     - fetch
+     - ``base_add_ops_t``: br[dest] = br[source] + increment (40-bit two's
+       complement, wrapping)
+   * - 0x06
+     - LAYER
+     - fetch
+     - layer-boundary marker, no operands
+   * - 0x10
+     - LOAD2D
+     - LD
+     - ``move_ops_t``: ext = br[base] + offset to TB
+   * - 0x11
+     - GATHER
+     - LD
+     - ``gather_ops_t``: one row per step token
+   * - 0x12
+     - WLOAD
+     - LD
+     - ``weight_load_ops_t``: weight stream into the WB ring
+   * - 0x13
+     - KVLOAD
+     - LD
+     - ``kv_load_ops_t``: K or V window into the context's KVB ring
+   * - 0x18
+     - DLOAD
+     - DWL
+     - ``draft_load_ops_t``: draft weight stream from the NMS
+   * - 0x19
+     - NMSCOPY
+     - DWL
+     - ``nms_copy_ops_t``: NMS words into the TB
+   * - 0x20
+     - MATMUL
+     - CMP
+     - ``matmul_ops_t``: tensor engine
+   * - 0x21
+     - VECTOR
+     - CMP
+     - ``vector_ops_t``: vector unit
+   * - 0x22
+     - ROTATE
+     - CMP
+     - ``rotate_ops_t``: rotation unit
+   * - 0x23
+     - HANDOFF
+     - CMP
+     - ``handoff_ops_t``: hands the argmax results to the speculation
+       controller
+   * - 0x30
+     - STORE2D
+     - ST
+     - ``move_ops_t``: TB to ext = br[base] + offset
+   * - 0x31
+     - KVAPPEND
+     - ST
+     - ``kv_append_ops_t``: K or V rows of the step's tokens into the ring
+
+Fetch-stage instructions are executed in the fetch stage and never reach a
+queue. Their masks must be zero.
+
+Base registers
+~~~~~~~~~~~~~~
+
+Each context has 16 base registers of 40 bits. br0 always reads zero and
+writes to it are ignored. At every step start br1 is loaded with the active
+KV_BASE, br2 to br7 with the active BASE2 to BASE7, and br8 to br15 with
+zero. BASESET and BASEADD change them in program order at fetch. An address
+operand is ``br[base] + offset``, with the offset zero-extended, computed at
+decode into the command.
+
+Size operands
+~~~~~~~~~~~~~
+
+A size operand (``size_op_t``) is an immediate when ``indirect`` is 0. When it
+is 1, bits 2:0 of ``value`` select LSIZE0 to LSIZE3 (0 to 3), the attention
+window length of the step (4) or the step's token count n (5). The window
+length is ``P + n - max(F, P - W + 1)`` with P, n and F the step's position,
+token count and window floor and W = C - 16.
+
+Loops
+~~~~~
+
+LOOP level l with count c repeats the instructions up to the matching ENDLOOP
+of level l, c times in all. Level 1 must nest inside level 0. Base-register
+changes inside a loop body accumulate across iterations.
+
+Legality
+~~~~~~~~
+
+Decode checks every instruction before it enters a queue. A failed check
+faults the context with the cause shown and the instruction's index in
+FAULT_ADDR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Cause
+   * - opcode is one of the table above
+     - 1 illegal opcode
+   * - fetch-stage instructions have zero masks, and no instruction waits on
+       or signals its own queue
+     - 2 illegal mask
+   * - reserved operand bits are zero; a size resolves to 1 or more; head_dim
+       is 64 or 128; pitch_log2 is 5 or more; ext addresses and strides are
+       32-byte aligned (64-byte for NMS); WLOAD is in context 0 and DLOAD in
+       context 1; MATMUL weight sources: WB only in context 0, draft only in
+       context 1; block lanes 1 to 32
+     - 3 illegal operand
+   * - every TB word that the instruction reads or writes lies in
+       [TB_WIN_BASE, TB_WIN_LIMIT)
+     - 4 TB window
+   * - LOOP and ENDLOOP levels nest, count is at least 1, no third level
+     - 5 loop nesting
+   * - fetch reaches PROG_LEN without END
+     - 6 program end
+
+Command model
+-------------
+
+Each context has four in-order queues (LD, DWL, CMP, ST) and a 4 x 4 matrix of
+4-bit counters ``cnt[parent][child]``. An instruction at the head of its queue
+issues when ``cnt[p][q]`` is non-zero for every parent p in its wait mask, and
+issuing decrements each of those counters by one. When the instruction
+completes, ``cnt[q][c]`` is incremented for every child c in its signal mask.
+Completions are posted in program order within each queue. A completion that
+would take a counter above 15 faults the context with cause 7.
+
+What completion means for each queue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - Completes when
+   * - LOAD2D, GATHER, NMSCOPY
+     - every word has been written to the TB
+   * - WLOAD, KVLOAD, DLOAD
+     - every word of the stream has been written into its ring
+   * - MATMUL
+     - every output has been written to the TB or folded into the argmax
+   * - VECTOR, ROTATE
+     - every output word has been written to the TB
+   * - HANDOFF
+     - the speculation controller has taken the argmax results
+   * - STORE2D, KVAPPEND
+     - every write burst has had its response, all OKAY
+
+A store therefore signals its children only after its data is in memory, so a
+later load that waits on it reads the new data.
+
+Issue rules:
+
+* LD, DWL and ST instructions issue as soon as their counters allow and their
+  engine accepts them, and each engine processes one context's instructions in
+  order. The DMA read side holds one active LD instruction per context and
+  interleaves the two contexts burst by burst. A burst is only issued when its
+  destination has room, so a full ring of one context never blocks the other.
+* A CMP instruction issues only after the previous CMP instruction of its
+  context has completed, except that a MATMUL may issue while the previous
+  MATMUL drains. The two contexts' CMP queues share the engines, and each
+  engine takes whole instructions from the two contexts in round-robin order.
+* A MATMUL that reads a ring (WB, KVB or the draft stream) issues only after
+  the paired stream instruction of its context has issued. Streams and
+  matmuls pair in program order, one stream per matmul.
+
+END retires when all four queues of the context are empty, every issued
+instruction has completed, every write of the step has had an OKAY response
+and every counter is zero. A non-zero counter at that point faults the
+context with cause 8. A well-formed program therefore signals exactly as many
+times as it waits, for every queue pair.
+
+Rings
+~~~~~
+
+A stream fills a ring and the matmul paired with it reads the ring behind an
+in-order landed watermark, releasing each half when its read pointer leaves it.
+The DMA writes a half only after it has been released. Ring pointers restart
+at zero at every step start and after an abort of the owning context.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - Owner
+     - Size
+   * - WB
+     - context 0
+     - two halves of 256 KB
+   * - KVB half c
+     - context c
+     - two slots of 64 KB
+   * - draft weight FIFO
+     - context 1
+     - inside the decompressor
+
+Scratchpad
+~~~~~~~~~~
+
+The scratchpad is addressed in 32-byte words. Instructions address the TB
+only, with 15-bit word addresses. The WB and KVB are reached through the
+rings. Every scratchpad write is a whole word. Two engines that touch the
+same word are not ordered by the scratchpad. Their order is the program's,
+through the counter matrix, and a program that lets two unordered
+instructions write one word, or read a word that an unordered instruction
+writes, gets an unspecified value in that word but no fault.
+
+Memory layouts
+--------------
+
+Activations in the TB are channel rows of the eight token lanes: row c holds
+channel c of tokens 0 to 7, least significant lane first. An INT8 row is 8
+bytes (four rows to a word), an FP16 row 16 bytes (two rows to a word) and an
+FP32 row 32 bytes (one word). A matrix of K channels starts at a word
+boundary. Token lanes at or above the step's token count n hold don't-care
+values that never reach a kept result. A per-token scale vector is one word
+whose low 16 bytes hold the eight FP16 scales, lane 0 first.
+
+Weights in LPDDR and in the WB stream
+  The stream of an N x K weight matrix is a sequence of tiles of 128 output
+  channels (the last tile is padded with zero weights). Within a tile, for
+  each group of input channels (128, or all of K), come first eight words of
+  FP16 group scales (one per output channel of the tile, channel 0 first) and
+  then, for each input channel k of the group, the 128 weights of the tile:
+  64 bytes at INT4 (two per byte, the lower channel in the low nibble) or 128
+  bytes at INT8. The stream length in words is what WLOAD names.
+
+K cache
+  One ring of C slots per layer and KV head, stored transposed: row d (d
+  from 0 to head_dim - 1) holds slots 0 to C - 1 of channel d, one INT8 each.
+  Position p lives in slot ``p mod C``. The ring occupies ``head_dim x C``
+  bytes from its base.
+
+V cache
+  One ring per layer and KV head: slot s is a row of head_dim INT8 values at
+  ``base + s x head_dim``.
+
+KVB stream of K
+  KVLOAD K streams the window [s, e) with s = max(F, P - W + 1) and e = P +
+  n, in tiles of 128 positions. For each tile and each channel d it writes
+  four words: the 128 slots of positions s + 128t to s + 128t + 127 (positions
+  at or past e are don't-care).
+
+KVB stream of V
+  KVLOAD V streams the rows of the same window, one position after another,
+  each position taking head_dim / 32 words.
+
+Draft indices and codebooks in the NMS
+  For each input channel k, 32 one-byte indices, one per lookup lane (lane
+  l produces output channels 4l to 4l + 3). A block covers G consecutive
+  lanes and 2^span_log2 consecutive input channels. Its codebook holds 256
+  entries of four INT4 weights (16 bits, output channel 4l in the low
+  nibble). Codebooks are stored one after another at ``index base +
+  codebook_offset``, blocks ordered by input-channel block, then by lane
+  group.
+
+Token history
+  A ring of 2^HIST_SIZE_LOG2 entries of 32 bits (token id in bits 16:0,
+  upper bits zero) at HIST_BASE. Entry i holds token i of the sequence: the
+  prompt in entries 0 to PROMPT_LEN - 1, written by the host, then every
+  committed token.
+
+Operations
+----------
+
+LOAD2D, STORE2D
+  Move ``rows`` rows of ``row_words`` words. Row r is at ext + r x ext_stride
+  and TB word tb_addr + r x tb_stride.
+
+GATHER
+  For each token lane i below n, reads ``row_words`` words at ext + idx_i x
+  2^pitch_log2 to TB word tb_addr + i x tb_stride, where idx_i is the token
+  id of lane i or its position P + i.
+
+WLOAD
+  Streams ``words`` words from ext into the WB ring.
+
+KVLOAD
+  Streams the K or V window of the step from the ring at ext (see the
+  layouts). The slot of position p is ``p mod C`` and a window that wraps the
+  ring is read in two pieces.
+
+KVAPPEND
+  Writes the step's n tokens at positions P to P + n - 1. For K the source is
+  head_dim INT8 channel rows at tb_addr (8 bytes each, lanes at or above n
+  masked off by strobes) and row d goes to ``ext + d x C + (p mod C)``. For V
+  the source is n token rows of head_dim bytes (as written by the vector
+  unit's transpose, one row every head_dim / 32 words) and token i goes to
+  ``ext + ((P + i) mod C) x head_dim``.
+
+DLOAD
+  Streams the draft matrix of N output channels and K input channels from
+  the NMS into the decompressor, which hands 128 INT4 weights per cycle to
+  the tensor engine in the same order as a WB stream (no scales in the
+  stream: the paired MATMUL takes its scales from a TB table or an
+  immediate). Each codebook is read from the NMS once per DLOAD.
+
+NMSCOPY
+  Copies ``words`` words from the NMS to the TB.
+
+MATMUL
+  Computes ``out[j][t] = sum over k of w[j][k] x a[k][t]`` for output
+  channels j below N and token lanes t, with INT4 or INT8 weights, INT8
+  activations from the rows at act_addr and INT32 accumulation per group.
+  Each group's sum is scaled at drain as :doc:`numerics` defines, with the
+  group's weight scale (from the stream, from a TB table laid out like the
+  stream's scale words, or the FP16 immediate ``scale``) and the per-token
+  scale at act_scale_addr. Output goes to the TB as FP32 rows at dest_addr
+  (row j for channel j) or to the argmax of the context. Weight sources: the
+  WB ring, the KVB ring as K tiles (N is the window length) or V rows (K is
+  the window length, N is head_dim), or the draft stream.
+
+VECTOR
+  The functions are defined in :doc:`numerics`.
+
+ROTATE
+  Rotates ``length`` FP16 channel rows at src with the context's active
+  rotation settings, using ``work`` as scratch, and writes INT8 rows to dest
+  followed by one word of per-token FP16 scales.
+
+HANDOFF
+  Passes the eight argmax results of the context to the speculation
+  controller and clears the argmax state.
+
+Argmax
+  Each context has eight running maxima, one per token lane, each with its
+  FP32 value and channel index. A logit replaces the running maximum if it is
+  greater (a NaN is never greater, and +0 and -0 are equal). On a tie the
+  lower channel index is kept. The state is cleared at step start and by
+  HANDOFF.
+
+Steps and speculation
+---------------------
+
+Let Lt be the target's committed KV length. The history then holds Lt + 1
+tokens and the last one, c, is the next input of the target at position Lt.
+
+A run starts with prompt steps. The target processes the PROMPT_LEN prompt
+tokens, read from the history, in steps of up to eight tokens at positions 0
+onwards, and its argmax at the last prompt position is the first generated
+token. It is appended to the history and Lt becomes PROMPT_LEN. In sequential
+and adaptive parallel mode the draft processes the prompt in the same way.
+
+Each step is launched by the speculation controller with its parameters:
+token count n (1 to 8), start position P, window floor F and the n token ids.
+
+Target-only mode
+  Each target step takes [c] at position Lt and its result T1 is the next
+  token b.
+
+Sequential mode
+  The draft runs catch-up steps over committed tokens it has not processed
+  (up to eight per step), then k steps of one token, each drafting the next
+  token from its argmax. The target then verifies [c, d1 .. dk] at positions
+  Lt to Lt + k, giving T1 to Tk+1. The longest prefix with di = Ti is
+  accepted (a tokens) and the bonus token is b = Ta+1.
+
+Adaptive parallel mode
+  The draft keeps drafting while the target verifies, at most one batch of k
+  ahead. After a verify with a = k whose b equals the draft's first new
+  token, the draft continues. Otherwise the draft is squashed and the next
+  verify waits for k fresh drafts, drafted sequentially.
+
+When the target step's END retires, the controller appends d1 .. da and b to
+the history at entries Lt + 1 onwards and, once that write has an OKAY
+response, commits Lt + a + 1 and makes b the next input. Commits are cut short
+so that GENERATED never exceeds MAX_TOKENS and no token after an EOS (when
+enabled) is committed. The run ends, with IRQ bit 0, when either limit is
+reached or STOP was written and the steps in flight have retired.
+
+The draft's valid length is kept in a register. Only a retired draft step
+raises it, to the end of its inputs, and a verify that rejects a draft token,
+or whose b differs from the draft's next token, clamps it to the new Lt. A
+switch of draft program sets the draft's window floor F to Lt - W and its
+valid length to F. The draft catches up from its valid length.
+
+Mode, depth, draft program and rotation settings are read at step launch, so a
+change takes effect at the next step of each context.
+
+Squash and abort
+~~~~~~~~~~~~~~~~
+
+A squash or abort of context c proceeds in this order:
+
+1. Fetch stops, every unissued instruction of c is dropped and c's epoch is
+   incremented.
+2. Engines abort c's instruction at their next safe point and report idle.
+3. The DMA drops c's unissued bursts, sends the write data of c's started
+   write bursts and waits for their responses.
+4. Read data, completions and errors with the old epoch are dropped as they
+   arrive.
+5. When c has no write outstanding and no engine busy for it, its counters
+   and ring pointers are cleared and the squash is done.
+6. The speculation controller sets the context's length to its valid length
+   and launches the restarted step. Its first instruction issues within 100
+   cycles of the last write response of step 3.
+
+A squash and an abort of the same context that meet are merged into one.
+Only the speculation controller launches steps.
+
+Faults
+~~~~~~
+
+The causes are listed in ``fault_cause_e``. A fault of context c records the
+cause, epoch and address in c's FAULT_INFO and FAULT_ADDR, sets IRQ bit 1 + c
+and aborts c. After the abort the controller relaunches c from its committed
+state while RETRY_BUDGET allows, counting one retry per fault, and otherwise
+parks c (IRQ bit 3 + c). A parked or faulted draft leaves the run in
+target-only mode, so tokens keep coming. A faulted target stops token output
+until its relaunch. The watchdog of a context counts cycles in which it has
+work queued or issued but neither issues nor completes anything, and faults
+the context when the count reaches WDOG_LIMIT.
+
+Meeting points
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Requests that meet
+     - Outcome
+   * - scratchpad word
+     - two engines in one cycle
+     - each bank grants one lane per cycle; the order of unordered engines is
+       free and set by the program's counters
+   * - counter ``cnt[p][q]``
+     - an issue decrement and a completion increment in one cycle
+     - both apply (net unchanged)
+   * - counters of context c
+     - a completion with an old epoch and the clear at squash done
+     - the old-epoch completion is dropped
+   * - shadow register
+     - host write while pending
+     - SLVERR, no change
+   * - ARM and a step start in one cycle
+     - 
+     - the arm is taken at the step start only if it was pending before that
+       cycle, otherwise at the next one
+   * - IRQ_STATUS bit
+     - host clear and a new event in one cycle
+     - the bit stays set
+   * - KV ring slot
+     - append of a step and a window read of the same step
+     - the append is ordered before the read by the program's ST to LD counter
+       and store completion
+   * - AXI IDs
+     - two outstanding bursts
+     - never share an ID
+   * - squash and fault of one context
+     - in one cycle or during the squash
+     - merged into one abort; the fault is recorded
