@@ -1,0 +1,4 @@
++incdir+rtl/common
+rtl/common/fn_fifo.sv
+rtl/common/fn_skid.sv
+dv/common_lib/tb_fn_fifo.sv
