@@ -1,0 +1,173 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and saw only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. A second reading of the
+plan added cases S1 to S5. Every case below changed the design, and each row
+names the test or run that covers it. "Not yet covered" means no test in the
+suite exercises the case yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - LD holds a KV load, signalled at completion, then a weight stream
+       signalled at issue. The early signal lets Q.K^T issue before its K data
+       lands and read the previous layer's K.
+     - high
+     - Streams pair with their matmul in hardware, in program order, behind
+       the ring watermark. Counters are signalled only at completion and every
+       queue posts completions in program order.
+     - not yet covered
+   * - R2
+     - A verify at P = 100 with n = 8, C = 64 and W = 48 loads [60, 108) but
+       token 100 needs [53, 100]. Softmax lanes and P.V groups keyed to the
+       tile start also round differently from target-only decoding.
+     - high
+     - Stream [max(F, P - W + 1), P + n), at most C - 9 slots. Softmax partial
+       sums keyed to absolute position and P.V as one INT32 group over the
+       window, so results do not depend on the step's shape.
+     - not yet covered
+   * - R3
+     - A 14,336 to 4,096 down projection needs 896 KB per 128-row tile
+       against a 256 KB WB half. One instruction waits on its own release, and
+       split instructions let a draft matmul overwrite the target's partial
+       sums.
+     - high
+     - One matmul per matrix consumes the WB ring and releases each half as
+       its read pointer leaves it. No partial sum crosses instructions.
+     - not yet covered
+   * - R4
+     - Target and draft LM-head tiles interleave on the tensor engine and
+       drain into one running maximum, so a draft logit can win a target
+       position.
+     - high
+     - One argmax state per context, selected by the context carried with the
+       drain.
+     - not yet covered
+   * - R5
+     - After a fault, a mid-step squash, a sequential all-accept, a switch
+       from target-only mode or a draft model switch, the draft's length counts
+       slots it never wrote.
+     - high
+     - Draft valid length is the smaller of the committed length and the end
+       of the last retired draft input. Catch-up steps replay committed
+       tokens. A model switch sets the window floor to Lt - W.
+     - not yet covered
+   * - R6
+     - A K append returns SLVERR after the controller committed, a stale
+       burst's SLVERR aborts the healthy restarted step, and a squash and a
+       fault in one cycle start two restarts.
+     - high
+     - END retires only with every write acknowledged and every counter zero.
+       Commit follows END and the history write's OKAY. Errors carry their
+       epoch, old-epoch errors are only logged, and aborts merge in the
+       scheduler.
+     - not yet covered
+   * - R7
+     - A new draft program base either mixes old and new instructions in one
+       step or makes the restart wait for a 16 KB program load.
+     - medium
+     - Two program banks per context. A new program loads into the idle bank
+       and takes effect at the first launch after the load completes.
+     - not yet covered
+   * - R8
+     - Re-arming to change a rotation overlap copies a stale seed length over
+       the running KV length, and an arm during layer 1 moves the KV base at
+       layer 2.
+     - high
+     - The controller owns the running KV length. Arming takes only fields
+       written since the last arm, KV and rotation fields copy at step start,
+       a pending bit is readable and shadow writes while pending get SLVERR.
+     - not yet covered
+   * - R9
+     - Both DMA lanes and two tensor read lanes walk one 8-bank WB half. Bank
+       collisions cost about 0.1 beats per cycle and the verify layer falls to
+       about 82% MAC busy.
+     - high
+     - DMA writes have priority with a skid buffer, 16 banks per WB half, and
+       the tensor reads ahead into a weight FIFO at up to 128 B per cycle.
+     - not yet covered
+   * - R10
+     - For a 768-channel block, 1/sqrt(768) in FP16 has a relative error of
+       3.5e-4 (-69.1 dB), and overlapped channels are scaled twice (-63 dB).
+     - high
+     - Normalization is an exact power-of-two shift times an FP32 residual
+       factor, with block floating-point mantissas of at least 18 bits plus
+       growth bits.
+     - not yet covered
+   * - R11
+     - One matmul per tile starts its NMS index fetch only at issue, so each
+       tile pays a full NMS latency and the 1,024 x 1,024 draft layer reaches
+       90% only below 52 cycles of latency.
+     - high
+     - One DLOAD per matrix prefetches codebooks and indices into a FIFO sized
+       for 256 cycles of latency, and the next matrix's first codebooks load
+       into the idle slot.
+     - not yet covered
+   * - R12
+     - For an 8B model the FP32 gate and up outputs of 14,336 channels take
+       896 KB, and one head's scores at C = 65,536 take 2 MB.
+     - medium
+     - C is at most 8,192, KV windows stream through the KVB, the FFN runs in
+       slices of up to 3,584 channels, and the microarchitecture carries an
+       allocation table.
+     - not yet covered
+   * - R13
+     - Per-lane codebooks of 4,096 bits for blocks of 4 rows by 1,024 columns
+       cost one extra bit per weight and saturate the NMS port.
+     - high
+     - A block spans G lanes (1 to 32). Its codebook is read once and written
+       into all G lane RAMs, 0.03 bits per weight at G = 32.
+     - not yet covered
+   * - S1
+     - The draft's Q.K^T holds the tensor engine waiting for its KV stream,
+       which sits in the DMA behind an 8 MB target weight stream that stopped
+       on a full WB. The target's matmul would empty the WB but waits for the
+       tensor engine.
+     - high
+     - The DMA holds one active LD instruction per context and interleaves
+       bursts, each only when its ring has room. A matmul on a ring issues
+       only after its paired stream has issued.
+     - not yet covered
+   * - S2
+     - An ST instruction posts completion at its last write beat, the fabric
+       holds the write, and the LD that waits on it reads stale KV slots.
+     - high
+     - A store completes, and signals its children, only after every write
+       response has returned OKAY.
+     - not yet covered
+   * - S3
+     - A draft model switch armed while the old model runs applies the new
+       layer sizes to the rest of the old step, or runs the old program with
+       the new KV base.
+     - high
+     - An armed set that includes the program registers becomes active as a
+       whole, layer sizes included, at the first launch after the new program
+       has loaded.
+     - not yet covered
+   * - S4
+     - A rejection sets Lt to 101 while the draft has processed up to 107, the
+       host then selects target-only mode until Lt reaches 107, and on return
+       the draft's valid length is min(107, 107), so it attends to rejected
+       entries 101 to 106.
+     - high
+     - The draft's valid length is a register that only retired draft steps
+       raise and that every rejection or mismatch clamps to the new Lt.
+     - not yet covered
+   * - S5
+     - A squash bumps the draft's epoch while a background program load is
+       half done. The load's remaining data is dropped and the bank is either
+       never valid or valid with gaps.
+     - high
+     - Program fetches use their own client tag, exempt from epochs and from
+       the squash's burst drop. A bank is valid only when every burst of its
+       load returned OKAY.
+     - not yet covered
