@@ -53,8 +53,8 @@ INT32 to FP32      Round to nearest even. Every input is in range.
 FP16 to FP32       Exact. FP16 subnormals become FP32 normals, and a NaN
                    becomes 0x7FC00000.
 FP32 to FP16       An FP32 subnormal reads as zero. Round to nearest even with
-                   gradual underflow to FP16 subnormals. Magnitudes that round
-                   to 65,520 or more give an infinity, and a NaN gives 0x7E00.
+                   gradual underflow to FP16 subnormals. Magnitudes of 65,520
+                   and above give an infinity, and a NaN gives 0x7E00.
 FP32 to INT8       Round half to even, then saturate to [-127, 127], so an
                    infinity saturates. A NaN gives 0.
 =================  ===========================================================
