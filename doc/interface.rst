@@ -305,7 +305,7 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x084
      - CTX_STATUS
      - RO
-     - [2:0] state, [15:8] epoch, [16] active bank, [17] other bank valid
+     - [2:0] state, [15:8] epoch, [16] active bank, [17] active bank valid
    * - 0x090
      - ROT_N
      - step

@@ -1,4 +1,7 @@
 +incdir+rtl/common
+rtl/pkg/fn_pkg.sv
+rtl/pkg/fn_axi_pkg.sv
+rtl/pkg/fn_regs_pkg.sv
 rtl/common/fn_fp_pkg.sv
 rtl/common/fn_fifo.sv
 rtl/common/fn_skid.sv

@@ -486,15 +486,19 @@ package fn_pkg;
 
   // Helpers
   function automatic queue_e opcode_queue(opcode_e op);
-    unique case (op[5:4])
-      2'd1: return op[3] ? QueueDwl : QueueLd;
-      2'd3: return QueueSt;
+    case (op)
+      OpLoad2d, OpGather, OpWeightLoad, OpKvLoad: return QueueLd;
+      OpDraftLoad, OpNmsCopy: return QueueDwl;
+      OpStore2d, OpKvAppend: return QueueSt;
       default: return QueueCmp;
     endcase
   endfunction
 
   function automatic logic opcode_is_control(opcode_e op);
-    return op[5:4] == 2'd0;
+    case (op)
+      OpNop, OpEnd, OpLoop, OpEndLoop, OpBaseSet, OpBaseAdd, OpLayer: return 1'b1;
+      default: return 1'b0;
+    endcase
   endfunction
 
 endpackage

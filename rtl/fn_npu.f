@@ -1,0 +1,2 @@
+-f rtl/fn_regs.f
+rtl/fn_npu.sv
