@@ -525,7 +525,8 @@ FAULT_ADDR.
        is 64 or 128; pitch_log2 is 5 or more; ext addresses and strides are
        32-byte aligned (64-byte for NMS); WLOAD is in context 0 and DLOAD in
        context 1; MATMUL weight sources: WB only in context 0, draft only in
-       context 1; block lanes 1 to 32
+       context 1; block lanes a power of two from 1 to 32; for ROTATE, n a
+       multiple of 64 and the active passes within n and covering it
      - 3 illegal operand
    * - every TB word that the instruction reads or writes lies in
        [TB_WIN_BASE, TB_WIN_LIMIT)
@@ -666,13 +667,16 @@ KVB stream of V
   each position taking head_dim / 32 words.
 
 Draft indices and codebooks in the NMS
-  For each input channel k, 32 one-byte indices, one per lookup lane (lane
-  l produces output channels 4l to 4l + 3). A block covers G consecutive
-  lanes and 2^span_log2 consecutive input channels. Its codebook holds 256
-  entries of four INT4 weights (16 bits, output channel 4l in the low
-  nibble). Codebooks are stored one after another at ``index base +
-  codebook_offset``, blocks ordered by input-channel block, then by lane
-  group.
+  A draft matrix is split into tiles of 128 output channels like a weight
+  stream. Each tile has 32 lookup lanes, and lane l produces output channels
+  4l to 4l + 3 of the tile. The indices of tile t are at ``index base + 32 x
+  (t x K + k) + l``, one byte for each input channel k and lane l. A block
+  covers G consecutive lanes (G divides 32) and 2^span_log2 consecutive input
+  channels, so block (t, kb, g) holds lanes gG to gG + G - 1 for input channels
+  kb x 2^span_log2 onwards. Its codebook has 256 entries of four INT4 weights
+  (16 bits, output channel 4l in the low nibble) and lies at ``index base +
+  codebook_offset + 512 x ((t x KB + kb) x 32 / G + g)``, with KB the number
+  of input-channel blocks of the matrix.
 
 Token history
   A ring of 2^HIST_SIZE_LOG2 entries of 32 bits (token id in bits 16:0,

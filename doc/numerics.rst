@@ -92,3 +92,5 @@ lane t::
 where wscale is the FP16 weight scale of the group and ascale the FP16 scale of
 token t (both converted exactly). After the last group, ``sum`` is the output.
 With an immediate scale, ``wscale[g][j]`` is the immediate for every g and j.
+
+.. include:: numerics_rotation.rst
