@@ -1,0 +1,134 @@
+Microarchitecture
+=================
+
+Felting-NPU is one clock domain at 384 MHz (2.6 ns). At the ASAP7 slow corner a
+stage holds about one 32-bit add or one 16 x 16 multiply, so every FP32
+operation is a multi-stage pipeline from the common library and every unit is
+built from fixed-latency pipelines joined by valid/ready handshakes and FIFOs.
+Each unit's own page below gives its pipeline and its budget. This page gives
+the budgets that cross units and the scratchpad allocation for an 8B model.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``fn_regs``
+     - AXI4-Lite register port, shadow and active sets, arming, interrupts,
+       performance counters
+   * - ``fn_sched``
+     - program banks, fetch and decode, eight queues, counter matrices, issue,
+       epochs and squash
+   * - ``fn_dma``
+     - two LPDDR read managers, the write manager, moves, streams, KV
+       appends, program and token-history clients
+   * - ``fn_spad``
+     - TB, WB and KVB banks with per-bank arbitration among 21 lanes
+   * - ``fn_tensor``
+     - 128 x 8 INT8 x INT4/INT8 MAC array, hold bank and FP32 drain
+   * - ``fn_vec``
+     - 16-lane FP32 vector unit
+   * - ``fn_spec``
+     - argmax per context, step launch, verification, commit, squash and
+       relaunch
+   * - ``fn_vqdec``
+     - NMS read manager and the 32-lane codebook lookup (not built yet)
+   * - ``fn_rot``
+     - block floating-point FWHT and order-m rotation (not built yet)
+   * - ``fn_fault``
+     - fault collection, watchdogs and retry budget (not built yet)
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - Weight supply
+     - Two LPDDR read ports of 32 B give 64 B, or 128 INT4 weights, per cycle.
+       An 8-token verify uses each weight eight times, which feeds 128 x 8
+       MACs.
+   * - Read latency cover
+     - 400 ns is 154 cycles, or 4.9 KB in flight per port, against 16 bursts
+       of 512 B (8 KB) per port.
+   * - MAC busy on the 1,024 x 4,096 W4 verify layer
+     - 10% R-channel backpressure leaves 57.6 B per cycle and the group scales
+       add 3% to the stream, so the layer needs about 37,500 cycles for 32,768
+       MAC cycles (87%). Start-up (about 160 cycles) and the final drain (about
+       150) fit in what is left above the 85% target.
+   * - WB bank conflicts
+     - DMA writes win every bank, and the tensor engine reads ahead at up to
+       128 B per cycle against 64 B consumed, so a lost grant costs no MAC
+       cycle.
+   * - NMS traffic of a 1,024 x 1,024 draft layer
+     - Indices take 32 B per cycle at full rate and codebooks under 1 B per
+       cycle at G = 32, against 64 B per cycle.
+   * - NMS latency
+     - The decompressor's index FIFO and 16 bursts of 1 KB cover 256 cycles
+       (667 ns) at 90% of full rate.
+   * - Restart after a squash
+     - Squash done, launch, program-bank read, decode and issue take about 20
+       cycles against 100.
+   * - Rotation precision
+     - 70 dB allows a total relative error of 3.2e-4. Twenty fraction bits in
+       the block floating-point integers and an FP32 residual factor leave a
+       wide margin.
+
+Scratchpad allocation for an 8B verify
+--------------------------------------
+
+The table is for a LLaMA-3-8B target (hidden 4,096, 32 heads of 128, 8 KV
+heads, FFN 14,336, KV capacity 8,192) verifying eight tokens. Buffers of the
+attention phase are dead during the FFN phase, so the two phases share the
+same TB range. The target's window is the first 912 KB and the draft has the
+last 112 KB, which holds a draft of hidden 1,024 with a KV capacity of at most
+2,048 (its scores then take 64 KB).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Phase
+     - Size
+   * - residual stream, FP32
+     - both
+     - 128 KB
+   * - normalized input, INT8 and scales
+     - both
+     - 32 KB
+   * - Q, K and V projections, FP32
+     - attention
+     - 192 KB
+   * - Q of all heads, INT8
+     - attention
+     - 32 KB
+   * - scores of one head, FP32 (window of at most 8,176)
+     - attention
+     - 256 KB
+   * - probabilities of one head, INT8
+     - attention
+     - 64 KB
+   * - attention output, FP32
+     - attention
+     - 128 KB
+   * - gate and up slices of 3,584 channels, FP32
+     - FFN
+     - 224 KB
+   * - SwiGLU output of 14,336 channels, FP16
+     - FFN
+     - 224 KB
+   * - rotation work area, FP32 (14,336 channels)
+     - FFN
+     - 448 KB, over the gate and up slices and the attention buffers
+   * - down-projection input, INT8 and scales
+     - FFN
+     - 112 KB
+
+The attention phase peaks at 832 KB and the FFN phase at 912 KB (residual,
+SwiGLU output, rotation work area and the INT8 result). Weight group scales
+travel in the weight stream and never occupy the TB.
