@@ -63,36 +63,36 @@ package fn_axi_pkg;
 
   typedef struct packed {
     lp_id_t id;
-    resp_e resp;
+    resp_e  resp;
   } lp_b_t;
 
   // LPDDR read manager bundles
   typedef struct packed {
     lp_ax_t ar;
-    logic ar_valid;
-    logic r_ready;
+    logic   ar_valid;
+    logic   r_ready;
   } lp_rd_req_t;
 
   typedef struct packed {
-    logic ar_ready;
+    logic  ar_ready;
     lp_r_t r;
-    logic r_valid;
+    logic  r_valid;
   } lp_rd_rsp_t;
 
   // LPDDR write manager bundles
   typedef struct packed {
     lp_ax_t aw;
-    logic aw_valid;
-    lp_w_t w;
-    logic w_valid;
-    logic b_ready;
+    logic   aw_valid;
+    lp_w_t  w;
+    logic   w_valid;
+    logic   b_ready;
   } lp_wr_req_t;
 
   typedef struct packed {
-    logic aw_ready;
-    logic w_ready;
+    logic  aw_ready;
+    logic  w_ready;
     lp_b_t b;
-    logic b_valid;
+    logic  b_valid;
   } lp_wr_rsp_t;
 
   // Near-memory store read manager
@@ -115,14 +115,14 @@ package fn_axi_pkg;
 
   typedef struct packed {
     nm_ar_t ar;
-    logic ar_valid;
-    logic r_ready;
+    logic   ar_valid;
+    logic   r_ready;
   } nm_rd_req_t;
 
   typedef struct packed {
-    logic ar_ready;
+    logic  ar_ready;
     nm_r_t r;
-    logic r_valid;
+    logic  r_valid;
   } nm_rd_rsp_t;
 
   // AXI4-Lite
@@ -132,7 +132,7 @@ package fn_axi_pkg;
   } lite_ax_t;
 
   typedef struct packed {
-    logic [LiteDataW-1:0] data;
+    logic [LiteDataW-1:0]   data;
     logic [LiteDataW/8-1:0] strb;
   } lite_w_t;
 

@@ -226,10 +226,10 @@ package fn_pkg;
   } nms_copy_ops_t;
 
   typedef enum logic [1:0] {
-    WeightFromWb      = 2'd0,
-    WeightFromKvKeys  = 2'd1,
-    WeightFromKvVals  = 2'd2,
-    WeightFromDraft   = 2'd3
+    WeightFromWb     = 2'd0,
+    WeightFromKvKeys = 2'd1,
+    WeightFromKvVals = 2'd2,
+    WeightFromDraft  = 2'd3
   } weight_src_e;
 
   typedef enum logic {
@@ -269,18 +269,18 @@ package fn_pkg;
   } matmul_ops_t;
 
   typedef enum logic [4:0] {
-    VecRmsNorm    = 5'd0,
-    VecRope       = 5'd1,
-    VecSwiglu     = 5'd2,
-    VecSoftmax    = 5'd3,
-    VecAdd        = 5'd4,
-    VecQuantize   = 5'd5,
-    VecRequant    = 5'd6,
-    VecToFp16     = 5'd7,
-    VecToFp32     = 5'd8,
-    VecTranspose  = 5'd9,
-    VecCopy       = 5'd10,
-    VecScale      = 5'd11
+    VecRmsNorm   = 5'd0,
+    VecRope      = 5'd1,
+    VecSwiglu    = 5'd2,
+    VecSoftmax   = 5'd3,
+    VecAdd       = 5'd4,
+    VecQuantize  = 5'd5,
+    VecRequant   = 5'd6,
+    VecToFp16    = 5'd7,
+    VecToFp32    = 5'd8,
+    VecTranspose = 5'd9,
+    VecCopy      = 5'd10,
+    VecScale     = 5'd11
   } vec_func_e;
 
   typedef enum logic [1:0] {
@@ -308,9 +308,7 @@ package fn_pkg;
     size_op_t length;
   } rotate_ops_t;
 
-  typedef enum logic [1:0] {
-    HandoffArgmax = 2'd0
-  } handoff_kind_e;
+  typedef enum logic [1:0] {HandoffArgmax = 2'd0} handoff_kind_e;
 
   typedef struct packed {
     logic [OperandW-2-1:0] reserved;
@@ -330,7 +328,7 @@ package fn_pkg;
 
   // Completion of a command, posted in program order per context and queue
   typedef struct packed {
-    ctx_t ctx;
+    ctx_t   ctx;
     epoch_t epoch;
   } cpl_t;
 
@@ -344,20 +342,20 @@ package fn_pkg;
 
   // Faults
   typedef enum logic [3:0] {
-    FaultNone          = 4'd0,
-    FaultIllegalOpcode = 4'd1,
-    FaultIllegalMask   = 4'd2,
-    FaultIllegalOperand = 4'd3,
-    FaultTbWindow      = 4'd4,
-    FaultLoopNesting   = 4'd5,
-    FaultProgramEnd    = 4'd6,
+    FaultNone            = 4'd0,
+    FaultIllegalOpcode   = 4'd1,
+    FaultIllegalMask     = 4'd2,
+    FaultIllegalOperand  = 4'd3,
+    FaultTbWindow        = 4'd4,
+    FaultLoopNesting     = 4'd5,
+    FaultProgramEnd      = 4'd6,
     FaultCounterOverflow = 4'd7,
-    FaultCounterAtEnd  = 4'd8,
-    FaultWatchdog      = 4'd9,
-    FaultAxiSlverr     = 4'd10,
-    FaultAxiDecerr     = 4'd11,
-    FaultHistoryWrite  = 4'd12,
-    FaultHostAbort     = 4'd13
+    FaultCounterAtEnd    = 4'd8,
+    FaultWatchdog        = 4'd9,
+    FaultAxiSlverr       = 4'd10,
+    FaultAxiDecerr       = 4'd11,
+    FaultHistoryWrite    = 4'd12,
+    FaultHostAbort       = 4'd13
   } fault_cause_e;
 
   typedef struct packed {
@@ -374,9 +372,7 @@ package fn_pkg;
     word_t wdata;
   } spad_req_t;
 
-  typedef struct packed {
-    word_t rdata;
-  } spad_rsp_t;
+  typedef struct packed {word_t rdata;} spad_rsp_t;
 
   // Scratchpad lanes
   typedef enum int unsigned {
@@ -437,7 +433,7 @@ package fn_pkg;
 
   // Launch of a step by the speculation controller
   typedef struct packed {
-    ctx_t ctx;
+    ctx_t  ctx;
     step_t step;
   } launch_t;
 

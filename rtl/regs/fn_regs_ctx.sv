@@ -51,21 +51,22 @@ module fn_regs_ctx
 );
 
   // Shadow register indices
-  localparam int unsigned RegProgBaseLo = 0;
-  localparam int unsigned RegProgBaseHi = 1;
-  localparam int unsigned RegProgLen = 2;
-  localparam int unsigned RegLayerSize = 3;  // four registers
-  localparam int unsigned RegKvBaseLo = 7;
-  localparam int unsigned RegKvBaseHi = 8;
-  localparam int unsigned RegKvCap = 9;
-  localparam int unsigned RegTbWinBase = 10;
-  localparam int unsigned RegTbWinLimit = 11;
-  localparam int unsigned RegBase = 12;  // twelve registers, LO and HI of BASE2 to BASE7
-  localparam int unsigned RegRotN = 24;
-  localparam int unsigned RegRotUpper = 25;
-  localparam int unsigned RegRotLower = 26;
-  localparam int unsigned RegHmatUpper = 27;  // 32 rows
-  localparam int unsigned RegHmatLower = 59;  // 32 rows
+  typedef logic [6:0] shadow_index_t;
+  localparam shadow_index_t RegProgBaseLo = 7'd0;
+  localparam shadow_index_t RegProgBaseHi = 7'd1;
+  localparam shadow_index_t RegProgLen = 7'd2;
+  localparam shadow_index_t RegLayerSize = 7'd3;  // four registers
+  localparam shadow_index_t RegKvBaseLo = 7'd7;
+  localparam shadow_index_t RegKvBaseHi = 7'd8;
+  localparam shadow_index_t RegKvCap = 7'd9;
+  localparam shadow_index_t RegTbWinBase = 7'd10;
+  localparam shadow_index_t RegTbWinLimit = 7'd11;
+  localparam shadow_index_t RegBase = 7'd12;  // twelve registers, LO and HI of BASE2 to BASE7
+  localparam shadow_index_t RegRotN = 7'd24;
+  localparam shadow_index_t RegRotUpper = 7'd25;
+  localparam shadow_index_t RegRotLower = 7'd26;
+  localparam shadow_index_t RegHmatUpper = 7'd27;  // 32 rows
+  localparam shadow_index_t RegHmatLower = 7'd59;  // 32 rows
   localparam int unsigned NumShadow = 91;
 
   localparam int unsigned MaxProgLen = ProgDepth;
@@ -85,8 +86,8 @@ module fn_regs_ctx
     return mask;
   endfunction
 
-  localparam shadow_mask_t ProgramClass = class_mask(RegProgBaseLo, 3);
-  localparam shadow_mask_t LayerClass = class_mask(RegLayerSize, NumLayerSizes);
+  localparam shadow_mask_t ProgramClass = class_mask(32'(RegProgBaseLo), 3);
+  localparam shadow_mask_t LayerClass = class_mask(32'(RegLayerSize), NumLayerSizes);
 
   // Load tracking
   typedef enum logic [1:0] {
@@ -112,7 +113,7 @@ module fn_regs_ctx
 
   logic pending;
   logic shadow_hit;
-  int unsigned shadow_index;
+  shadow_index_t shadow_index;
   logic value_ok;
   logic write_shadow;
   logic arm_write;
@@ -123,15 +124,15 @@ module fn_regs_ctx
   // Offset decode
   always_comb begin
     shadow_hit   = 1'b1;
-    shadow_index = 0;
+    shadow_index = '0;
     casez (offset_i)
       CtxProgBaseLo: shadow_index = RegProgBaseLo;
       CtxProgBaseHi: shadow_index = RegProgBaseHi;
       CtxProgLen: shadow_index = RegProgLen;
       CtxLayerSize0: shadow_index = RegLayerSize;
-      CtxLayerSize1: shadow_index = RegLayerSize + 1;
-      CtxLayerSize2: shadow_index = RegLayerSize + 2;
-      CtxLayerSize3: shadow_index = RegLayerSize + 3;
+      CtxLayerSize1: shadow_index = RegLayerSize + 7'd1;
+      CtxLayerSize2: shadow_index = RegLayerSize + 7'd2;
+      CtxLayerSize3: shadow_index = RegLayerSize + 7'd3;
       CtxKvBaseLo: shadow_index = RegKvBaseLo;
       CtxKvBaseHi: shadow_index = RegKvBaseHi;
       CtxKvCapLog2: shadow_index = RegKvCap;
@@ -142,9 +143,9 @@ module fn_regs_ctx
       CtxRotLower: shadow_index = RegRotLower;
       default: begin
         if (offset_i >= CtxBaseLo2 && offset_i < CtxBaseLo2 + 12'h30) begin
-          shadow_index = RegBase + 32'(offset_i - CtxBaseLo2) / 4;
+          shadow_index = RegBase + 7'((offset_i - CtxBaseLo2) >> 2);
         end else if (offset_i >= CtxHmatUpper && offset_i < CtxHmatUpper + 12'h100) begin
-          shadow_index = RegHmatUpper + 32'(offset_i - CtxHmatUpper) / 4;
+          shadow_index = RegHmatUpper + 7'((offset_i - CtxHmatUpper) >> 2);
         end else begin
           shadow_hit = 1'b0;
         end
@@ -364,14 +365,14 @@ module fn_regs_ctx
   always_comb begin
     cfg_o = '0;
     for (int unsigned index = 0; index < NumLayerSizes; index++) begin
-      cfg_o.layer_size[index] = active_q[RegLayerSize+index][SizeW-1:0];
+      cfg_o.layer_size[index] = active_q[32'(RegLayerSize)+index][SizeW-1:0];
     end
     cfg_o.kv_base = {active_q[RegKvBaseHi][7:0], active_q[RegKvBaseLo]};
     cfg_o.kv_cap_log2 = active_q[RegKvCap][3:0];
     cfg_o.tb_win_base = active_q[RegTbWinBase][TbAddrW-1:0];
     cfg_o.tb_win_limit = active_q[RegTbWinLimit][TbAddrW:0];
     for (int unsigned index = 0; index < NumBaseRegsFromHost; index++) begin
-      cfg_o.base[index] = {active_q[RegBase+2*index+1][7:0], active_q[RegBase+2*index]};
+      cfg_o.base[index] = {active_q[32'(RegBase)+2*index+1][7:0], active_q[32'(RegBase)+2*index]};
     end
     cfg_o.rot.n = active_q[RegRotN][14:0];
     cfg_o.rot.upper.k = active_q[RegRotUpper][2:0];
@@ -381,8 +382,8 @@ module fn_regs_ctx
     cfg_o.rot.lower.m = 6'(active_q[RegRotLower][12:8]) + 6'd1;
     cfg_o.rot.lower.blocks = active_q[RegRotLower][23:16];
     for (int unsigned row = 0; row < HmatOrderMax; row++) begin
-      cfg_o.rot.hmat_upper[row] = active_q[RegHmatUpper+row];
-      cfg_o.rot.hmat_lower[row] = active_q[RegHmatLower+row];
+      cfg_o.rot.hmat_upper[row] = active_q[32'(RegHmatUpper)+row];
+      cfg_o.rot.hmat_lower[row] = active_q[32'(RegHmatLower)+row];
     end
   end
 

@@ -92,7 +92,7 @@ module fn_regs_perf
   logic wide_low;
   logic wide_high;
 
-  assign wide_index = addr_i[4:3];
+  assign wide_index = $clog2(NumWide)'((addr_i - RegCyclesLo) >> 3);
   assign wide_low   = addr_i >= RegCyclesLo && addr_i <= RegCbReadsHi && !addr_i[2];
   assign wide_high  = addr_i >= RegCyclesLo && addr_i <= RegCbReadsHi && addr_i[2];
 

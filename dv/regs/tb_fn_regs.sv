@@ -1,0 +1,443 @@
+// Register port testbench: access rules, arming classes, program-set activation and counters
+
+`timescale 1ns / 1ps
+
+module tb_fn_regs;
+  import fn_pkg::*;
+  import fn_regs_pkg::*;
+  import fn_axi_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200000;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk_i = ~clk_i;
+
+  lite_req_t req;
+  lite_rsp_t rsp;
+  logic irq;
+  ctx_cfg_t [NumCtx-1:0] ctx_cfg;
+  logic [NumCtx-1:0] layer_marker;
+  logic [NumCtx-1:0] step_start;
+  logic [NumCtx-1:0] bank_switch;
+  logic [NumCtx-1:0] prog_load_valid;
+  logic [NumCtx-1:0] prog_load_ready;
+  prog_load_t [NumCtx-1:0] prog_load;
+  logic [NumCtx-1:0] prog_load_done;
+  logic [NumCtx-1:0] prog_load_error;
+  logic [NumCtx-1:0] ctx_idle;
+  run_cfg_t run_cfg;
+  logic run_start;
+  logic run_stop;
+  logic [NumCtx-1:0] ctx_abort;
+  logic [NumCtx-1:0][31:0] kv_seed_len;
+  logic [NumCtx-1:0][31:0] wdog_limit;
+  logic [NumCtx-1:0][7:0] retry_budget;
+  logic run_active;
+  logic run_done;
+  ctx_status_t [NumCtx-1:0] ctx_status;
+  logic token_commit;
+  logic [NumCtx-1:0] parked;
+  logic fault_valid;
+  fault_t fault;
+  perf_events_t perf;
+
+  fn_regs dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s_axil_req_i     (req),
+      .s_axil_rsp_o     (rsp),
+      .irq_o            (irq),
+      .ctx_cfg_o        (ctx_cfg),
+      .layer_marker_i   (layer_marker),
+      .step_start_i     (step_start),
+      .bank_switch_i    (bank_switch),
+      .prog_load_valid_o(prog_load_valid),
+      .prog_load_ready_i(prog_load_ready),
+      .prog_load_o      (prog_load),
+      .prog_load_done_i (prog_load_done),
+      .prog_load_error_i(prog_load_error),
+      .bank_valid_i     (2'b01),
+      .active_bank_i    (2'b10),
+      .ctx_idle_i       (ctx_idle),
+      .run_cfg_o        (run_cfg),
+      .run_start_o      (run_start),
+      .run_stop_o       (run_stop),
+      .ctx_abort_o      (ctx_abort),
+      .kv_seed_len_o    (kv_seed_len),
+      .wdog_limit_o     (wdog_limit),
+      .retry_budget_o   (retry_budget),
+      .run_active_i     (run_active),
+      .run_done_i       (run_done),
+      .committed_i      (32'd1234),
+      .generated_i      (32'd56),
+      .ctx_status_i     (ctx_status),
+      .token_commit_i   (token_commit),
+      .parked_i         (parked),
+      .fault_valid_i    (fault_valid),
+      .fault_i          (fault),
+      .perf_i           (perf)
+  );
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  task automatic check(input string what, input logic [63:0] seen, input logic [63:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      errors++;
+      $error("%s: expected %h, seen %h", what, expected, seen);
+    end
+  endtask
+
+  // Host accesses with random valid delays and ready stalls
+  task automatic write(input reg_addr_t addr, input logic [31:0] data, input resp_e expected,
+                       input logic [3:0] strobe = 4'hF);
+    repeat ($urandom_range(0, 2)) @(negedge clk_i);
+    @(negedge clk_i);
+    req.aw_valid = 1'b1;
+    req.aw.addr  = addr;
+    req.w_valid  = 1'b1;
+    req.w.data   = data;
+    req.w.strb   = strobe;
+    req.b_ready  = 1'b0;
+    do @(posedge clk_i); while (!rsp.aw_ready);
+    @(negedge clk_i);
+    req.aw_valid = 1'b0;
+    req.w_valid  = 1'b0;
+    repeat ($urandom_range(0, 3)) @(negedge clk_i);
+    req.b_ready = 1'b1;
+    do @(posedge clk_i); while (!rsp.b_valid);
+    check($sformatf("write %h response", addr), 64'(rsp.b_resp), 64'(expected));
+    @(negedge clk_i);
+    req.b_ready = 1'b0;
+  endtask
+
+  task automatic read(input reg_addr_t addr, output logic [31:0] data, input resp_e expected);
+    repeat ($urandom_range(0, 2)) @(negedge clk_i);
+    @(negedge clk_i);
+    req.ar_valid = 1'b1;
+    req.ar.addr  = addr;
+    req.r_ready  = 1'b0;
+    do @(posedge clk_i); while (!rsp.ar_ready);
+    @(negedge clk_i);
+    req.ar_valid = 1'b0;
+    repeat ($urandom_range(0, 3)) @(negedge clk_i);
+    req.r_ready = 1'b1;
+    do @(posedge clk_i); while (!rsp.r_valid);
+    data = rsp.r.data;
+    check($sformatf("read %h response", addr), 64'(rsp.r.resp), 64'(expected));
+    @(negedge clk_i);
+    req.r_ready = 1'b0;
+  endtask
+
+  task automatic read_check(input reg_addr_t addr, input logic [31:0] expected);
+    logic [31:0] data;
+    read(addr, data, RespOkay);
+    check($sformatf("read %h", addr), 64'(data), 64'(expected));
+  endtask
+
+  task automatic pulse(ref logic [NumCtx-1:0] signal, input int unsigned ctx);
+    @(negedge clk_i);
+    signal[ctx] = 1'b1;
+    @(negedge clk_i);
+    signal[ctx] = 1'b0;
+  endtask
+
+  function automatic reg_addr_t bank(input int unsigned ctx, input reg_addr_t offset);
+    return (ctx == 0 ? CtxBankBase0 : CtxBankBase1) + offset;
+  endfunction
+
+  // Program load responder: accepts after a delay and finishes later
+  logic load_error_next = 1'b0;
+  prog_load_t [NumCtx-1:0] load_seen;
+  int unsigned loads_accepted[NumCtx] = '{default: 0};
+  int unsigned loads_done[NumCtx] = '{default: 0};
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_loader
+    initial begin
+      prog_load_ready[ctx] = 1'b0;
+      prog_load_done[ctx]  = 1'b0;
+      prog_load_error[ctx] = 1'b0;
+      forever begin
+        @(negedge clk_i);
+        if (rst_ni && prog_load_valid[ctx]) begin
+          repeat ($urandom_range(0, 3)) @(negedge clk_i);
+          prog_load_ready[ctx] = 1'b1;
+          load_seen[ctx] = prog_load[ctx];
+          @(negedge clk_i);
+          prog_load_ready[ctx] = 1'b0;
+          loads_accepted[ctx]++;
+          repeat ($urandom_range(5, 30)) @(negedge clk_i);
+          prog_load_done[ctx]  = 1'b1;
+          prog_load_error[ctx] = load_error_next;
+          @(negedge clk_i);
+          prog_load_done[ctx]  = 1'b0;
+          prog_load_error[ctx] = 1'b0;
+          loads_done[ctx]++;
+        end
+      end
+    end
+  end
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk_i);
+    $fatal(1, "FAIL tb_fn_regs: watchdog");
+  end
+
+  logic [31:0] data;
+
+  initial begin
+    req = '0;
+    layer_marker = '0;
+    step_start = '0;
+    bank_switch = '0;
+    ctx_idle = '1;
+    run_active = 1'b0;
+    run_done = 1'b0;
+    ctx_status = '0;
+    token_commit = 1'b0;
+    parked = '0;
+    fault_valid = 1'b0;
+    fault = '0;
+    perf = '0;
+    repeat (3) @(negedge clk_i);
+
+    // No ready while in reset
+    req.ar_valid = 1'b1;
+    req.aw_valid = 1'b1;
+    req.w_valid  = 1'b1;
+    repeat (2)
+    @(posedge clk_i) begin
+      check("ready in reset", 64'({rsp.ar_ready, rsp.aw_ready, rsp.w_ready}), 64'(0));
+    end
+    @(negedge clk_i);
+    req = '0;
+    rst_ni = 1'b1;
+
+    // Access in the first cycle after reset
+    req.ar_valid = 1'b1;
+    req.ar.addr = RegId;
+    req.r_ready = 1'b1;
+    do @(posedge clk_i); while (!rsp.r_valid);
+    check("first read after reset", 64'(rsp.r.data), 64'(IdValue));
+    @(negedge clk_i);
+    req = '0;
+
+    // Identity and reset values
+    read_check(RegVersion, VersionValue);
+    read_check(RegRunCfg, 32'h10);
+    read_check(RegHistSizeLog2, 32'd6);
+    read_check(RegPromptLen, 32'd1);
+    read_check(RegCommitted, 32'd1234);
+    read_check(RegGenerated, 32'd56);
+    read_check(bank(0, CtxKvCapLog2), 32'd6);
+    read_check(bank(1, CtxTbWinLimit), 32'(TbWords));
+    read_check(bank(1, CtxProgLen), 32'd1);
+
+    // Refused accesses
+    read(12'h0F0, data, RespSlverr);
+    write(12'h0F0, 32'h1, RespSlverr);
+    write(RegId, 32'h1, RespSlverr);
+    write(RegMaxTokens, 32'h55, RespSlverr, 4'h3);
+    read_check(RegMaxTokens, 32'h0);
+    write(RegRunCfg, 32'h13, RespSlverr);
+    write(RegRunCfg, 32'h02, RespSlverr);
+    write(RegHistSizeLog2, 32'd5, RespSlverr);
+    write(RegPromptLen, 32'd0, RespSlverr);
+    write(bank(0, CtxKvCapLog2), 32'd14, RespSlverr);
+    write(bank(0, CtxProgLen), 32'd1025, RespSlverr);
+    write(bank(0, CtxProgBaseLo), 32'h10, RespSlverr);
+    write(bank(0, CtxRotUpper), 32'h7, RespSlverr);
+
+    // Run configuration
+    write(RegRunCfg, 32'h0000_00F2, RespOkay);
+    read_check(RegRunCfg, 32'hF2);
+    check("run mode", 64'(run_cfg.mode), 64'(ModeParallel));
+    check("run depth", 64'(run_cfg.depth), 64'd7);
+    check("eos enable", 64'(run_cfg.eos_enable), 64'd1);
+
+    // Stopped-only registers while running
+    run_active = 1'b1;
+    write(RegPromptLen, 32'd9, RespSlverr);
+    write(bank(1, CtxKvSeedLen), 32'd9, RespSlverr);
+    run_active = 1'b0;
+    write(RegPromptLen, 32'd9, RespOkay);
+    write(bank(1, CtxKvSeedLen), 32'd9, RespOkay);
+    check("seed length", 64'(kv_seed_len[1]), 64'd9);
+
+    // Idle context: an arm without program registers applies at once
+    write(bank(0, CtxLayerSize0), 32'd512, RespOkay);
+    write(bank(0, CtxKvBaseLo), 32'h0010_0000, RespOkay);
+    check("shadow write not active", 64'(ctx_cfg[0].layer_size[0]), 64'd0);
+    write(bank(0, CtxArm), 32'h1, RespOkay);
+    repeat (2) @(negedge clk_i);
+    check("idle arm layer size", 64'(ctx_cfg[0].layer_size[0]), 64'd512);
+    check("idle arm kv base", 64'(ctx_cfg[0].kv_base), 64'h10_0000);
+    read_check(bank(0, CtxArm), 32'b0100);
+
+    // Running context: layer class at the marker, step class at step start
+    ctx_idle[0] = 1'b0;
+    write(bank(0, CtxLayerSize1), 32'd1792, RespOkay);
+    write(bank(0, CtxKvCapLog2), 32'd10, RespOkay);
+    write(bank(0, CtxArm), 32'h1, RespOkay);
+    read_check(bank(0, CtxArm), 32'b0101);
+    write(bank(0, CtxLayerSize1), 32'd7, RespSlverr);
+    write(bank(0, CtxArm), 32'h1, RespSlverr);
+    pulse(layer_marker, 0);
+    @(negedge clk_i);
+    check("layer size at marker", 64'(ctx_cfg[0].layer_size[1]), 64'd1792);
+    check("kv capacity not at marker", 64'(ctx_cfg[0].kv_cap_log2), 64'd6);
+    read_check(bank(0, CtxArm), 32'b0101);
+    pulse(step_start, 0);
+    @(negedge clk_i);
+    check("kv capacity at step start", 64'(ctx_cfg[0].kv_cap_log2), 64'd10);
+    read_check(bank(0, CtxArm), 32'b0100);
+
+    // Only fields written since the last arm are taken
+    write(bank(0, CtxLayerSize0), 32'd640, RespOkay);
+    write(bank(0, CtxArm), 32'h1, RespOkay);
+    pulse(step_start, 0);
+    @(negedge clk_i);
+    check("re-armed layer size", 64'(ctx_cfg[0].layer_size[0]), 64'd640);
+    check("untouched layer size", 64'(ctx_cfg[0].layer_size[1]), 64'd1792);
+    check("untouched kv base", 64'(ctx_cfg[0].kv_base), 64'h10_0000);
+
+    // Draft model switch: program, layer sizes and KV base apply together
+    ctx_idle[1] = 1'b0;
+    write(bank(1, CtxLayerSize0), 32'd256, RespOkay);
+    write(bank(1, CtxArm), 32'h1, RespOkay);
+    pulse(step_start, 1);
+    write(bank(1, CtxProgBaseLo), 32'h0002_0000, RespOkay);
+    write(bank(1, CtxProgLen), 32'd300, RespOkay);
+    write(bank(1, CtxLayerSize0), 32'd128, RespOkay);
+    write(bank(1, CtxKvBaseLo), 32'h0030_0000, RespOkay);
+    write(bank(1, CtxArm), 32'h1, RespOkay);
+    wait (loads_accepted[1] == 1);
+    check("load base", 64'(load_seen[1].base), 64'h2_0000);
+    check("load length", 64'(load_seen[1].length), 64'd300);
+    pulse(layer_marker, 1);
+    @(negedge clk_i);
+    check("switch: no layer size at marker", 64'(ctx_cfg[1].layer_size[0]), 64'd256);
+    pulse(step_start, 1);
+    @(negedge clk_i);
+    check("switch: no kv base before load", 64'(ctx_cfg[1].kv_base), 64'h0);
+    wait (loads_done[1] == 1);
+    pulse(layer_marker, 1);
+    pulse(step_start, 1);
+    @(negedge clk_i);
+    check("switch: nothing without bank switch", 64'(ctx_cfg[1].layer_size[0]), 64'd256);
+    read_check(bank(1, CtxArm), 32'b1001);
+    @(negedge clk_i);
+    step_start[1]  = 1'b1;
+    bank_switch[1] = 1'b1;
+    @(negedge clk_i);
+    step_start[1]  = 1'b0;
+    bank_switch[1] = 1'b0;
+    @(negedge clk_i);
+    check("switch: layer size", 64'(ctx_cfg[1].layer_size[0]), 64'd128);
+    check("switch: kv base", 64'(ctx_cfg[1].kv_base), 64'h30_0000);
+    read_check(bank(1, CtxArm), 32'b1000);
+
+    // A failed load clears pending without activation
+    load_error_next = 1'b1;
+    write(bank(1, CtxProgBaseLo), 32'h0004_0000, RespOkay);
+    write(bank(1, CtxLayerSize2), 32'd99, RespOkay);
+    write(bank(1, CtxArm), 32'h1, RespOkay);
+    wait (loads_done[1] == 2);
+    @(negedge clk_i);
+    load_error_next = 1'b0;
+    read_check(bank(1, CtxArm), 32'b1000);
+    check("failed load: no activation", 64'(ctx_cfg[1].layer_size[2]), 64'd0);
+
+    // Interrupts: set wins over a clear in the same cycle
+    write(RegIrqEnable, 32'h21, RespOkay);
+    @(negedge clk_i);
+    token_commit = 1'b1;
+    @(negedge clk_i);
+    token_commit = 1'b0;
+    @(negedge clk_i);
+    check("irq raised", 64'(irq), 64'd1);
+    fork
+      write(RegIrqStatus, 32'h20, RespOkay);
+      begin
+        @(posedge clk_i iff (rsp.aw_ready));
+        @(negedge clk_i);
+        token_commit = 1'b1;
+        @(negedge clk_i);
+        token_commit = 1'b0;
+      end
+    join
+    read(RegIrqStatus, data, RespOkay);
+    check("set beats clear", 64'(data[IrqToken]), 64'd1);
+    write(RegIrqStatus, 32'hFF, RespOkay);
+    @(negedge clk_i);
+    check("irq cleared", 64'(irq), 64'd0);
+
+    // Faults are recorded per context
+    @(negedge clk_i);
+    fault_valid = 1'b1;
+    fault.ctx   = 1'b1;
+    fault.epoch = 8'h3C;
+    fault.cause = FaultAxiSlverr;
+    fault.addr  = 40'h12_3456_7880;
+    @(negedge clk_i);
+    fault_valid = 1'b0;
+    read_check(bank(1, CtxFaultInfo), 32'h8000_3C0A);
+    read_check(bank(1, CtxFaultAddrLo), 32'h3456_7880);
+    read_check(bank(1, CtxFaultAddrHi), 32'h12);
+    read_check(bank(0, CtxFaultInfo), 32'h0);
+    read(RegIrqStatus, data, RespOkay);
+    check("fault irq", 64'(data[IrqFault1]), 64'd1);
+
+    // Counters: cycles while active, MAC busy, weights, low read captures high
+    write(RegPerfCtrl, 32'h1, RespOkay);
+    run_active = 1'b1;
+    perf.mac_busy = 1'b1;
+    perf.weights = 8'd128;
+    repeat (100) @(negedge clk_i);
+    run_active = 1'b0;
+    perf = '0;
+    @(negedge clk_i);
+    @(negedge clk_i);
+    read_check(RegMacBusyLo, 32'd100);
+    read_check(RegMacBusyHi, 32'd0);
+    read_check(RegWeightsLo, 32'd12800);
+    @(negedge clk_i);
+    force dut.u_perf.low_q[0] = 32'hFFFF_FFF0;
+    @(negedge clk_i);
+    release dut.u_perf.low_q[0];
+    run_active = 1'b1;
+    repeat (32) @(negedge clk_i);
+    run_active = 1'b0;
+    @(negedge clk_i);
+    read(RegCyclesLo, data, RespOkay);
+    check("cycles low after wrap", 64'(data), 64'd16);
+    read_check(RegCyclesHi, 32'd1);
+
+    // Run control pulses
+    fork
+      write(RegRunCtrl, 32'h1, RespOkay);
+      begin
+        wait (run_start);
+        checks++;
+      end
+    join
+    fork
+      write(RegCtxAbort, 32'h2, RespOkay);
+      begin
+        wait (ctx_abort == 2'b10);
+        checks++;
+      end
+    join
+
+    if (errors == 0 && checks > 60) begin
+      $display("%0d checks", checks);
+      $display("PASS tb_fn_regs");
+    end else begin
+      $display("FAIL tb_fn_regs: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
