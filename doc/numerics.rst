@@ -94,3 +94,5 @@ token t (both converted exactly). After the last group, ``sum`` is the output.
 With an immediate scale, ``wscale[g][j]`` is the immediate for every g and j.
 
 .. include:: numerics_rotation.rst
+
+.. include:: numerics_vector.rst
