@@ -1,4 +1,5 @@
 // LPDDR behind the two AXI4 read managers and the write manager of the block
+`timescale 1ns / 1ps
 
 module fn_lpddr_model
   import fn_axi_pkg::*;

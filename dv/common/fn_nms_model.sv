@@ -1,4 +1,5 @@
 // Near-memory store behind the block's 512-bit AXI4 read manager
+`timescale 1ns / 1ps
 //
 // The store is read-only from the port. The testbench fills it with
 // load_image (same format as the LPDDR model, 64-byte words), write_word or

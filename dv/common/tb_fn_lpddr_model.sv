@@ -1,4 +1,5 @@
 // Self-check of the LPDDR and NMS models with simple AXI managers
+`timescale 1ns / 1ps
 
 module tb_fn_lpddr_model;
   import fn_axi_pkg::*;

@@ -1,0 +1,731 @@
+// Top-level testbench of fn_npu, one test per run chosen by +test=NAME
+`timescale 1ns / 1ps
+
+module tb_fn_npu;
+  import fn_axi_pkg::*;
+  import fn_host_pkg::*;
+
+  // Register map as the interface specification gives it
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegVersion = 12'h004;
+  localparam logic [11:0] RegRunCtrl = 12'h008;
+  localparam logic [11:0] RegRunCfg = 12'h00C;
+  localparam logic [11:0] RegMaxTokens = 12'h010;
+  localparam logic [11:0] RegEosId = 12'h014;
+  localparam logic [11:0] RegHistBaseLo = 12'h018;
+  localparam logic [11:0] RegHistBaseHi = 12'h01C;
+  localparam logic [11:0] RegHistSizeLog2 = 12'h020;
+  localparam logic [11:0] RegPromptLen = 12'h024;
+  localparam logic [11:0] RegCommitted = 12'h028;
+  localparam logic [11:0] RegGenerated = 12'h02C;
+  localparam logic [11:0] RegStatus = 12'h030;
+  localparam logic [11:0] RegIrqStatus = 12'h034;
+  localparam logic [11:0] RegIrqEnable = 12'h038;
+  localparam logic [11:0] RegCtxAbort = 12'h03C;
+  localparam logic [11:0] RegPerfCtrl = 12'h040;
+  localparam logic [11:0] RegLastRestart = 12'h044;
+  localparam logic [11:0] RegCyclesLo = 12'h050;
+  localparam logic [11:0] RegAccepted = 12'h070;
+  localparam logic [11:0] RegRejected = 12'h074;
+  localparam logic [11:0] RegSquashes = 12'h078;
+  localparam logic [11:0] RegSteps = 12'h07C;
+  localparam logic [11:0] CtxBank[2] = '{12'h200, 12'h400};
+  localparam logic [11:0] CtxProgBaseLo = 12'h000;
+  localparam logic [11:0] CtxProgBaseHi = 12'h004;
+  localparam logic [11:0] CtxProgLen = 12'h008;
+  localparam logic [11:0] CtxArm = 12'h00C;
+  localparam logic [11:0] CtxLsize0 = 12'h010;
+  localparam logic [11:0] CtxKvBaseLo = 12'h020;
+  localparam logic [11:0] CtxKvCapLog2 = 12'h028;
+  localparam logic [11:0] CtxKvSeedLen = 12'h02C;
+  localparam logic [11:0] CtxKvLen = 12'h030;
+  localparam logic [11:0] CtxTbWinBase = 12'h034;
+  localparam logic [11:0] CtxTbWinLimit = 12'h038;
+  localparam logic [11:0] CtxWdogLimit = 12'h070;
+  localparam logic [11:0] CtxRetryBudget = 12'h074;
+  localparam logic [11:0] CtxFaultInfo = 12'h078;
+  localparam logic [11:0] CtxStatus = 12'h084;
+  localparam logic [11:0] CtxRotN = 12'h090;
+  localparam logic [31:0] IdValue = 32'h464E_5055;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqFault0 = 1;
+  localparam int unsigned IrqArmTaken0 = 6;
+
+  import "DPI-C" function longint fn_regs_header_offset(input string name);
+
+  localparam int unsigned DefaultWatchdog = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_limit = DefaultWatchdog;
+  int errors = 0;
+  string test_name = "regs";
+
+  // 384 MHz
+  always #1.302 clk = ~clk;
+
+  fn_lite_if lite (.clk(clk));
+  lp_rd_req_t lpr0_req;
+  lp_rd_rsp_t lpr0_rsp;
+  lp_rd_req_t lpr1_req;
+  lp_rd_rsp_t lpr1_rsp;
+  lp_wr_req_t lpw_req;
+  lp_wr_rsp_t lpw_rsp;
+  nm_rd_req_t nm_req;
+  nm_rd_rsp_t nm_rsp;
+  logic irq;
+
+  assign lite.irq = irq;
+  assign lite.rst_n = rst_n;
+
+  fn_npu u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .s_axil_req_i    (lite.req),
+      .s_axil_rsp_o    (lite.rsp),
+      .m_axi_lpr0_req_o(lpr0_req),
+      .m_axi_lpr0_rsp_i(lpr0_rsp),
+      .m_axi_lpr1_req_o(lpr1_req),
+      .m_axi_lpr1_rsp_i(lpr1_rsp),
+      .m_axi_lpw_req_o (lpw_req),
+      .m_axi_lpw_rsp_i (lpw_rsp),
+      .m_axi_nm_req_o  (nm_req),
+      .m_axi_nm_rsp_i  (nm_rsp),
+      .irq_o           (irq)
+  );
+
+  fn_lpddr_model u_lpddr (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .rd0_req_i(lpr0_req),
+      .rd0_rsp_o(lpr0_rsp),
+      .rd1_req_i(lpr1_req),
+      .rd1_rsp_o(lpr1_rsp),
+      .wr_req_i (lpw_req),
+      .wr_rsp_o (lpw_rsp)
+  );
+
+  fn_nms_model u_nms (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .rd_req_i(nm_req),
+      .rd_rsp_o(nm_rsp)
+  );
+
+  fn_host_bfm host;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("%s", what);
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog_limit) begin
+      $display("FAIL tb_fn_npu: watchdog after %0d cycles in test %s", cycle, test_name);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Every valid and ready output low, and the interrupt quiet, while reset is held
+  bit reset_outputs_checked = 1'b0;
+  function automatic bit outputs_quiet();
+    return lite.rsp.aw_ready !== 1'b1 && lite.rsp.w_ready !== 1'b1 && lite.rsp.b_valid !== 1'b1 &&
+        lite.rsp.ar_ready !== 1'b1 && lite.rsp.r_valid !== 1'b1 && lpr0_req.ar_valid !== 1'b1 &&
+        lpr0_req.r_ready !== 1'b1 && lpr1_req.ar_valid !== 1'b1 && lpr1_req.r_ready !== 1'b1 &&
+        lpw_req.aw_valid !== 1'b1 && lpw_req.w_valid !== 1'b1 && lpw_req.b_ready !== 1'b1 &&
+        nm_req.ar_valid !== 1'b1 && nm_req.r_ready !== 1'b1 && irq !== 1'b1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n && $time > 0) begin
+      #0.1;
+      if (!rst_n) begin
+        reset_outputs_checked = 1'b1;
+        if (!outputs_quiet()) begin
+          fail($sformatf({"output high during reset: lite aw_ready %b w_ready %b b_valid %b ",
+                          "ar_ready %b r_valid %b, lpr0 %b%b lpr1 %b%b lpw %b%b%b nm %b%b irq %b"},
+                         lite.rsp.aw_ready, lite.rsp.w_ready, lite.rsp.b_valid, lite.rsp.ar_ready,
+                         lite.rsp.r_valid, lpr0_req.ar_valid, lpr0_req.r_ready,
+                         lpr1_req.ar_valid, lpr1_req.r_ready, lpw_req.aw_valid, lpw_req.w_valid,
+                         lpw_req.b_ready, nm_req.ar_valid, nm_req.r_ready, irq));
+        end
+      end
+    end
+  end
+
+  // Register port handshakes stay put until taken
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ($isunknown(lite.rsp.aw_ready) || $isunknown(lite.rsp.w_ready) ||
+          $isunknown(lite.rsp.b_valid) || $isunknown(lite.rsp.ar_ready) ||
+          $isunknown(lite.rsp.r_valid) || $isunknown(irq)) begin
+        fail("register port output or interrupt unknown out of reset");
+      end
+    end
+  end
+
+  property p_hold_b;
+    @(posedge clk) disable iff (!rst_n) lite.rsp.b_valid && !lite.req.b_ready |=>
+        lite.rsp.b_valid && $stable(lite.rsp.b_resp);
+  endproperty
+  property p_hold_r;
+    @(posedge clk) disable iff (!rst_n) lite.rsp.r_valid && !lite.req.r_ready |=>
+        lite.rsp.r_valid && $stable(lite.rsp.r);
+  endproperty
+  a_hold_b :
+  assert property (p_hold_b)
+  else fail("B response dropped or changed before ready");
+  a_hold_r :
+  assert property (p_hold_r)
+  else fail("R response dropped or changed before ready");
+
+  // Register checks
+
+  task automatic check_header();
+    string names[$] = '{"ID", "VERSION", "RUN_CTRL", "RUN_CFG", "MAX_TOKENS", "EOS_ID",
+                        "HIST_BASE_LO", "HIST_BASE_HI", "HIST_SIZE_LOG2", "PROMPT_LEN",
+                        "COMMITTED", "GENERATED", "STATUS", "IRQ_STATUS", "IRQ_ENABLE",
+                        "CTX_ABORT", "PERF_CTRL", "LAST_RESTART", "CYCLES_LO", "CYCLES_HI",
+                        "MAC_BUSY_LO", "WEIGHTS_LO", "CB_READS_LO", "ACCEPTED", "REJECTED",
+                        "SQUASHES", "STEPS", "CTX0", "CTX1", "PROG_BASE_LO", "PROG_BASE_HI",
+                        "PROG_LEN", "ARM", "LSIZE0", "LSIZE3", "KV_BASE_LO", "KV_BASE_HI",
+                        "KV_CAP_LOG2", "KV_SEED_LEN", "KV_LEN", "TB_WIN_BASE", "TB_WIN_LIMIT",
+                        "BASE2_LO", "BASE7_HI", "WDOG_LIMIT", "RETRY_BUDGET", "FAULT_INFO",
+                        "FAULT_ADDR_LO", "FAULT_ADDR_HI", "CTX_STATUS", "ROT_N", "ROT_UPPER",
+                        "ROT_LOWER", "HMAT_UPPER", "HMAT_LOWER", "ID_VALUE", "VERSION_VALUE"};
+    longint spec[$] = '{'h000, 'h004, 'h008, 'h00C, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h024,
+                        'h028, 'h02C, 'h030, 'h034, 'h038, 'h03C, 'h040, 'h044, 'h050, 'h054,
+                        'h058, 'h060, 'h068, 'h070, 'h074, 'h078, 'h07C, 'h200, 'h400, 'h000,
+                        'h004, 'h008, 'h00C, 'h010, 'h01C, 'h020, 'h024, 'h028, 'h02C, 'h030,
+                        'h034, 'h038, 'h040, 'h06C, 'h070, 'h074, 'h078, 'h07C, 'h080, 'h084,
+                        'h090, 'h094, 'h098, 'h100, 'h180, 'h464E5055, 'h00010000};
+    foreach (names[i]) begin
+      longint header = fn_regs_header_offset(names[i]);
+      if (header != spec[i]) begin
+        fail($sformatf("register header gives %s = 0x%0h, specification 0x%0h", names[i],
+                       header, spec[i]));
+      end
+    end
+  endtask
+
+  task automatic check_reset_values(string when);
+    host.read_expect(RegId, IdValue, '1, RespOkay, {"ID ", when});
+    host.read_expect(RegVersion, VersionValue, '1, RespOkay, {"VERSION ", when});
+    host.read_expect(RegRunCfg, 32'h10, '1, RespOkay, {"RUN_CFG ", when});
+    host.read_expect(RegRunCtrl, 32'h0, '1, RespOkay, {"RUN_CTRL ", when});
+    host.read_expect(RegCommitted, 32'h0, '1, RespOkay, {"COMMITTED ", when});
+    host.read_expect(RegGenerated, 32'h0, '1, RespOkay, {"GENERATED ", when});
+    host.read_expect(RegStatus, 32'h0, '1, RespOkay, {"STATUS ", when});
+    host.read_expect(RegIrqStatus, 32'h0, '1, RespOkay, {"IRQ_STATUS ", when});
+    host.read_expect(RegIrqEnable, 32'h0, '1, RespOkay, {"IRQ_ENABLE ", when});
+    host.read_expect(RegCtxAbort, 32'h0, '1, RespOkay, {"CTX_ABORT ", when});
+    host.read_expect(RegCyclesLo, 32'h0, '1, RespOkay, {"CYCLES_LO ", when});
+    host.read_expect(RegAccepted, 32'h0, '1, RespOkay, {"ACCEPTED ", when});
+    host.read_expect(RegRejected, 32'h0, '1, RespOkay, {"REJECTED ", when});
+    host.read_expect(RegSquashes, 32'h0, '1, RespOkay, {"SQUASHES ", when});
+    host.read_expect(RegSteps, 32'h0, '1, RespOkay, {"STEPS ", when});
+    for (int c = 0; c < 2; c++) begin
+      host.read_expect(CtxBank[c] + CtxArm, 32'h0, 32'hF, RespOkay, {"ARM ", when});
+      host.read_expect(CtxBank[c] + CtxKvLen, 32'h0, '1, RespOkay, {"KV_LEN ", when});
+      host.read_expect(CtxBank[c] + CtxFaultInfo, 32'h0, 32'h8000_0000, RespOkay,
+                       {"FAULT_INFO valid ", when});
+      host.read_expect(CtxBank[c] + CtxStatus, 32'h0, 32'h0003_FFFF, RespOkay,
+                       {"CTX_STATUS ", when});
+    end
+  endtask
+
+  logic [11:0] unmapped[$] = '{12'h048, 12'h04C, 12'h080, 12'h100, 12'h1FC, 12'h600, 12'hFFC,
+                               12'h23C, 12'h288, 12'h28C, 12'h29C, 12'h2FC, 12'h43C, 12'h488};
+
+  task automatic test_regs();
+    logic [31:0] value;
+    bit met;
+    resp_e resp;
+
+    check_header();
+    check_reset_values("after reset");
+
+    // Global read-write registers
+    host.write_ok(RegRunCfg, 32'h0000_00A1);
+    host.read_expect(RegRunCfg, 32'h0000_00A1, 32'h0000_00F3, RespOkay, "RUN_CFG");
+    host.write_ok(RegMaxTokens, 32'hDEAD_BEEF);
+    host.read_expect(RegMaxTokens, 32'hDEAD_BEEF);
+    host.write_ok(RegEosId, 32'h0001_2345);
+    host.read_expect(RegEosId, 32'h0001_2345, 32'h0001_FFFF);
+    host.write_ok(RegHistBaseLo, 32'h1234_5670);
+    host.read_expect(RegHistBaseLo, 32'h1234_5670);
+    host.write_ok(RegHistBaseHi, 32'h0000_00AB);
+    host.read_expect(RegHistBaseHi, 32'h0000_00AB, 32'h0000_00FF);
+    host.write_ok(RegHistSizeLog2, 32'd24);
+    host.read_expect(RegHistSizeLog2, 32'd24, 32'h1F);
+    host.write_ok(RegHistSizeLog2, 32'd6);
+    host.read_expect(RegHistSizeLog2, 32'd6, 32'h1F);
+    host.write_ok(RegPromptLen, 32'd17);
+    host.read_expect(RegPromptLen, 32'd17);
+    host.write_ok(RegPerfCtrl, 32'h3);
+    host.read_expect(RegPerfCtrl, 32'h2, 32'h3, RespOkay, "PERF_CTRL clear reads 0");
+    host.write_ok(RegPerfCtrl, 32'h0);
+
+    // Write-only registers read zero
+    host.read_expect(RegRunCtrl, 32'h0);
+    host.read_expect(RegCtxAbort, 32'h0);
+
+    // Refused writes change nothing
+    host.write_expect(RegId, 32'h0, RespSlverr, '1, "read-only ID");
+    host.write_expect(RegVersion, 32'h0, RespSlverr, '1, "read-only VERSION");
+    host.write_expect(RegCommitted, 32'h5, RespSlverr, '1, "read-only COMMITTED");
+    host.write_expect(RegGenerated, 32'h5, RespSlverr, '1, "read-only GENERATED");
+    host.write_expect(RegStatus, 32'h3, RespSlverr, '1, "read-only STATUS");
+    host.write_expect(RegLastRestart, 32'h3, RespSlverr, '1, "read-only LAST_RESTART");
+    host.write_expect(RegCyclesLo, 32'h3, RespSlverr, '1, "read-only CYCLES_LO");
+    host.write_expect(RegSteps, 32'h3, RespSlverr, '1, "read-only STEPS");
+    host.write_expect(CtxBank[0] + CtxKvLen, 32'h3, RespSlverr, '1, "read-only KV_LEN");
+    host.write_expect(CtxBank[1] + CtxFaultInfo, 32'h3, RespSlverr, '1, "read-only FAULT_INFO");
+    host.write_expect(CtxBank[1] + CtxStatus, 32'h3, RespSlverr, '1, "read-only CTX_STATUS");
+    host.read_expect(RegId, IdValue);
+    host.read_expect(RegCommitted, 32'h0);
+
+    foreach (unmapped[i]) begin
+      host.write_expect(unmapped[i], 32'hFFFF_FFFF, RespSlverr, '1, "unmapped");
+      host.read_expect(unmapped[i], 32'h0, '1, RespSlverr, "unmapped");
+    end
+
+    host.write_ok(RegIrqEnable, 32'h0000_0055);
+    host.write_expect(RegIrqEnable, 32'h0000_00AA, RespSlverr, 4'b0011, "partial strobe");
+    host.write_expect(RegIrqEnable, 32'h0000_00AA, RespSlverr, 4'b0001, "partial strobe");
+    host.write_expect(RegIrqEnable, 32'h0000_00AA, RespSlverr, 4'b0000, "empty strobe");
+    host.read_expect(RegIrqEnable, 32'h0000_0055, 32'hFF, RespOkay, "after refused writes");
+
+    host.write_ok(RegRunCfg, 32'h0000_0010);
+    host.write_expect(RegRunCfg, 32'h0000_0013, RespSlverr, '1, "mode 3");
+    host.write_expect(RegRunCfg, 32'h0000_0001, RespSlverr, '1, "depth 0");
+    host.read_expect(RegRunCfg, 32'h0000_0010, 32'hF3, RespOkay, "after refused RUN_CFG");
+    host.write_expect(RegHistSizeLog2, 32'd5, RespSlverr, '1, "HIST_SIZE_LOG2 5");
+    host.write_expect(RegHistSizeLog2, 32'd25, RespSlverr, '1, "HIST_SIZE_LOG2 25");
+    host.read_expect(RegHistSizeLog2, 32'd6, 32'h1F, RespOkay, "after refused HIST_SIZE_LOG2");
+    host.write_expect(RegPromptLen, 32'd0, RespSlverr, '1, "PROMPT_LEN 0");
+    host.read_expect(RegPromptLen, 32'd17, '1, RespOkay, "after refused PROMPT_LEN");
+    for (int c = 0; c < 2; c++) begin
+      host.write_expect(CtxBank[c] + CtxKvCapLog2, 32'd5, RespSlverr, '1, "KV_CAP_LOG2 5");
+      host.write_expect(CtxBank[c] + CtxKvCapLog2, 32'd14, RespSlverr, '1, "KV_CAP_LOG2 14");
+      host.write_expect(CtxBank[c] + CtxProgLen, 32'd0, RespSlverr, '1, "PROG_LEN 0");
+      host.write_expect(CtxBank[c] + CtxProgLen, 32'd1025, RespSlverr, '1, "PROG_LEN 1025");
+    end
+
+    // Same-cycle write and read: the write goes first
+    host.write_ok(RegIrqEnable, 32'h0000_0000);
+    same_cycle_write_read(RegIrqEnable, 32'h0000_00C3, value);
+    if (value[7:0] !== 8'hC3) fail($sformatf("same-cycle read gave 0x%08h, expected 0xC3", value));
+    host.write_ok(RegIrqEnable, 32'h0000_0000);
+
+    // Arm of a layer size while idle is taken at once
+    host.write_ok(RegIrqStatus, 32'hFF);
+    host.write_ok(CtxBank[0] + CtxLsize0, 32'h0001_2345);
+    host.write_ok(CtxBank[0] + CtxArm, 32'h1);
+    host.poll(CtxBank[0] + CtxArm, 32'h1, 32'h0, 200, met);
+    if (!met) fail("arm of a layer size while idle still pending");
+    host.read_expect(CtxBank[0] + CtxLsize0, 32'h0001_2345, 32'h0003_FFFF, RespOkay, "LSIZE0");
+    host.read_expect(RegIrqStatus, 32'h1 << IrqArmTaken0, 32'hFF, RespOkay, "arm taken 0");
+    if (irq !== 1'b0) fail("interrupt raised while its enable is clear");
+    host.write_ok(RegIrqEnable, 32'h1 << IrqArmTaken0);
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b1) fail("arm-taken interrupt not raised once enabled");
+    host.write_ok(RegIrqStatus, 32'h0);
+    host.read_expect(RegIrqStatus, 32'h1 << IrqArmTaken0, 32'hFF, RespOkay, "write 0 keeps bit");
+    host.write_ok(RegIrqStatus, 32'h1 << IrqArmTaken0);
+    repeat (4) @(posedge clk);
+    host.read_expect(RegIrqStatus, 32'h0, 32'hFF, RespOkay, "after clear");
+    if (irq !== 1'b0) fail("interrupt still high after clear");
+    host.write_ok(RegIrqEnable, 32'h0);
+
+    // Shadow writes while an arm with a program is pending. The memory is made
+    // slow so the load cannot finish under the test.
+    u_lpddr.set_latency(100000, 0);
+    host.write_ok(CtxBank[1] + CtxProgBaseLo, 32'h0010_0000);
+    host.write_ok(CtxBank[1] + CtxProgBaseHi, 32'h0);
+    host.write_ok(CtxBank[1] + CtxProgLen, 32'd4);
+    host.write_ok(CtxBank[1] + CtxArm, 32'h1);
+    host.read_expect(CtxBank[1] + CtxArm, 32'h1, 32'h1, RespOkay, "pending after arm");
+    host.write_expect(CtxBank[1] + CtxLsize0, 32'h7, RespSlverr, '1, "layer write while pending");
+    host.write_expect(CtxBank[1] + CtxKvBaseLo, 32'h0, RespSlverr, '1, "step write while pending");
+    host.write_expect(CtxBank[1] + CtxProgLen, 32'd8, RespSlverr, '1, "program write while pending");
+    host.write_expect(CtxBank[1] + CtxArm, 32'h1, RespSlverr, '1, "ARM while pending");
+    host.write_expect(CtxBank[1] + CtxWdogLimit, 32'd5000, RespOkay, '1, "direct while pending");
+    host.read_expect(CtxBank[1] + CtxWdogLimit, 32'd5000);
+    host.write_expect(CtxBank[0] + CtxLsize0, 32'h7, RespOkay, '1, "other context while pending");
+    host.read_expect(CtxBank[1] + CtxArm, 32'h1, 32'h1, RespOkay, "still pending");
+  endtask
+
+  task automatic same_cycle_write_read(logic [11:0] addr, logic [31:0] data,
+                                       output logic [31:0] read_data);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    bit ar_done = 1'b0;
+    bit b_done = 1'b0;
+    bit r_done = 1'b0;
+    int waited = 0;
+    @(posedge clk);
+    lite.req.aw.addr <= addr;
+    lite.req.aw_valid <= 1'b1;
+    lite.req.w.data <= data;
+    lite.req.w.strb <= 4'hF;
+    lite.req.w_valid <= 1'b1;
+    lite.req.ar.addr <= addr;
+    lite.req.ar_valid <= 1'b1;
+    lite.req.b_ready <= 1'b1;
+    lite.req.r_ready <= 1'b1;
+    while (!(aw_done && w_done && ar_done && b_done && r_done) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+      if (lite.req.aw_valid && lite.rsp.aw_ready) begin
+        aw_done = 1'b1;
+        lite.req.aw_valid <= 1'b0;
+      end
+      if (lite.req.w_valid && lite.rsp.w_ready) begin
+        w_done = 1'b1;
+        lite.req.w_valid <= 1'b0;
+      end
+      if (lite.req.ar_valid && lite.rsp.ar_ready) begin
+        ar_done = 1'b1;
+        lite.req.ar_valid <= 1'b0;
+      end
+      if (lite.rsp.b_valid && !b_done) begin
+        b_done = 1'b1;
+        lite.req.b_ready <= 1'b0;
+        if (lite.rsp.b_resp != RespOkay) fail("same-cycle write refused");
+      end
+      if (lite.rsp.r_valid && !r_done) begin
+        r_done = 1'b1;
+        lite.req.r_ready <= 1'b0;
+        read_data = lite.rsp.r.data;
+      end
+    end
+    if (waited >= 1000) fail("same-cycle write and read not answered");
+    host.idle();
+  endtask
+
+  // Reset in mid-traffic, then a register read in the first cycle after it
+
+  task automatic background_traffic();
+    forever begin
+      host.write_ok(RegMaxTokens, $urandom);
+      host.read_expect(RegId, IdValue);
+      host.write_ok(RegIrqEnable, 32'h0000_00FF);
+    end
+  endtask
+
+  task automatic test_reset();
+    int edges;
+    bit accepted;
+    logic [31:0] data;
+    for (int round = 0; round < 4; round++) begin
+      // Traffic, with a program load in flight on the memory side
+      u_lpddr.set_latency(60, 20);
+      host.write_ok(CtxBank[0] + CtxProgBaseLo, 32'h0020_0000);
+      host.write_ok(CtxBank[0] + CtxProgLen, 32'd64);
+      host.write_ok(CtxBank[0] + CtxArm, 32'h1);
+      fork
+        background_traffic();
+      join_none
+      repeat ($urandom_range(40, 5)) @(posedge clk);
+      #($urandom_range(900, 100) / 1000.0);
+      rst_n = 1'b0;
+      disable fork;
+      host.idle();
+      repeat ($urandom_range(12, 3)) @(posedge clk);
+
+      // Release between edges with a read already presented
+      #0.4;
+      rst_n = 1'b1;
+      lite.req.ar.addr <= RegId;
+      lite.req.ar.prot <= '0;
+      lite.req.ar_valid <= 1'b1;
+      edges = 0;
+      accepted = 1'b0;
+      while (!accepted && edges < 20) begin
+        @(posedge clk);
+        edges++;
+        accepted = lite.rsp.ar_ready;
+      end
+      lite.req.ar_valid <= 1'b0;
+      if (!accepted) fail("register read after reset never accepted");
+      else if (edges != 3) begin
+        fail($sformatf("first register read after reset taken on edge %0d, expected edge 3",
+                       edges));
+      end
+      lite.req.r_ready <= 1'b1;
+      edges = 0;
+      do begin
+        @(posedge clk);
+        edges++;
+      end while (!lite.rsp.r_valid && edges < 100);
+      lite.req.r_ready <= 1'b0;
+      if (!lite.rsp.r_valid) fail("first register read after reset has no response");
+      else if (lite.rsp.r.data !== IdValue || lite.rsp.r.resp != RespOkay) begin
+        fail($sformatf("first register read after reset gave 0x%08h, %s", lite.rsp.r.data,
+                       lite.rsp.r.resp.name()));
+      end
+      check_reset_values($sformatf("after reset %0d", round));
+    end
+    if (!reset_outputs_checked) fail("outputs were never checked during reset");
+  endtask
+
+  // Decoding runs
+
+  string case_dir;
+  int unsigned expected_committed;
+  int unsigned expected_generated;
+  int unsigned run_cycles = 3_000_000;
+  logic [39:0] hist_base;
+  int unsigned hist_size_log2;
+  int unsigned spec_depth;
+  int unsigned expected_tokens[$];
+  int unsigned token_errors = 0;
+  int unsigned tokens_seen = 0;
+
+  // Value rings watched for reads of rejected entries: ctx, base, capacity, head_dim
+  typedef struct {
+    int ctx;
+    logic [39:0] base;
+    int unsigned capacity;
+    int unsigned head_dim;
+  } vring_t;
+  vring_t vrings[$];
+  bit slot_poisoned[int][int];
+
+  task automatic load_case();
+    int fd;
+    string key;
+    string path;
+    longint unsigned a;
+    longint unsigned b;
+    longint unsigned c;
+    longint unsigned d;
+    if (u_lpddr.load_image({case_dir, "/lpddr.img"}) < 0) fail("no LPDDR image");
+    if (u_nms.load_image({case_dir, "/nms.img"}) < 0) fail("no NMS image");
+    fd = $fopen({case_dir, "/expect.txt"}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", case_dir, "/expect.txt"});
+      return;
+    end
+    while ($fscanf(fd, "%s", key) == 1) begin
+      case (key)
+        "committed": void'($fscanf(fd, "%d", expected_committed));
+        "generated": void'($fscanf(fd, "%d", expected_generated));
+        "cycles": void'($fscanf(fd, "%d", run_cycles));
+        "depth": void'($fscanf(fd, "%d", spec_depth));
+        "hist": void'($fscanf(fd, "%h %d", hist_base, hist_size_log2));
+        "token": begin
+          void'($fscanf(fd, "%d", a));
+          expected_tokens.push_back(int'(a));
+        end
+        "vring": begin
+          vring_t ring;
+          void'($fscanf(fd, "%d %h %d %d", a, b, c, d));
+          ring.ctx = int'(a);
+          ring.base = b;
+          ring.capacity = c;
+          ring.head_dim = d;
+          vrings.push_back(ring);
+        end
+        default: fail({"unknown key in expect.txt: ", key});
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic apply_host_writes(string file);
+    int fd;
+    string kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+    fd = $fopen({case_dir, "/", file}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", case_dir, "/", file});
+      return;
+    end
+    while ($fscanf(fd, "%s %h %h", kind, addr, data) == 3) begin
+      if (kind == "W") host.write_ok(addr, data);
+      else fail({"unknown host action ", kind});
+    end
+    $fclose(fd);
+  endtask
+
+  // Speculative token stream against target-only decoding, as the history is written
+  typedef struct {
+    logic [39:0] addr;
+    int beats;
+    bit history;
+  } aw_seen_t;
+  aw_seen_t aw_seen[$];
+  int w_beat = 0;
+  int unsigned committed_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && lpw_req.aw_valid && lpw_rsp.aw_ready) begin
+      aw_seen_t entry;
+      entry.addr = lpw_req.aw.addr;
+      entry.beats = int'(lpw_req.aw.len) + 1;
+      entry.history = lpw_req.aw.id.client == ClientHistory;
+      aw_seen.push_back(entry);
+    end
+    if (rst_n && lpw_req.w_valid && lpw_rsp.w_ready) begin
+      if (aw_seen.size() == 0) begin
+        fail("W beat before its AW");
+      end else begin
+        automatic logic [39:0] beat_addr = aw_seen[0].addr + w_beat * 32;
+        for (int lane = 0; lane < 8; lane++) begin
+          if (lpw_req.w.strb[lane*4+:4] != 4'h0) begin
+            automatic logic [39:0] entry_addr = beat_addr + lane * 4;
+            if (aw_seen[0].history) check_history_entry(entry_addr, lpw_req.w.data[lane*32+:32]);
+            else mark_written(entry_addr);
+          end
+        end
+        w_beat++;
+        if (w_beat == aw_seen[0].beats) begin
+          w_beat = 0;
+          void'(aw_seen.pop_front());
+        end
+      end
+    end
+  end
+
+  function automatic void check_history_entry(logic [39:0] addr, logic [31:0] value);
+    longint unsigned index = (addr - hist_base) >> 2;
+    if (index < expected_tokens.size()) begin
+      tokens_seen++;
+      if (value !== expected_tokens[index]) begin
+        token_errors++;
+        fail($sformatf("history entry %0d is token %0d, target-only decoding gives %0d", index,
+                       value, expected_tokens[index]));
+      end
+    end else begin
+      fail($sformatf("history entry %0d written past the expected %0d tokens", index,
+                     expected_tokens.size()));
+    end
+    if (index > committed_seen) begin
+      poison_rejected(int'(index));
+      committed_seen = int'(index);
+    end
+  endfunction
+
+  // After a verify of depth k that commits up to entry L, positions L to
+  // Lprev + k of the target's value rings hold rejected entries.
+  function automatic void poison_rejected(int committed);
+    int verify_end = committed_seen + spec_depth;
+    foreach (vrings[r]) begin
+      if (vrings[r].ctx != 0) continue;
+      for (int p = committed; p <= verify_end; p++) slot_poisoned[r][p%vrings[r].capacity] = 1'b1;
+    end
+  endfunction
+
+  function automatic void mark_written(logic [39:0] addr);
+    foreach (vrings[r]) begin
+      if (addr >= vrings[r].base && addr < vrings[r].base + vrings[r].capacity * vrings[r].head_dim)
+          begin
+        int slot = int'((addr - vrings[r].base) / vrings[r].head_dim);
+        if (slot_poisoned[r].exists(slot)) slot_poisoned[r].delete(slot);
+      end
+    end
+  endfunction
+
+  function automatic void check_kv_read(lp_ax_t ar);
+    foreach (vrings[r]) begin
+      logic [39:0] lo = ar.addr;
+      logic [39:0] hi = ar.addr + (int'(ar.len) + 1) * 32;
+      if (hi > vrings[r].base && lo < vrings[r].base + vrings[r].capacity * vrings[r].head_dim) begin
+        for (logic [39:0] a = lo; a < hi; a += 32) begin
+          int slot;
+          if (a < vrings[r].base) continue;
+          slot = int'((a - vrings[r].base) / vrings[r].head_dim);
+          if (slot_poisoned[r].exists(slot)) begin
+            fail($sformatf("read of rejected value entry, ring %0d slot %0d at 0x%010h", r, slot,
+                           a));
+          end
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && vrings.size() != 0) begin
+      if (lpr0_req.ar_valid && lpr0_rsp.ar_ready && lpr0_req.ar.id.client == ClientData) begin
+        check_kv_read(lpr0_req.ar);
+      end
+      if (lpr1_req.ar_valid && lpr1_rsp.ar_ready && lpr1_req.ar.id.client == ClientData) begin
+        check_kv_read(lpr1_req.ar);
+      end
+    end
+  end
+
+  task automatic test_decode();
+    logic [31:0] seen;
+    logic [31:0] status;
+    bit raised;
+    bit done = 1'b0;
+    longint unsigned start;
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      fail("decoding test without +case=DIR");
+      return;
+    end
+    load_case();
+    apply_host_writes("host.txt");
+    host.write_ok(RegIrqEnable, 32'hFF);
+    host.write_ok(RegRunCtrl, 32'h1 << 0);
+    start = cycle;
+    while (!done && cycle - start < run_cycles) begin
+      host.service_irq(RegIrqStatus, int'(run_cycles), seen, raised);
+      if (!raised) break;
+      if (seen[IrqFault0] || seen[IrqFault0+1]) begin
+        fail($sformatf("fault interrupt 0x%02h in a clean run", seen));
+      end
+      if (seen[IrqDone]) done = 1'b1;
+    end
+    if (!done) begin
+      fail("run did not finish");
+      return;
+    end
+    host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
+    host.read_expect(RegGenerated, expected_generated, '1, RespOkay, "GENERATED at done");
+    host.read_expect(RegStatus, 32'h2, 32'h773, RespOkay, "STATUS at done");
+    for (int c = 0; c < 2; c++) begin
+      host.read_expect(CtxBank[c] + CtxFaultInfo, 32'h0, 32'h8000_0000, RespOkay,
+                       "no fault recorded (counters balanced at every END)");
+    end
+    if (u_lpddr.compare_image({case_dir, "/history.img"}) != 0) begin
+      fail("token history differs from target-only decoding");
+    end
+    if (tokens_seen == 0) fail("no history write seen");
+  endtask
+
+  // Main
+
+  initial begin
+    int unsigned value;
+    void'($value$plusargs("test=%s", test_name));
+    if ($value$plusargs("watchdog=%d", value)) watchdog_limit = value;
+    host = new(lite, "host");
+    host.idle();
+    u_lpddr.set_refresh(0, 0);
+    repeat (10) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    case (test_name)
+      "regs": test_regs();
+      "reset": test_reset();
+      "decode": test_decode();
+      default: fail({"unknown test ", test_name});
+    endcase
+    repeat (20) @(posedge clk);
+    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors;
+    u_lpddr.report();
+    if (errors == 0) $display("PASS tb_fn_npu");
+    else $display("FAIL tb_fn_npu: %0d errors in test %s", errors, test_name);
+    $finish;
+  end
+
+endmodule
