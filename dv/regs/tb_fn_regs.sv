@@ -234,6 +234,8 @@ module tb_fn_regs;
     read_check(bank(0, CtxKvCapLog2), 32'd6);
     read_check(bank(1, CtxTbWinLimit), 32'(TbWords));
     read_check(bank(1, CtxProgLen), 32'd1);
+    read_check(RegLastRestart, 32'd0);
+    read_check(RegSquashes, 32'd0);
 
     // Refused accesses
     read(12'h0F0, data, RespSlverr);
@@ -414,6 +416,16 @@ module tb_fn_regs;
     read(RegCyclesLo, data, RespOkay);
     check("cycles low after wrap", 64'(data), 64'd16);
     read_check(RegCyclesHi, 32'd1);
+
+    // Restart latency is kept until the next one or a clear
+    @(negedge clk_i);
+    perf.restart_valid = 1'b1;
+    perf.restart_cycles = 16'd37;
+    @(negedge clk_i);
+    perf = '0;
+    read_check(RegLastRestart, 32'd37);
+    write(RegPerfCtrl, 32'h1, RespOkay);
+    read_check(RegLastRestart, 32'd0);
 
     // Run control pulses
     fork
