@@ -268,6 +268,19 @@ module tb_fn_regs;
     write(bank(1, CtxKvSeedLen), 32'd9, RespOkay);
     check("seed length", 64'(kv_seed_len[1]), 64'd9);
 
+    // Direct registers hold across other traffic
+    write(bank(0, CtxWdogLimit), 32'h1234, RespOkay);
+    write(bank(0, CtxRetryBudget), 32'h5, RespOkay);
+    write(RegMaxTokens, 32'd77, RespOkay);
+    read_check(bank(0, CtxWdogLimit), 32'h1234);
+    read_check(bank(0, CtxRetryBudget), 32'h5);
+    read_check(bank(0, CtxWdogLimit), 32'h1234);
+    read_check(bank(1, CtxKvSeedLen), 32'd9);
+    read_check(bank(1, CtxKvSeedLen), 32'd9);
+    check("watchdog limit port", 64'(wdog_limit[0]), 64'h1234);
+    check("retry budget port", 64'(retry_budget[0]), 64'h5);
+    check("seed length port", 64'(kv_seed_len[1]), 64'd9);
+
     // Idle context: an arm without program registers applies at once
     write(bank(0, CtxLayerSize0), 32'd512, RespOkay);
     write(bank(0, CtxKvBaseLo), 32'h0010_0000, RespOkay);
@@ -419,7 +432,7 @@ module tb_fn_regs;
 
     // Restart latency is kept until the next one or a clear
     @(negedge clk_i);
-    perf.restart_valid = 1'b1;
+    perf.restart_valid  = 1'b1;
     perf.restart_cycles = 16'd37;
     @(negedge clk_i);
     perf = '0;
