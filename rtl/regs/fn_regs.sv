@@ -61,7 +61,6 @@ module fn_regs
   localparam int unsigned HistSizeLog2Max = 24;
 
   // Handshake
-  logic active_q;
   logic write_go;
   logic read_go;
   logic b_valid_q;
@@ -70,15 +69,9 @@ module fn_regs
   lite_r_t r_q;
   logic busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
-  assign busy = b_valid_q || r_valid_q || !active_q;
+  // The synchronized reset gates the readies directly, so no transfer is taken in reset
+  // and the first one is taken in the first cycle after it
+  assign busy = b_valid_q || r_valid_q || !rst_ni;
   assign write_go = s_axil_req_i.aw_valid && s_axil_req_i.w_valid && !busy;
   assign read_go = s_axil_req_i.ar_valid && !write_go && !busy;
 
@@ -203,7 +196,7 @@ module fn_regs
     case (addr)
       RegId, RegVersion, RegRunCfg, RegMaxTokens, RegEosId, RegHistBaseLo, RegHistBaseHi,
           RegHistSizeLog2, RegPromptLen, RegCommitted, RegGenerated, RegStatus, RegIrqStatus,
-          RegIrqEnable, RegPerfCtrl:
+          RegIrqEnable, RegPerfCtrl, RegRunCtrl, RegCtxAbort:
       global_read_ok = 1'b1;
       default: global_read_ok = perf_hit;
     endcase
