@@ -549,8 +549,17 @@ module tb_fn_npu;
       return;
     end
     while ($fscanf(fd, "%s %h %h", kind, addr, data) == 3) begin
-      if (kind == "W") host.write_ok(addr, data);
-      else fail({"unknown host action ", kind});
+      if (kind == "W") begin
+        host.write_ok(addr, data);
+      end else if (kind == "P") begin
+        logic [31:0] expected;
+        bit met;
+        void'($fscanf(fd, "%h", expected));
+        host.poll(addr, data, expected, 200000, met);
+        if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
+      end else begin
+        fail({"unknown host action ", kind});
+      end
     end
     $fclose(fd);
   endtask

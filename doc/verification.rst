@@ -1,0 +1,214 @@
+Verification
+============
+
+The block is checked against one transaction-level reference model in Python
+and a top-level SystemVerilog testbench that drives the real ports. Both are
+written from :doc:`interface` and :doc:`numerics` alone. Where the RTL and the
+specification disagree, the specification decides which one is fixed.
+
+Reference model
+---------------
+
+The model lives in ``dv/model`` and uses NumPy and ml-dtypes. It executes a
+step program in program order, which gives the defined result of every
+well-formed program, and it is bit-exact for the integer, tensor, vector and
+rotation paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``fn_fp.py``
+     - FP32 add and multiply with the flush and NaN rules, the compare unit,
+       the total-order max, the conversions, and the reciprocal, reciprocal
+       square root and exponential with their tables
+   * - ``fn_isa.py``
+     - 128-bit instruction encoding and decoding from the ``fn_pkg`` operand
+       structs, program images and a counter balance check
+   * - ``fn_machine.py``
+     - LPDDR and NMS as sparse byte memories, the TB, base registers, loops,
+       size operands, windows, every queued operation, the weight stream and
+       draft decompression layouts, the tensor drain order, the argmax, and
+       the rotation in exact integers and in float64
+   * - ``fn_vector.py``
+     - every vector function with its reductions
+   * - ``fn_spec.py``
+     - the run-level speculation controller: prompt steps, target-only,
+       sequential and adaptive parallel verification, commits cut by
+       MAX_TOKENS and EOS, and the draft's valid length
+   * - ``fn_decoder.py``
+     - the test decoders, their memory images and step programs, and a
+       float64 NumPy decoder used as an independent check
+   * - ``gen_case.py``
+     - writes a decoding case for the testbench into a build folder
+
+The test target has hidden size 512, 4 layers, 8 heads of 64, FFN 1,792 and a
+vocabulary of 1,024 for fast runs (4,096 is supported). Its INT4 weights are
+built from blocks of 256-entry codebooks of four weights, so the VQ draft can
+be an exact copy of the target, or a copy with a fraction of its codebook
+entries redrawn, and acceptance can be set from high to low. A second random
+decoder of the same shape gives the low-acceptance draft. The down projection
+reads a rotated input (m = 28 from a Paley Hadamard matrix, k = 6), and its
+weights are stored rotated so the decoder computes the same function. KV
+scales are static and calibrated on a float64 run.
+
+The step program is 420 instructions. Its counters balance for every queue
+pair: the last table load signals CMP once, each head's value transpose
+signals ST for its key append, and each value append signals LD for the key
+window load of the same head, so the append is ordered before the read.
+
+Model checks
+~~~~~~~~~~~~
+
+``python3 -m pytest dv/model/tests`` checks the FP rules on known IEEE cases
+(ties to even, flush on the exact value, zero signs, canonical NaN, overflow,
+conversion edges) and the table functions against float64 within the
+specification's bound of 2^-22 on 20,000 random inputs each.
+
+``gen_case.py`` runs the target-only and the speculative runs through the
+model, checks that they give the same token stream, and reports the agreement
+of the target-only tokens with the float64 decoder. A three-token prompt step
+gave the same three tokens as float64.
+
+Testbench
+---------
+
+``dv/top/tb_fn_npu.sv`` instantiates ``fn_npu`` with the LPDDR and NMS models
+and the host model. A run picks its test with ``+test=NAME``. Every run has a
+cycle watchdog and ends with ``PASS tb_fn_npu`` or ``FAIL tb_fn_npu``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Role
+   * - ``fn_lpddr_model``
+     - two read ports and one write port, sparse memory, latency of 154 cycles
+       spread by 40, write responses after 60, refresh windows without
+       responses, random backpressure on every channel (10%), SLVERR and
+       DECERR by address range or probability, responses out of order across
+       IDs with interleaved beats, writes applied at burst completion or, as
+       an option, at the B handshake, and protocol checks
+   * - ``fn_nms_model``
+     - the same for the 512-bit read-only store, latency 32 to 256 cycles, and
+       a per-word count of beats read
+   * - ``fn_host_pkg``
+     - register reads and writes with response checks, random response
+       backpressure, polling and interrupt service
+   * - ``fn_regs_dpi.c``
+     - looks register offsets up in the software header, so the testbench
+       checks the header against the specification
+
+The memory models check every burst: INCR, AxSIZE of the bus width, at most
+16 beats, aligned, within 4 KB, AxCACHE 4'b0011, AxPROT 0, no ID reused while
+outstanding on its port, at most 16 bursts outstanding, WLAST on the last beat
+only, stable payload while valid waits, and every valid and ready low during
+reset.
+
+Invariant monitors
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Monitor
+   * - The speculative token stream equals target-only decoding.
+     - Every token-history write on the write port is compared, as its W beat
+       passes, with the model's target-only stream. At done the history region
+       is compared with the expected image.
+   * - No rejected KV entry is read.
+     - History writes show each commit. Value-ring slots from the new
+       committed length to the end of the verify are marked rejected, a write
+       to a slot clears the mark, and a data-client read of a marked slot
+       fails.
+   * - Every counter is zero at END.
+     - There is no counter register, so the check is that no fault is
+       recorded (FAULT_INFO valid clear, no fault interrupt) after a clean
+       run, because a non-zero counter at END faults with cause 8.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Runs
+   * - ``tb_fn_lpddr_model``
+     - the memory models themselves: random bursts on every port with
+       backpressure, refresh and reordering against a shadow memory, SLVERR
+       ranges, the minimum latency and write application at B
+     - yes
+   * - ``tb_fn_npu_regs``
+     - header offsets against the specification, reset values, read and
+       write of every global RW register, SLVERR for unmapped addresses,
+       read-only registers, partial strobes and out-of-range values with no
+       change, write-only registers reading zero, a write and a read in one
+       cycle, an arm taken at once while idle with its interrupt and RW1C
+       clear, and SLVERR on shadow writes and ARM while a program arm is
+       pending while direct registers and the other context stay writable
+     - yes
+   * - ``tb_fn_npu_reset``
+     - four resets asserted between edges in mid-traffic, every valid, ready
+       and interrupt output low during reset, a register read presented as
+       reset is released and taken on the third rising edge, and reset values
+       afterwards
+     - yes
+   * - decode, target-only
+     - a run of the target decoder, the token stream, COMMITTED, GENERATED and
+       STATUS at done, no fault recorded
+     - waits for the datapath
+   * - decode, sequential
+     - the same with the VQ draft at depth 3, plus the rejected-entry monitor
+     - waits for the datapath
+   * - decode, parallel
+     - adaptive parallel mode with the random draft (low acceptance) and the
+       exact VQ copy (long all-accept runs that wrap a 128-slot KV ring)
+     - waits for the datapath
+   * - context abort
+     - CTX_ABORT of the draft while the target verifies, then a launch right
+       after, with the token stream unchanged and FAULT_INFO cause 13
+     - waits for the datapath
+   * - AXI error
+     - SLVERR on a draft burst while the target verifies, fault of the draft
+       alone, tokens continuing
+     - waits for the datapath
+
+Decoding tests are added to the test list once their path runs end to end.
+Their inputs are generated at test time from fixed seeds by ``gen_case.py``
+into the build folder.
+
+Cover points
+~~~~~~~~~~~~
+
+* Rejection at position 0 while the parallel draft has codebook reads and KV
+  writes in flight.
+* A register write while a layer runs, taken at the next layer marker.
+* An AXI error in one context while the other verifies.
+* All-accept runs long enough to wrap the KV ring.
+* Uneven overlap of the upper and lower rotation passes.
+* Reads and writes of one register in the same cycle.
+* A reset with a register transaction in flight.
+* Out-of-order and interleaved read beats across IDs, refresh stalls and
+  write responses out of order.
+
+Open points
+-----------
+
+The following are read from the specification as stated here, and the tests
+follow these readings:
+
+* Reset values are given only for ID, VERSION and RUN_CFG. The tests expect
+  zero for the status registers, counters, ARM, IRQ and CTX_STATUS, and do not
+  check the other read-write registers.
+* Shadow registers read back the written value once the arm has been taken.
+  What a read returns while a shadow value is dirty is not checked.
+* INT4 weights are two's complement.
+* With a scale table, the table address is taken from the ``scale`` field.
+  The test programs do not use this mode.
+* ROTATE takes n from ROT_N, and the test programs set ``length`` equal to it.
+* KVLOAD of keys streams whole 128-position tiles, so key reads past the
+  window end are allowed. The rejected-entry monitor checks value rings only.

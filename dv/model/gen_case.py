@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+"""Writes a decoding test case for the top-level testbench and checks it against float64."""
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import fn_decoder as fd  # noqa: E402
+import fn_spec  # noqa: E402
+
+HIST_BASE = 0x0800_0000
+HIST_SIZE_LOG2 = 10
+
+
+def host_writes(layouts, mode, depth, max_tokens, prompt_len):
+    writes = []
+    for layout in layouts:
+        bank = 0x200 if layout.ctx == 0 else 0x400
+        config = [
+            (0x000, layout.program & 0xFFFF_FFFF), (0x004, layout.program >> 32),
+            (0x008, len(layout.code)),
+            (0x020, layout.kv_base & 0xFFFF_FFFF), (0x024, layout.kv_base >> 32),
+            (0x028, layout.capacity_log2), (0x034, layout.tb_base), (0x038, layout.tb_limit),
+        ]
+        stream = layout.nms_base_register if layout.draft is not None \
+            else layout.lpddr_base_register
+        for number, value in ((2, stream), (3, layout.lpddr_base_register)):
+            config += [(0x040 + 8 * (number - 2), value & 0xFFFF_FFFF),
+                       (0x044 + 8 * (number - 2), value >> 32)]
+        s = layout.model.shape
+        config += [(0x090, s.ffn), (0x094, s.rot_k | (s.rot_m - 1) << 8 | 1 << 16),
+                   (0x098, s.rot_k | (s.rot_m - 1) << 8)]
+        config += [(0x100 + 4 * row, value) for row, value in
+                   enumerate(fd.hmat_rows(layout.model.hmat))]
+        writes += [("W", bank + offset, value) for offset, value in config]
+        writes += [("W", bank + 0x00C, 1), ("P", bank + 0x00C, 1, 0)]
+    writes += [("W", 0x00C, mode | depth << 4), ("W", 0x010, max_tokens),
+               ("W", 0x018, HIST_BASE), ("W", 0x01C, 0), ("W", 0x020, HIST_SIZE_LOG2),
+               ("W", 0x024, prompt_len)]
+    return writes
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("out")
+    parser.add_argument("--mode", type=int, default=1)
+    parser.add_argument("--depth", type=int, default=3)
+    parser.add_argument("--tokens", type=int, default=6, help="MAX_TOKENS")
+    parser.add_argument("--prompt", type=int, default=5)
+    parser.add_argument("--draft", default="vq", choices=["vq", "random"])
+    parser.add_argument("--perturb", type=float, default=0.0)
+    parser.add_argument("--vocab", type=int, default=1024)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    prompt = [int(t) for t in rng.integers(1, args.vocab, args.prompt)]
+    machine, target_layout, draft_layout = fd.build_pair(
+        target_seed=args.seed, draft_kind=args.draft, draft_seed=args.seed + 1, vocab=args.vocab,
+        perturb=args.perturb)
+    target = fd.step_function(machine, target_layout)
+    draft = fd.step_function(machine, draft_layout)
+
+    # The image holds the models before any step has run
+    os.makedirs(args.out, exist_ok=True)
+    for index, token in enumerate(prompt):
+        machine.lpddr.write_block(HIST_BASE + 4 * index, int(token).to_bytes(4, "little"))
+    with open(os.path.join(args.out, "lpddr.img"), "w") as handle:
+        handle.write(machine.lpddr.image(32))
+    with open(os.path.join(args.out, "nms.img"), "w") as handle:
+        handle.write(machine.nms.image(64))
+
+    reference = fn_spec.Run(target, None, prompt, mode=0, max_tokens=args.tokens)
+    expected = reference.run()
+    speculative = fn_spec.Run(target, draft, prompt, mode=args.mode, depth=args.depth,
+                              max_tokens=args.tokens)
+    streamed = speculative.run()
+
+    cache = {}
+    float_tokens = list(prompt)
+    last = fd.reference_step(target_layout.model, cache, prompt, 0, target_layout.capacity)[-1]
+    float_tokens.append(last)
+    while len(float_tokens) - len(prompt) < args.tokens:
+        position = len(float_tokens) - 1
+        float_tokens.append(fd.reference_step(target_layout.model, cache,
+                                              [float_tokens[-1]], position,
+                                              target_layout.capacity)[0])
+    generated = expected[len(prompt):]
+    agree = sum(a == b for a, b in zip(generated, float_tokens[len(prompt):]))
+    print(f"target-only tokens {generated}")
+    print(f"float64 tokens     {float_tokens[len(prompt):]}")
+    print(f"agreement with float64: {agree} of {len(generated)}")
+    print(f"speculative stream equals target-only: {streamed == expected}")
+    print(f"accepted {speculative.accepted}, rejected {speculative.rejected}, "
+          f"draft steps {len(speculative.steps[1])}, target steps {len(speculative.steps[0])}")
+
+    with open(os.path.join(args.out, "host.txt"), "w") as handle:
+        for write in host_writes((target_layout, draft_layout), args.mode, args.depth,
+                                 args.tokens, len(prompt)):
+            handle.write(" ".join(write[:1] + tuple(f"{v:x}" for v in write[1:])) + "\n")
+    with open(os.path.join(args.out, "expect.txt"), "w") as handle:
+        handle.write(f"committed {len(expected) - 1}\ngenerated {len(expected) - len(prompt)}\n")
+        handle.write(f"depth {args.depth}\nhist {HIST_BASE:x} {HIST_SIZE_LOG2}\n")
+        for token in expected:
+            handle.write(f"token {token}\n")
+        s = target_layout.model.shape
+        for layer in range(s.layers):
+            for head in range(s.heads):
+                base = target_layout.kv_base + target_layout.ring(layer, head, 1)
+                handle.write(f"vring 0 {base:x} {target_layout.capacity} {s.head_dim}\n")
+    history = fd.fm.Memory()
+    for index, token in enumerate(expected):
+        history.write_block(HIST_BASE + 4 * index, int(token).to_bytes(4, "little"))
+    with open(os.path.join(args.out, "history.img"), "w") as handle:
+        handle.write(history.image(32, [(HIST_BASE, 4 * len(expected))]))
+    with open(os.path.join(args.out, "generated"), "w") as handle:
+        handle.write(f"generated by dv/model/gen_case.py {' '.join(sys.argv[1:])}\n")
+    return 0 if streamed == expected else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
