@@ -1,0 +1,273 @@
+// Realigner of K rows.
+// The 128 slots of a K tile row start at any byte of the ring, so its four KVB words are cut from
+// five aligned source words, and those may come back in any order on either port. Source words
+// are kept in a staging RAM per port until the whole row has arrived, then read out in order and
+// shifted into place, one KVB word per cycle.
+
+`include "fn_assert.svh"
+
+module fn_dma_kv_align
+  import fn_pkg::*;
+  import fn_dma_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic                 row_free_o,
+    output logic    [KvRowW-1:0] row_id_o,
+    input  logic                 alloc_i,
+    input  kv_row_t              alloc_row_i,
+
+    input logic [NumCtx-1:0] abort_i,
+
+    input logic  [NumReadPorts-1:0]                stage_valid_i,
+    input logic  [NumReadPorts-1:0][   KvRowW-1:0] stage_row_i,
+    input logic  [NumReadPorts-1:0][KvSourceW-1:0] stage_word_i,
+    input word_t [NumReadPorts-1:0]                stage_data_i,
+
+    output logic       out_valid_o,
+    input  logic       out_ready_i,
+    output lane_beat_t out_o,
+    output logic       busy_o
+);
+
+  localparam int unsigned StageDepth = KvRows * 8;
+  localparam int unsigned StageAddrW = $clog2(StageDepth);
+  localparam int unsigned OutDepth = 4;
+
+  // Row table
+  logic [KvRows-1:0] used_d, used_q;
+  logic [KvRows-1:0] stale_d, stale_q;
+  logic [KvRows-1:0] ready_d, ready_q;
+  kv_row_t [KvRows-1:0] row_q;
+  logic [KvRows-1:0][KvSourceW-1:0] arrived_d, arrived_q;
+  logic [KvRows-1:0][KvSourceWords-1:0] from_port1_d, from_port1_q;
+
+  always_comb begin
+    row_free_o = 1'b0;
+    row_id_o   = '0;
+    for (int row = KvRows - 1; row >= 0; row--) begin
+      if (!used_q[row]) begin
+        row_free_o = 1'b1;
+        row_id_o   = KvRowW'(row);
+      end
+    end
+  end
+
+  // Staging RAMs, one per port
+  word_t [NumReadPorts-1:0] stage_read_data;
+  logic read_enable;
+  logic [StageAddrW-1:0] read_address;
+
+  for (genvar port = 0; port < NumReadPorts; port++) begin : g_stage
+    fn_ram_1r1w #(
+        .WIDTH(WordW),
+        .DEPTH(StageDepth)
+    ) u_stage (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .write_enable_i (stage_valid_i[port]),
+        .write_address_i({stage_row_i[port], stage_word_i[port]}),
+        .write_data_i   (stage_data_i[port]),
+        .read_enable_i  (read_enable),
+        .read_address_i (read_address),
+        .read_data_o    (stage_read_data[port])
+    );
+  end
+
+  // Reader: one source word per cycle from the lowest ready row
+  logic reading_d, reading_q;
+  logic [KvRowW-1:0] read_row_d, read_row_q;
+  logic [KvSourceW-1:0] read_word_d, read_word_q;
+  logic [KvRowW-1:0] pick_row;
+  logic pick_valid;
+  logic [$clog2(OutDepth+1)-1:0] out_count;
+  logic [1:0] in_flight;
+  logic credit;
+  logic last_read;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_row   = '0;
+    for (int row = KvRows - 1; row >= 0; row--) begin
+      if (ready_q[row]) begin
+        pick_valid = 1'b1;
+        pick_row   = KvRowW'(row);
+      end
+    end
+  end
+
+  assign credit = 32'(out_count) + 32'(in_flight) < OutDepth;
+  assign read_enable = reading_q && credit;
+  assign read_address = {read_row_q, read_word_q};
+  assign last_read = read_word_q == row_q[read_row_q].source_words - 1'b1;
+
+  // Read pipeline: RAM read, then shift and combine
+  typedef struct packed {
+    logic port1;
+    logic first;
+    logic last;
+    logic write;
+    logic aligned;
+    logic [4:0] shift;
+    spad_addr_t spad_addr;
+    logic [1:0] word;
+    ctx_t ctx;
+    logic [UnitW-1:0] unit;
+  } read_meta_t;
+
+  logic meta_valid_q;
+  read_meta_t meta_d, meta_q;
+  word_t held_d, held_q;
+  logic combine_valid_d, combine_valid_q;
+  lane_beat_t combine_d, combine_q;
+  word_t source;
+
+  always_comb begin
+    meta_d = '0;
+    meta_d.port1 = from_port1_q[read_row_q][read_word_q];
+    meta_d.first = read_word_q == '0;
+    meta_d.last = last_read;
+    meta_d.write = !stale_q[read_row_q];
+    meta_d.aligned = row_q[read_row_q].shift == '0;
+    meta_d.shift = row_q[read_row_q].shift;
+    meta_d.spad_addr = row_q[read_row_q].spad_addr;
+    meta_d.word = row_q[read_row_q].shift == '0 ? 2'(read_word_q) : 2'(read_word_q - 1'b1);
+    meta_d.ctx = row_q[read_row_q].ctx;
+    meta_d.unit = row_q[read_row_q].unit;
+  end
+
+  assign source = meta_q.port1 ? stage_read_data[1] : stage_read_data[0];
+
+  // Each KVB word takes the top of one source word and the bottom of the next
+  always_comb begin
+    word_t pair;
+    pair = WordW'({source, held_q} >> {meta_q.shift, 3'd0});
+    held_d = meta_valid_q ? source : held_q;
+    combine_valid_d = meta_valid_q && (meta_q.aligned || !meta_q.first);
+    combine_d = '0;
+    combine_d.req.write = 1'b1;
+    combine_d.req.addr = dest_add(meta_q.spad_addr, DestKvb, 16'(meta_q.word));
+    combine_d.req.wdata = meta_q.aligned ? source : pair;
+    combine_d.write = meta_q.write;
+    combine_d.done = meta_q.last;
+    combine_d.ctx = meta_q.ctx;
+    combine_d.unit = meta_q.unit;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_valid_q <= 1'b0;
+      combine_valid_q <= 1'b0;
+    end else begin
+      meta_valid_q <= read_enable;
+      combine_valid_q <= combine_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    meta_q <= meta_d;
+    held_q <= held_d;
+    combine_q <= combine_d;
+  end
+
+  assign in_flight = 2'(meta_valid_q) + 2'(combine_valid_q);
+
+  fn_fifo #(
+      .WIDTH($bits(lane_beat_t)),
+      .DEPTH(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (combine_valid_q),
+      .in_ready_o (),
+      .in_data_i  (combine_q),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o),
+      .count_o    (out_count)
+  );
+
+  // Row table and reader state
+  always_comb begin
+    used_d = used_q;
+    stale_d = stale_q;
+    ready_d = ready_q;
+    arrived_d = arrived_q;
+    from_port1_d = from_port1_q;
+    reading_d = reading_q;
+    read_row_d = read_row_q;
+    read_word_d = read_word_q;
+
+    for (int port = 0; port < NumReadPorts; port++) begin
+      if (stage_valid_i[port]) begin
+        arrived_d[stage_row_i[port]] = arrived_d[stage_row_i[port]] + 1'b1;
+        from_port1_d[stage_row_i[port]][stage_word_i[port]] = port == 1;
+      end
+    end
+    for (int row = 0; row < KvRows; row++) begin
+      if (used_q[row] && !ready_q[row] && arrived_d[row] == row_q[row].source_words &&
+          !(reading_q && read_row_q == KvRowW'(row)))
+        ready_d[row] = 1'b1;
+      if (used_q[row] && abort_i[row_q[row].ctx]) stale_d[row] = 1'b1;
+    end
+
+    if (read_enable) begin
+      read_word_d = read_word_q + 1'b1;
+      if (last_read) begin
+        reading_d = 1'b0;
+        used_d[read_row_q] = 1'b0;
+      end
+    end
+    if (!reading_q && pick_valid) begin
+      reading_d = 1'b1;
+      read_row_d = pick_row;
+      read_word_d = '0;
+      ready_d[pick_row] = 1'b0;
+    end
+
+    if (alloc_i) begin
+      used_d[row_id_o] = 1'b1;
+      stale_d[row_id_o] = 1'b0;
+      ready_d[row_id_o] = 1'b0;
+      arrived_d[row_id_o] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+      stale_q <= '0;
+      ready_q <= '0;
+      arrived_q <= '0;
+      reading_q <= 1'b0;
+      read_row_q <= '0;
+      read_word_q <= '0;
+    end else begin
+      used_q <= used_d;
+      stale_q <= stale_d;
+      ready_q <= ready_d;
+      arrived_q <= arrived_d;
+      reading_q <= reading_d;
+      read_row_q <= read_row_d;
+      read_word_q <= read_word_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    from_port1_q <= from_port1_d;
+    if (alloc_i) row_q[row_id_o] <= alloc_row_i;
+  end
+
+  assign busy_o = used_q != '0 || meta_valid_q || combine_valid_q || out_valid_o;
+
+  // Checks
+  `FN_ASSERT(stage_into_used_row_a, stage_valid_i[0] |-> used_q[stage_row_i[0]])
+  `FN_ASSERT(stage_into_used_row1_a, stage_valid_i[1] |-> used_q[stage_row_i[1]])
+  `FN_ASSERT(stage_word_range_a, stage_valid_i[0] |-> stage_word_i[0] < KvSourceW'(KvSourceWords))
+  `FN_ASSERT(no_extra_words_a, arrived_q[read_row_q] <= KvSourceW'(KvSourceWords))
+  `FN_ASSERT(alloc_needs_free_row_a, alloc_i |-> row_free_o)
+  `FN_ASSERT(out_never_full_a, combine_valid_q |-> out_count < ($clog2(OutDepth + 1))'(OutDepth))
+  `FN_COVER(unaligned_row_c, combine_valid_q && !meta_q.aligned)
+
+endmodule

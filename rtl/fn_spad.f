@@ -1,0 +1,2 @@
++incdir+rtl/common
+rtl/spad/fn_spad.sv
