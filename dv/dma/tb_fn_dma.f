@@ -1,0 +1,5 @@
++incdir+rtl/common
+-f rtl/fn_dma.f
+-f rtl/fn_spad.f
+dv/common/fn_lpddr_model.sv
+dv/dma/tb_fn_dma.sv

@@ -1,0 +1,998 @@
+// DMA and scratchpad testbench against the LPDDR model, with expected values from the move rules
+`timescale 1ns / 1ps
+
+module tb_fn_dma;
+  import fn_pkg::*;
+  import fn_regs_pkg::*;
+  import fn_axi_pkg::*;
+
+  localparam longint WatchdogCycles = 600000;
+  localparam int MaxReports = 30;
+  localparam int NumRings = 3;
+  localparam int RingWb = 0;
+  localparam int ConsumerDepth = 3;
+  localparam int StreamWords = 65536;
+  localparam real MinBytesPerCycle = 57.0;
+  localparam ext_addr_t StreamBase = 40'h01_0000_0000;
+  localparam ext_addr_t LoadBase = 40'h00_2000_0000;
+  localparam ext_addr_t StoreBase = 40'h00_3000_0000;
+  localparam ext_addr_t KvBase = 40'h00_4000_0000;
+  localparam ext_addr_t ProgBase = 40'h00_5000_0000;
+  localparam ext_addr_t HistBase = 40'h00_6000_0000;
+  localparam ext_addr_t ErrorBase = 40'h00_7000_0000;
+  localparam spad_addr_t ScratchBase = 16'h7800;
+  localparam int KvTileSlots = 128;
+
+  typedef struct {
+    word_t data;
+    logic [WordBytes-1:0] mask;
+  } expect_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  initial #0.5 rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  longint checks = 0;
+
+  always #1.3 clk = ~clk;
+  always @(posedge clk) cycle++;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MaxReports) $error("%s", message);
+  endfunction
+
+  // Design under test
+  lp_rd_req_t lpr0_req, lpr1_req;
+  lp_rd_rsp_t lpr0_rsp, lpr1_rsp;
+  lp_wr_req_t lpw_req;
+  lp_wr_rsp_t lpw_rsp;
+  ctx_cfg_t [NumCtx-1:0] ctx_cfg;
+  step_t [NumCtx-1:0] step;
+  epoch_t [NumCtx-1:0] epoch;
+  logic [NumCtx-1:0] abort, wr_busy, rd_busy;
+  logic [NumCtx-1:0] ld_valid, ld_ready, ld_cpl_valid, st_valid, st_ready, st_cpl_valid;
+  cmd_t [NumCtx-1:0] ld_cmd, st_cmd;
+  cpl_t [NumCtx-1:0] ld_cpl, st_cpl;
+  logic prog_valid, prog_ready, prog_data_valid;
+  prog_rd_req_t prog_req;
+  prog_data_t   prog_data;
+  logic hist_valid, hist_ready, hist_rsp_valid;
+  hist_req_t hist_req;
+  hist_rsp_t hist_rsp;
+  ring_ptr_t wb_landed, wb_release;
+  ring_ptr_t [NumCtx-1:0] kvb_landed, kvb_release;
+  logic [NumCtx-1:0] ring_reset;
+  logic fault_valid, stale_error;
+  fault_t fault;
+
+  logic [NumSpadLanes-1:0] lane_valid, lane_ready, rsp_valid;
+  spad_req_t [NumSpadLanes-1:0] lane_req;
+  spad_rsp_t [NumSpadLanes-1:0] rsp;
+  logic tb_valid[NumSpadLanes];
+  spad_req_t tb_req[NumSpadLanes];
+
+  fn_dma u_dma (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .m_axi_lpr0_req_o   (lpr0_req),
+      .m_axi_lpr0_rsp_i   (lpr0_rsp),
+      .m_axi_lpr1_req_o   (lpr1_req),
+      .m_axi_lpr1_rsp_i   (lpr1_rsp),
+      .m_axi_lpw_req_o    (lpw_req),
+      .m_axi_lpw_rsp_i    (lpw_rsp),
+      .ctx_cfg_i          (ctx_cfg),
+      .step_i             (step),
+      .epoch_i            (epoch),
+      .abort_i            (abort),
+      .wr_busy_o          (wr_busy),
+      .rd_busy_o          (rd_busy),
+      .ld_cmd_valid_i     (ld_valid),
+      .ld_cmd_ready_o     (ld_ready),
+      .ld_cmd_i           (ld_cmd),
+      .ld_cpl_valid_o     (ld_cpl_valid),
+      .ld_cpl_o           (ld_cpl),
+      .st_cmd_valid_i     (st_valid),
+      .st_cmd_ready_o     (st_ready),
+      .st_cmd_i           (st_cmd),
+      .st_cpl_valid_o     (st_cpl_valid),
+      .st_cpl_o           (st_cpl),
+      .prog_rd_valid_i    (prog_valid),
+      .prog_rd_ready_o    (prog_ready),
+      .prog_rd_i          (prog_req),
+      .prog_data_valid_o  (prog_data_valid),
+      .prog_data_o        (prog_data),
+      .hist_req_valid_i   (hist_valid),
+      .hist_req_ready_o   (hist_ready),
+      .hist_req_i         (hist_req),
+      .hist_rsp_valid_o   (hist_rsp_valid),
+      .hist_rsp_o         (hist_rsp),
+      .wb_landed_o        (wb_landed),
+      .wb_release_i       (wb_release),
+      .kvb_landed_o       (kvb_landed),
+      .kvb_release_i      (kvb_release),
+      .ring_reset_i       (ring_reset),
+      .spad_wr_valid_o    (lane_valid[1:0]),
+      .spad_wr_ready_i    (lane_ready[1:0]),
+      .spad_wr_o          (lane_req[1:0]),
+      .spad_rd_valid_o    (lane_valid[LaneDmaRead]),
+      .spad_rd_ready_i    (lane_ready[LaneDmaRead]),
+      .spad_rd_o          (lane_req[LaneDmaRead]),
+      .spad_rd_rsp_valid_i(rsp_valid[LaneDmaRead]),
+      .spad_rd_rsp_i      (rsp[LaneDmaRead]),
+      .fault_valid_o      (fault_valid),
+      .fault_o            (fault),
+      .stale_error_o      (stale_error)
+  );
+
+  for (genvar lane = LaneDraftWrite0; lane < NumSpadLanes; lane++) begin : g_tb_lane
+    assign lane_valid[lane] = tb_valid[lane];
+    assign lane_req[lane]   = tb_req[lane];
+  end
+
+  fn_spad u_spad (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(lane_valid),
+      .req_ready_o(lane_ready),
+      .req_i      (lane_req),
+      .rsp_valid_o(rsp_valid),
+      .rsp_o      (rsp)
+  );
+
+  fn_lpddr_model #(
+      .Name("lpddr")
+  ) u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .rd0_req_i(lpr0_req),
+      .rd0_rsp_o(lpr0_rsp),
+      .rd1_req_i(lpr1_req),
+      .rd1_rsp_o(lpr1_rsp),
+      .wr_req_i (lpw_req),
+      .wr_rsp_o (lpw_rsp)
+  );
+
+  // Completions, faults and stale errors
+  int ld_done[NumCtx], st_done[NumCtx], stale_errors = 0;
+  fault_t faults[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ld_cpl_valid[c]) begin
+          if (ld_cpl[c].ctx != 1'(c) || ld_cpl[c].epoch != epoch[c]) begin
+            fail($sformatf(
+                 "ctx %0d: LD completion of epoch %0d in epoch %0d", c, ld_cpl[c].epoch, epoch[c]));
+          end
+          ld_done[c]++;
+        end
+        if (st_cpl_valid[c]) begin
+          if (st_cpl[c].ctx != 1'(c) || st_cpl[c].epoch != epoch[c]) begin
+            fail($sformatf(
+                 "ctx %0d: ST completion of epoch %0d in epoch %0d", c, st_cpl[c].epoch, epoch[c]));
+          end
+          st_done[c]++;
+        end
+      end
+      if (fault_valid) faults.push_back(fault);
+      if (stale_error) stale_errors++;
+    end
+  end
+
+  // Nothing is offered or taken in reset
+  always @(posedge clk) begin
+    if (!rst_n && (ld_ready !== '0 || st_ready !== '0 || prog_ready !== 1'b0 ||
+                   hist_ready !== 1'b0 || lane_valid[2:0] !== '0 || lane_ready !== '0 ||
+                   rsp_valid !== '0 || prog_data_valid !== 1'b0 || hist_rsp_valid !== 1'b0 ||
+                   ld_cpl_valid !== '0 || st_cpl_valid !== '0 || fault_valid !== 1'b0)) begin
+      fail("valid or ready output high in reset");
+    end
+  end
+
+  // Ring consumers: read behind the landed watermark, check, release whole halves
+  expect_t ring_expect[NumRings][longint];
+  longint ring_pushed[NumRings], ring_next[NumRings], ring_checked[NumRings];
+  bit ring_done_at[NumRings][longint];
+  bit ring_enable[NumRings];
+  longint consumer_ptr[NumSpadLanes];
+  longint consumer_queue[NumSpadLanes][$];
+  int ring_lanes[NumRings][$] = '{
+      '{LaneTensorW0, LaneTensorW1, LaneTensorW2, LaneTensorW3},
+      '{LaneVecRead1},
+      '{LaneVecRead2}
+  };
+
+  function automatic longint ring_size(int ring);
+    return ring == RingWb ? WbWords : KvbCtxWords;
+  endfunction
+
+  function automatic spad_addr_t ring_addr(int ring, longint ptr);
+    spad_addr_t base = ring == RingWb ? SpadWbBase : SpadKvbBase + spad_addr_t'((ring - 1) * KvbCtxWords);
+    return base + spad_addr_t'(ptr % ring_size(ring));
+  endfunction
+
+  function automatic longint ring_landed(int ring);
+    return ring == RingWb ? longint'(wb_landed) : longint'(kvb_landed[ring-1]);
+  endfunction
+
+  function automatic bit word_matches(word_t seen, expect_t expected);
+    for (int b = 0; b < WordBytes; b++) begin
+      if (expected.mask[b] && seen[8*b+:8] !== expected.data[8*b+:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int ring = 0; ring < NumRings; ring++) begin
+        for (int i = 0; i < ring_lanes[ring].size(); i++) begin
+          consumer_queue[ring_lanes[ring][i]].delete();
+          tb_valid[ring_lanes[ring][i]] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int ring = 0; ring < NumRings; ring++) begin
+        for (int i = 0; i < ring_lanes[ring].size(); i++) begin
+          automatic int lane = ring_lanes[ring][i];
+          if (rsp_valid[lane]) begin
+            automatic longint ptr = consumer_queue[lane].pop_front();
+            if (!ring_expect[ring].exists(ptr)) begin
+              fail($sformatf("ring %0d: word %0d read with nothing expected", ring, ptr));
+            end else if (!word_matches(rsp[lane].rdata, ring_expect[ring][ptr])) begin
+              fail($sformatf(
+                   "ring %0d word %0d: %h, expected %h",
+                   ring,
+                   ptr,
+                   rsp[lane].rdata,
+                   ring_expect[ring][ptr].data
+                   ));
+            end
+            ring_expect[ring].delete(ptr);
+            checks++;
+            ring_done_at[ring][ptr] = 1'b1;
+            while (ring_done_at[ring].exists(
+                ring_checked[ring]
+            )) begin
+              ring_done_at[ring].delete(ring_checked[ring]);
+              ring_checked[ring]++;
+            end
+          end
+          if (tb_valid[lane] && lane_ready[lane]) begin
+            consumer_queue[lane].push_back(consumer_ptr[lane]);
+            tb_valid[lane] <= 1'b0;
+          end
+          if ((!tb_valid[lane] || lane_ready[lane]) && ring_enable[ring] &&
+              consumer_queue[lane].size() + 1 < ConsumerDepth &&
+              ring_next[ring] < ring_landed(
+                  ring
+              ) && ring_next[ring] < ring_pushed[ring]) begin
+            consumer_ptr[lane] = ring_next[ring];
+            ring_next[ring]++;
+            tb_valid[lane] <= 1'b1;
+            tb_req[lane]   <= '{write: 1'b0, addr: ring_addr(ring, consumer_ptr[lane]), wdata: '0};
+          end
+        end
+      end
+      wb_release <= ring_ptr_t'((ring_checked[RingWb] / (WbWords / 2)) * (WbWords / 2));
+      for (int c = 0; c < NumCtx; c++) begin
+        kvb_release[c] <= ring_ptr_t'((ring_checked[c+1] / (KvbCtxWords / 2)) * (KvbCtxWords / 2));
+      end
+    end
+  end
+
+  // Step start of a context: its rings restart at zero once drained
+  task automatic ring_restart(int c);
+    int rings[$];
+    rings = c == 0 ? '{RingWb, 1} : '{2};
+    foreach (rings[i]) wait (ring_checked[rings[i]] == ring_pushed[rings[i]]);
+    @(negedge clk);
+    ring_reset[c] = 1'b1;
+    foreach (rings[i]) ring_enable[rings[i]] = 1'b0;
+    @(negedge clk);
+    ring_reset[c] = 1'b0;
+    foreach (rings[i]) begin
+      ring_pushed[rings[i]] = 0;
+      ring_next[rings[i]] = 0;
+      ring_checked[rings[i]] = 0;
+      ring_expect[rings[i]].delete();
+      ring_done_at[rings[i]].delete();
+      ring_enable[rings[i]] = 1'b1;
+    end
+  endtask
+
+  function automatic void ring_push(int ring, word_t data, logic [WordBytes-1:0] mask = '1);
+    ring_expect[ring][ring_pushed[ring]] = '{data: data, mask: mask};
+    ring_pushed[ring]++;
+  endfunction
+
+  // Scratchpad access through a lane of the testbench
+  semaphore check_lane = new(1);
+  semaphore write_lane = new(1);
+
+  task automatic spad_read(spad_addr_t addr, output word_t data);
+    check_lane.get();
+    @(negedge clk);
+    tb_valid[LaneVecRead0] = 1'b1;
+    tb_req[LaneVecRead0]   = '{write: 1'b0, addr: addr, wdata: '0};
+    do @(posedge clk); while (!lane_ready[LaneVecRead0]);
+    @(negedge clk);
+    tb_valid[LaneVecRead0] = 1'b0;
+    while (!rsp_valid[LaneVecRead0]) @(negedge clk);
+    data = rsp[LaneVecRead0].rdata;
+    check_lane.put();
+  endtask
+
+  task automatic spad_write(spad_addr_t addr, word_t data);
+    write_lane.get();
+    @(negedge clk);
+    tb_valid[LaneVecWrite1] = 1'b1;
+    tb_req[LaneVecWrite1]   = '{write: 1'b1, addr: addr, wdata: data};
+    do @(posedge clk); while (!lane_ready[LaneVecWrite1]);
+    @(negedge clk);
+    tb_valid[LaneVecWrite1] = 1'b0;
+    write_lane.put();
+  endtask
+
+  task automatic check_spad(spad_addr_t addr, word_t expected, string what);
+    word_t seen;
+    spad_read(addr, seen);
+    checks++;
+    if (seen !== expected) begin
+      fail($sformatf("%s: scratchpad word 0x%04h is %h, expected %h", what, addr, seen, expected));
+    end
+  endtask
+
+  function automatic word_t random_word();
+    word_t word;
+    for (int i = 0; i < WordW / 32; i++) word[32*i+:32] = $urandom();
+    return word;
+  endfunction
+
+  // Background traffic on other lanes: reads anywhere, writes to a scratch area of the TB
+  bit noise = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tb_valid[LaneRotRead0]  <= 1'b0;
+      tb_valid[LaneRotWrite0] <= 1'b0;
+      tb_valid[LaneTensorAct] <= 1'b0;
+    end else begin
+      if (!tb_valid[LaneRotRead0] || lane_ready[LaneRotRead0]) begin
+        tb_valid[LaneRotRead0] <= noise && $urandom_range(0, 3) == 0;
+        tb_req[LaneRotRead0] <= '{
+            write: 1'b0,
+            addr: spad_addr_t'($urandom_range(0, TbWords - 1)),
+            wdata: '0
+        };
+      end
+      if (!tb_valid[LaneRotWrite0] || lane_ready[LaneRotWrite0]) begin
+        tb_valid[LaneRotWrite0] <= noise && $urandom_range(0, 3) == 0;
+        tb_req[LaneRotWrite0] <= '{
+            write: 1'b1,
+            addr: ScratchBase + spad_addr_t'($urandom_range(0, 2047)),
+            wdata: random_word()
+        };
+      end
+      if (!tb_valid[LaneTensorAct] || lane_ready[LaneTensorAct]) begin
+        tb_valid[LaneTensorAct] <= noise && $urandom_range(0, 3) == 0;
+        tb_req[LaneTensorAct] <= '{
+            write: 1'b0,
+            addr: SpadWbBase + spad_addr_t'($urandom_range(0, 24575)),
+            wdata: '0
+        };
+      end
+    end
+  end
+
+  // Command handshakes, with a random gap before each
+  task automatic send_ld(int c, cmd_t cmd);
+    repeat ($urandom_range(0, 3)) @(negedge clk);
+    @(negedge clk);
+    ld_valid[c] = 1'b1;
+    ld_cmd[c]   = cmd;
+    do @(posedge clk); while (!ld_ready[c]);
+    @(negedge clk);
+    ld_valid[c] = 1'b0;
+  endtask
+
+  task automatic send_st(int c, cmd_t cmd);
+    repeat ($urandom_range(0, 3)) @(negedge clk);
+    @(negedge clk);
+    st_valid[c] = 1'b1;
+    st_cmd[c]   = cmd;
+    do @(posedge clk); while (!st_ready[c]);
+    @(negedge clk);
+    st_valid[c] = 1'b0;
+  endtask
+
+  function automatic cmd_t make_cmd(int c, opcode_e opcode, logic [OperandW-1:0] operands,
+                                    ext_addr_t ext);
+    cmd_t cmd = '0;
+    cmd.ctx = 1'(c);
+    cmd.epoch = epoch[c];
+    cmd.opcode = opcode;
+    cmd.operands = operands;
+    cmd.ext_addr = ext;
+    return cmd;
+  endfunction
+
+  function automatic cmd_t make_move(int c, opcode_e opcode, ext_addr_t ext, int tb, int row_words,
+                                     int rows, int ext_stride, int tb_stride);
+    move_ops_t ops = '0;
+    ops.tb_addr = tb_addr_t'(tb);
+    ops.row_words = 12'(row_words);
+    ops.rows = 12'(rows);
+    ops.ext_stride = 24'(ext_stride);
+    ops.tb_stride = tb_addr_t'(tb_stride);
+    return make_cmd(c, opcode, OperandW'(ops), ext);
+  endfunction
+
+  task automatic set_step(int c, int tokens, int position, int floor_pos, int cap_log2);
+    step[c].tokens = 4'(tokens);
+    step[c].position = pos_t'(position);
+    step[c].floor = pos_t'(floor_pos);
+    for (int i = 0; i < TokenLanes; i++) step[c].token_ids[i] = token_t'($urandom_range(0, 4095));
+    ctx_cfg[c].kv_cap_log2 = 4'(cap_log2);
+  endtask
+
+  // LOAD2D and its check
+  task automatic test_load2d(int c, ext_addr_t ext, int tb, int row_words, int rows, int ext_stride,
+                             int tb_stride);
+    int count_before = ld_done[c];
+    send_ld(c, make_move(c, OpLoad2d, ext, tb, row_words, rows, ext_stride, tb_stride));
+    wait (ld_done[c] == count_before + 1);
+    for (int r = 0; r < rows; r++) begin
+      for (int w = 0; w < row_words; w++) begin
+        check_spad(spad_addr_t'((tb + r * tb_stride + w) % TbWords), u_mem.read_word(
+                   ext + r * ext_stride + 32 * w), $sformatf("LOAD2D ctx %0d", c));
+      end
+    end
+  endtask
+
+  // GATHER by token id or by position
+  task automatic test_gather(int c, ext_addr_t ext, int tb, int row_words, int tb_stride,
+                             gather_index_e index, int pitch_log2);
+    gather_ops_t ops = '0;
+    int count_before = ld_done[c];
+    ops.tb_addr = tb_addr_t'(tb);
+    ops.row_words = 12'(row_words);
+    ops.tb_stride = tb_addr_t'(tb_stride);
+    ops.index = index;
+    ops.pitch_log2 = 5'(pitch_log2);
+    send_ld(c, make_cmd(c, OpGather, OperandW'(ops), ext));
+    wait (ld_done[c] == count_before + 1);
+    for (int i = 0; i < step[c].tokens; i++) begin
+      longint idx = index == GatherByToken ? longint'(step[c].token_ids[i]) :
+          longint'(step[c].position) + i;
+      for (int w = 0; w < row_words; w++) begin
+        check_spad(spad_addr_t'(tb + i * tb_stride + w), u_mem.read_word(
+                   ext + (idx << pitch_log2) + 32 * w), $sformatf("GATHER ctx %0d lane %0d", c, i));
+      end
+    end
+  endtask
+
+  // WLOAD into the WB ring, returning the cycles it took
+  task automatic test_wload(ext_addr_t ext, int words, output longint cycles);
+    weight_load_ops_t ops = '0;
+    int count_before = ld_done[0];
+    longint start;
+    ops.words = 24'(words);
+    for (int k = 0; k < words; k++) ring_push(RingWb, u_mem.read_word(ext + 32 * k));
+    start = cycle;
+    send_ld(0, make_cmd(0, OpWeightLoad, OperandW'(ops), ext));
+    wait (ld_done[0] == count_before + 1);
+    cycles = cycle - start;
+    wait (ring_checked[RingWb] == ring_pushed[RingWb]);
+  endtask
+
+  // KV window of the step
+  function automatic void kv_window(int c, output longint first, output longint last);
+    longint cap = longint'(1) << ctx_cfg[c].kv_cap_log2;
+    longint low = longint'(step[c].position) - (cap - KvSpareSlots) + 1;
+    first = low < longint'(step[c].floor) ? longint'(step[c].floor) : low;
+    last  = longint'(step[c].position) + step[c].tokens;
+  endfunction
+
+  task automatic test_kvload(int c, kv_kind_e kind, int head_dim, ext_addr_t ext);
+    kv_load_ops_t ops = '0;
+    int count_before = ld_done[c];
+    longint first, last, cap, tiles;
+    int ring = c + 1;
+    ops.kind = kind;
+    ops.head_dim = 8'(head_dim);
+    cap = longint'(1) << ctx_cfg[c].kv_cap_log2;
+    kv_window(c, first, last);
+    if (kind == KvValues) begin
+      for (longint p = first; p < last; p++) begin
+        for (int j = 0; j < head_dim / 32; j++) begin
+          ring_push(ring, u_mem.read_word(ext + (p % cap) * head_dim + 32 * j));
+        end
+      end
+    end else begin
+      tiles = (last - first + KvTileSlots - 1) / KvTileSlots;
+      for (longint t = 0; t < tiles; t++) begin
+        for (int d = 0; d < head_dim; d++) begin
+          for (int j = 0; j < 4; j++) begin
+            word_t data = '0;
+            logic [WordBytes-1:0] mask = '0;
+            for (int b = 0; b < WordBytes; b++) begin
+              longint p = first + KvTileSlots * t + 32 * j + b;
+              if (p < last) begin
+                data[8*b+:8] = u_mem.read_byte(ext + d * cap + (p % cap));
+                mask[b] = 1'b1;
+              end
+            end
+            ring_push(ring, data, mask);
+          end
+        end
+      end
+    end
+    send_ld(c, make_cmd(c, OpKvLoad, OperandW'(ops), ext));
+    wait (ld_done[c] == count_before + 1);
+    wait (ring_checked[ring] == ring_pushed[ring]);
+  endtask
+
+  // Stores: TB source words, then the LPDDR image expected after the store
+  task automatic fill_tb(int tb, int words, ref word_t image[int]);
+    for (int w = 0; w < words; w++) begin
+      word_t data = random_word();
+      image[tb+w] = data;
+      spad_write(spad_addr_t'(tb + w), data);
+    end
+  endtask
+
+  task automatic check_memory(ref logic [7:0] expected[ext_addr_t], input string what);
+    foreach (expected[addr]) begin
+      checks++;
+      if (u_mem.read_byte(addr) !== expected[addr]) begin
+        fail($sformatf(
+             "%s: LPDDR byte 0x%010h is %h, expected %h",
+             what,
+             addr,
+             u_mem.read_byte(
+                 addr
+             ),
+             expected[addr]
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_store2d(int c, ext_addr_t ext, int tb, int row_words, int rows,
+                              int ext_stride, int tb_stride);
+    word_t image[int];
+    logic [7:0] expected[ext_addr_t];
+    int count_before = st_done[c];
+    for (int r = 0; r < rows; r++) fill_tb(tb + r * tb_stride, row_words, image);
+    for (int r = 0; r < rows; r++) begin
+      for (int w = 0; w < row_words; w++) begin
+        for (int b = 0; b < WordBytes; b++) begin
+          expected[ext+r*ext_stride+32*w+b] = image[tb+r*tb_stride+w][8*b+:8];
+        end
+      end
+    end
+    send_st(c, make_move(c, OpStore2d, ext, tb, row_words, rows, ext_stride, tb_stride));
+    wait (st_done[c] == count_before + 1);
+    check_memory(expected, $sformatf("STORE2D ctx %0d", c));
+  endtask
+
+  task automatic test_kvappend(int c, kv_kind_e kind, int head_dim, ext_addr_t ext, int tb);
+    kv_append_ops_t ops = '0;
+    word_t image[int];
+    logic [7:0] expected[ext_addr_t];
+    int count_before = st_done[c];
+    longint cap = longint'(1) << ctx_cfg[c].kv_cap_log2;
+    int n = step[c].tokens;
+    ops.kind = kind;
+    ops.head_dim = 8'(head_dim);
+    ops.tb_addr = tb_addr_t'(tb);
+    if (kind == KvKeys) begin
+      fill_tb(tb, head_dim / 4, image);
+      for (int d = 0; d < head_dim; d++) begin
+        // Bytes of the channel row's word that the append must leave alone
+        for (int b = 0; b < WordBytes; b++) begin
+          ext_addr_t addr = ext + d * cap + ((step[c].position % cap) & ~31) + b;
+          expected[addr] = u_mem.read_byte(addr);
+        end
+        for (int i = 0; i < TokenLanes; i++) begin
+          ext_addr_t addr = ext + d * cap + ((longint'(step[c].position) + i) % cap);
+          if (i < n) expected[addr] = image[tb+d/4][8*(8*(d%4)+i)+:8];
+          else if (!expected.exists(addr)) expected[addr] = u_mem.read_byte(addr);
+        end
+      end
+    end else begin
+      fill_tb(tb, n * head_dim / 32, image);
+      for (int i = 0; i < n; i++) begin
+        for (int b = 0; b < head_dim; b++) begin
+          expected[ext+((longint'(step[c].position)+i)%cap)*head_dim+b] =
+              image[tb+i*head_dim/32+b/32][8*(b%32)+:8];
+        end
+      end
+    end
+    send_st(c, make_cmd(c, OpKvAppend, OperandW'(ops), ext));
+    wait (st_done[c] == count_before + 1);
+    check_memory(expected, $sformatf("KVAPPEND ctx %0d", c));
+  endtask
+
+  // Program fetch, checked word by word as it returns
+  word_t prog_seen[int];
+  int prog_errors_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && prog_data_valid) begin
+      if (prog_seen.exists(int'(prog_data.index))) fail("program word returned twice");
+      prog_seen[int'(prog_data.index)] = prog_data.data;
+      if (prog_data.error) prog_errors_seen++;
+    end
+  end
+
+  task automatic start_prog(int c, ext_addr_t addr, int words);
+    prog_seen.delete();
+    @(negedge clk);
+    prog_valid = 1'b1;
+    prog_req   = '{ctx: 1'(c), addr: addr, words: ProgAddrW'(words)};
+    do @(posedge clk); while (!prog_ready);
+    @(negedge clk);
+    prog_valid = 1'b0;
+  endtask
+
+  task automatic finish_prog(ext_addr_t addr, int words);
+    wait (prog_seen.size() == words);
+    for (int i = 0; i < words; i++) begin
+      if (prog_seen[i] !== u_mem.read_word(addr + 32 * i)) begin
+        fail($sformatf("program word %0d is %h", i, prog_seen[i]));
+      end
+    end
+  endtask
+
+  // Token history
+  task automatic hist_access(bit write, ext_addr_t addr, int count,
+                             logic [HistMaxEntries-1:0][31:0] data, output hist_rsp_t result);
+    @(negedge clk);
+    hist_valid = 1'b1;
+    hist_req   = '{write: write, addr: addr, count: 4'(count), data: data};
+    do @(posedge clk); while (!hist_ready);
+    @(negedge clk);
+    hist_valid = 1'b0;
+    while (!hist_rsp_valid) @(negedge clk);
+    result = hist_rsp;
+  endtask
+
+  task automatic test_history(ext_addr_t addr, int count);
+    hist_rsp_t result;
+    logic [HistMaxEntries-1:0][31:0] data;
+    for (int i = 0; i < HistMaxEntries; i++) data[i] = $urandom();
+    hist_access(1'b1, addr, count, data, result);
+    if (!result.write || result.error) fail("history write answered wrongly");
+    for (int i = 0; i < count; i++) begin
+      for (int b = 0; b < 4; b++) begin
+        if (u_mem.read_byte(addr + 4 * i + b) !== data[i][8*b+:8]) begin
+          fail($sformatf("history entry %0d not written", i));
+        end
+      end
+    end
+    if (u_mem.read_byte(addr + 4 * count) === data[count%HistMaxEntries][7:0] && count < 8) begin
+      fail("history write went past its entries");
+    end
+    hist_access(1'b0, addr - 4, count, '0, result);
+    if (result.write || result.error) fail("history read answered wrongly");
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] entry;
+      for (int b = 0; b < 4; b++) entry[8*b+:8] = u_mem.read_byte(addr - 4 + 4 * i + b);
+      if (result.data[i] !== entry)
+        fail($sformatf("history read entry %0d is %h", i, result.data[i]));
+    end
+  endtask
+
+  // Abort of a context with the epoch step the scheduler makes
+  task automatic abort_ctx(int c);
+    @(negedge clk);
+    abort[c] = 1'b1;
+    epoch[c] = epoch[c] + 1'b1;
+    @(negedge clk);
+    abort[c] = 1'b0;
+  endtask
+
+  // Old-epoch data must not reach the scratchpad region of an aborted load
+  spad_addr_t guard_lo = '1, guard_hi = '0;
+  longint guard_from = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && guard_from != 0 && cycle > guard_from) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_valid[lane] && lane_ready[lane] && lane_req[lane].addr >= guard_lo &&
+            lane_req[lane].addr < guard_hi) begin
+          fail($sformatf("old-epoch word written at 0x%04h", lane_req[lane].addr));
+        end
+      end
+    end
+  end
+
+  // Tests
+  task automatic test_moves();
+    $display("[%0d] moves of both contexts", cycle);
+    set_step(0, 8, 1000, 0, 8);
+    set_step(1, 5, 1037, 0, 8);
+    fork
+      begin
+        test_load2d(0, LoadBase + 32'h0FC0, 100, 40, 3, 4096 + 96, 64);
+        test_load2d(0, LoadBase + 32'h20000, 1000, 1, 17, 64, 1);
+        test_gather(0, LoadBase + 32'h100000, 2000, 3, 5, GatherByToken, 7);
+        test_gather(0, LoadBase + 32'h200000, 2100, 2, 2, GatherByPosition, 6);
+      end
+      begin
+        test_load2d(1, LoadBase + 32'h40000, 3000, 16, 4, 512, 16);
+        test_load2d(1, LoadBase + 32'h50FE0, 4000, 33, 2, 8192, 40);
+        test_gather(1, LoadBase + 32'h300000, 5000, 1, 1, GatherByToken, 5);
+      end
+    join
+    begin
+      longint cycles;
+      ring_restart(0);
+      test_wload(StreamBase + 32'h7E0, 1000, cycles);
+      test_wload(StreamBase + 32'h10000, 77, cycles);
+    end
+  endtask
+
+  task automatic test_kv();
+    $display("[%0d] KV loads and appends with ring wrap", cycle);
+    ring_restart(0);
+    ring_restart(1);
+    fork
+      begin
+        // C = 64: the window wraps the ring and the K tile wraps it twice
+        set_step(0, 8, 100, 0, 6);
+        test_kvload(0, KvKeys, 64, KvBase + 32'h0FA0);
+        test_kvload(0, KvValues, 128, KvBase + 32'h20000);
+        // C = 1024 over 4 KB pages, twice the KVB ring
+        set_step(0, 8, 5000, 0, 10);
+        test_kvload(0, KvKeys, 128, KvBase + 32'h40020);
+        test_kvload(0, KvValues, 64, KvBase + 32'h80040);
+      end
+      begin
+        // Floor above P - W + 1
+        set_step(1, 3, 700, 650, 8);
+        test_kvload(1, KvKeys, 64, KvBase + 32'h100000);
+        test_kvload(1, KvValues, 64, KvBase + 32'h110000);
+        set_step(1, 1, 300, 0, 8);
+        test_kvload(1, KvKeys, 128, KvBase + 32'h120000);
+        test_kvload(1, KvValues, 128, KvBase + 32'h130000);
+      end
+    join
+    fork
+      begin
+        set_step(0, 8, 1020, 0, 10);
+        test_kvappend(0, KvKeys, 128, KvBase + 32'h200000, 6000);
+        test_kvappend(0, KvValues, 128, KvBase + 32'h210000, 6100);
+        set_step(0, 8, 60, 0, 10);
+        test_kvappend(0, KvKeys, 64, KvBase + 32'h220000, 6200);
+      end
+      begin
+        set_step(1, 4, 1022, 0, 10);
+        test_kvappend(1, KvValues, 64, KvBase + 32'h230000, 6300);
+        set_step(1, 5, 37, 0, 10);
+        test_kvappend(1, KvKeys, 128, KvBase + 32'h240FE0, 6400);
+        test_store2d(1, StoreBase + 32'h0FE0, 6500, 20, 3, 4096 + 64, 24);
+      end
+    join
+    // Append then read back the same window
+    set_step(1, 8, 2000, 0, 9);
+    test_kvappend(1, KvKeys, 64, KvBase + 32'h300000, 6600);
+    test_kvappend(1, KvValues, 64, KvBase + 32'h310000, 6700);
+    ring_restart(1);
+    test_kvload(1, KvKeys, 64, KvBase + 32'h300000);
+    test_kvload(1, KvValues, 64, KvBase + 32'h310000);
+  endtask
+
+  task automatic test_throughput();
+    longint cycles;
+    real rate;
+    $display("[%0d] 2 MB weight stream", cycle);
+    ring_restart(0);
+    test_wload(StreamBase + 32'h100000, StreamWords, cycles);
+    rate = real'(StreamWords * WordBytes) / real'(cycles);
+    $display("MEASURE wb_stream_bytes_per_cycle %0.2f", rate);
+    if (rate < MinBytesPerCycle) fail($sformatf("weight stream at %0.2f B per cycle", rate));
+  endtask
+
+  task automatic test_abort();
+    int loads_before, stores_before;
+    longint drained_at;
+    $display("[%0d] abort in mid-burst with write drain", cycle);
+    ring_restart(0);
+    loads_before  = ld_done[1];
+    stores_before = st_done[1];
+    set_step(1, 8, 100, 0, 8);
+    prog_seen.delete();
+    fork
+      begin
+        longint cycles;
+        test_wload(StreamBase + 32'h400000, 4000, cycles);
+      end
+      begin
+        word_t image[int];
+        fill_tb(7000, 64, image);
+        start_prog(1, ProgBase, 300);
+        send_ld(1, make_move(1, OpLoad2d, LoadBase + 32'h600000, 8000, 64, 40, 2048, 64));
+        send_st(1, make_move(1, OpStore2d, StoreBase + 32'h100000, 7000, 16, 4, 512, 16));
+        repeat (200) @(negedge clk);
+        if (!wr_busy[1]) fail("no store in flight at the abort");
+        guard_lo   = spad_addr_t'(8000);
+        guard_hi   = spad_addr_t'(8000 + 40 * 64);
+        guard_from = cycle + 4;
+        abort_ctx(1);
+        if (rd_busy[1]) fail("read side still busy after the abort");
+        while (wr_busy[1]) begin
+          @(negedge clk);
+        end
+        drained_at = cycle;
+        if (u_mem.outstanding_writes() != 0) fail("wr_busy fell with writes outstanding");
+        finish_prog(ProgBase, 300);
+        repeat (400) @(negedge clk);
+        guard_from = 0;
+        if (ld_done[1] != loads_before || st_done[1] != stores_before) begin
+          fail("aborted commands completed");
+        end
+        // The restarted step runs normally
+        test_load2d(1, LoadBase + 32'h700000, 8000, 8, 8, 256, 8);
+      end
+    join
+  endtask
+
+  task automatic test_errors();
+    fault_t seen;
+    int stale_before;
+    $display("[%0d] error responses", cycle);
+    faults.delete();
+
+    // Current epoch: the context faults with the burst's address
+    u_mem.add_error_range(ErrorBase, ErrorBase + 32'h1000, RespSlverr, 1'b1, 1'b0, 0);
+    send_ld(0, make_move(0, OpLoad2d, ErrorBase + 32'h800, 100, 4, 1, 0, 4));
+    wait (faults.size() != 0);
+    seen = faults.pop_front();
+    if (seen.ctx != 1'b0 || seen.epoch != epoch[0] || seen.cause != FaultAxiSlverr ||
+        seen.addr != ErrorBase + 32'h800) begin
+      fail($sformatf("read fault %p", seen));
+    end
+    repeat (50) @(negedge clk);
+    abort_ctx(0);
+    u_mem.clear_error_ranges();
+
+    u_mem.add_error_range(ErrorBase + 32'h10000, ErrorBase + 32'h11000, RespDecerr, 1'b0, 1'b1, 0);
+    send_st(1, make_move(1, OpStore2d, ErrorBase + 32'h10000, 7000, 2, 1, 0, 2));
+    wait (faults.size() != 0);
+    seen = faults.pop_front();
+    if (seen.ctx != 1'b1 || seen.epoch != epoch[1] || seen.cause != FaultAxiDecerr ||
+        seen.addr != ErrorBase + 32'h10000) begin
+      fail($sformatf("write fault %p", seen));
+    end
+    wait (!wr_busy[1]);
+    abort_ctx(1);
+    u_mem.clear_error_ranges();
+
+    // Old epoch: only the stale error line
+    stale_before = stale_errors;
+    u_mem.add_error_range(ErrorBase + 32'h20000, ErrorBase + 32'h21000, RespSlverr, 1'b1, 1'b0, 0);
+    send_ld(1, make_move(1, OpLoad2d, ErrorBase + 32'h20000, 200, 16, 4, 32 * 16, 16));
+    repeat (20) @(negedge clk);
+    abort_ctx(1);
+    repeat (600) @(negedge clk);
+    if (stale_errors == stale_before) fail("old-epoch errors were not reported");
+    if (faults.size() != 0) fail("old-epoch error faulted the context");
+    u_mem.clear_error_ranges();
+    faults.delete();
+  endtask
+
+  task automatic test_reset();
+    longint cycles;
+    int count_before;
+    weight_load_ops_t ops = '0;
+    $display("[%0d] reset in mid-traffic", cycle);
+    ring_restart(0);
+    ops.words = 24'd4000;
+    for (int k = 0; k < 4000; k++) ring_push(RingWb, u_mem.read_word(StreamBase + 32 * k));
+    fork
+      send_ld(0, make_cmd(0, OpWeightLoad, OperandW'(ops), StreamBase));
+      send_ld(1, make_move(1, OpLoad2d, LoadBase + 32'h800000, 9000, 16, 16, 512, 16));
+      send_st(1, make_move(1, OpStore2d, StoreBase + 32'h200000, 7000, 16, 4, 512, 16));
+    join
+    repeat (300) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    for (int ring = 0; ring < NumRings; ring++) begin
+      ring_pushed[ring] = 0;
+      ring_next[ring] = 0;
+      ring_checked[ring] = 0;
+      ring_expect[ring].delete();
+      ring_done_at[ring].delete();
+    end
+    epoch   = '0;
+    ld_done = '{default: 0};
+    st_done = '{default: 0};
+    faults.delete();
+
+    // A command already waiting in the first cycle after reset
+    count_before = ld_done[0];
+    ld_valid[0] = 1'b1;
+    ld_cmd[0] = make_move(0, OpLoad2d, LoadBase + 32'h900000, 9500, 8, 2, 256, 8);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (!ld_ready[0]) fail("command not taken in the first cycle after reset");
+    @(negedge clk);
+    ld_valid[0] = 1'b0;
+    wait (ld_done[0] == count_before + 1);
+    for (int r = 0; r < 2; r++) begin
+      for (int w = 0; w < 8; w++) begin
+        check_spad(spad_addr_t'(9500 + 8 * r + w), u_mem.read_word(
+                   LoadBase + 32'h900000 + 256 * r + 32 * w), "LOAD2D after reset");
+      end
+    end
+    ring_restart(0);
+    test_wload(StreamBase + 32'h20, 300, cycles);
+  endtask
+
+  initial begin
+    string only;
+    for (int lane = 0; lane < NumSpadLanes; lane++) begin
+      tb_valid[lane] = 1'b0;
+      tb_req[lane]   = '0;
+    end
+    ctx_cfg = '0;
+    step = '0;
+    epoch = '0;
+    abort = '0;
+    ld_valid = '0;
+    st_valid = '0;
+    ld_cmd = '0;
+    st_cmd = '0;
+    prog_valid = 1'b0;
+    prog_req = '0;
+    hist_valid = 1'b0;
+    hist_req = '0;
+    ring_reset = '0;
+    wb_release = '0;
+    kvb_release = '0;
+    for (int ring = 0; ring < NumRings; ring++) begin
+      ring_pushed[ring] = 0;
+      ring_next[ring] = 0;
+      ring_checked[ring] = 0;
+      ring_enable[ring] = 1'b1;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    if (!$value$plusargs("only=%s", only)) only = "";
+    if (only == "" || only == "moves") test_moves();
+    if (only == "" || only == "history") begin
+      test_history(HistBase + 32'h1C, 8);
+      test_history(HistBase + 32'h104, 3);
+    end
+    if (only == "" || only == "kv") test_kv();
+    if (only == "" || only == "abort") test_abort();
+    if (only == "" || only == "errors") test_errors();
+    if (only == "" || only == "reset") test_reset();
+    if (only == "" || only == "throughput") test_throughput();
+
+    repeat (50) @(negedge clk);
+    if (faults.size() != 0) fail($sformatf("%0d unexpected faults", faults.size()));
+    if (u_mem.protocol_errors != 0) fail("AXI protocol errors");
+    u_mem.report();
+    $display("%0d words and bytes checked in %0d cycles", checks, cycle);
+    if (errors == 0) $display("PASS tb_fn_dma");
+    else $display("FAIL tb_fn_dma: %0d errors", errors);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    wait (cycle == WatchdogCycles);
+    $display("FAIL tb_fn_dma: watchdog expired at cycle %0d", cycle);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule
