@@ -68,8 +68,11 @@ specification's bound of 2^-22 on 20,000 random inputs each.
 
 ``gen_case.py`` runs the target-only and the speculative runs through the
 model, checks that they give the same token stream, and reports the agreement
-of the target-only tokens with the float64 decoder. A three-token prompt step
-gave the same three tokens as float64.
+of the target-only tokens with the float64 decoder. With seed 1, a prompt of
+five tokens and MAX_TOKENS 6, the six target-only tokens all agree with
+float64. In sequential mode at depth 3 the exact VQ copy accepted 6 drafts and
+rejected none, and the random draft accepted none and rejected 15, and both
+speculative streams equal the target-only stream.
 
 Testbench
 ---------
