@@ -1,0 +1,179 @@
+// Fault unit: collects faults from the scheduler, the DMA, the speculation controller, the host and
+// its own watchdogs, drops those of old epochs and turns the rest into one abort per context.
+// The first event of an abort is recorded in FAULT_INFO and FAULT_ADDR, and events that arrive
+// while it is in progress merge into it. The unit also keeps the retry count behind RETRY_BUDGET
+// and counts the errors it dropped for their epoch.
+
+`include "fn_assert.svh"
+
+module fn_fault
+  import fn_pkg::*;
+  import fn_fault_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Run and context state
+    input logic                run_start_i,
+    input epoch_t [NumCtx-1:0] epoch_i,
+    input logic   [NumCtx-1:0] squash_done_i,
+    input logic   [NumCtx-1:0] ctx_has_work_i,
+    input logic   [NumCtx-1:0] ctx_progress_i,
+
+    // Direct registers
+    input logic [NumCtx-1:0][ WdogW-1:0] wdog_limit_i,
+    input logic [NumCtx-1:0][RetryW-1:0] retry_budget_i,
+
+    // Fault sources
+    input logic                   sched_fault_valid_i,
+    input fault_t                 sched_fault_i,
+    input logic                   dma_fault_valid_i,
+    input fault_t                 dma_fault_i,
+    input logic                   dma_stale_error_i,
+    input logic                   hist_fault_valid_i,
+    input ext_addr_t              hist_fault_addr_i,
+    input logic      [NumCtx-1:0] host_abort_i,
+
+    // Fault record to the register port
+    output logic   fault_valid_o,
+    output fault_t fault_o,
+
+    // Aborts and relaunch
+    output logic [NumCtx-1:0] abort_req_o,
+    output logic [NumCtx-1:0] fault_abort_o,
+    output logic [NumCtx-1:0] aborting_o,
+    output logic [NumCtx-1:0] retry_allowed_o,
+
+    output logic [StaleW-1:0] stale_count_o
+);
+
+  // Epoch filter
+  logic sched_current;
+  logic sched_stale;
+  logic dma_current;
+  logic dma_stale;
+
+  assign sched_current = sched_fault_valid_i && sched_fault_i.epoch == epoch_i[sched_fault_i.ctx];
+  assign sched_stale = sched_fault_valid_i && !sched_current;
+  assign dma_current = dma_fault_valid_i && dma_fault_i.epoch == epoch_i[dma_fault_i.ctx];
+  assign dma_stale = dma_fault_valid_i && !dma_current;
+
+  // Per-context events
+  logic   [NumCtx-1:0]                 expire;
+  logic   [NumCtx-1:0][NumSources-1:0] event_valid;
+  fault_t [NumCtx-1:0][NumSources-1:0] events;
+  logic   [NumCtx-1:0]                 record_valid;
+  logic   [NumCtx-1:0]                 record_ready;
+  fault_t [NumCtx-1:0]                 records;
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx
+    localparam ctx_t Ctx = ctx_t'(ctx);
+
+    always_comb begin
+      event_valid[ctx] = '0;
+      event_valid[ctx][SourceSched] = sched_current && sched_fault_i.ctx == Ctx;
+      event_valid[ctx][SourceDma] = dma_current && dma_fault_i.ctx == Ctx;
+      event_valid[ctx][SourceHist] = hist_fault_valid_i && HistCtx == Ctx;
+      event_valid[ctx][SourceWdog] = expire[ctx];
+      event_valid[ctx][SourceHost] = host_abort_i[ctx];
+
+      events[ctx] = '0;
+      events[ctx][SourceSched] = sched_fault_i;
+      events[ctx][SourceDma] = dma_fault_i;
+      events[ctx][SourceHist] = '{
+          ctx: Ctx,
+          epoch: epoch_i[ctx],
+          cause: FaultHistoryWrite,
+          addr: hist_fault_addr_i
+      };
+      events[ctx][SourceWdog] = '{
+          ctx: Ctx,
+          epoch: epoch_i[ctx],
+          cause: FaultWatchdog,
+          addr: '0
+      };
+      events[ctx][SourceHost] = '{
+          ctx: Ctx,
+          epoch: epoch_i[ctx],
+          cause: FaultHostAbort,
+          addr: '0
+      };
+    end
+
+    fn_fault_wdog u_wdog (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .has_work_i(ctx_has_work_i[ctx]),
+        .progress_i(ctx_progress_i[ctx]),
+        .hold_i    (aborting_o[ctx]),
+        .limit_i   (wdog_limit_i[ctx]),
+        .expire_o  (expire[ctx])
+    );
+
+    fn_fault_ctx u_ctx (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .event_valid_i  (event_valid[ctx]),
+        .event_i        (events[ctx]),
+        .squash_done_i  (squash_done_i[ctx]),
+        .run_start_i    (run_start_i),
+        .retry_budget_i (retry_budget_i[ctx]),
+        .abort_req_o    (abort_req_o[ctx]),
+        .aborting_o     (aborting_o[ctx]),
+        .retry_allowed_o(retry_allowed_o[ctx]),
+        .record_valid_o (record_valid[ctx]),
+        .record_ready_i (record_ready[ctx]),
+        .record_o       (records[ctx])
+    );
+  end
+
+  // The scheduler and the speculation controller see the same pulse
+  assign fault_abort_o = abort_req_o;
+
+  // Record output, context 0 first. A context starts at most one abort every three cycles,
+  // so a record waits at most one cycle.
+  always_comb begin
+    record_ready = '0;
+    fault_valid_o = 1'b0;
+    fault_o = '0;
+    for (int ctx = NumCtx - 1; ctx >= 0; ctx--) begin
+      if (record_valid[ctx]) begin
+        record_ready = '0;
+        record_ready[ctx] = 1'b1;
+        fault_valid_o = 1'b1;
+        fault_o = records[ctx];
+      end
+    end
+  end
+
+  // Stale error count, wraps
+  logic [StaleIncW-1:0] stale_inc_q;
+  logic [StaleW-1:0] stale_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_inc_q   <= '0;
+      stale_count_q <= '0;
+    end else begin
+      stale_inc_q <= StaleIncW'(sched_stale) + StaleIncW'(dma_stale) + StaleIncW'(dma_stale_error_i);
+      stale_count_q <= stale_count_q + StaleW'(stale_inc_q);
+    end
+  end
+
+  assign stale_count_o = stale_count_q;
+
+  // Assertions
+  `FN_ASSERT(
+      a_sched_cause,
+      sched_fault_valid_i |-> sched_fault_i.cause inside {[FaultIllegalOpcode : FaultCounterAtEnd]})
+  `FN_ASSERT(a_dma_cause,
+             dma_fault_valid_i |-> dma_fault_i.cause inside {FaultAxiSlverr, FaultAxiDecerr})
+  `FN_ASSERT(a_record_cause, fault_valid_o |-> fault_o.cause != FaultNone)
+  `FN_ASSERT(a_abort_only_with_record, |abort_req_o |-> |record_valid)
+  `FN_ASSERT_KNOWN(a_fault_valid_known, fault_valid_o)
+  `FN_ASSERT_KNOWN(a_abort_req_known, abort_req_o)
+  `FN_ASSERT_KNOWN(a_retry_allowed_known, retry_allowed_o)
+  `FN_COVER(c_record_waits, &record_valid)
+  `FN_COVER(c_stale, sched_stale || dma_stale)
+
+endmodule
