@@ -96,8 +96,8 @@ crosses a 4 KB boundary. Each manager has at most 16 bursts outstanding.
      - tracker slot in the low 4 bits, bit 4 zero
      - responses in any order across IDs
 
-Each outstanding burst has a unique ID, so the block never relies on the
-order of responses. A read request is split into bursts that are issued on
+Each outstanding burst of a manager has an ID unique on that manager, so the
+block never relies on the order of responses. A read request is split into bursts that are issued on
 whichever LPDDR read manager has a free tracker slot, so one stream uses both
 ports. Read data is written straight into the scratchpad as it returns.
 
@@ -124,6 +124,13 @@ return zero. Each access gets one of these responses:
 
 Reads and writes are handled one at a time in arrival order. When a read and a
 write arrive in the same cycle the write is performed first.
+
+Every register resets to zero unless its table gives another reset value. A
+shadow register reads back the value last written to it, whether or not that
+value is armed or active yet. A value is out of range, and gets SLVERR, when a
+field is outside the range its table gives, or when an address register is
+not aligned as its table says (PROG_BASE_LO to 32 bytes, HIST_BASE_LO to 4
+bytes).
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -170,11 +177,11 @@ Global registers
    * - 0x020
      - HIST_SIZE_LOG2
      - RW, stopped only
-     - [4:0] log2 of the ring's entry count, 6 to 24
+     - [4:0] log2 of the ring's entry count, 6 to 24. Reset 6.
    * - 0x024
      - PROMPT_LEN
      - RW, stopped only
-     - number of prompt tokens in the history, 1 or more
+     - number of prompt tokens in the history, 1 or more. Reset 1.
    * - 0x028
      - COMMITTED
      - RO
@@ -247,7 +254,7 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x008
      - PROG_LEN
      - program
-     - [10:0] instructions, 1 to 1,024
+     - [10:0] instructions, 1 to 1,024. Reset 1.
    * - 0x00C
      - ARM
      - WO bit 0, RO 3:0
@@ -264,7 +271,7 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x028
      - KV_CAP_LOG2
      - step
-     - [3:0] log2 of the KV capacity C, 6 to 13
+     - [3:0] log2 of the KV capacity C, 6 to 13. Reset 6.
    * - 0x02C
      - KV_SEED_LEN
      - stopped only
@@ -280,7 +287,8 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x038
      - TB_WIN_LIMIT
      - step
-     - [15:0] TB word after the last one the context may touch
+     - [15:0] TB word after the last one the context may touch, at most
+       32,768. Reset 32,768.
    * - 0x040 to 0x06C
      - BASE2 to BASE7
      - step
@@ -313,11 +321,12 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x094
      - ROT_UPPER
      - step
-     - [2:0] k (1 to 6), [12:8] m - 1, [23:16] blocks of the upper pass
+     - [2:0] k (1 to 6), [12:8] m - 1, [23:16] blocks of the upper pass.
+       Reset 1 (k = 1, m = 1, no blocks).
    * - 0x098
      - ROT_LOWER
      - step
-     - the same for the lower pass
+     - the same for the lower pass. Reset 1.
    * - 0x100 to 0x17C
      - HMAT_UPPER
      - step
@@ -660,7 +669,11 @@ KVB stream of K
   KVLOAD K streams the window [s, e) with s = max(F, P - W + 1) and e = P +
   n, in tiles of 128 positions. For each tile and each channel d it writes
   four words: the 128 slots of positions s + 128t to s + 128t + 127 (positions
-  at or past e are don't-care).
+  at or past e are don't-care). Only the 32-byte beats that hold at least one
+  window position are read from memory. The rest of such a beat may hold
+  slots outside the window, including rejected entries. Those bytes land in
+  don't-care lanes and never reach a result, which is what "never read" means
+  for a K entry. V rows are read exactly over the window.
 
 KVB stream of V
   KVLOAD V streams the rows of the same window, one position after another,
@@ -724,11 +737,13 @@ NMSCOPY
 
 MATMUL
   Computes ``out[j][t] = sum over k of w[j][k] x a[k][t]`` for output
-  channels j below N and token lanes t, with INT4 or INT8 weights, INT8
+  channels j below N and token lanes t, with signed two's-complement INT4
+  (-8 to 7) or INT8 weights, INT8
   activations from the rows at act_addr and INT32 accumulation per group.
   Each group's sum is scaled at drain as :doc:`numerics` defines, with the
   group's weight scale (from the stream, from a TB table laid out like the
-  stream's scale words, or the FP16 immediate ``scale``) and the per-token
+  stream's scale words whose word address is ``scale[14:0]``, or the FP16
+  immediate ``scale``) and the per-token
   scale at act_scale_addr. Output goes to the TB as FP32 rows at dest_addr
   (row j for channel j) or to the argmax of the context. Weight sources: the
   WB ring, the KVB ring as K tiles (N is the window length) or V rows (K is
@@ -739,7 +754,8 @@ VECTOR
 
 ROTATE
   Rotates ``length`` FP16 channel rows at src with the context's active
-  rotation settings, using ``work`` as scratch, and writes INT8 rows to dest
+  rotation settings (``length`` must equal ROT_N, or decode faults with cause
+  3), using ``work`` as scratch, and writes INT8 rows to dest
   followed by one word of per-token FP16 scales.
 
 HANDOFF
@@ -750,8 +766,9 @@ Argmax
   Each context has eight running maxima, one per token lane, each with its
   FP32 value and channel index. A logit replaces the running maximum if it is
   greater (a NaN is never greater, and +0 and -0 are equal). On a tie the
-  lower channel index is kept. The state is cleared at step start and by
-  HANDOFF.
+  lower channel index is kept. The state is cleared to -inf with index 0 at
+  step start and by HANDOFF. One MATMUL covers a whole LM head, so channel
+  indices are token ids.
 
 Steps and speculation
 ---------------------
@@ -788,15 +805,19 @@ Adaptive parallel mode
 When the target step's END retires, the controller appends d1 .. da and b to
 the history at entries Lt + 1 onwards and, once that write has an OKAY
 response, commits Lt + a + 1 and makes b the next input. Commits are cut short
-so that GENERATED never exceeds MAX_TOKENS and no token after an EOS (when
+so that GENERATED (which counts the first token generated from the prompt
+too) never exceeds MAX_TOKENS and no token after an EOS (when
 enabled) is committed. The run ends, with IRQ bit 0, when either limit is
 reached or STOP was written and the steps in flight have retired.
 
 The draft's valid length is kept in a register. Only a retired draft step
 raises it, to the end of its inputs, and a verify that rejects a draft token,
 or whose b differs from the draft's next token, clamps it to the new Lt. A
-switch of draft program sets the draft's window floor F to Lt - W and its
-valid length to F. The draft catches up from its valid length.
+switch of draft program sets the draft's window floor F to max(0, Lt - W) and
+its valid length to F. The draft catches up from its valid length.
+
+In adaptive parallel mode the ACCEPTED, REJECTED and SQUASHES counts depend
+on the timing of the two contexts, while the token stream does not.
 
 Mode, depth, draft program and rotation settings are read at step launch, so a
 change takes effect at the next step of each context.
