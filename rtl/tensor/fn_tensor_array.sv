@@ -1,0 +1,105 @@
+// MAC array of 128 weight lanes by 8 token lanes with INT32 accumulators and the hold bank.
+// One stage multiplies and the next adds the product into the accumulator, which a group's
+// first channel starts from zero. A capturing channel also writes its sums into the hold bank,
+// which the drain empties as a shift register, lane 0 first, together with the group scales.
+
+`include "fn_assert.svh"
+
+module fn_tensor_array
+  import fn_pkg::*;
+  import fn_fp_pkg::*;
+  import fn_tensor_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input mac_ctrl_t                   ctrl_i,
+    input operand_t  [WeightLanes-1:0] weights_i,
+    input operand_t  [ TokenLanes-1:0] acts_i,
+    input fp16_t     [WeightLanes-1:0] scales_i,
+
+    input  logic                      shift_i,
+    output acc_t     [TokenLanes-1:0] hold_lane_o,
+    output fp16_t                     hold_scale_o,
+    output logic                      capture_o,
+    output capture_t                  capture_meta_o,
+    output logic                      scale_pop_o,
+    output logic                      mac_busy_o
+);
+
+  mac_ctrl_t ctrl_q;
+  product_t [WeightLanes-1:0][TokenLanes-1:0] products_q;
+  acc_t [WeightLanes-1:0][TokenLanes-1:0] acc_q, sums;
+  acc_t [WeightLanes-1:0][TokenLanes-1:0] hold_q;
+  fp16_t [WeightLanes-1:0] hold_scale_q;
+  logic capture_data, capture_scales;
+
+  // Multiply
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q <= '0;
+    end else begin
+      ctrl_q <= ctrl_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctrl_i.add) begin
+      for (int lane = 0; lane < WeightLanes; lane++) begin
+        for (int token = 0; token < TokenLanes; token++) begin
+          products_q[lane][token] <= weights_i[lane] * acts_i[token];
+        end
+      end
+    end
+  end
+
+  // Accumulate
+  always_comb begin
+    for (int lane = 0; lane < WeightLanes; lane++) begin
+      for (int token = 0; token < TokenLanes; token++) begin
+        sums[lane][token] = (ctrl_q.first ? acc_t'(0) : acc_q[lane][token]) +
+            acc_t'(products_q[lane][token]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctrl_q.add) begin
+      acc_q <= sums;
+    end
+  end
+
+  // Hold bank
+  assign capture_data   = ctrl_q.capture && ctrl_q.add;
+  assign capture_scales = capture_data && ctrl_q.meta.uses_queue;
+
+  always_ff @(posedge clk_i) begin
+    if (capture_data) begin
+      hold_q <= sums;
+    end else if (shift_i) begin
+      for (int lane = 0; lane < WeightLanes - 1; lane++) begin
+        hold_q[lane] <= hold_q[lane+1];
+      end
+    end
+    if (capture_scales) begin
+      hold_scale_q <= scales_i;
+    end else if (shift_i) begin
+      for (int lane = 0; lane < WeightLanes - 1; lane++) begin
+        hold_scale_q[lane] <= hold_scale_q[lane+1];
+      end
+    end
+  end
+
+  assign hold_lane_o = hold_q[0];
+  assign hold_scale_o = hold_scale_q[0];
+  assign capture_o = ctrl_q.capture;
+  assign capture_meta_o = ctrl_q.meta;
+  assign scale_pop_o = capture_scales;
+  assign mac_busy_o = ctrl_q.add;
+
+  // Checks
+  `FN_ASSERT(capture_carries_data_a, ctrl_q.capture |-> ctrl_q.add != ctrl_q.meta.marker)
+  `FN_ASSERT(first_has_add_a, ctrl_q.first |-> ctrl_q.add)
+  `FN_COVER(capture_while_shifting_c, capture_data && shift_i)
+
+endmodule
