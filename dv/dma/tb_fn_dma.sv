@@ -22,6 +22,8 @@ module tb_fn_dma;
   localparam ext_addr_t ErrorBase = 40'h00_7000_0000;
   localparam spad_addr_t ScratchBase = 16'h7800;
   localparam int KvTileSlots = 128;
+  localparam int RefreshPeriod = 1498;
+  localparam int RefreshCycles = 30;
 
   typedef struct {
     word_t data;
@@ -143,7 +145,9 @@ module tb_fn_dma;
   );
 
   fn_lpddr_model #(
-      .Name("lpddr")
+      .RefreshPeriod(RefreshPeriod),
+      .RefreshCycles(RefreshCycles),
+      .Name         ("lpddr")
   ) u_mem (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -157,6 +161,11 @@ module tb_fn_dma;
 
   // Completions, faults and stale errors
   int ld_done[NumCtx], st_done[NumCtx], stale_errors = 0;
+  int aw_count[NumCtx];
+
+  always @(posedge clk) begin
+    if (rst_n && lpw_req.aw_valid && lpw_rsp.aw_ready) aw_count[lpw_req.aw.id.ctx]++;
+  end
   fault_t faults[$];
 
   always @(posedge clk) begin
@@ -792,7 +801,9 @@ module tb_fn_dma;
     real rate;
     $display("[%0d] 2 MB weight stream", cycle);
     ring_restart(0);
+    u_mem.set_refresh(0, 0);
     test_wload(StreamBase + 32'h100000, StreamWords, cycles);
+    u_mem.set_refresh(RefreshPeriod, RefreshCycles);
     rate = real'(StreamWords * WordBytes) / real'(cycles);
     $display("MEASURE wb_stream_bytes_per_cycle %0.2f", rate);
     if (rate < MinBytesPerCycle) fail($sformatf("weight stream at %0.2f B per cycle", rate));
@@ -814,11 +825,14 @@ module tb_fn_dma;
       end
       begin
         word_t image[int];
-        fill_tb(7000, 64, image);
+        int aw_before;
+        fill_tb(7000, 640, image);
         start_prog(1, ProgBase, 300);
         send_ld(1, make_move(1, OpLoad2d, LoadBase + 32'h600000, 8000, 64, 40, 2048, 64));
-        send_st(1, make_move(1, OpStore2d, StoreBase + 32'h100000, 7000, 16, 4, 512, 16));
-        repeat (200) @(negedge clk);
+        aw_before = aw_count[1];
+        send_st(1, make_move(1, OpStore2d, StoreBase + 32'h100000, 7000, 16, 40, 512, 16));
+        wait (aw_count[1] >= aw_before + 3);
+        @(negedge clk);
         if (!wr_busy[1]) fail("no store in flight at the abort");
         guard_lo   = spad_addr_t'(8000);
         guard_hi   = spad_addr_t'(8000 + 40 * 64);

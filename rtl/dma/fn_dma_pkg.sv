@@ -14,6 +14,9 @@ package fn_dma_pkg;
   localparam logic [3:0] AxCache = 4'b0011;
   localparam logic [2:0] AxProt = 3'b000;
 
+  // Queue of each DMA write lane
+  localparam int unsigned LaneDepth = 8;
+
   // Words of a 4 KB page
   localparam int unsigned PageWords = 4096 / WordBytes;
   localparam int unsigned PageWordW = $clog2(PageWords);

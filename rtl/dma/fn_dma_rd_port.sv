@@ -152,17 +152,25 @@ module fn_dma_rd_port
     lane_beat.unit = entry.unit;
   end
 
-  fn_skid #(
-      .WIDTH($bits(lane_beat_t))
-  ) u_lane_skid (
+  // A lane loses its bank to the other DMA lane now and then, so its queue is deep enough to
+  // catch up in the cycles where the manager has no beat
+  logic [$clog2(LaneDepth+1)-1:0] lane_count;
+
+  assign lane_in_ready = lane_count < ($clog2(LaneDepth + 1))'(LaneDepth);
+
+  fn_fifo #(
+      .WIDTH($bits(lane_beat_t)),
+      .DEPTH(LaneDepth)
+  ) u_lane_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (r_pop && is_direct),
-      .in_ready_o (lane_in_ready),
+      .in_ready_o (),
       .in_data_i  (lane_beat),
       .out_valid_o(lane_valid_o),
       .out_ready_i(lane_ready_i),
-      .out_data_o (lane_o)
+      .out_data_o (lane_o),
+      .count_o    (lane_count)
   );
 
   // K realigner, program and history beats
