@@ -1,0 +1,3 @@
+-f rtl/fn_sched.f
+dv/sched/fn_sched_tb_pkg.sv
+dv/sched/tb_fn_sched.sv
