@@ -21,9 +21,8 @@ package fn_sched_tb_pkg;
     return base + size_t'(32 * markers);
   endfunction
 
-  function automatic logic [InstrW-1:0] encode(opcode_e op, queue_mask_t wait_mask,
-                                               queue_mask_t signal_mask,
-                                               logic [OperandW-1:0] operands);
+  function automatic logic [InstrW-1:0] encode(
+      opcode_e op, queue_mask_t wait_mask, queue_mask_t signal_mask, logic [OperandW-1:0] operands);
     instr_t instr;
     instr.opcode = op;
     instr.wait_mask = wait_mask;
@@ -39,7 +38,8 @@ package fn_sched_tb_pkg;
   function automatic size_op_t random_size(int max_immediate);
     size_op_t size;
     size.indirect = $urandom % 3 == 0;
-    size.value = size.indirect ? SizeW'(random_range(0, 5)) : SizeW'(random_range(1, max_immediate));
+    size.value = size.indirect ? SizeW'(random_range(0, 5)) :
+        SizeW'(random_range(1, max_immediate));
     return size;
   endfunction
 
@@ -214,8 +214,8 @@ package fn_sched_tb_pkg;
       ctx = context_id;
     endfunction
 
-    function void queue_instr(queue_e q, ref int open[NumQueues][NumQueues],
-                              ref int streams[3], input int weight, input logic flush);
+    function void queue_instr(queue_e q, ref int open[NumQueues][NumQueues], ref int streams[3],
+                              input int weight, input logic flush);
       opcode_e op;
       weight_src_e source;
       queue_mask_t wait_mask, signal_mask;
@@ -231,11 +231,11 @@ package fn_sched_tb_pkg;
                (pick == 2 && ctx == 0) ? OpWeightLoad : OpKvLoad;
         end
         QueueDwl: op = (!flush && ctx == 1 && $urandom % 2 == 0) ? OpDraftLoad : OpNmsCopy;
-        QueueSt: op = (!flush && $urandom % 2 == 0) ? OpKvAppend : OpStore2d;
+        QueueSt:  op = (!flush && $urandom % 2 == 0) ? OpKvAppend : OpStore2d;
         default: begin
           int pick;
           pick = flush ? 0 : random_range(0, 5);
-          op = pick <= 1 ? OpVector : pick == 2 ? OpRotate : pick == 3 ? OpHandoff : OpMatmul;
+          op   = pick <= 1 ? OpVector : pick == 2 ? OpRotate : pick == 3 ? OpHandoff : OpMatmul;
           if (op == OpMatmul) begin
             int ring;
             ring = random_range(0, 2);
@@ -367,7 +367,7 @@ package fn_sched_tb_pkg;
       int pc, executed;
 
       foreach (commands[q]) commands[q].delete();
-      layers = 0;
+      layers  = 0;
       base[0] = '0;
       base[1] = cfg.kv_base;
       for (int n = 2; n < 8; n++) base[n] = cfg.base[n-2];

@@ -25,7 +25,7 @@ module tb_fn_sched;
   logic [NumCtx-1:0] bank_valid, active_bank;
   logic prog_rd_valid, prog_rd_ready, prog_data_valid;
   prog_rd_req_t prog_rd;
-  prog_data_t prog_data;
+  prog_data_t   prog_data;
   logic launch_valid, launch_ready;
   launch_t launch;
   step_t [NumCtx-1:0] step;
@@ -41,7 +41,7 @@ module tb_fn_sched;
   end
   epoch_t [NumCtx-1:0] epoch;
   logic [NumCtx-1:0] dma_wr_busy, engine_busy;
-  logic fault_valid;
+  logic   fault_valid;
   fault_t fault;
   logic [NumCtx-1:0] has_work, progress;
   logic [NumCtx-1:0] ld_valid, ld_ready, ld_cpl_valid;
@@ -200,10 +200,10 @@ module tb_fn_sched;
 
   function automatic int engine_of(opcode_e op);
     case (op)
-      OpVector: return EngineVector;
-      OpRotate: return EngineRotate;
+      OpVector:  return EngineVector;
+      OpRotate:  return EngineRotate;
       OpHandoff: return EngineSpec;
-      default: return EngineTensor;
+      default:   return EngineTensor;
     endcase
   endfunction
 
@@ -257,10 +257,23 @@ module tb_fn_sched;
     e = expected[c][q].pop_front();
     if (cmd.opcode != e.opcode || cmd.operands != e.operands || cmd.ext_addr != e.ext_addr ||
         cmd.size_a != e.size_a || cmd.size_b != e.size_b) begin
-      fail($sformatf({"ctx %0d queue %0d index %0d: got %s ext %h sizes %0d %0d, ",
-                      "expected %s ext %h sizes %0d %0d"}, c, q, e.index, cmd.opcode.name(),
-                     cmd.ext_addr, cmd.size_a, cmd.size_b, e.opcode.name(), e.ext_addr,
-                     e.size_a, e.size_b));
+      fail($sformatf(
+           {
+             "ctx %0d queue %0d index %0d: got %s ext %h sizes %0d %0d, ",
+             "expected %s ext %h sizes %0d %0d"
+           },
+           c,
+           q,
+           e.index,
+           cmd.opcode.name(),
+           cmd.ext_addr,
+           cmd.size_a,
+           cmd.size_b,
+           e.opcode.name(),
+           e.ext_addr,
+           e.size_a,
+           e.size_b
+           ));
     end
     if (engine >= 0 && engine != engine_of(cmd.opcode)) begin
       fail($sformatf("%s issued to engine %0d", cmd.opcode.name(), engine));
@@ -281,8 +294,8 @@ module tb_fn_sched;
     if (q == QueueCmp) begin
       foreach (cmp_outstanding[c][i]) begin
         if (cmp_outstanding[c][i] != OpMatmul || cmd.opcode != OpMatmul) begin
-          fail($sformatf("ctx %0d %s issued before the previous CMP completed", c,
-                         cmd.opcode.name()));
+          fail($sformatf("ctx %0d %s issued before the previous CMP completed", c, cmd.opcode.name()
+               ));
           break;
         end
       end
@@ -429,12 +442,12 @@ module tb_fn_sched;
         begin
           logic take_squash, take_abort;
           take_squash = squash_req[c] && squash_epoch[c] == model_epoch[c] && running[c];
-          take_abort = abort_req[c] && abort_epoch[c] == model_epoch[c];
+          take_abort  = abort_req[c] && abort_epoch[c] == model_epoch[c];
           if (draining[c]) begin
             if (take_abort) model_fault[c] = 1'b1;
           end else begin
             pending_squash[c] = (pending_squash[c] && running[c]) || take_squash;
-            pending_abort[c] = pending_abort[c] || take_abort;
+            pending_abort[c]  = pending_abort[c] || take_abort;
             if ((pending_squash[c] || pending_abort[c]) && !epoch_hold[c]) begin
               model_fault[c] = pending_abort[c];
               pending_squash[c] = 1'b0;
@@ -448,13 +461,17 @@ module tb_fn_sched;
         if (squash_done[c]) begin
           if (!draining[c]) fail($sformatf("ctx %0d squash done without an abort", c));
           if (squash_fault[c] != model_fault[c]) begin
-            fail($sformatf("ctx %0d squash done fault flag %0b, expected %0b", c, squash_fault[c],
-                           model_fault[c]));
+            fail($sformatf(
+                 "ctx %0d squash done fault flag %0b, expected %0b",
+                 c,
+                 squash_fault[c],
+                 model_fault[c]
+                 ));
           end
           if (busy_history[c][1] || write_history[c][1]) begin
             fail($sformatf("ctx %0d squash done while busy", c));
           end
-          draining[c] = 1'b0;
+          draining[c]   = 1'b0;
           done_cycle[c] = cycle;
         end else if (draining[c] && !busy_history[c][1] && !write_history[c][1] &&
                      !busy_history[c][2] && cycle - drain_start[c] > DoneSlack &&
@@ -473,8 +490,8 @@ module tb_fn_sched;
         // Layer and step markers drive the active set
         if (step_start[c]) begin
           if (bank_switch[c] != switch_expected[c]) begin
-            fail($sformatf("ctx %0d bank switch %0b, expected %0b", c, bank_switch[c],
-                           switch_expected[c]));
+            fail($sformatf(
+                 "ctx %0d bank switch %0b, expected %0b", c, bank_switch[c], switch_expected[c]));
           end
           switch_expected[c] = 1'b0;
           markers[c] = 0;
@@ -519,7 +536,8 @@ module tb_fn_sched;
         if (!running[c]) fail($sformatf("ctx %0d END retired outside a step", c));
         if (current_jobs[c] != 0) fail($sformatf("ctx %0d END with work outstanding", c));
         for (int q = 0; q < NumQueues; q++) begin
-          if (expected[c][q].size() != 0) fail($sformatf("ctx %0d END with queue %0d not issued", c, q));
+          if (expected[c][q].size() != 0)
+            fail($sformatf("ctx %0d END with queue %0d not issued", c, q));
         end
         if (!counters_zero(c)) fail($sformatf("ctx %0d END with a counter non-zero", c));
         if (write_history[c][decided-1]) fail($sformatf("ctx %0d END while writes were busy", c));
@@ -536,11 +554,18 @@ module tb_fn_sched;
           fail($sformatf("ctx %0d unexpected fault cause %0d at %0d", c, fault.cause, fault.addr));
         end else if (fault.cause != expected_cause[c] || fault.addr != ExtAddrW'(expected_index[c]) ||
                      fault.epoch != model_epoch[c]) begin
-          fail($sformatf("ctx %0d fault cause %0d at %0d epoch %0d, expected %0d at %0d epoch %0d",
-                         c, fault.cause, fault.addr, fault.epoch, expected_cause[c],
-                         expected_index[c], model_epoch[c]));
+          fail($sformatf(
+               "ctx %0d fault cause %0d at %0d epoch %0d, expected %0d at %0d epoch %0d",
+               c,
+               fault.cause,
+               fault.addr,
+               fault.epoch,
+               expected_cause[c],
+               expected_index[c],
+               model_epoch[c]
+               ));
         end
-        fault_expected[c] = 1'b0;
+        fault_expected[c]  = 1'b0;
         abort_countdown[c] = 1 + $urandom % 4;
         fault_epoch[c] <= fault.epoch;
       end
@@ -554,9 +579,9 @@ module tb_fn_sched;
 
       // Completions for the next cycle, one per port
       for (int c = 0; c < NumCtx; c++) begin
-        ld_cpl_valid[c] <= 1'b0;
+        ld_cpl_valid[c]  <= 1'b0;
         dwl_cpl_valid[c] <= 1'b0;
-        st_cpl_valid[c] <= 1'b0;
+        st_cpl_valid[c]  <= 1'b0;
         for (int q = 0; q < NumQueues; q++) begin
           if (q == QueueCmp) continue;
           if (port_jobs[c][q].size() != 0 && port_jobs[c][q][0].due <= cycle) begin
@@ -599,20 +624,20 @@ module tb_fn_sched;
       // Busy levels and engine readiness for the next cycle
       for (int c = 0; c < NumCtx; c++) begin
         logic busy, writes;
-        busy = context_busy(c, 1'b0);
+        busy   = context_busy(c, 1'b0);
         writes = context_busy(c, 1'b1);
         engine_busy[c] <= busy;
         dma_wr_busy[c] <= writes;
         for (int i = 3; i > 0; i--) begin
-          busy_history[c][i] = busy_history[c][i-1];
+          busy_history[c][i]  = busy_history[c][i-1];
           write_history[c][i] = write_history[c][i-1];
         end
-        busy_history[c][0] = busy;
+        busy_history[c][0]  = busy;
         write_history[c][0] = writes;
         epoch_hold[c] <= hold_enable && !epoch_hold[c] && $urandom % 4 == 0;
-        ld_ready[c] <= $urandom % 100 < ready_percent;
-        dwl_ready[c] <= $urandom % 100 < ready_percent;
-        st_ready[c] <= $urandom % 100 < ready_percent;
+        ld_ready[c]   <= $urandom % 100 < ready_percent;
+        dwl_ready[c]  <= $urandom % 100 < ready_percent;
+        st_ready[c]   <= $urandom % 100 < ready_percent;
       end
       for (int e = 0; e < NumCmpEngines; e++) cmp_ready[e] <= $urandom % 100 < ready_percent;
 
@@ -620,15 +645,15 @@ module tb_fn_sched;
       if (prog_rd_valid && prog_rd_ready) begin
         for (int i = 0; i < prog_rd.words; i++) begin
           fetch_word_t word;
-          word.ctx = prog_rd.ctx;
+          word.ctx   = prog_rd.ctx;
           word.index = i;
-          word.due = cycle + 4 + int'($urandom % 40);
-          word.addr = prog_rd.addr + ExtAddrW'(WordBytes * i);
+          word.due   = cycle + 4 + int'($urandom % 40);
+          word.addr  = prog_rd.addr + ExtAddrW'(WordBytes * i);
           fetch_words.push_back(word);
         end
         load_error_armed[prog_rd.ctx] = inject_load_error;
       end
-      prog_rd_ready <= $urandom % 100 < 60;
+      prog_rd_ready   <= $urandom % 100 < 60;
       prog_data_valid <= 1'b0;
       if (fetch_words.size() != 0) begin
         int pick;
@@ -638,9 +663,9 @@ module tb_fn_sched;
           word = fetch_words[pick];
           fetch_words.delete(pick);
           prog_data_valid <= 1'b1;
-          prog_data.ctx <= word.ctx;
+          prog_data.ctx   <= word.ctx;
           prog_data.index <= (ProgAddrW - 1)'(word.index);
-          prog_data.data <= program_memory.exists(word.addr) ? program_memory[word.addr] : '0;
+          prog_data.data  <= program_memory.exists(word.addr) ? program_memory[word.addr] : '0;
           prog_data.error <= load_error_armed[word.ctx] && word.index == 0;
         end
       end
@@ -694,8 +719,8 @@ module tb_fn_sched;
     model.run(running_program[c], pending_cfg[c], s, stop_index);
     for (int q = 0; q < NumQueues; q++) expected[c][q] = model.commands[q];
     launch_valid <= 1'b1;
-    launch.ctx <= ctx_t'(c);
-    launch.step <= s;
+    launch.ctx   <= ctx_t'(c);
+    launch.step  <= s;
     do @(posedge clk); while (!launch_ready);
     launch_valid <= 1'b0;
     running[c] = 1'b1;
@@ -714,9 +739,17 @@ module tb_fn_sched;
       @(posedge clk);
     end
     if (cycle - start >= StepLimit) begin
-      fail($sformatf("ctx %0d step did not finish: running %0b draining %0b jobs %0d left %0d %0d %0d %0d",
-                     c, running[c], draining[c], current_jobs[c], expected[c][0].size(),
-                     expected[c][1].size(), expected[c][2].size(), expected[c][3].size()));
+      fail($sformatf(
+           "ctx %0d step did not finish: running %0b draining %0b jobs %0d left %0d %0d %0d %0d",
+           c,
+           running[c],
+           draining[c],
+           current_jobs[c],
+           expected[c][0].size(),
+           expected[c][1].size(),
+           expected[c][2].size(),
+           expected[c][3].size()
+           ));
       running[c] = 1'b0;
     end
   endtask
@@ -738,7 +771,7 @@ module tb_fn_sched;
       wait_idle(c);
       request = drain_start[c];
       squash_epoch[c] <= model_epoch[c];
-      squash_req[c] <= 1'b1;
+      squash_req[c]   <= 1'b1;
       @(posedge clk);
       squash_req[c] <= 1'b0;
       repeat (6) @(posedge clk);
@@ -749,13 +782,13 @@ module tb_fn_sched;
     // A request of an old epoch is dropped
     if ($urandom % 4 == 0) begin
       squash_epoch[c] <= model_epoch[c] - 1'b1;
-      squash_req[c] <= 1'b1;
+      squash_req[c]   <= 1'b1;
       @(posedge clk);
       squash_req[c] <= 1'b0;
     end
 
     squash_epoch[c] <= model_epoch[c];
-    host_epoch[c] <= model_epoch[c];
+    host_epoch[c]   <= model_epoch[c];
     case (kind)
       0: squash_req[c] <= 1'b1;
       1: host_abort[c] <= 1'b1;
@@ -790,14 +823,24 @@ module tb_fn_sched;
       latency = first_issue_cycle[c] - done_cycle[c];
       restarts++;
       if (latency > worst_restart) worst_restart = latency;
-      if (latency > RestartLimit) fail($sformatf("ctx %0d restart took %0d cycles (done %0d launch %0d first %0d delay %0d kind %0d)", c, latency, done_cycle[c], launch_cycle[c], first_issue_cycle[c], delay, kind));
+      if (latency > RestartLimit)
+        fail($sformatf(
+             "ctx %0d restart took %0d cycles (done %0d launch %0d first %0d delay %0d kind %0d)",
+             c,
+             latency,
+             done_cycle[c],
+             launch_cycle[c],
+             first_issue_cycle[c],
+             delay,
+             kind
+             ));
     end
     wait_idle(c);
   endtask
 
   // Program load into the idle bank
-  task automatic load_program(int c, logic [InstrW-1:0] words[$], ext_addr_t address,
-                              int length, logic with_error);
+  task automatic load_program(int c, logic [InstrW-1:0] words[$], ext_addr_t address, int length,
+                              logic with_error);
     for (int w = 0; w < (length + 1) / 2; w++) begin
       logic [InstrW-1:0] low, high;
       low = (2 * w < words.size()) ? words[2*w] : '0;
@@ -805,15 +848,16 @@ module tb_fn_sched;
       program_memory[address+ExtAddrW'(WordBytes*w)] = {high, low};
     end
     inject_load_error = with_error;
-    prog_load_valid[c] <= 1'b1;
-    prog_load[c].base <= address;
+    prog_load_valid[c]  <= 1'b1;
+    prog_load[c].base   <= address;
     prog_load[c].length <= (ProgAddrW + 1)'(length);
     do @(posedge clk); while (!prog_load_ready[c]);
     prog_load_valid[c] <= 1'b0;
     while (!prog_load_done[c]) @(posedge clk);
-    if (prog_load_error[c] != with_error) fail($sformatf("ctx %0d load error %0b", c, prog_load_error[c]));
+    if (prog_load_error[c] != with_error)
+      fail($sformatf("ctx %0d load error %0b", c, prog_load_error[c]));
     if (!with_error) begin
-      loaded_program[c] = words;
+      loaded_program[c]  = words;
       switch_expected[c] = 1'b1;
     end
     inject_load_error = 1'b0;
@@ -842,10 +886,13 @@ module tb_fn_sched;
     bad_index = 2;
     stop = 2;
     case (cause)
-      FaultIllegalOpcode: words.push_back(encode(opcode_e'(6'h07 + 6'h30 * ($urandom % 2)), '0, '0, '0));
+      FaultIllegalOpcode:
+      words.push_back(encode(opcode_e'(6'h07 + 6'h30 * ($urandom % 2)), '0, '0, '0));
       FaultIllegalMask: begin
         if ($urandom % 2) words.push_back(encode(OpNop, 4'b0001, '0, '0));
-        else words.push_back(encode(OpVector, 4'b0100, '0, random_operands(OpVector, c, WeightFromWb)));
+        else
+          words.push_back(encode(OpVector, 4'b0100, '0, random_operands(OpVector, c, WeightFromWb)
+                          ));
       end
       FaultIllegalOperand: begin
         int pick;
@@ -854,8 +901,13 @@ module tb_fn_sched;
           kv.head_dim = 8'd96;
           words.push_back(encode(OpKvLoad, '0, '0, kv));
         end else if (pick == 1) begin
-          words.push_back(encode(OpMatmul, '0, '0, random_operands(OpMatmul, c,
-                                 c == 0 ? WeightFromDraft : WeightFromWb)));
+          words.push_back(encode(
+                          OpMatmul,
+                          '0,
+                          '0,
+                          random_operands(
+                              OpMatmul, c, c == 0 ? WeightFromDraft : WeightFromWb)
+                          ));
         end else if (pick == 2) begin
           vector_ops_t v;
           v = random_operands(OpVector, c, WeightFromWb);
@@ -917,7 +969,7 @@ module tb_fn_sched;
     launch_step(c, stop);
     wait_idle(c);
     if (fault_expected[c]) fail($sformatf("ctx %0d fault %0d not reported", c, cause));
-    pending_cfg[c].tb_win_base = '0;
+    pending_cfg[c].tb_win_base  = '0;
     pending_cfg[c].tb_win_limit = 16'(TbWords);
   endtask
 
@@ -982,7 +1034,7 @@ module tb_fn_sched;
       streams[c] = '{default: 0};
       matmuls[c] = '{default: 0};
       for (int i = 0; i < 4; i++) begin
-        busy_history[c][i] = 1'b0;
+        busy_history[c][i]  = 1'b0;
         write_history[c][i] = 1'b0;
       end
       for (int q = 0; q < NumQueues; q++) begin

@@ -12,86 +12,86 @@ module fn_sched
   import fn_pkg::*;
   import fn_regs_pkg::*;
 (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Active configuration from the register port
-  input  ctx_cfg_t [NumCtx-1:0] ctx_cfg_i,
-  output logic [NumCtx-1:0] layer_marker_o,   // pulse: LAYER decoded; decode of that ctx pauses one cycle so the new active set is seen
-  output logic [NumCtx-1:0] step_start_o,     // pulse: a launch was taken (step start)
-  output logic [NumCtx-1:0] bank_switch_o,    // with step_start_o: the newly loaded bank became active
+    // Active configuration from the register port
+    input ctx_cfg_t [NumCtx-1:0] ctx_cfg_i,
+    output logic [NumCtx-1:0] layer_marker_o,   // pulse: LAYER decoded; decode of that ctx pauses one cycle so the new active set is seen
+    output logic [NumCtx-1:0] step_start_o,  // pulse: a launch was taken (step start)
+    output logic [NumCtx-1:0] bank_switch_o,    // with step_start_o: the newly loaded bank became active
 
-  // Program loads (background, into the idle bank)
-  input  logic [NumCtx-1:0] prog_load_valid_i, // level from the register port until accepted
-  output logic [NumCtx-1:0] prog_load_ready_o,
-  input  prog_load_t [NumCtx-1:0] prog_load_i,
-  output logic [NumCtx-1:0] prog_load_done_o,  // pulse, with prog_load_error_o
-  output logic [NumCtx-1:0] prog_load_error_o,
-  output logic [NumCtx-1:0] bank_valid_o,      // active bank of the context is valid
-  output logic [NumCtx-1:0] active_bank_o,
+    // Program loads (background, into the idle bank)
+    input logic [NumCtx-1:0] prog_load_valid_i,  // level from the register port until accepted
+    output logic [NumCtx-1:0] prog_load_ready_o,
+    input prog_load_t [NumCtx-1:0] prog_load_i,
+    output logic [NumCtx-1:0] prog_load_done_o,  // pulse, with prog_load_error_o
+    output logic [NumCtx-1:0] prog_load_error_o,
+    output logic [NumCtx-1:0] bank_valid_o,  // active bank of the context is valid
+    output logic [NumCtx-1:0] active_bank_o,
 
-  // Program fetch through the DMA (program client, exempt from epochs)
-  output logic prog_rd_valid_o,
-  input  logic prog_rd_ready_i,
-  output prog_rd_req_t prog_rd_o,             // ctx, ext address, words (32-byte words)
-  input  logic prog_data_valid_i,
-  input  prog_data_t prog_data_i,             // ctx, word index, data, error
+    // Program fetch through the DMA (program client, exempt from epochs)
+    output logic         prog_rd_valid_o,
+    input  logic         prog_rd_ready_i,
+    output prog_rd_req_t prog_rd_o,          // ctx, ext address, words (32-byte words)
+    input  logic         prog_data_valid_i,
+    input  prog_data_t   prog_data_i,        // ctx, word index, data, error
 
-  // Step launch from the speculation controller
-  input  logic launch_valid_i,
-  output logic launch_ready_o,
-  input  launch_t launch_i,
-  output step_t [NumCtx-1:0] step_o,          // parameters of the current step of each context
-  output logic end_valid_o,                   // pulse: END of ctx end_ctx_o retired
-  output ctx_t end_ctx_o,
-  output logic [NumCtx-1:0] first_issue_o,    // pulse: first issue of a step (restart latency)
+    // Step launch from the speculation controller
+    input  logic                 launch_valid_i,
+    output logic                 launch_ready_o,
+    input  launch_t              launch_i,
+    output step_t   [NumCtx-1:0] step_o,          // parameters of the current step of each context
+    output logic                 end_valid_o,     // pulse: END of ctx end_ctx_o retired
+    output ctx_t                 end_ctx_o,
+    output logic    [NumCtx-1:0] first_issue_o,   // pulse: first issue of a step (restart latency)
 
-  // Squash and abort
-  input  logic [NumCtx-1:0] squash_req_i,     // from the speculation controller
-  input  epoch_t [NumCtx-1:0] squash_epoch_i, // epoch of the step the squash is meant for
-  input  logic [NumCtx-1:0] abort_req_i,      // from the fault unit
-  input  epoch_t [NumCtx-1:0] abort_epoch_i,  // epoch of the fault's cause
-  input  logic [NumCtx-1:0] epoch_hold_i,     // an old burst or error of ctx still carries epoch_o + 1
-  output logic [NumCtx-1:0] squash_done_o,    // pulse
-  output logic [NumCtx-1:0] squash_fault_o,   // with squash_done_o: a fault abort was merged in
-  output logic [NumCtx-1:0] abort_o,          // pulse to every engine: drop ctx work of old epochs
-  output epoch_t [NumCtx-1:0] epoch_o,
-  input  logic [NumCtx-1:0] dma_wr_busy_i,    // ctx has write bursts started and not yet answered
-  input  logic [NumCtx-1:0] engine_busy_i,    // OR of every engine's busy for ctx
+    // Squash and abort
+    input logic [NumCtx-1:0] squash_req_i,  // from the speculation controller
+    input epoch_t [NumCtx-1:0] squash_epoch_i,  // epoch of the step the squash is meant for
+    input logic [NumCtx-1:0] abort_req_i,  // from the fault unit
+    input epoch_t [NumCtx-1:0] abort_epoch_i,  // epoch of the fault's cause
+    input  logic [NumCtx-1:0] epoch_hold_i,     // an old burst or error of ctx still carries epoch_o + 1
+    output logic [NumCtx-1:0] squash_done_o,  // pulse
+    output logic [NumCtx-1:0] squash_fault_o,  // with squash_done_o: a fault abort was merged in
+    output logic [NumCtx-1:0] abort_o,  // pulse to every engine: drop ctx work of old epochs
+    output epoch_t [NumCtx-1:0] epoch_o,
+    input logic [NumCtx-1:0] dma_wr_busy_i,  // ctx has write bursts started and not yet answered
+    input logic [NumCtx-1:0] engine_busy_i,  // OR of every engine's busy for ctx
 
-  // Faults detected here
-  output logic fault_valid_o,
-  output fault_t fault_o,
-  output logic [NumCtx-1:0] ctx_has_work_o,   // for the watchdog
-  output logic [NumCtx-1:0] ctx_progress_o,   // issue or completion this cycle
+    // Faults detected here
+    output logic fault_valid_o,
+    output fault_t fault_o,
+    output logic [NumCtx-1:0] ctx_has_work_o,  // for the watchdog
+    output logic [NumCtx-1:0] ctx_progress_o,  // issue or completion this cycle
 
-  // LD queue to the DMA read side, one port per context
-  output logic [NumCtx-1:0] ld_cmd_valid_o,
-  input  logic [NumCtx-1:0] ld_cmd_ready_i,
-  output cmd_t [NumCtx-1:0] ld_cmd_o,
-  input  logic [NumCtx-1:0] ld_cpl_valid_i,
-  input  cpl_t [NumCtx-1:0] ld_cpl_i,
+    // LD queue to the DMA read side, one port per context
+    output logic [NumCtx-1:0] ld_cmd_valid_o,
+    input  logic [NumCtx-1:0] ld_cmd_ready_i,
+    output cmd_t [NumCtx-1:0] ld_cmd_o,
+    input  logic [NumCtx-1:0] ld_cpl_valid_i,
+    input  cpl_t [NumCtx-1:0] ld_cpl_i,
 
-  // ST queue to the DMA write side
-  output logic [NumCtx-1:0] st_cmd_valid_o,
-  input  logic [NumCtx-1:0] st_cmd_ready_i,
-  output cmd_t [NumCtx-1:0] st_cmd_o,
-  input  logic [NumCtx-1:0] st_cpl_valid_i,
-  input  cpl_t [NumCtx-1:0] st_cpl_i,
+    // ST queue to the DMA write side
+    output logic [NumCtx-1:0] st_cmd_valid_o,
+    input  logic [NumCtx-1:0] st_cmd_ready_i,
+    output cmd_t [NumCtx-1:0] st_cmd_o,
+    input  logic [NumCtx-1:0] st_cpl_valid_i,
+    input  cpl_t [NumCtx-1:0] st_cpl_i,
 
-  // DWL queue to the decompressor
-  output logic [NumCtx-1:0] dwl_cmd_valid_o,
-  input  logic [NumCtx-1:0] dwl_cmd_ready_i,
-  output cmd_t [NumCtx-1:0] dwl_cmd_o,
-  input  logic [NumCtx-1:0] dwl_cpl_valid_i,
-  input  cpl_t [NumCtx-1:0] dwl_cpl_i,
+    // DWL queue to the decompressor
+    output logic [NumCtx-1:0] dwl_cmd_valid_o,
+    input  logic [NumCtx-1:0] dwl_cmd_ready_i,
+    output cmd_t [NumCtx-1:0] dwl_cmd_o,
+    input  logic [NumCtx-1:0] dwl_cpl_valid_i,
+    input  cpl_t [NumCtx-1:0] dwl_cpl_i,
 
-  // CMP engines: one port each (tensor, vector, rotation, speculation controller), round robin between contexts inside
-  output logic [NumCmpEngines-1:0] cmp_cmd_valid_o,
-  input  logic [NumCmpEngines-1:0] cmp_cmd_ready_i,
-  output cmd_t [NumCmpEngines-1:0] cmp_cmd_o,
-  input  logic [NumCmpEngines-1:0] cmp_cpl_valid_i,
-  input  cpl_t [NumCmpEngines-1:0] cmp_cpl_i
+    // CMP engines: one port each (tensor, vector, rotation, speculation controller), round robin between contexts inside
+    output logic [NumCmpEngines-1:0] cmp_cmd_valid_o,
+    input  logic [NumCmpEngines-1:0] cmp_cmd_ready_i,
+    output cmd_t [NumCmpEngines-1:0] cmp_cmd_o,
+    input  logic [NumCmpEngines-1:0] cmp_cpl_valid_i,
+    input  cpl_t [NumCmpEngines-1:0] cmp_cpl_i
 );
 
   import fn_sched_pkg::*;

@@ -64,18 +64,18 @@ module fn_sched_banks
   assign read_fire = prog_rd_valid_o && prog_rd_ready_i;
 
   always_comb begin
-    prog_rd_o.ctx = ctx_t'(read_select);
-    prog_rd_o.addr = load_base_q[read_select];
+    prog_rd_o.ctx   = ctx_t'(read_select);
+    prog_rd_o.addr  = load_base_q[read_select];
     prog_rd_o.words = load_words_q[read_select];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_select_q <= 1'b0;
-      read_hold_q <= 1'b0;
+      read_hold_q   <= 1'b0;
     end else begin
       read_select_q <= read_select;
-      read_hold_q <= prog_rd_valid_o && !prog_rd_ready_i;
+      read_hold_q   <= prog_rd_valid_o && !prog_rd_ready_i;
     end
   end
 
@@ -212,7 +212,7 @@ module fn_sched_banks
       `FN_ASSERT(no_load_into_running_bank_a, !(write_enable[b] && read_enable[b]))
     end
 
-    assign read_bank_d[c] = fetch_request_i[c] ? active_q[c] : read_bank_q[c];
+    assign read_bank_d[c]  = fetch_request_i[c] ? active_q[c] : read_bank_q[c];
     assign fetch_data_o[c] = read_data[read_bank_q[c]];
 
     `FN_ASSERT(data_only_while_loading_a,

@@ -52,9 +52,9 @@ module fn_sched_complete
       engine_valid_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
-        direct_valid_q[c][QueueLd] <= ld_cpl_valid_i[c];
+        direct_valid_q[c][QueueLd]  <= ld_cpl_valid_i[c];
         direct_valid_q[c][QueueDwl] <= dwl_cpl_valid_i[c];
-        direct_valid_q[c][QueueSt] <= st_cpl_valid_i[c];
+        direct_valid_q[c][QueueSt]  <= st_cpl_valid_i[c];
         direct_valid_q[c][QueueCmp] <= 1'b0;
       end
       engine_valid_q <= cmp_cpl_valid_i;
@@ -63,9 +63,9 @@ module fn_sched_complete
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCtx; c++) begin
-      direct_q[c][QueueLd] <= ld_cpl_i[c];
+      direct_q[c][QueueLd]  <= ld_cpl_i[c];
       direct_q[c][QueueDwl] <= dwl_cpl_i[c];
-      direct_q[c][QueueSt] <= st_cpl_i[c];
+      direct_q[c][QueueSt]  <= st_cpl_i[c];
       direct_q[c][QueueCmp] <= '0;
     end
     engine_q <= cmp_cpl_i;

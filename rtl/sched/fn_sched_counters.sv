@@ -27,13 +27,13 @@ module fn_sched_counters
   logic [NumQueues-1:0] overflow;
 
   always_comb begin
-    count_d = count_q;
+    count_d  = count_q;
     overflow = '0;
     for (int p = 0; p < NumQueues; p++) begin
       for (int q = 0; q < NumQueues; q++) begin
         logic take, add;
         take = issue_i[q] && issue_wait_i[q][p];
-        add = complete_i[p] && complete_signal_i[p][q];
+        add  = complete_i[p] && complete_signal_i[p][q];
         if (add && !take) begin
           if (count_q[p][q] == '1) begin
             overflow[p] = 1'b1;

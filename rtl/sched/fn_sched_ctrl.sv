@@ -14,16 +14,16 @@ module fn_sched_ctrl
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic              launch_valid_i,
-    output logic              launch_ready_o,
-    input  launch_t           launch_i,
-    output logic [NumCtx-1:0] launch_taken_o,
-    output step_t [NumCtx-1:0] step_o,
-    output logic  [NumCtx-1:0] step_start_o,
-    output logic  [NumCtx-1:0] fetch_start_o,
-    output logic  [NumCtx-1:0] base_load_o,
-    output logic  [NumCtx-1:0] kill_o,
-    output logic  [NumCtx-1:0] counter_clear_o,
+    input  logic                 launch_valid_i,
+    output logic                 launch_ready_o,
+    input  launch_t              launch_i,
+    output logic    [NumCtx-1:0] launch_taken_o,
+    output step_t   [NumCtx-1:0] step_o,
+    output logic    [NumCtx-1:0] step_start_o,
+    output logic    [NumCtx-1:0] fetch_start_o,
+    output logic    [NumCtx-1:0] base_load_o,
+    output logic    [NumCtx-1:0] kill_o,
+    output logic    [NumCtx-1:0] counter_clear_o,
 
     input  logic   [NumCtx-1:0] squash_req_i,
     input  epoch_t [NumCtx-1:0] squash_epoch_i,
@@ -51,13 +51,13 @@ module fn_sched_ctrl
     input logic         [NumCtx-1:0] issued_i,
     input logic         [NumCtx-1:0] accepted_i,
 
-    output logic              fault_valid_o,
-    output fault_t            fault_o,
-    output logic              end_valid_o,
-    output ctx_t              end_ctx_o,
-    output logic [NumCtx-1:0] first_issue_o,
-    output logic [NumCtx-1:0] ctx_has_work_o,
-    output logic [NumCtx-1:0] ctx_progress_o
+    output logic                fault_valid_o,
+    output fault_t              fault_o,
+    output logic                end_valid_o,
+    output ctx_t                end_ctx_o,
+    output logic   [NumCtx-1:0] first_issue_o,
+    output logic   [NumCtx-1:0] ctx_has_work_o,
+    output logic   [NumCtx-1:0] ctx_progress_o
 );
 
   localparam int unsigned PrologueW = $clog2(PrologueCycles + 1);
@@ -192,7 +192,7 @@ module fn_sched_ctrl
             with_fault_d[c] = 1'b1;
           end
           pending_squash_d[c] = 1'b0;
-          pending_abort_d[c] = 1'b0;
+          pending_abort_d[c]  = 1'b0;
         end
         default: ;
       endcase
@@ -230,7 +230,7 @@ module fn_sched_ctrl
       end
       if (end_pending_q[c]) begin
         end_valid_d = 1'b1;
-        end_ctx_d = ctx_t'(c);
+        end_ctx_d   = ctx_t'(c);
       end
     end
     for (int c = 0; c < NumCtx; c++) begin
@@ -317,8 +317,8 @@ module fn_sched_ctrl
     `FN_ASSERT(launch_only_when_idle_a, launch_taken_o[c] |-> phase_q[c] == PhaseIdle)
     `FN_ASSERT(no_issue_while_draining_a, phase_q[c] == PhaseDrain |-> !issued_i[c])
     `FN_ASSERT(done_after_abort_a, squash_done_q[c] |-> phase_q[c] == PhaseIdle)
-    `FN_ASSERT(epoch_steps_by_one_a, epoch_q[c] != $past(epoch_q[c]) |->
-               epoch_q[c] == epoch_t'($past(epoch_q[c]) + 1'b1))
+    `FN_ASSERT(epoch_steps_by_one_a,
+               epoch_q[c] != $past(epoch_q[c]) |-> epoch_q[c] == epoch_t'($past(epoch_q[c]) + 1'b1))
   end
   `FN_ASSERT_HANDSHAKE(launch_handshake_a, launch_valid_i, launch_ready_o, launch_i)
 

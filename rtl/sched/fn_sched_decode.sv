@@ -27,14 +27,14 @@ module fn_sched_decode
     output logic     empty_o,
     output logic     kill_fetch_o,
 
-    output logic                base_write_o,
-    output logic [BaseRegW-1:0] base_write_index_o,
-    output ext_addr_t           base_write_value_o,
+    output logic                     base_write_o,
+    output logic      [BaseRegW-1:0] base_write_index_o,
+    output ext_addr_t                base_write_value_o,
 
-    output logic                 enq_valid_o,
-    input  logic [NumQueues-1:0] enq_ready_i,
-    output queue_e               enq_queue_o,
-    output entry_t               enq_entry_o,
+    output logic                   enq_valid_o,
+    input  logic   [NumQueues-1:0] enq_ready_i,
+    output queue_e                 enq_queue_o,
+    output entry_t                 enq_entry_o,
 
     output logic         fault_valid_o,
     output fault_cause_e fault_cause_o,

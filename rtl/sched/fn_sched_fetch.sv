@@ -30,14 +30,14 @@ module fn_sched_fetch
     output fetched_t out_o,
     input  logic     d2_empty_i,
 
-    input logic                base_write_i,
-    input logic [BaseRegW-1:0] base_write_index_i,
-    input ext_addr_t           base_write_value_i,
+    input logic                     base_write_i,
+    input logic      [BaseRegW-1:0] base_write_index_i,
+    input ext_addr_t                base_write_value_i,
 
     output logic       end_reached_o,
     output prog_addr_t end_index_o,
-    output logic layer_marker_o,
-    output logic busy_o
+    output logic       layer_marker_o,
+    output logic       busy_o
 );
 
   // Program counter and stages
@@ -94,7 +94,7 @@ module fn_sched_fetch
   assign rotate_ops = rotate_ops_t'(instr_q.operands);
 
   // D1 checks
-  logic is_control;
+  logic   is_control;
   queue_e instr_queue;
   logic past_end, bad_opcode, bad_mask, bad_reserved, bad_loop;
   logic fault;
@@ -195,7 +195,7 @@ module fn_sched_fetch
     end
 
     if (layer_stall && d2_empty_i) begin
-      layer_sent_d = 1'b1;
+      layer_sent_d   = 1'b1;
       layer_marker_d = 1'b1;
     end
 
@@ -203,7 +203,7 @@ module fn_sched_fetch
       case (opcode)
         OpEnd: begin
           end_reached_d = 1'b1;
-          end_index_d = d1_index_q[ProgAddrW-1:0];
+          end_index_d   = d1_index_q[ProgAddrW-1:0];
         end
         OpLayer: layer_sent_d = 1'b0;
         OpLoop: begin
@@ -431,8 +431,8 @@ module fn_sched_fetch
         out_o.size_a = vector_ops.length;
         for (int r = 0; r < NumTbRanges; r++) begin
           out_o.ranges[r].enable = 1'b1;
-          out_o.ranges[r].kind = CountFixed;
-          out_o.ranges[r].words = 'd1;
+          out_o.ranges[r].kind   = CountFixed;
+          out_o.ranges[r].words  = 'd1;
         end
         out_o.ranges[0].start = vector_ops.src_a;
         out_o.ranges[1].start = vector_ops.src_b;

@@ -82,8 +82,7 @@ module fn_sched_issue
     logic order_ok, pair_ok;
     assign cmp_head = head_i[c][QueueCmp];
     assign order_ok = cmp_idle_i[c] || (cmp_head.opcode == OpMatmul && last_matmul_q[c]);
-    assign pair_ok = cmp_head.matmul_ring == RingNone ||
-        credit_q[c][cmp_head.matmul_ring] != '0;
+    assign pair_ok = cmp_head.matmul_ring == RingNone || credit_q[c][cmp_head.matmul_ring] != '0;
     assign cmp_request[c] = ready[c][QueueCmp] && order_ok && pair_ok;
   end
 
@@ -159,7 +158,7 @@ module fn_sched_issue
       // LD streams fill the WB and KVB, DWL streams the draft ring, so at most one per ring
       for (int r = 0; r < NumRings; r++) begin
         logic add, take;
-        add = load_stream == ring_e'(r) || draft_stream == ring_e'(r);
+        add  = load_stream == ring_e'(r) || draft_stream == ring_e'(r);
         take = matmul == ring_e'(r);
         if (add && !take) begin
           credit_d[c][r] = credit_q[c][r] + 1'b1;
@@ -195,14 +194,20 @@ module fn_sched_issue
     for (genvar r = 0; r < NumRings; r++) begin : g_ring
       `FN_ASSERT(credit_no_wrap_a, credit_q[c][r] == '1 |-> credit_d[c][r] != '0 || clear_i[c])
     end
-    `FN_ASSERT(ld_held_a, ld_cmd_valid_o[c] && !ld_cmd_ready_i[c] && !clear_i[c] |=>
-               ld_cmd_valid_o[c] && $stable(ld_cmd_o[c]))
-    `FN_ASSERT(stream_queue_only_a, head_valid_i[c][QueueSt] |->
-               head_i[c][QueueSt].stream_ring == RingNone)
+    `FN_ASSERT(ld_held_a,
+               ld_cmd_valid_o[c] && !ld_cmd_ready_i[c] && !clear_i[c] |=>
+               ld_cmd_valid_o[c] && $stable(
+                   ld_cmd_o[c]
+               ))
+    `FN_ASSERT(stream_queue_only_a,
+               head_valid_i[c][QueueSt] |-> head_i[c][QueueSt].stream_ring == RingNone)
   end
   for (genvar e = 0; e < NumCmpEngines; e++) begin : g_engine_check
-    `FN_ASSERT(cmp_held_a, cmp_cmd_valid_o[e] && !cmp_cmd_ready_i[e] && !clear_i[grant[e]] |=>
-               cmp_cmd_valid_o[e] && $stable(cmp_cmd_o[e]))
+    `FN_ASSERT(cmp_held_a,
+               cmp_cmd_valid_o[e] && !cmp_cmd_ready_i[e] && !clear_i[grant[e]] |=>
+               cmp_cmd_valid_o[e] && $stable(
+                   cmp_cmd_o[e]
+               ))
   end
 
 endmodule

@@ -45,7 +45,7 @@ package fn_sched_pkg;
   // Issued instruction awaiting its completion
   typedef struct packed {
     queue_mask_t signal_mask;
-    prog_addr_t index;
+    prog_addr_t  index;
   } outstanding_t;
 
   // How the word count of a TB range follows from the resolved sizes
@@ -114,10 +114,10 @@ package fn_sched_pkg;
 
   function automatic cmp_engine_e opcode_engine(opcode_e op);
     case (op)
-      OpVector: return EngineVector;
-      OpRotate: return EngineRotate;
+      OpVector:  return EngineVector;
+      OpRotate:  return EngineRotate;
       OpHandoff: return EngineSpec;
-      default: return EngineTensor;
+      default:   return EngineTensor;
     endcase
   endfunction
 
