@@ -58,6 +58,9 @@ Ports
    * - ``abort_req_o``
      - out, ``logic [NumCtx]``
      - one-cycle abort request to the scheduler
+   * - ``abort_epoch_o``
+     - out, ``epoch_t [NumCtx]``
+     - epoch of the recorded event, valid with ``abort_req_o``
    * - ``fault_abort_o``
      - out, ``logic [NumCtx]``
      - the same pulse, to the speculation controller
@@ -88,7 +91,8 @@ carry address zero.
 
 If a context has at least one event in cycle t and no abort in progress, the abort starts. In cycle
 t+1 ``abort_req_o`` and ``fault_abort_o`` of the context are high for that one cycle, ``aborting_o``
-rises, and the record of the winning event is ready. When several events of one context arrive in the
+rises, and the record of the winning event is ready. ``abort_epoch_o`` carries the epoch of that
+record, so the scheduler can drop a request that a squash has already overtaken. When several events of one context arrive in the
 same cycle, we record the first of this list and merge the others into the abort:
 
 1. scheduler fault
@@ -144,8 +148,8 @@ Connections at the top level
 ----------------------------
 
 The scheduler's ``fault_valid_o``, ``fault_o``, ``ctx_has_work_o``, ``ctx_progress_o``, ``epoch_o``
-and ``squash_done_o`` drive the inputs of the same name, and ``abort_req_o`` drives the scheduler's
-``abort_req_i``. The DMA's ``fault_valid_o``, ``fault_o`` and ``stale_error_o`` drive the DMA inputs.
+and ``squash_done_o`` drive the inputs of the same name, and ``abort_req_o`` and ``abort_epoch_o`` drive the scheduler's
+``abort_req_i`` and ``abort_epoch_i``. The DMA's ``fault_valid_o``, ``fault_o`` and ``stale_error_o`` drive the DMA inputs.
 The register port's ``ctx_abort_o``, ``wdog_limit_o``, ``retry_budget_o`` and ``run_start_o`` drive
 ``host_abort_i``, ``wdog_limit_i``, ``retry_budget_i`` and ``run_start_i``, and ``fault_valid_o`` and
 ``fault_o`` go to its ``fault_valid_i`` and ``fault_i``. ``fault_abort_o`` and ``retry_allowed_o``
@@ -153,7 +157,8 @@ go to the speculation controller. The speculation controller must also drive ``h
 and ``hist_fault_addr_i`` from a failed token-history write, which its port list does not have yet.
 The scheduler must take an ``abort_req_i`` pulse that arrives in the cycle of its own
 ``squash_done_o`` as a new abort, because the fault unit does not count that squash done as the end of
-the request. ``aborting_o`` can feed the faulted state of CTX_STATUS, and ``stale_count_o`` has no
+the request. The speculation controller must likewise end a fault abort only at a squash done after
+the cycle of ``fault_abort_o``, and sample ``retry_allowed_o`` there. ``aborting_o`` can feed the faulted state of CTX_STATUS, and ``stale_count_o`` has no
 reader until a register is assigned to it.
 
 Verification
@@ -190,7 +195,7 @@ cases was seen at least once:
    * - run start
      - START clears a non-zero retry count
 
-Results with seeds 1, 2 and 3 over 60,000 cycles each:
+Each simulation runs 60,000 cycles. The results:
 
 .. list-table::
    :header-rows: 1

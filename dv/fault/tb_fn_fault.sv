@@ -35,6 +35,7 @@ module tb_fn_fault;
   logic fault_valid;
   fault_t fault;
   logic [NumCtx-1:0] abort_req;
+  epoch_t [NumCtx-1:0] abort_epoch;
   logic [NumCtx-1:0] fault_abort;
   logic [NumCtx-1:0] aborting;
   logic [NumCtx-1:0] retry_allowed;
@@ -61,6 +62,7 @@ module tb_fn_fault;
       .fault_valid_o      (fault_valid),
       .fault_o            (fault),
       .abort_req_o        (abort_req),
+      .abort_epoch_o      (abort_epoch),
       .fault_abort_o      (fault_abort),
       .aborting_o         (aborting),
       .retry_allowed_o    (retry_allowed),
@@ -261,6 +263,7 @@ module tb_fn_fault;
   int unsigned model_used[NumCtx];
   bit model_record_valid[NumCtx];
   fault_t model_record[NumCtx];
+  epoch_t model_record_epoch[NumCtx];
   longint model_stalls[NumCtx];
   bit model_expire[NumCtx];
   int unsigned model_stale_new;
@@ -274,6 +277,7 @@ module tb_fn_fault;
       model_used[ctx] = 0;
       model_record_valid[ctx] = 0;
       model_record[ctx] = '0;
+      model_record_epoch[ctx] = '0;
       model_stalls[ctx] = 0;
       model_expire[ctx] = 0;
     end
@@ -333,6 +337,10 @@ module tb_fn_fault;
       if (abort_req[ctx] !== model_request[ctx]) begin
         mismatch($sformatf("abort_req_o[%0d]", ctx), $sformatf("%b", abort_req[ctx]), $sformatf(
                  "%b", model_request[ctx]));
+      end
+      if (model_request[ctx] && abort_epoch[ctx] !== model_record_epoch[ctx]) begin
+        mismatch($sformatf("abort_epoch_o[%0d]", ctx), $sformatf("%0d", abort_epoch[ctx]),
+                 $sformatf("%0d", model_record_epoch[ctx]));
       end
       if (fault_abort[ctx] !== model_request[ctx]) begin
         mismatch($sformatf("fault_abort_o[%0d]", ctx), $sformatf("%b", fault_abort[ctx]), $sformatf(
@@ -434,6 +442,7 @@ module tb_fn_fault;
         model_counted[ctx] = any_fault[ctx];
         model_record_valid[ctx] = 1;
         model_record[ctx] = events[ctx][0];
+        model_record_epoch[ctx] = events[ctx][0].epoch;
         starts++;
         if (count[ctx] > 1) seen[SeenSameCycle]++;
         if (events[ctx][0].cause == FaultWatchdog) seen[SeenWatchdog]++;

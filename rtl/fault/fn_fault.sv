@@ -39,10 +39,11 @@ module fn_fault
     output fault_t fault_o,
 
     // Aborts and relaunch
-    output logic [NumCtx-1:0] abort_req_o,
-    output logic [NumCtx-1:0] fault_abort_o,
-    output logic [NumCtx-1:0] aborting_o,
-    output logic [NumCtx-1:0] retry_allowed_o,
+    output logic   [NumCtx-1:0] abort_req_o,
+    output epoch_t [NumCtx-1:0] abort_epoch_o,
+    output logic   [NumCtx-1:0] fault_abort_o,
+    output logic   [NumCtx-1:0] aborting_o,
+    output logic   [NumCtx-1:0] retry_allowed_o,
 
     output logic [StaleW-1:0] stale_count_o
 );
@@ -119,6 +120,7 @@ module fn_fault
         .run_start_i    (run_start_i),
         .retry_budget_i (retry_budget_i[ctx]),
         .abort_req_o    (abort_req_o[ctx]),
+        .abort_epoch_o  (abort_epoch_o[ctx]),
         .aborting_o     (aborting_o[ctx]),
         .retry_allowed_o(retry_allowed_o[ctx]),
         .record_valid_o (record_valid[ctx]),

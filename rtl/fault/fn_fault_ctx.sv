@@ -20,9 +20,10 @@ module fn_fault_ctx
     input logic              run_start_i,
     input logic [RetryW-1:0] retry_budget_i,
 
-    output logic abort_req_o,
-    output logic aborting_o,
-    output logic retry_allowed_o,
+    output logic   abort_req_o,
+    output epoch_t abort_epoch_o,
+    output logic   aborting_o,
+    output logic   retry_allowed_o,
 
     // Fault record
     output logic   record_valid_o,
@@ -118,6 +119,7 @@ module fn_fault_ctx
   end
 
   assign abort_req_o = abort_req_q;
+  assign abort_epoch_o = record_q.epoch;
   assign aborting_o = busy_q;
   assign retry_allowed_o = retry_allowed;
   assign record_valid_o = record_valid_q;
