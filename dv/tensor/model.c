@@ -6,6 +6,10 @@
 
 #include "svdpi.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define MAX_CASES 256
 #define LANES 128
 #define TOKENS 8
@@ -197,7 +201,7 @@ int tm_case(int id, int seed, int src, int fmt, int group_mode, int scale_mode, 
   c->k = k;
   c->n = n;
   c->immediate = (uint32_t)immediate & 0xFFFFu;
-  c->acts = malloc((size_t)k * TOKENS);
+  c->acts = (int8_t *)malloc((size_t)k * TOKENS);
   for (int kk = 0; kk < k; kk++) {
     for (int t = 0; t < TOKENS; t++) {
       c->acts[kk * TOKENS + t] = (int8_t)((hash4(c->seed, 5, (uint32_t)kk, (uint32_t)t) & 255u) - 128);
@@ -369,3 +373,7 @@ int tm_mac_cycles(int id) {
   const test_case *c = &cases[id];
   return tiles_of(c) * c->k;
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -250,11 +250,11 @@ module tb_fn_tensor;
     pick = $urandom_range(99);
     case (job.src)
       WeightFromKvKeys: begin
-        job.k = $urandom_range(1) ? 64 : 128;
+        job.k = $urandom_range(1) != 0 ? 64 : 128;
         job.n = $urandom_range(1, 300);
       end
       WeightFromKvVals: begin
-        job.n = $urandom_range(1) ? 64 : 128;
+        job.n = $urandom_range(1) != 0 ? 64 : 128;
         job.k = $urandom_range(1, 600);
       end
       default: begin
@@ -272,7 +272,7 @@ module tb_fn_tensor;
       job.scale_mode = pick < 60 ? ScaleTable : ScaleImmediate;
     end
     job.out_mode = $urandom_range(99) < 75 ? OutToTb : OutToArgmax;
-    job.immediate = {1'($urandom_range(1)), 5'($urandom_range(10, 20)), 10'($urandom)};
+    job.immediate = int'({1'($urandom_range(1)), 5'($urandom_range(10, 20)), 10'($urandom)});
     job.abort_after = $urandom_range(99) < abort_pct ? $urandom_range(0, 1500) : -1;
     return job;
   endfunction
@@ -290,7 +290,7 @@ module tb_fn_tensor;
     job.out_mode = OutToTb;
     job.k = k;
     job.n = n;
-    job.immediate = 16'h3C00;
+    job.immediate = int'(16'h3C00);
     job.abort_after = -1;
     return job;
   endfunction
@@ -495,12 +495,12 @@ module tb_fn_tensor;
     end
     if (address >= SpadWbBase && address < SpadKvbBase) begin
       ring = 0;
-      index = address - SpadWbBase;
+      index = address - int'(SpadWbBase);
       pointer = wb_ptr[index];
       written = wb_written[index];
       data = wb_mem[index];
     end else if (address >= SpadKvbBase && address < SpadEnd) begin
-      index = address - SpadKvbBase;
+      index = address - int'(SpadKvbBase);
       ring = 1 + index / KvbCtxWords;
       pointer = kvb_ptr[index];
       written = kvb_written[index];
@@ -647,7 +647,7 @@ module tb_fn_tensor;
     end
     if (act_valid && act_ready) begin
       check_read(0, act_req, data);
-      response.due = cycle + $urandom_range(0, max_latency - 1);
+      response.due = cycle + longint'($urandom_range(0, max_latency - 1));
       if (responses[0].size() != 0 && response.due < responses[0][$].due) begin
         response.due = responses[0][$].due;
       end
@@ -657,7 +657,7 @@ module tb_fn_tensor;
     for (int lane = 0; lane < 4; lane++) begin
       if (w_valid[lane] && w_ready[lane]) begin
         check_read(lane + 1, w_req[lane], data);
-        response.due = cycle + $urandom_range(0, max_latency - 1);
+        response.due = cycle + longint'($urandom_range(0, max_latency - 1));
         if (responses[lane+1].size() != 0 && response.due < responses[lane+1][$].due) begin
           response.due = responses[lane+1][$].due;
         end
@@ -712,14 +712,14 @@ module tb_fn_tensor;
       end
       if (abort_state[c] == 1 && cycle > abort_cycle[c] + 2 && !busy[c]) begin
         finish_abort(c);
-      end else if (abort_state[c] == 1 && cycle > abort_cycle[c] + AbortDrainLimit) begin
+      end else if (abort_state[c] == 1 && cycle > abort_cycle[c] + longint'(AbortDrainLimit)) begin
         fail($sformatf("context %0d still busy %0d cycles after its abort", c, AbortDrainLimit));
         finish_abort(c);
       end
       if (abort_state[c] == 0 && (presenting == null || presenting.ctx != c)) begin
         foreach (plan[i]) begin
           if (plan[i].issued && !plan[i].finished && !plan[i].aborted && plan[i].ctx == c &&
-              plan[i].abort_after >= 0 && cycle >= plan[i].issue_cycle + plan[i].abort_after) begin
+              plan[i].abort_after >= 0 && cycle >= plan[i].issue_cycle + longint'(plan[i].abort_after)) begin
             start_abort(c);
             break;
           end
@@ -797,7 +797,7 @@ module tb_fn_tensor;
       @(posedge clk);
       cycle++;
       step();
-      if (cycle - last_progress > ProgressCycles) begin
+      if (cycle - last_progress > longint'(ProgressCycles)) begin
         $display("FAIL tb_fn_tensor: no progress in %s for %0d cycles", name, ProgressCycles);
         $fatal(1, "stuck");
       end

@@ -237,9 +237,10 @@ module fn_tensor_drain
   /* verilator lint_on UNUSEDSIGNAL */
   logic out_aborted, out_keep, out_write, out_argmax, out_push, credit_back;
   out_entry_t out_in, out_head;
-  logic out_in_ready, out_head_valid, out_pop, present;
+  word_t out_data;
+  logic out_in_ready, out_data_ready, out_head_valid, out_data_valid, out_pop, present;
   logic presented_d, presented_q;
-  logic [CreditW-1:0] out_count;
+  logic [CreditW-1:0] out_count, out_data_count;
 
   assign out_job = slots_i[at_out.slot];
   assign out_aborted = slot_aborted_i[at_out.slot];
@@ -254,8 +255,9 @@ module fn_tensor_drain
   assign out_in.write = out_write;
   assign out_in.retire = at_out.retire;
   assign out_in.addr = out_job.dest_addr + tb_addr_t'(at_out.channel);
-  assign out_in.data = sums;
 
+  // The data words sit in a FIFO of their own that moves with the entries, which keeps each
+  // array within the flop limit
   fn_fifo #(
       .WIDTH($bits(out_entry_t)),
       .DEPTH(OutFifoDepth)
@@ -271,6 +273,21 @@ module fn_tensor_drain
       .count_o    (out_count)
   );
 
+  fn_fifo #(
+      .WIDTH(WordW),
+      .DEPTH(OutFifoDepth)
+  ) u_out_data (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_push),
+      .in_ready_o (out_data_ready),
+      .in_data_i  (sums),
+      .out_valid_o(out_data_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (out_data),
+      .count_o    (out_data_count)
+  );
+
   // A write already shown to the scratchpad stays until taken, even if its command is aborted
   assign present = out_head_valid && out_head.write &&
       (!slot_aborted_i[out_head.slot] || presented_q);
@@ -280,7 +297,7 @@ module fn_tensor_drain
   assign spad_valid_o = present;
   assign spad_o.write = 1'b1;
   assign spad_o.addr = SpadTbBase | spad_addr_t'(out_head.addr);
-  assign spad_o.wdata = out_head.data;
+  assign spad_o.wdata = out_data;
 
   assign retire_valid_o = out_pop && out_head.retire;
   assign retire_slot_o = out_head.slot;
@@ -320,7 +337,8 @@ module fn_tensor_drain
   end
 
   // Checks
-  `FN_ASSERT(push_has_room_a, out_push |-> out_in_ready)
+  `FN_ASSERT(push_has_room_a, out_push |-> out_in_ready && out_data_ready)
+  `FN_ASSERT(queues_in_step_a, out_count == out_data_count && out_head_valid == out_data_valid)
   `FN_ASSERT(credits_cover_queue_a, CreditW'(credits_q + out_count) <= CreditW'(OutFifoDepth))
   `FN_ASSERT(capture_into_free_hold_a,
              capture_i |-> remaining_q == '0 || (remaining_q == HoldCountW'(1) && fire))

@@ -112,13 +112,12 @@ package fn_tensor_pkg;
     logic credit;
   } drain_meta_t;
 
-  // Drain output queue entry
+  // Drain output queue entry, without its data word
   typedef struct packed {
     slot_t slot;
     logic write;
     logic retire;
     tb_addr_t addr;
-    word_t data;
   } out_entry_t;
 
   // Activation lane read kinds

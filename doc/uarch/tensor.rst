@@ -1,0 +1,258 @@
+Tensor engine
+=============
+
+The tensor engine (``fn_tensor``) runs MATMUL. Its array holds 128 weight lanes
+by 8 token lanes of INT32 accumulators and takes one input channel k per cycle,
+which is 1,024 multiply-accumulates. It works output-stationary on tiles of 128
+output channels. Within a tile it walks the groups of input channels (128, or
+all of K), and at the end of each group the accumulators move to a hold bank
+while the next group starts at once. The drain empties the hold bank one weight
+lane (eight tokens) per cycle through the FP32 chain of :doc:`../numerics` into
+a partial sum per lane, and after the last group of a tile sends the sums to
+the TB or to the argmax of the command's context.
+
+An accepted command waits in one of four slots. Four walkers visit the slots in
+acceptance order, each at its own pace: the weight fetch, the activation fetch,
+the issue stage and the drain. So the weight stream of the next matmul is read
+ahead while the last one still drains, and completions leave in acceptance
+order.
+
+.. list-table:: Source files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``fn_tensor.sv``
+     - command intake, slots, completions, busy
+   * - ``fn_tensor_wfetch.sv``
+     - ring reads on the four weight lanes and the lane FIFOs
+   * - ``fn_tensor_afetch.sv``
+     - activation rows, token scales and scale-table words on the activation lane
+   * - ``fn_tensor_scales.sv``
+     - queue of group scales for the drain
+   * - ``fn_tensor_issue.sv``
+     - stream walk, operand unpacking, release pointers
+   * - ``fn_tensor_array.sv``
+     - multipliers, accumulators and the hold bank
+   * - ``fn_tensor_drain.sv``
+     - FP32 drain, partial sum RAM, output queue, argmax port
+   * - ``fn_tensor_pkg.sv``
+     - private types and sizes
+
+Commands
+--------
+
+The engine takes only MATMUL. It reads K from ``size_a`` and N from ``size_b``,
+the sizes that decode has resolved, and ignores the size operands. In table
+mode the 16-bit ``scale`` operand holds the TB word address of the scale table
+(bits 14:0), and in immediate mode the FP16 scale itself. Three intake stages
+derive the counts that the walkers need, so a command takes a slot three
+cycles after it is accepted. ``cmd_ready_o`` is high while the slots and the
+intake stages together hold fewer than four commands.
+
+.. list-table:: Counts derived at intake
+   :header-rows: 1
+
+   * - Count
+     - Value
+   * - tiles
+     - ceil(N / 128)
+   * - groups per tile
+     - ceil(K / 128) in 128-channel mode, 1 in whole-K mode
+   * - ring words per input channel
+     - WB: 2 at INT4, 4 at INT8. KVB K tiles: 4. KVB V rows: ceil(N / 32). Draft: none
+   * - ring words per tile
+     - K x words per channel, plus 8 x groups for WB
+   * - stream length
+     - tiles x words per tile (V rows take one tile, N is at most 128)
+
+The WB stream always carries the eight scale words ahead of each group, as the
+layout in LPDDR does. A command in table or immediate mode skips them. The KVB
+and draft streams carry no scales, and stream mode on those sources takes the
+immediate instead.
+
+Weight supply
+-------------
+
+Ring words are counted from the ring's last reset, so word q lies at WB word
+q mod 16,384 or at word q mod 4,096 of the context's KVB half. The weight
+fetch reads word q on lane q mod 4, which lets each lane follow its own bank
+grants. A lane asks for its next word when that word is below the landed
+pointer, inside the command's stream, and its FIFO of eight words has room for
+the answer. The issue stage takes the words back in order by rotating the four
+FIFO heads by the stream position. The fetch moves on to the next slot only
+when all its lanes' answers are home, so every FIFO entry can carry the slot
+that asked for it.
+
+The issue stage owns the release pointers. When its read position leaves a WB
+half (8,192 words) or a KVB slot (2,048 words), the release pointer moves to
+the start of the new half, and when a command's stream ends it moves to the
+end of the stream. A ring reset sets the fetch position, the read position and
+the release pointer of that ring to zero. ``ring_reset_i[0]`` resets WB and the
+KVB half of context 0, and ``ring_reset_i[1]`` the KVB half of context 1.
+
+The draft source needs no fetch. The issue stage takes one ``draft_beat_t``
+per input channel straight from the port, and ``last`` must mark the final
+beat of the matrix.
+
+Activations and scales
+----------------------
+
+One lane serves three kinds of TB reads, in this priority:
+
+1. the per-token scale word of each command, once, before any of its rows,
+2. scale-table words, eight per group, for the command at the issue stage only,
+3. activation rows, one word of four rows every four input channels, read
+   again for every tile.
+
+Rows run ahead of the issue stage by up to eight words, into later commands.
+The token scales are converted to FP32 as they arrive and kept in the slot.
+Table words wait for the command to reach the issue stage, because they share
+the group scale queue with the stream scales, and the queue must stay in group
+order. The queue holds two groups of 128 FP16 scales. A group leaves it when
+its last channel is captured, and its scales then travel with the hold bank.
+
+Issue and array
+---------------
+
+For each input channel the issue stage unpacks 128 weights (INT4 nibbles
+sign-extended, or INT8 bytes, with lanes past 32 per word zero for V rows of
+fewer than 128 channels) and the activation row of channel k, and registers
+them. The array multiplies in the next stage and adds the product into the
+accumulator in the stage after, starting from zero at a group's first channel.
+``mac_busy_o`` is high in exactly the cycles in which that add takes a valid
+channel. A group's last channel also writes the finished sums into the hold
+bank, two cycles after it issues. The two scale-word cycles of each WB group
+issue no channel, so a long INT4 or INT8 matrix with 128-channel groups reaches
+128 of every 130 cycles at best.
+
+The hold bank is a shift register that the drain empties lane 0 first. A last
+channel therefore issues only when no other capture is in flight, at most three
+lanes remain in the hold bank, and the drain is sure to take them in time. The
+drain can be held up only by output credits, so when the held group is the last
+of its tile the credits must cover the remaining lanes. In table and stream
+mode the group's scales must also be complete at the head of the queue. In
+steady state a group of 128 channels finds the hold bank empty just in time,
+and the array never waits for the drain.
+
+Drain
+-----
+
+Every lane of every group goes through the same pipeline. All eight tokens of a
+lane move together, through eight copies of each FP32 unit.
+
+.. list-table:: Drain stages, in cycles after a lane leaves the hold bank
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0 to 1
+     - FP16 group scale to FP32 (immediate in immediate mode)
+   * - 0 to 3
+     - accumulator to FP32
+   * - 1 to 4
+     - s = group scale x token scale
+   * - 4 to 7
+     - p = v x s
+   * - 6
+     - partial sum read, except at a tile's first group
+   * - 7 to 12
+     - sum = partial sum + p, from +0 at a tile's first group
+   * - 12
+     - partial sum write, or the output of the tile's last group
+
+The partial sums live in a 128 x 256-bit RAM (``fn_ram_1r1w``), one word per
+weight lane. Every group drains all 128 lanes, even in a partly filled tile.
+That keeps a lane's read of one group at least 128 cycles behind its write of
+the last one, which the 12-cycle pipeline needs.
+
+After the last group of a tile, lanes below N go either to the argmax port as
+one ``argmax_upd_t`` per output channel, or into an output queue of 16 entries
+that feeds the drain write lane, one FP32 row per output channel at
+``dest_addr + j``. Argmax updates need no handshake. A lane of a tile's last
+group leaves the hold bank only with an output credit, and the credit returns
+when its entry leaves the queue or when it turns out to carry nothing.
+
+Completion, abort and busy
+--------------------------
+
+The last lane of a command's last group carries a retire mark into the output
+queue. When that entry leaves the queue the slot is freed and the completion
+is posted one cycle later, so it always follows every TB write of the command.
+
+``abort_i[c]`` marks every slot of context c as aborted, and so does a command
+that arrives with an epoch other than ``epoch_i`` of its context. From then on
+the fetches skip the command and the issue stage flushes it at its next cycle.
+The flush waits until the fetches have left the slot and their answers are
+home, drops the slot's words from the lane and row FIFOs, clears the scale
+queue and then issues a marker into the hold bank, which retires the slot
+through the drain without a completion. Drain output of an aborted command is
+dropped, except a TB write already shown on the write lane, which stays until
+it is taken. The engine does not reset the aborted context's ring pointers
+itself, because the owner's ring reset follows the abort. ``busy_o[c]`` is high
+while any slot or intake stage holds a command of context c. A completion is
+never posted for a command that retires in the cycle its context aborts.
+
+Ports
+-----
+
+The port list follows the team port list without changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Use
+   * - ``cmd_*``, ``cpl_*``
+     - MATMUL commands in, completions out in acceptance order
+   * - ``epoch_i``, ``abort_i``, ``busy_o``
+     - abort and squash, per context
+   * - ``wb_*``, ``kvb_*``, ``ring_reset_i``
+     - landed pointers in, release pointers out, in words since ring reset
+   * - ``draft_*``
+     - 128 INT4 weights per beat from the decompressor
+   * - ``spad_act_*``
+     - TB reads of rows, token scales and scale tables
+   * - ``spad_w_*``
+     - four ring read lanes, word q on lane q mod 4
+   * - ``spad_out_*``
+     - TB writes of output rows
+   * - ``argmax_*``
+     - one update per output channel, no back pressure
+   * - ``mac_busy_o``
+     - array adds a valid input channel in this cycle
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Result
+   * - MAC busy, 512 x 4,096 INT4 WB matrix, no stalls
+     - 0.9757 (16,384 MAC cycles in 16,793)
+   * - Testbench, three random seeds and the long run
+     - pass
+
+Testbench
+---------
+
+``dv/tensor/tb_fn_tensor.sv`` checks the engine against a C model
+(``dv/tensor/model.c``) that generates every weight, activation and scale from
+a hash and computes each expected row in the order of :doc:`../numerics`. The
+testbench holds the TB, WB and KVB contents, produces each ring stream as a
+DMA would (writing only into released words, with random bursts and random
+landed progress) and serves the five read lanes with random grant stalls and
+latencies. It checks every TB write and argmax update bit for bit, the order
+and epoch of completions, that every ring read is of a landed and unreleased
+word on the right lane, that release pointers never move back or pass the
+landed pointer, and that no valid or ready output is high in reset.
+
+The random run draws about 45 commands of every source, format, group mode,
+scale mode and output mode, with K and N across tile and group boundaries, and
+aborts some of them at random points. Halfway it resets the engine in the
+middle of work, so the second half starts from whatever the unreset datapath
+registers hold. The long run (``+long``) covers K = 14,336 from WB, a V-row
+matrix over a window of 8,183 positions and a draft matrix, and then measures
+MAC busy on a matrix with no stalls and prints ``MEASURE tensor_mac_busy``.
