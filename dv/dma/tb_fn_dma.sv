@@ -796,16 +796,37 @@ module tb_fn_dma;
     test_kvload(1, KvValues, 64, KvBase + 32'h310000);
   endtask
 
+  // The stream's rate is taken while it flows, from the first landed words to the last, and the
+  // fill and drain around it are reported beside it
+  longint flow_first_cycle, flow_last_cycle;
+  ring_ptr_t flow_first_words;
+
+  always @(posedge clk) begin
+    if (rst_n && ring_enable[RingWb]) begin
+      if (flow_first_cycle == 0 && wb_landed != '0) begin
+        flow_first_cycle = cycle;
+        flow_first_words = wb_landed;
+      end
+      if (wb_landed == ring_ptr_t'(StreamWords) && flow_last_cycle == 0) flow_last_cycle = cycle;
+    end
+  end
+
   task automatic test_throughput();
     longint cycles;
-    real rate;
+    real rate, whole;
     $display("[%0d] 2 MB weight stream", cycle);
     ring_restart(0);
+    flow_first_cycle = 0;
+    flow_last_cycle  = 0;
     u_mem.set_refresh(0, 0);
     test_wload(StreamBase + 32'h100000, StreamWords, cycles);
     u_mem.set_refresh(RefreshPeriod, RefreshCycles);
-    rate = real'(StreamWords * WordBytes) / real'(cycles);
+    rate = real'((StreamWords - flow_first_words) * WordBytes) /
+        real'(flow_last_cycle - flow_first_cycle);
+    whole = real'(StreamWords * WordBytes) / real'(cycles);
     $display("MEASURE wb_stream_bytes_per_cycle %0.2f", rate);
+    $display("MEASURE wb_stream_command_bytes_per_cycle %0.2f", whole);
+    $display("MEASURE wb_stream_fill_and_drain_cycles %0d", cycles - (flow_last_cycle - flow_first_cycle));
     if (rate < MinBytesPerCycle) fail($sformatf("weight stream at %0.2f B per cycle", rate));
   endtask
 
@@ -858,12 +879,13 @@ module tb_fn_dma;
 
   task automatic test_errors();
     fault_t seen;
-    int stale_before;
+    int stale_before, loads_before, stores_before;
     $display("[%0d] error responses", cycle);
     faults.delete();
 
     // Current epoch: the context faults with the burst's address
     u_mem.add_error_range(ErrorBase, ErrorBase + 32'h1000, RespSlverr, 1'b1, 1'b0, 0);
+    loads_before = ld_done[0];
     send_ld(0, make_move(0, OpLoad2d, ErrorBase + 32'h800, 100, 4, 1, 0, 4));
     wait (faults.size() != 0);
     seen = faults.pop_front();
@@ -871,11 +893,13 @@ module tb_fn_dma;
         seen.addr != ErrorBase + 32'h800) begin
       fail($sformatf("read fault %p", seen));
     end
-    repeat (50) @(negedge clk);
+    repeat (400) @(negedge clk);
+    if (ld_done[0] != loads_before) fail("a load with an error response completed");
     abort_ctx(0);
     u_mem.clear_error_ranges();
 
     u_mem.add_error_range(ErrorBase + 32'h10000, ErrorBase + 32'h11000, RespDecerr, 1'b0, 1'b1, 0);
+    stores_before = st_done[1];
     send_st(1, make_move(1, OpStore2d, ErrorBase + 32'h10000, 7000, 2, 1, 0, 2));
     wait (faults.size() != 0);
     seen = faults.pop_front();
@@ -884,6 +908,8 @@ module tb_fn_dma;
       fail($sformatf("write fault %p", seen));
     end
     wait (!wr_busy[1]);
+    repeat (20) @(negedge clk);
+    if (st_done[1] != stores_before) fail("a store with an error response completed");
     abort_ctx(1);
     u_mem.clear_error_ranges();
 

@@ -24,6 +24,7 @@ module fn_dma_kv_align
     input logic  [NumReadPorts-1:0][   KvRowW-1:0] stage_row_i,
     input logic  [NumReadPorts-1:0][KvSourceW-1:0] stage_word_i,
     input word_t [NumReadPorts-1:0]                stage_data_i,
+    input logic  [NumReadPorts-1:0]                stage_error_i,
 
     output logic       out_valid_o,
     input  logic       out_ready_i,
@@ -39,6 +40,7 @@ module fn_dma_kv_align
   logic [KvRows-1:0] used_d, used_q;
   logic [KvRows-1:0] stale_d, stale_q;
   logic [KvRows-1:0] ready_d, ready_q;
+  logic [KvRows-1:0] failed_d, failed_q;
   kv_row_t [KvRows-1:0] row_q;
   logic [KvRows-1:0][KvSourceW-1:0] arrived_d, arrived_q;
   logic [KvRows-1:0][KvSourceWords-1:0] from_port1_d, from_port1_q;
@@ -108,6 +110,7 @@ module fn_dma_kv_align
     logic first;
     logic last;
     logic write;
+    logic failed;
     logic aligned;
     logic [4:0] shift;
     spad_addr_t spad_addr;
@@ -129,6 +132,7 @@ module fn_dma_kv_align
     meta_d.first = read_word_q == '0;
     meta_d.last = last_read;
     meta_d.write = !stale_q[read_row_q];
+    meta_d.failed = failed_q[read_row_q];
     meta_d.aligned = row_q[read_row_q].shift == '0;
     meta_d.shift = row_q[read_row_q].shift;
     meta_d.spad_addr = row_q[read_row_q].spad_addr;
@@ -151,6 +155,7 @@ module fn_dma_kv_align
     combine_d.req.wdata = meta_q.aligned ? source : pair;
     combine_d.write = meta_q.write;
     combine_d.done = meta_q.last;
+    combine_d.error = meta_q.failed;
     combine_d.ctx = meta_q.ctx;
     combine_d.unit = meta_q.unit;
   end
@@ -193,6 +198,7 @@ module fn_dma_kv_align
     used_d = used_q;
     stale_d = stale_q;
     ready_d = ready_q;
+    failed_d = failed_q;
     arrived_d = arrived_q;
     from_port1_d = from_port1_q;
     reading_d = reading_q;
@@ -203,6 +209,7 @@ module fn_dma_kv_align
       if (stage_valid_i[port]) begin
         arrived_d[stage_row_i[port]] = arrived_d[stage_row_i[port]] + 1'b1;
         from_port1_d[stage_row_i[port]][stage_word_i[port]] = port == 1;
+        if (stage_error_i[port]) failed_d[stage_row_i[port]] = 1'b1;
       end
     end
     for (int row = 0; row < KvRows; row++) begin
@@ -230,6 +237,7 @@ module fn_dma_kv_align
       used_d[row_id_o] = 1'b1;
       stale_d[row_id_o] = 1'b0;
       ready_d[row_id_o] = 1'b0;
+      failed_d[row_id_o] = 1'b0;
       arrived_d[row_id_o] = '0;
     end
   end
@@ -239,6 +247,7 @@ module fn_dma_kv_align
       used_q <= '0;
       stale_q <= '0;
       ready_q <= '0;
+      failed_q <= '0;
       arrived_q <= '0;
       reading_q <= 1'b0;
       read_row_q <= '0;
@@ -247,6 +256,7 @@ module fn_dma_kv_align
       used_q <= used_d;
       stale_q <= stale_d;
       ready_q <= ready_d;
+      failed_q <= failed_d;
       arrived_q <= arrived_d;
       reading_q <= reading_d;
       read_row_q <= read_row_d;

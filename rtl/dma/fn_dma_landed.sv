@@ -23,6 +23,7 @@ module fn_dma_landed
 
     input logic [1:0]            done_valid_i,
     input logic [1:0][UnitW-1:0] done_unit_i,
+    input logic [1:0]            done_error_i,
 
     input logic abort_i,
     input logic ring_reset_i,
@@ -36,6 +37,8 @@ module fn_dma_landed
 
   logic [UnitsPerCtx-1:0] done_d, done_q;
   logic [UnitsPerCtx-1:0] stale_d, stale_q;
+  logic [UnitsPerCtx-1:0] error_d, error_q;
+  logic failed_d, failed_q;
   logic [UnitsPerCtx-1:0][BeatsW-1:0] words_q;
   dest_e [UnitsPerCtx-1:0] dest_q;
   logic [UnitsPerCtx-1:0] last_q;
@@ -54,6 +57,8 @@ module fn_dma_landed
   always_comb begin
     done_d = done_q;
     stale_d = stale_q;
+    error_d = error_q;
+    failed_d = failed_q;
     head_d = head_q;
     tail_d = tail_q;
     count_d = count_q;
@@ -63,7 +68,10 @@ module fn_dma_landed
     cpl_epoch_d = epoch_q[head_q];
 
     for (int port = 0; port < 2; port++) begin
-      if (done_valid_i[port]) done_d[done_unit_i[port]] = 1'b1;
+      if (done_valid_i[port]) begin
+        done_d[done_unit_i[port]]  = 1'b1;
+        error_d[done_unit_i[port]] = done_error_i[port];
+      end
     end
 
     // Oldest unit leaves
@@ -72,16 +80,22 @@ module fn_dma_landed
       if (!stale_q[head_q]) begin
         if (dest_q[head_q] == DestWb) wb_landed_d = wb_landed_q + ring_ptr_t'(words_q[head_q]);
         if (dest_q[head_q] == DestKvb) kvb_landed_d = kvb_landed_q + ring_ptr_t'(words_q[head_q]);
-        cpl_valid_d = last_q[head_q];
+        // A command with a failed burst never completes
+        cpl_valid_d = last_q[head_q] && !failed_q && !error_q[head_q];
+        failed_d = (failed_q || error_q[head_q]) && !last_q[head_q];
       end
     end
 
     // Units already issued belong to the old epoch
-    if (abort_i) stale_d = '1;
+    if (abort_i) begin
+      stale_d  = '1;
+      failed_d = 1'b0;
+    end
 
     if (alloc_i) begin
       tail_d = tail_q + 1'b1;
       done_d[tail_q] = alloc_done_i;
+      error_d[tail_q] = 1'b0;
       stale_d[tail_q] = 1'b0;
     end
     count_d = count_q + (UnitW + 1)'(alloc_i) - (UnitW + 1)'(retire);
@@ -96,6 +110,8 @@ module fn_dma_landed
     if (!rst_ni) begin
       done_q <= '0;
       stale_q <= '0;
+      error_q <= '0;
+      failed_q <= 1'b0;
       head_q <= '0;
       tail_q <= '0;
       count_q <= '0;
@@ -105,6 +121,8 @@ module fn_dma_landed
     end else begin
       done_q <= done_d;
       stale_q <= stale_d;
+      error_q <= error_d;
+      failed_q <= failed_d;
       head_q <= head_d;
       tail_q <= tail_d;
       count_q <= count_d;

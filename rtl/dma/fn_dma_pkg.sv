@@ -100,6 +100,7 @@ package fn_dma_pkg;
     spad_req_t req;
     logic write;  // clear for old-epoch data, which only reports its unit
     logic done;  // last word of its unit
+    logic error;  // some beat of the unit had an error response
     ctx_t ctx;
     logic [UnitW-1:0] unit;
   } lane_beat_t;

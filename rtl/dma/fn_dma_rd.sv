@@ -118,6 +118,7 @@ module fn_dma_rd
   logic [NumReadPorts-1:0][KvRowW-1:0] stage_row;
   logic [NumReadPorts-1:0][KvSourceW-1:0] stage_word;
   word_t [NumReadPorts-1:0] stage_data;
+  logic [NumReadPorts-1:0] stage_error;
   logic [NumReadPorts-1:0] prog_valid, prog_ready;
   prog_beat_t [NumReadPorts-1:0] prog_beat;
   logic [UnitW-1:0] issue_unit;
@@ -150,6 +151,7 @@ module fn_dma_rd
         .stage_row_o  (stage_row[port]),
         .stage_word_o (stage_word[port]),
         .stage_data_o (stage_data[port]),
+        .stage_error_o(stage_error[port]),
         .prog_valid_o (prog_valid[port]),
         .prog_ready_i (prog_ready[port]),
         .prog_o       (prog_beat[port]),
@@ -182,6 +184,7 @@ module fn_dma_rd
       .stage_row_i  (stage_row),
       .stage_word_i (stage_word),
       .stage_data_i (stage_data),
+      .stage_error_i(stage_error),
       .out_valid_o  (align_valid),
       .out_ready_i  (align_ready),
       .out_o        (align_beat),
@@ -192,6 +195,7 @@ module fn_dma_rd
   logic [NumCtx-1:0][UnitW-1:0] tail_unit;
   logic [NumCtx-1:0][1:0] done_valid;
   logic [1:0][UnitW-1:0] done_unit;
+  logic [1:0] done_error;
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_landed
     epoch_t cpl_epoch;
@@ -209,6 +213,7 @@ module fn_dma_rd
         .full_o       (unit_full[ctx]),
         .done_valid_i (done_valid[ctx]),
         .done_unit_i  (done_unit),
+        .done_error_i (done_error),
         .abort_i      (abort_i[ctx]),
         .ring_reset_i (ring_reset_i[ctx]),
         .wb_landed_o  (wb_landed[ctx]),
@@ -317,6 +322,7 @@ module fn_dma_rd
     assign lane_pop[index] = lane_out_valid[index] &&
         (spad_wr_ready_i[index] || !lane_out[index].write);
     assign done_unit[index] = lane_out[index].unit;
+    assign done_error[index] = lane_out[index].error;
   end
 
   assign lane_ready[0] = lane_pop[0];

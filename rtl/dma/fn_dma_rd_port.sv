@@ -35,6 +35,7 @@ module fn_dma_rd_port
     output logic  [   KvRowW-1:0] stage_row_o,
     output logic  [KvSourceW-1:0] stage_word_o,
     output word_t                 stage_data_o,
+    output logic                  stage_error_o,
 
     output logic       prog_valid_o,
     input  logic       prog_ready_i,
@@ -53,6 +54,7 @@ module fn_dma_rd_port
   // Trackers
   logic [SlotsPerPort-1:0] valid_d, valid_q;
   logic [SlotsPerPort-1:0] stale_d, stale_q;
+  logic [SlotsPerPort-1:0] failed_d, failed_q;
   rd_tracker_t [SlotsPerPort-1:0] tracker_q;
   logic [SlotsPerPort-1:0][BeatIndexW-1:0] beat_d, beat_q;
   logic [SlotW-1:0] free_slot;
@@ -148,6 +150,7 @@ module fn_dma_rd_port
     lane_beat.req.wdata = r.data;
     lane_beat.write = !stale;
     lane_beat.done = r.last;
+    lane_beat.error = failed_q[r.id.slot] || error;
     lane_beat.ctx = entry.ctx;
     lane_beat.unit = entry.unit;
   end
@@ -178,6 +181,7 @@ module fn_dma_rd_port
   assign stage_row_o = entry.row;
   assign stage_word_o = entry.source_word + KvSourceW'(beat);
   assign stage_data_o = r.data;
+  assign stage_error_o = error;
 
   assign prog_valid_o = r_valid && is_prog;
   assign prog_o.ctx = entry.ctx;
@@ -192,11 +196,13 @@ module fn_dma_rd_port
 
   // Tracker state
   always_comb begin
-    valid_d = valid_q;
-    stale_d = stale_q;
-    beat_d  = beat_q;
+    valid_d  = valid_q;
+    stale_d  = stale_q;
+    beat_d   = beat_q;
+    failed_d = failed_q;
     if (r_pop) begin
       beat_d[r.id.slot] = beat + 1'b1;
+      if (error) failed_d[r.id.slot] = 1'b1;
       if (r.last) valid_d[r.id.slot] = 1'b0;
     end
     for (int slot = 0; slot < SlotsPerPort; slot++) begin
@@ -204,21 +210,24 @@ module fn_dma_rd_port
         stale_d[slot] = 1'b1;
     end
     if (issue_i) begin
-      valid_d[free_slot] = 1'b1;
-      stale_d[free_slot] = 1'b0;
-      beat_d[free_slot]  = '0;
+      valid_d[free_slot]  = 1'b1;
+      stale_d[free_slot]  = 1'b0;
+      failed_d[free_slot] = 1'b0;
+      beat_d[free_slot]   = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      stale_q <= '0;
-      beat_q  <= '0;
+      valid_q  <= '0;
+      stale_q  <= '0;
+      failed_q <= '0;
+      beat_q   <= '0;
     end else begin
-      valid_q <= valid_d;
-      stale_q <= stale_d;
-      beat_q  <= beat_d;
+      valid_q  <= valid_d;
+      stale_q  <= stale_d;
+      failed_q <= failed_d;
+      beat_q   <= beat_d;
     end
   end
 
