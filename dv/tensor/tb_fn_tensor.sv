@@ -204,6 +204,7 @@ module tb_fn_tensor;
   longint abort_cycle[NumCtx];
   longint last_progress = 0;
   longint mac_busy_cycles = 0;
+  longint overlap_cycles = 0;
   int completed = 0;
   int aborted_jobs = 0;
   int rows_checked = 0;
@@ -675,7 +676,14 @@ module tb_fn_tensor;
     end
     if (argmax_valid) check_argmax(argmax);
     if (cpl_valid) check_completion(cpl);
-    if (mac_busy) mac_busy_cycles++;
+    if (mac_busy) begin
+      int running = 0;
+      mac_busy_cycles++;
+      foreach (plan[i]) begin
+        if (plan[i].issued && !plan[i].finished && !plan[i].aborted) running++;
+      end
+      if (running > 1) overlap_cycles++;
+    end
     for (int ring = 0; ring < NumRingsTb; ring++) begin
       int unsigned released = ring == 0 ? wb_release : kvb_release[ring-1];
       if (ring_settle[ring_owner(ring)] != 0) begin
@@ -785,6 +793,35 @@ module tb_fn_tensor;
     end
   endtask
 
+  // Completed jobs by source and mode
+  task automatic report_mix();
+    int by_source[4], by_scale[3], by_group[2], by_format[2], argmax_jobs, multi_tile;
+    by_source = '{default: 0};
+    by_scale = '{default: 0};
+    by_group = '{default: 0};
+    by_format = '{default: 0};
+    argmax_jobs = 0;
+    multi_tile = 0;
+    foreach (plan[i]) begin
+      if (plan[i].finished && !plan[i].aborted && plan[i].seen_count == plan[i].n &&
+          plan[i].issued) begin
+        by_source[int'(plan[i].src)]++;
+        by_scale[int'(plan[i].scale_mode)]++;
+        by_group[int'(plan[i].group_mode)]++;
+        by_format[int'(plan[i].fmt)]++;
+        if (plan[i].out_mode == OutToArgmax) argmax_jobs++;
+        if (plan[i].n > WeightLanes) multi_tile++;
+      end
+    end
+    $display(
+        "mix: WB %0d, K tiles %0d, V rows %0d, draft %0d; stream %0d, table %0d, immediate %0d",
+        by_source[0], by_source[1], by_source[2], by_source[3], by_scale[0], by_scale[1],
+        by_scale[2]);
+    $display(
+        "mix: groups of 128 %0d, whole K %0d; INT4 %0d, INT8 %0d; argmax %0d; several tiles %0d",
+        by_group[0], by_group[1], by_format[0], by_format[1], argmax_jobs, multi_tile);
+  endtask
+
   // Runs the plan from next_job to its end
   task automatic run_plan(string name);
     longint start = cycle;
@@ -883,6 +920,8 @@ module tb_fn_tensor;
       next_job = plan.size();
       repeat (20) plan.push_back(make_job(jobs++, 10));
       run_plan("after reset");
+      $display("MAC cycles with more than one command in the engine: %0d", overlap_cycles);
+      if (overlap_cycles == 0) fail("no two commands ever overlapped");
     end else begin
       Job job;
       longint start, busy_start;
@@ -924,6 +963,7 @@ module tb_fn_tensor;
 
     $display("checked %0d rows and %0d argmax updates, %0d jobs completed, %0d aborted",
              rows_checked, beats_checked, completed, aborted_jobs);
+    report_mix();
     if (completed == 0 || rows_checked == 0) fail("nothing was checked");
     if (errors == 0) $display("PASS tb_fn_tensor");
     else $display("FAIL tb_fn_tensor: %0d errors", errors);

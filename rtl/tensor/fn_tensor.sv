@@ -59,9 +59,10 @@ module fn_tensor
     output logic mac_busy_o
 );
 
-  localparam int unsigned IntakeStages = 3;
+  localparam int unsigned IntakeStages = 4;
   localparam int unsigned OccupancyW = $clog2(NumSlots + IntakeStages + 1);
   localparam int unsigned KWordsW = SizeW + 2;
+  localparam int unsigned SplitW = KWordsW / 2;
 
   typedef struct packed {
     logic valid;
@@ -78,6 +79,9 @@ module fn_tensor
   logic third_valid_d, third_valid_q, third_aborted_d, third_aborted_q;
   matmul_t third_job_q;
   logic [KWordsW-1:0] tile_words_d, tile_words_q;
+  logic fourth_valid_q, fourth_aborted_q;
+  matmul_t fourth_job_q;
+  ring_ptr_t product_low_q, product_high_q;
   // Sizes arrive resolved in size_a and size_b, and decode has checked the reserved bits
   /* verilator lint_off UNUSEDSIGNAL */
   matmul_ops_t ops;
@@ -131,7 +135,8 @@ module fn_tensor
 
   // Intake
   assign occupancy = OccupancyW'(slot_ptr_t'(alloc_ptr_q - retire_ptr_q)) +
-      OccupancyW'(first_q.valid) + OccupancyW'(second_q.valid) + OccupancyW'(third_valid_q);
+      OccupancyW'(first_q.valid) + OccupancyW'(second_q.valid) + OccupancyW'(third_valid_q) +
+      OccupancyW'(fourth_valid_q);
   assign cmd_ready_o = alive_q && occupancy < OccupancyW'(NumSlots);
   assign accept = cmd_valid_i && cmd_ready_o;
   assign ops = matmul_ops_t'(cmd_i.operands);
@@ -200,17 +205,26 @@ module fn_tensor
       second_q <= '0;
       third_valid_q <= 1'b0;
       third_aborted_q <= 1'b0;
+      fourth_valid_q <= 1'b0;
+      fourth_aborted_q <= 1'b0;
     end else begin
       first_q <= first_d;
       second_q <= second_d;
       third_valid_q <= third_valid_d;
       third_aborted_q <= third_aborted_d;
+      fourth_valid_q <= third_valid_q;
+      fourth_aborted_q <= third_aborted_q || abort_i[third_job_q.ctx];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    third_job_q  <= second_q.job;
+    third_job_q <= second_q.job;
     tile_words_q <= tile_words_d;
+
+    // Stream length in two halves, each a multiply of one stage
+    fourth_job_q <= third_job_q;
+    product_low_q <= ring_ptr_t'(third_job_q.tiles) * ring_ptr_t'(tile_words_q[SplitW-1:0]);
+    product_high_q <= ring_ptr_t'(third_job_q.tiles) * ring_ptr_t'(tile_words_q[KWordsW-1:SplitW]);
   end
 
   // Slots
@@ -244,9 +258,9 @@ module fn_tensor
         slot_busy_q[retire_slot] <= 1'b0;
         retire_ptr_q <= retire_ptr_q + 1'b1;
       end
-      if (third_valid_q) begin
+      if (fourth_valid_q) begin
         slot_busy_q[alloc_slot] <= 1'b1;
-        slot_aborted_q[alloc_slot] <= third_aborted_q || abort_i[third_job_q.ctx];
+        slot_aborted_q[alloc_slot] <= fourth_aborted_q || abort_i[fourth_job_q.ctx];
         ascale_ready_q[alloc_slot] <= 1'b0;
         fetch_done_q[alloc_slot] <= 1'b0;
         rows_done_q[alloc_slot] <= 1'b0;
@@ -257,9 +271,9 @@ module fn_tensor
 
   // Slot contents are data, written once per command
   always_ff @(posedge clk_i) begin
-    if (third_valid_q) begin
-      slots_q[alloc_slot] <= third_job_q;
-      slots_q[alloc_slot].total_words <= ring_ptr_t'(third_job_q.tiles) * ring_ptr_t'(tile_words_q);
+    if (fourth_valid_q) begin
+      slots_q[alloc_slot] <= fourth_job_q;
+      slots_q[alloc_slot].total_words <= product_low_q + (product_high_q << SplitW);
     end
     if (ascale_valid) begin
       ascale_q[ascale_slot] <= ascale_value;
@@ -286,7 +300,8 @@ module fn_tensor
     for (int c = 0; c < NumCtx; c++) begin
       busy_o[c] = (first_q.valid && first_q.job.ctx == ctx_t'(c)) ||
           (second_q.valid && second_q.job.ctx == ctx_t'(c)) ||
-          (third_valid_q && third_job_q.ctx == ctx_t'(c));
+          (third_valid_q && third_job_q.ctx == ctx_t'(c)) ||
+          (fourth_valid_q && fourth_job_q.ctx == ctx_t'(c));
       for (int slot = 0; slot < NumSlots; slot++) begin
         if (slot_busy_q[slot] && slots_q[slot].ctx == ctx_t'(c)) begin
           busy_o[c] = 1'b1;

@@ -42,6 +42,9 @@ module fn_tensor_wfetch
   slot_ptr_t slot_d, slot_q;
   slot_t slot;
   logic active_d, active_q;
+  logic loading_d, loading_q;
+  ring_ptr_t base_d, base_q;
+  ring_ptr_t total_d, total_q;
   ring_ptr_t [WeightReadLanes-1:0] next_d, next_q;
   ring_ptr_t end_d, end_q;
   ring_t ring_d, ring_q;
@@ -111,6 +114,9 @@ module fn_tensor_wfetch
   always_comb begin
     slot_d = slot_q;
     active_d = active_q;
+    loading_d = 1'b0;
+    base_d = base_q;
+    total_d = total_q;
     next_d = next_q;
     end_d = end_q;
     ring_d = ring_q;
@@ -119,7 +125,7 @@ module fn_tensor_wfetch
     finish = 1'b0;
     first_lane = '0;
 
-    if (!active_q && slot_q != alloc_ptr_i) begin
+    if (!active_q && !loading_q && slot_q != alloc_ptr_i) begin
       if (job.has_ring && !aborted) begin
         start = 1'b1;
       end else begin
@@ -127,13 +133,20 @@ module fn_tensor_wfetch
       end
     end
 
+    // The stream base is latched a cycle ahead of the adds that use it
     if (start) begin
-      active_d = 1'b1;
+      loading_d = 1'b1;
       ring_d = job.ring;
-      end_d = fetch_ptr_q[job.ring] + job.total_words;
+      base_d = fetch_ptr_q[job.ring];
+      total_d = job.total_words;
+    end
+
+    if (loading_q) begin
+      active_d = 1'b1;
+      end_d = base_q + total_q;
       for (int lane = 0; lane < WeightReadLanes; lane++) begin
-        first_lane   = 2'(lane) - fetch_ptr_q[job.ring][1:0];
-        next_d[lane] = fetch_ptr_q[job.ring] + ring_ptr_t'(first_lane);
+        first_lane   = 2'(lane) - base_q[1:0];
+        next_d[lane] = base_q + ring_ptr_t'(first_lane);
       end
     end
 
@@ -178,6 +191,9 @@ module fn_tensor_wfetch
     if (!rst_ni) begin
       slot_q <= '0;
       active_q <= 1'b0;
+      loading_q <= 1'b0;
+      base_q <= '0;
+      total_q <= '0;
       next_q <= '0;
       end_q <= '0;
       ring_q <= '0;
@@ -187,6 +203,9 @@ module fn_tensor_wfetch
     end else begin
       slot_q <= slot_d;
       active_q <= active_d;
+      loading_q <= loading_d;
+      base_q <= base_d;
+      total_q <= total_d;
       next_q <= next_d;
       end_q <= end_d;
       ring_q <= ring_d;
