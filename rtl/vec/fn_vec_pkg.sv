@@ -1,0 +1,141 @@
+// Constants and types of the vector unit
+package fn_vec_pkg;
+
+  import fn_fp_pkg::*;
+
+  // Geometry
+  localparam int unsigned Lanes = 16;
+  localparam int unsigned Tokens = 8;
+  localparam int unsigned ReadLanes = 4;
+  localparam int unsigned WriteLanes = 2;
+  localparam int unsigned Partials = 16;
+  localparam int unsigned PartialW = $clog2(Partials);
+  localparam int unsigned RowW = 18;
+
+  // Constants of the table functions
+  localparam fp32_t FpOne = 32'h3F80_0000;
+  localparam fp32_t FpNegOne = 32'hBF80_0000;
+  localparam fp32_t FpHalf = 32'h3F00_0000;
+  localparam fp32_t FpNegZero = 32'h8000_0000;
+  localparam fp32_t FpPosZero = 32'h0000_0000;
+  localparam fp32_t FpNegInf = 32'hFF80_0000;
+  localparam fp32_t FpPosInf = 32'h7F80_0000;
+  localparam fp32_t RsqrtC2 = 32'h3EC0_0000;
+  localparam fp32_t RsqrtC3 = 32'h3EA0_0000;
+  localparam fp32_t ExpSixth = 32'h3E2A_AAAB;
+  localparam fp32_t ExpInvLn2 = 32'h42B8_AA3B;
+  localparam fp32_t ExpShifter = 32'h4B40_0000;
+  localparam fp32_t ExpLn2High = 32'h3C31_4000;
+  localparam fp32_t ExpLn2Low = 32'h3748_5FDF;
+  localparam fp32_t ExpLimit = 32'h42B2_0000;
+  localparam fp32_t InvInt8Max = 32'h3C01_0204;
+
+  // Pipeline latencies of the table functions
+  localparam int unsigned RcpLatency = 1 + 4 * FP32_MUL_LATENCY + 4 * FP32_ADD_LATENCY + 1;
+  localparam int unsigned ExpLatency = 1 + 6 * FP32_MUL_LATENCY + 7 * FP32_ADD_LATENCY + 1;
+
+  // Lane entry to the reciprocal output of SWIGLU, and to each result tap
+  localparam int unsigned SwigluRcpDelay = FP32_MUL_LATENCY + 2 * FP32_ADD_LATENCY + ExpLatency +
+      RcpLatency;
+  localparam int unsigned FormatLatency = 2;
+
+  // Total-order key of the max reduction
+  function automatic logic [31:0] max_key(fp32_t value);
+    fp32_t flushed;
+    flushed = fp32_is_zero(value) ? {value.sign, 31'd0} : value;
+    return flushed.sign ? ~flushed : {1'b1, flushed[30:0]};
+  endfunction
+
+  function automatic fp32_t max_select(fp32_t running, fp32_t value);
+    fp32_t flushed;
+    flushed = fp32_is_zero(value) ? {value.sign, 31'd0} : value;
+    return (max_key(flushed) > max_key(running)) ? flushed : running;
+  endfunction
+
+  // Exact scaling by 2^shift with flush below 2^-126 and overflow to infinity
+  function automatic fp32_t scale_pow2(fp32_t value, logic signed [9:0] shift);
+    logic signed [10:0] exponent;
+    fp32_t result;
+    exponent = 11'(signed'({3'b000, value.exponent})) + 11'(shift);
+    result   = value;
+    if (value.exponent == '0) begin
+      result = {value.sign, 31'd0};
+    end else if (exponent <= 0) begin
+      result = {value.sign, 31'd0};
+    end else if (exponent >= 255) begin
+      result = {value.sign, 8'hFF, 23'd0};
+    end else begin
+      result.exponent = 8'(exponent);
+    end
+    return result;
+  endfunction
+
+  // Passes of a command
+  typedef enum logic [2:0] {
+    PassMain   = 3'd0,
+    PassReduce = 3'd1,
+    PassExp    = 3'd2,
+    PassNorm   = 3'd3,
+    PassScale  = 3'd4,
+    PassMove   = 3'd5
+  } pass_e;
+
+  // Result taps of a lane
+  typedef enum logic [2:0] {
+    TapMulA = 3'd0,
+    TapAdd  = 3'd1,
+    TapExp  = 3'd2,
+    TapMulD = 3'd3,
+    TapMulE = 3'd4
+  } tap_e;
+
+  // Lane settings, fixed for a pass
+  typedef struct packed {
+    tap_e tap;
+    logic add_uses_mul_b;
+    logic add_subtract;
+    logic mul_d_after_rcp;
+  } lane_cfg_t;
+
+  // Per-token work between passes
+  typedef enum logic [1:0] {
+    FinishRms        = 2'd0,
+    FinishSoftmaxMax = 2'd1,
+    FinishSoftmaxSum = 2'd2,
+    FinishQuantize   = 2'd3
+  } finish_e;
+
+  // Exact conversion of a row count to FP32
+  function automatic fp32_t count_to_fp32(logic [RowW-1:0] count);
+    int unsigned top;
+    fp32_t result;
+    top = 0;
+    for (int index = 0; index < RowW; index++) begin
+      if (count[index]) begin
+        top = index;
+      end
+    end
+    result = '0;
+    if (count != '0) begin
+      result.exponent = 8'(FP32_BIAS + top);
+      result.mantissa = 23'({count, 23'd0} >> top);
+    end
+    return result;
+  endfunction
+
+  // Output format of a pass
+  typedef enum logic [1:0] {
+    OutNone = 2'd0,
+    OutFp32 = 2'd1,
+    OutFp16 = 2'd2,
+    OutInt8 = 2'd3
+  } out_e;
+
+  // Read group descriptor
+  typedef struct packed {
+    logic [RowW-1:0] index;
+    logic second;
+    logic gamma;
+  } desc_t;
+
+endpackage
