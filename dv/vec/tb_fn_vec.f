@@ -1,0 +1,14 @@
++incdir+rtl/common
+rtl/vec/fn_vec_table_pkg.sv
+rtl/vec/fn_vec_pkg.sv
+rtl/vec/fn_vec_delay.sv
+rtl/vec/fn_vec_exp.sv
+rtl/vec/fn_vec_rcp.sv
+rtl/vec/fn_vec_rsqrt.sv
+rtl/vec/fn_vec_lane.sv
+rtl/vec/fn_vec_token.sv
+rtl/vec/fn_vec_reader.sv
+rtl/vec/fn_vec_writer.sv
+rtl/vec/fn_vec_transpose.sv
+rtl/vec/fn_vec.sv
+dv/vec/tb_fn_vec.sv

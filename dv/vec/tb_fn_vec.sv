@@ -1,0 +1,431 @@
+// Testbench of the vector unit against the C model of the vector numerics
+`timescale 1ns / 1ps
+
+module tb_fn_vec;
+  import fn_pkg::*;
+  import fn_regs_pkg::*;
+
+  localparam int unsigned MemWords = 2048;
+  localparam int unsigned Commands = 160;
+  localparam int unsigned CommandTimeout = 40000;
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+
+  import "DPI-C" function void vec_model_write(
+    input int address,
+    input bit [255:0] word
+  );
+  import "DPI-C" function void vec_model_read(
+    input int address,
+    output bit [255:0] word
+  );
+  import "DPI-C" function void vec_model_run(
+    input int function_code,
+    input int src_a,
+    input int src_b,
+    input int dest,
+    input int count,
+    input int imm,
+    input int elem,
+    input longint position,
+    input longint floor_position,
+    input int capacity
+  );
+  import "DPI-C" function int vec_model_bound_failures();
+  import "DPI-C" function int vec_model_bound_checks();
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1.3 clk = !clk;
+
+  // DUT
+  logic cmd_valid, cmd_ready, cpl_valid;
+  cmd_t cmd;
+  cpl_t cpl;
+  epoch_t [NumCtx-1:0] epoch;
+  logic [NumCtx-1:0] abort, busy;
+  step_t [NumCtx-1:0] step;
+  ctx_cfg_t [NumCtx-1:0] ctx_cfg;
+  logic [3:0] rd_valid, rd_ready, rd_rsp_valid;
+  spad_req_t [3:0] rd_req;
+  spad_rsp_t [3:0] rd_rsp;
+  logic [1:0] wr_valid, wr_ready;
+  spad_req_t [1:0] wr_req;
+
+  fn_vec u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cmd_valid_i(cmd_valid),
+      .cmd_ready_o(cmd_ready),
+      .cmd_i(cmd),
+      .cpl_valid_o(cpl_valid),
+      .cpl_o(cpl),
+      .epoch_i(epoch),
+      .abort_i(abort),
+      .busy_o(busy),
+      .step_i(step),
+      .ctx_cfg_i(ctx_cfg),
+      .spad_rd_valid_o(rd_valid),
+      .spad_rd_ready_i(rd_ready),
+      .spad_rd_o(rd_req),
+      .spad_rd_rsp_valid_i(rd_rsp_valid),
+      .spad_rd_rsp_i(rd_rsp),
+      .spad_wr_valid_o(wr_valid),
+      .spad_wr_ready_i(wr_ready),
+      .spad_wr_o(wr_req)
+  );
+
+  // Scratchpad model with random grants and read latency
+  word_t memory[MemWords];
+  longint unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned stall_percent = 30;
+
+  typedef struct {
+    word_t data;
+    longint unsigned due;
+  } pending_t;
+
+  pending_t pending[4][$];
+  longint unsigned last_due[4];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    for (int lane = 0; lane < 4; lane++) begin
+      rd_ready[lane] <= $urandom_range(99) >= stall_percent;
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      wr_ready[lane] <= $urandom_range(99) >= stall_percent;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < 4; lane++) begin
+      if (rst_n && rd_valid[lane] && rd_ready[lane]) begin
+        pending_t entry;
+        if (rd_req[lane].write || rd_req[lane].addr >= MemWords) begin
+          $error("read lane %0d: bad request to %0h", lane, rd_req[lane].addr);
+          errors++;
+        end
+        entry.data = memory[rd_req[lane].addr%MemWords];
+        entry.due  = cycle + 1 + $urandom_range(3);
+        if (entry.due < last_due[lane]) entry.due = last_due[lane];
+        last_due[lane] = entry.due;
+        pending[lane].push_back(entry);
+      end
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rst_n && wr_valid[lane] && wr_ready[lane]) begin
+        if (!wr_req[lane].write || wr_req[lane].addr >= MemWords) begin
+          $error("write lane %0d: bad request to %0h", lane, wr_req[lane].addr);
+          errors++;
+        end else begin
+          memory[wr_req[lane].addr] = wr_req[lane].wdata;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int lane = 0; lane < 4; lane++) begin
+      rd_rsp_valid[lane] <= 1'b0;
+      if (pending[lane].size() != 0 && pending[lane][0].due <= cycle) begin
+        rd_rsp_valid[lane] <= 1'b1;
+        rd_rsp[lane].rdata <= pending[lane][0].data;
+        void'(pending[lane].pop_front());
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL tb_fn_vec: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Completions are checked against the command in flight
+  logic expect_cpl = 1'b0;
+  int unsigned cpl_seen = 0;
+  cpl_t cpl_expected;
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_valid) begin
+      if (!expect_cpl || cpl !== cpl_expected) begin
+        $error("unexpected completion ctx %0d epoch %0d", cpl.ctx, cpl.epoch);
+        errors++;
+      end
+      cpl_seen++;
+    end
+  end
+
+  // Stimulus values
+  function automatic logic [31:0] random_fp32(int unsigned kind);
+    logic [31:0] value;
+    int unsigned pick;
+    value = $urandom;
+    pick  = $urandom_range(99);
+    if (kind == 1) begin
+      value[30:23] = 8'($urandom_range(118, 132));
+      if (pick < 2) value = {value[31], 31'd0};
+      return value;
+    end
+    if (pick < 70) value[30:23] = 8'($urandom_range(112, 136));
+    else if (pick < 80) value[30:23] = 8'($urandom_range(1, 254));
+    else if (pick < 84) value = {value[31], 31'd0};
+    else if (pick < 87) value[30:23] = 8'd0;
+    else if (pick < 89) value = {value[31], 8'hFF, 23'd0};
+    else if (pick < 91) value[30:23] = 8'hFF;
+    else if (pick < 95) value[30:23] = 8'($urandom_range(130, 134));
+    else value[30:23] = 8'($urandom_range(100, 110));
+    return value;
+  endfunction
+
+  task automatic fill_random(int unsigned base, int unsigned words, int unsigned kind);
+    for (int unsigned word = 0; word < words; word++) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        memory[(base+word)%MemWords][lane*32+:32] = random_fp32(kind);
+      end
+    end
+  endtask
+
+  // One command
+  int unsigned function_count[12];
+  int unsigned aborted = 0;
+
+  task automatic run_command(vec_func_e func, int unsigned src_a, int unsigned src_b,
+                             int unsigned dest, int unsigned count, logic [31:0] imm,
+                             elem_type_e elem, bit do_abort);
+    vector_ops_t ops;
+    word_t expected;
+    ctx_t context_index;
+    int unsigned waited, mismatches;
+    longint position, floor_position;
+    int capacity;
+
+    context_index = ctx_t'($urandom_range(1));
+    position = longint'(step[context_index].position);
+    floor_position = longint'(step[context_index].floor);
+    capacity = 1 << ctx_cfg[context_index].kv_cap_log2;
+
+    for (int address = 0; address < MemWords; address++) begin
+      vec_model_write(address, memory[address]);
+    end
+    vec_model_run(int'(func), int'(src_a), int'(src_b), int'(dest), int'(count), int'(imm),
+                  int'(elem), position, floor_position, capacity);
+
+    ops = '0;
+    ops.func = func;
+    ops.src_a = tb_addr_t'(src_a);
+    ops.src_b = tb_addr_t'(src_b);
+    ops.dest = tb_addr_t'(dest);
+    ops.length = '{indirect: 1'b0, value: size_t'(count)};
+    ops.imm = imm;
+    ops.elem = elem;
+
+    @(negedge clk);
+    cmd = '0;
+    cmd.ctx = context_index;
+    cmd.epoch = epoch[context_index];
+    cmd.opcode = OpVector;
+    cmd.operands = ops;
+    cmd.size_a = size_t'(count);
+    cmd_valid = 1'b1;
+    cpl_expected = '{ctx: context_index, epoch: epoch[context_index]};
+    expect_cpl = 1'b1;
+    cpl_seen = 0;
+    do @(posedge clk); while (!cmd_ready);
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    cmd = cmd_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+
+    if (do_abort) begin
+      repeat ($urandom_range(1, 150)) @(negedge clk);
+      // A command that completed before the abort keeps its completion
+      expect_cpl = 1'b0;
+      if ($urandom_range(1)) begin
+        abort[context_index] = 1'b1;
+        @(negedge clk);
+        abort[context_index] = 1'b0;
+      end else begin
+        epoch[context_index] = epoch[context_index] + 1'b1;
+      end
+      waited = 0;
+      while (busy != '0) begin
+        @(negedge clk);
+        if (++waited > CommandTimeout) begin
+          $display("FAIL tb_fn_vec: still busy after abort of function %0d", func);
+          $fatal(1, "abort");
+        end
+      end
+      aborted++;
+      cpl_seen = 0;
+      return;
+    end
+
+    waited = 0;
+    while (cpl_seen == 0) begin
+      @(negedge clk);
+      if (busy[context_index] !== 1'b1 || busy[!context_index] !== 1'b0) begin
+        if (cpl_seen == 0) begin
+          $error("busy_o %b while context %0d runs", busy, context_index);
+          errors++;
+        end
+      end
+      if (++waited > CommandTimeout) begin
+        $display("FAIL tb_fn_vec: no completion for function %s count %0d", func.name(), count);
+        $fatal(1, "timeout");
+      end
+    end
+    cpl_seen   = 0;
+    expect_cpl = 1'b0;
+    @(negedge clk);
+    if (busy != '0) begin
+      $error("busy_o still set after completion");
+      errors++;
+    end
+
+    mismatches = 0;
+    for (int address = 0; address < MemWords; address++) begin
+      vec_model_read(address, expected);
+      if (memory[address] !== expected) begin
+        if (mismatches < 4) begin
+          $error("%s count %0d elem %0d imm %h: word %0d is %h, expected %h", func.name(), count,
+                 elem, imm, address, memory[address], expected);
+        end
+        mismatches++;
+      end
+    end
+    errors += mismatches;
+    function_count[func]++;
+  endtask
+
+  // Window of a softmax step
+  task automatic random_step(output int unsigned length);
+    int unsigned tokens, cap_log2, window, start;
+    longint position, floor_position;
+    cap_log2 = $urandom_range(6, 7);
+    window = (1 << cap_log2) - 16;
+    tokens = $urandom_range(1, 8);
+    position = $urandom_range(0, 300);
+    floor_position = ($urandom_range(2) == 0) ? $urandom_range(0, int'(position)) : 0;
+    start = int'((position - window + 1 > floor_position) ? position - window + 1 : floor_position);
+    length = int'(position) + tokens - start;
+    if ($urandom_range(4) == 0) length = $urandom_range(1, 64);
+    for (int context_index = 0; context_index < NumCtx; context_index++) begin
+      step[context_index] = '0;
+      step[context_index].tokens = 4'(tokens);
+      step[context_index].position = pos_t'(position);
+      step[context_index].floor = pos_t'(floor_position);
+      ctx_cfg[context_index] = '0;
+      ctx_cfg[context_index].kv_cap_log2 = 4'(cap_log2);
+    end
+  endtask
+
+  task automatic random_command(bit do_abort);
+    vec_func_e func;
+    int unsigned count, src_a, src_b, dest, head_dim, words;
+    logic [31:0] imm;
+    elem_type_e elem;
+
+    func = vec_func_e'($urandom_range(11));
+    count = $urandom_range(1, 72);
+    src_a = $urandom_range(0, 500);
+    src_b = $urandom_range(600, 1100);
+    dest = $urandom_range(1200, 1900);
+    elem = elem_type_e'($urandom_range(2));
+    imm = random_fp32(1);
+    stall_percent = $urandom_range(0, 60);
+    fill_random(0, MemWords, 0);
+
+    unique case (func)
+      VecRmsNorm: imm = {1'b0, 8'($urandom_range(100, 118)), 23'($urandom)};
+      VecRope: begin
+        head_dim = 1 << $urandom_range(1, 7);
+        imm = 32'(head_dim);
+        count = 2 * $urandom_range(1, 36);
+      end
+      VecSoftmax: begin
+        random_step(count);
+        fill_random(src_a, count, 1);
+        imm = {1'b0, 8'($urandom_range(122, 128)), 23'($urandom)};
+      end
+      VecQuantize: if ($urandom_range(7) == 0) fill_random(src_a, count, 1);
+      VecTranspose: begin
+        imm   = 32'($urandom_range(1));
+        count = $urandom_range(1, 96);
+      end
+      VecCopy: count = $urandom_range(1, 120);
+      default: ;
+    endcase
+
+    if (func inside {VecAdd, VecScale, VecRope, VecSwiglu} && $urandom_range(3) == 0) begin
+      dest = src_a;
+    end
+    if ($urandom_range(9) == 0) begin
+      words = $urandom_range(1, 4);
+      fill_random(src_a, words, 0);
+    end
+    run_command(func, src_a, src_b, dest, count, imm, elem, do_abort);
+  endtask
+
+  // Main sequence
+  initial begin
+    int unsigned seed_count;
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    abort = '0;
+    epoch = '0;
+    step = '0;
+    ctx_cfg = '0;
+    rd_rsp_valid = '0;
+    rd_rsp = '0;
+    for (int lane = 0; lane < 4; lane++) last_due[lane] = 0;
+    for (int context_index = 0; context_index < NumCtx; context_index++) begin
+      ctx_cfg[context_index].kv_cap_log2 = 4'd6;
+    end
+    repeat (5) @(negedge clk);
+    if (cmd_ready !== 1'b0 || rd_valid !== '0 || wr_valid !== '0 || cpl_valid !== 1'b0) begin
+      $error("valid or ready output high in reset");
+      errors++;
+    end
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    for (int unsigned index = 0; index < Commands; index++) begin
+      random_command(1'b0);
+      if (index % 10 == 9) begin
+        random_command(1'b1);
+      end
+    end
+
+    seed_count = 0;
+    for (int function_code = 0; function_code < 12; function_code++) begin
+      if (function_count[function_code] == 0) begin
+        $error("function %0d never checked", function_code);
+        errors++;
+      end
+    end
+    if (vec_model_bound_failures() != 0) begin
+      $error("%0d of %0d table results outside the error bound", vec_model_bound_failures(),
+             vec_model_bound_checks());
+      errors++;
+    end
+    if (vec_model_bound_checks() == 0) begin
+      $error("no table result checked");
+      errors++;
+    end
+    $display("tb_fn_vec: %0d commands, %0d aborted, %0d table results checked", Commands, aborted,
+             vec_model_bound_checks());
+    if (errors == 0) begin
+      $display("PASS tb_fn_vec");
+    end else begin
+      $display("FAIL tb_fn_vec: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
