@@ -263,7 +263,7 @@ void vec_model_run(int function, int src_a, int src_b, int dest, int count, int 
     }
     case F_ROPE: {
       unsigned head = immediate & 0x1FF;
-      for (unsigned c = 0; c + 1 < k + 1; c += 2)
+      for (unsigned c = 0; c < k; c += 2)
         for (unsigned t = 0; t < 8; t++) {
           unsigned f = (c % head) / 2;
           uint32_t x0 = row32(src_a, c, t), x1 = row32(src_a, c + 1, t);
@@ -377,7 +377,7 @@ void vec_model_run(int function, int src_a, int src_b, int dest, int count, int 
       unsigned rows_per_word = 32 / (8 * size);
       unsigned channel_words = (k + rows_per_word - 1) / rows_per_word;
       unsigned token_words = (k * size + 31) / 32;
-      static uint8_t element[8][1 << 18 > 4 * 8192 ? 4 * 8192 : 4 * 8192];
+      static uint8_t element[8][TB_WORDS * 32];
       if (function == F_COPY) {
         for (unsigned w2 = 0; w2 < channel_words; w2++) memcpy(out[w2], memory[(src_a + w2) % TB_WORDS], 32);
         for (unsigned w2 = 0; w2 < channel_words; w2++) memcpy(memory[(dest + w2) % TB_WORDS], out[w2], 32);

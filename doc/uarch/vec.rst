@@ -1,0 +1,176 @@
+Vector unit
+===========
+
+The vector unit (``fn_vec``) runs VECTOR with the numerics of :doc:`../numerics`.
+It has sixteen FP32 lanes, one per token lane of two channel rows, so it takes
+two TB rows per cycle. It reads up to four words and writes up to two words per
+cycle on its scratchpad lanes, and runs one command at a time for either
+context.
+
+A command runs as a short list of passes over its rows. A pass turns the rows
+into read groups of up to four words, pushes each group through the lanes and
+either writes the results or folds them into per-token reductions. Between two
+passes the unit waits until the lanes and the output queue are empty, and the
+token unit turns the reductions into the per-token factor that the next pass
+multiplies by.
+
+.. list-table:: Passes of each function
+   :header-rows: 1
+
+   * - Function
+     - Passes
+     - Per-token work between passes
+   * - RMSNORM
+     - sum of squares, then (x r) gamma
+     - tree, rcp(K), mean, epsilon, rsqrt
+   * - SOFTMAX
+     - maximum, exp written to dest, then scaling of dest
+     - maximum of both halves, later tree and rcp(sum)
+   * - QUANTIZE
+     - absolute maximum, INT8 rows, scale word
+     - scale, FP16 round trip, rcp
+   * - TRANSPOSE, COPY
+     - one move pass without the lanes
+     - none
+   * - every other function
+     - one pass
+     - none
+
+Lanes
+-----
+
+A lane is a fixed chain of two multipliers, an adder, exp, a second adder,
+reciprocal and two more multipliers, followed by the FP16 and INT8 output
+conversions. A pass taps the chain at one point, so every result of a pass has
+the same latency and results leave in order. The write side therefore counts
+rows instead of carrying addresses through the pipeline.
+
+.. list-table:: Result taps
+   :header-rows: 1
+
+   * - Tap
+     - Functions
+     - Latency from the operand stage (cycles)
+   * - first multiplier
+     - SCALE, REQUANT, TOFP16, TOFP32, QUANTIZE, softmax maximum and scaling,
+       RMSNORM sum of squares
+     - 3
+   * - second multiplier after the first
+     - RMSNORM output
+     - 6
+   * - adder
+     - ADD, ROPE
+     - 8
+   * - exp
+     - softmax exp pass
+     - 63
+   * - multipliers after the reciprocal
+     - SWIGLU
+     - 108
+
+Exp takes 55 cycles, reciprocal 34 and reciprocal square root 40, each built
+from the shared FP32 adder and multiplier. The three tables are constant ROMs
+in ``fn_vec_table_pkg.sv``, which ``fn_vec_table_gen.py`` writes. Run the
+script again after any change of the table rules and commit both files.
+
+SWIGLU needs g and u again 102 cycles after the lane entry. We write them into
+a 128 x 1,024-bit RAM every cycle and read them back at a fixed address offset,
+so the delay costs 16 register file macros instead of 6,500 flops per lane.
+
+Masked softmax rows are forced to -inf at the exp input, which gives the +0 of
+the numerics without a separate path. The maximum pass drops masked rows with
+the same mask, delayed to the first multiplier's output.
+
+Reads and writes
+----------------
+
+Each read lane holds one request until the scratchpad takes it and counts its
+outstanding reads against an 8-entry response FIFO, so a response always has
+room. A group descriptor waits in order until all the lanes it used have
+returned their words.
+
+The lanes cannot stall, so a group enters them only after it has reserved room
+in the 128-entry output queue, which is larger than the longest lane latency.
+An INT8 pass reserves one entry per group and returns the unused half, and a
+transpose block reserves four entries for its two groups. The queue sits in a
+1R1W RAM behind a four-entry staging FIFO that covers its read latency, and its
+entries leave on both write lanes at once.
+
+The softmax scaling pass reads the words that the exp pass wrote. The unit
+starts it only after every write of the exp pass has been accepted, and we rely
+on the scratchpad returning an accepted write to any later read.
+
+Transpose works on blocks of eight words. One word from each of the eight token
+rows, or the eight channel words that hold the same channels, is a fixed
+permutation of 2,048 bits in all three element types. Two read groups fill a
+block and four entries of two words write it.
+
+Control
+-------
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Use
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - VECTOR commands. The resolved ``length`` is taken from ``size_a``.
+       Ready is high only while the unit is idle.
+   * - ``cpl_valid_o``, ``cpl_o``
+     - one-cycle completion with the command's context and epoch, after every
+       output word has been accepted by the scratchpad
+   * - ``epoch_i``, ``abort_i``
+     - the running command stops when its context is aborted or its epoch
+       changes
+   * - ``busy_o``
+     - set for the context of the command in the unit, from acceptance to
+       completion or the end of an abort
+   * - ``step_i``, ``ctx_cfg_i``
+     - P, F and KV capacity of the softmax window
+   * - ``spad_rd_*``
+     - four read lanes (LaneVecRead0 to 3)
+   * - ``spad_wr_*``
+     - two write lanes (LaneVecWrite0 and 1)
+
+The window start and each token's kept range are computed in four setup cycles
+after acceptance, relative to the window start, so the mask needs only small
+compares per row.
+
+An abort stops the read groups, drops what is still in the output queue and the
+results still in the lanes, and lets requests already presented to the
+scratchpad finish. The unit reports idle once every outstanding read has
+returned and the write lanes are empty, and it posts no completion. An abort in
+the cycle of the completion wins.
+
+Verification
+------------
+
+``dv/vec/tb_fn_vec.sv`` runs 160 random commands per seed and aborts every
+tenth one. Its scratchpad model grants each lane at random, returns reads after
+one to four cycles and checks every write address. The expected TB image comes
+from ``dv/vec/model.c``, a C model written from the numerics in C float with the
+flush rule, and every one of the 2,048 modelled words is compared bit for bit
+after each command. The model also checks every exp, reciprocal and reciprocal
+square root it evaluates against double precision with the 2^-22 bound.
+
+.. list-table:: Source files
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``fn_vec.sv``
+     - commands, passes, read groups, operands, packing, output queue feed
+   * - ``fn_vec_lane.sv``
+     - one FP32 lane
+   * - ``fn_vec_exp.sv``, ``fn_vec_rcp.sv``, ``fn_vec_rsqrt.sv``
+     - table functions
+   * - ``fn_vec_token.sv``
+     - partial sums, maxima, tree and per-token factors
+   * - ``fn_vec_reader.sv``, ``fn_vec_writer.sv``
+     - read lanes, output queue and write lanes
+   * - ``fn_vec_transpose.sv``
+     - block transpose
+   * - ``fn_vec_delay.sv``
+     - side data delay lines
+   * - ``fn_vec_pkg.sv``, ``fn_vec_table_pkg.sv``
+     - constants, types and the generated tables
