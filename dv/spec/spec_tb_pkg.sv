@@ -15,10 +15,16 @@ package spec_tb_pkg;
     return value[30:23] == 8'hFF && value[22:0] != '0;
   endfunction
 
-  // Subnormals compare as zero, and both zeros are one value
+  // Subnormals compare as zero, and both zeros are one value. We decode by hand because one of
+  // our simulators turns an FP32 infinity from $bitstoshortreal into a wrong value.
+  localparam real Infinity = 1.0e300;
+
   function automatic real value_of(fp32_bits_t value);
+    real magnitude;
     if (value[30:23] == '0) return 0.0;
-    return real'($bitstoshortreal(value));
+    if (value[30:23] == 8'hFF) magnitude = Infinity;
+    else magnitude = (1.0 + real'(value[22:0]) / 8388608.0) * 2.0 ** (real'(value[30:23]) - 127.0);
+    return value[31] ? -magnitude : magnitude;
   endfunction
 
   // Running maximum of one lane, updated as the specification states
@@ -34,10 +40,18 @@ package spec_tb_pkg;
     lane.index = 0;
   endfunction
 
-  function automatic void lane_fold(ref lane_max_t lane, input fp32_bits_t logit, input int channel);
+  function automatic void lane_fold(ref lane_max_t lane, input fp32_bits_t logit,
+                                    input int channel);
     if (is_nan(logit)) return;
-    if (lane.empty || value_of(logit) > value_of(lane.value)
-        || (value_of(logit) == value_of(lane.value) && channel < lane.index)) begin
+    if (lane.empty || value_of(
+            logit
+        ) > value_of(
+            lane.value
+        ) || (value_of(
+            logit
+        ) == value_of(
+            lane.value
+        ) && channel < lane.index)) begin
       lane.empty = 1'b0;
       lane.value = logit;
       lane.index = channel;
@@ -61,7 +75,9 @@ package spec_tb_pkg;
   endfunction
 
   function automatic fp32_bits_t random_value();
-    case ($urandom_range(9, 0))
+    case ($urandom_range(
+        9, 0
+    ))
       0: return PositiveZero;
       1: return NegativeZero;
       2: return {1'b0, 8'h00, 23'($urandom_range(32'h7F_FFFF, 1))};
@@ -77,7 +93,9 @@ package spec_tb_pkg;
   // The peak of a lane: mostly a large positive value, sometimes a zero, an infinity or a
   // negative value, so that every part of the order is crossed
   function automatic fp32_bits_t random_peak();
-    case ($urandom_range(11, 0))
+    case ($urandom_range(
+        11, 0
+    ))
       0: return PositiveInf;
       1: return $urandom_range(1, 0) ? PositiveZero : NegativeZero;
       2: return random_normal(1'b1, 100, 140);
@@ -98,7 +116,9 @@ package spec_tb_pkg;
 
   function automatic fp32_bits_t random_tie(fp32_bits_t peak);
     if (value_of(peak) == 0.0) begin
-      case ($urandom_range(3, 0))
+      case ($urandom_range(
+          3, 0
+      ))
         0: return PositiveZero;
         1: return NegativeZero;
         2: return {1'b0, 8'h00, 23'($urandom_range(32'h7F_FFFF, 1))};
@@ -110,7 +130,8 @@ package spec_tb_pkg;
 
   // Logit of a channel in a lane whose argmax must be the wanted channel. Ties are placed
   // only above the wanted channel, where the rule keeps the wanted one.
-  function automatic fp32_bits_t logit_for(fp32_bits_t peak, int wanted, int channel, int tie_percent);
+  function automatic fp32_bits_t logit_for(fp32_bits_t peak, int wanted, int channel,
+                                           int tie_percent);
     if (channel == wanted) return peak;
     if (channel > wanted && $urandom_range(99, 0) < tie_percent) return random_tie(peak);
     return random_below(peak);

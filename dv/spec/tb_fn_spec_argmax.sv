@@ -93,7 +93,9 @@ module tb_fn_spec_argmax;
     squashed[ctx] = 1'b0;
     result_seen[ctx] = 1'b0;
     for (int lane = 0; lane < TokenLanes; lane++) begin
-      case ($urandom_range(9, 0))
+      case ($urandom_range(
+          9, 0
+      ))
         0: wanted[ctx][lane] = 0;
         1: wanted[ctx][lane] = vocabulary[ctx] - 1;
         default: wanted[ctx][lane] = $urandom_range(vocabulary[ctx] - 1, 0);
@@ -117,8 +119,8 @@ module tb_fn_spec_argmax;
     beat.epoch = epoch[ctx];
     beat.channel = size_t'(channel);
     for (int lane = 0; lane < TokenLanes; lane++) begin
-      beat.logits[lane] = all_nan[ctx][lane] ? random_nan()
-          : logit_for(peak[ctx][lane], wanted[ctx][lane], channel, 3);
+      beat.logits[lane] = all_nan[ctx][lane] ? random_nan() :
+          logit_for(peak[ctx][lane], wanted[ctx][lane], channel, 3);
       lane_fold(model[ctx][lane], beat.logits[lane], channel);
     end
     tile_offset[ctx]++;
@@ -144,6 +146,7 @@ module tb_fn_spec_argmax;
   int watchdog = 0;
   int beat_ctx;
   int sent_ctx;
+  argmax_upd_t beat;
   int cmd_owner;
   bit finished;
 
@@ -194,8 +197,14 @@ module tb_fn_spec_argmax;
                      wanted[ctx][lane], expected);
             end
             if (int'(result_tokens[lane]) != expected) begin
-              fail($sformatf("ctx %0d lane %0d: argmax %0d, expected %0d (vocabulary %0d)", ctx,
-                             lane, result_tokens[lane], expected, vocabulary[ctx]));
+              fail($sformatf(
+                   "ctx %0d lane %0d: argmax %0d, expected %0d (vocabulary %0d)",
+                   ctx,
+                   lane,
+                   result_tokens[lane],
+                   expected,
+                   vocabulary[ctx]
+                   ));
             end
           end
           results_checked++;
@@ -211,7 +220,7 @@ module tb_fn_spec_argmax;
           fail("completion before the results");
         if (phase[ctx] == JobWait) begin
           phase[ctx] = JobRest;
-          rest[ctx] = $urandom_range(4, 3);
+          rest[ctx]  = $urandom_range(4, 3);
           jobs_done[ctx]++;
         end
       end
@@ -235,7 +244,9 @@ module tb_fn_spec_argmax;
           end
           JobBeats: begin
             // An abort of the context: the epoch moves on and the job is dropped
-            if (!squashed[ctx] && vocabulary[ctx] < BigVocabulary && $urandom_range(7999, 0) == 0) begin
+            if (!squashed[ctx] && vocabulary[ctx] < BigVocabulary && $urandom_range(
+                    7999, 0
+                ) == 0) begin
               epoch[ctx] <= epoch[ctx] + epoch_t'(1);
               squashed[ctx] = 1'b1;
               stale_beats[ctx] = $urandom_range(6, 1);
@@ -255,12 +266,14 @@ module tb_fn_spec_argmax;
       if ($urandom_range(7, 0) != 0 && phase[beat_ctx] == JobBeats) begin
         if (squashed[beat_ctx] && stale_beats[beat_ctx] > 0) begin
           argmax_valid <= 1'b1;
-          argmax <= stale_beat(beat_ctx);
+          beat = stale_beat(beat_ctx);
+          argmax <= beat;
           stale_beats[beat_ctx]--;
           stale_sent++;
         end else if (!squashed[beat_ctx] && beats_left(beat_ctx)) begin
           argmax_valid <= 1'b1;
-          argmax <= next_beat(beat_ctx);
+          beat = next_beat(beat_ctx);
+          argmax <= beat;
           sent_ctx = beat_ctx;
         end
       end
@@ -271,8 +284,11 @@ module tb_fn_spec_argmax;
           int ctx;
           ctx = (step + $urandom_range(1, 0)) % NumCtx;
           if (!cmd_valid && phase[ctx] == JobBeats
-              && ((squashed[ctx] && stale_beats[ctx] == 0) || (!squashed[ctx] && !beats_left(ctx)))
-              && $urandom_range(3, 0) == 0) begin
+              && ((squashed[ctx] && stale_beats[ctx] == 0) || (!squashed[ctx] && !beats_left(
+                  ctx
+              ))) && $urandom_range(
+                  3, 0
+              ) == 0) begin
             if (sent_ctx == ctx) handoff_same_cycle++;
             cmd_valid <= 1'b1;
             cmd <= '0;
@@ -291,11 +307,16 @@ module tb_fn_spec_argmax;
           && phase[0] == JobIdle && phase[1] == JobIdle) begin
         finished = 1'b1;
         if (results_checked == 0 || squashes == 0 || big_checked < NumCtx * big_per_ctx) begin
-          fail($sformatf("coverage: %0d results, %0d squashes, %0d big results", results_checked,
-                         squashes, big_checked));
+          fail($sformatf(
+               "coverage: %0d results, %0d squashes, %0d big results",
+               results_checked,
+               squashes,
+               big_checked
+               ));
         end
-        $display("tb_fn_spec_argmax: %0d results, %0d squashes, %0d stale beats, %0d HANDOFFs with the last beat",
-                 results_checked, squashes, stale_sent, handoff_same_cycle);
+        $display(
+            "tb_fn_spec_argmax: %0d results, %0d squashes, %0d stale beats, %0d HANDOFFs with the last beat",
+            results_checked, squashes, stale_sent, handoff_same_cycle);
         if (errors == 0) $display("PASS tb_fn_spec_argmax");
         else $display("FAIL tb_fn_spec_argmax: %0d mismatches", errors);
         $finish;

@@ -24,8 +24,8 @@ module fn_spec_argmax
     output logic cpl_valid_o,
     output cpl_t cpl_o,
 
-    output logic                     result_valid_o,
-    output ctx_t                     result_ctx_o,
+    output logic                    result_valid_o,
+    output ctx_t                    result_ctx_o,
     output token_t [TokenLanes-1:0] result_tokens_o
 );
 
@@ -89,7 +89,7 @@ module fn_spec_argmax
     keyed_d.ctx = beat_q.ctx;
     keyed_d.channel = beat_q.channel;
     for (int lane = 0; lane < TokenLanes; lane++) begin
-      keyed_d.nan[lane] = is_nan(beat_q.logits[lane][30:0]);
+      keyed_d.nan[lane]  = is_nan(beat_q.logits[lane][30:0]);
       keyed_d.keys[lane] = order_key(beat_q.logits[lane]);
     end
   end
@@ -109,8 +109,8 @@ module fn_spec_argmax
   end
 
   // HANDOFF
-  logic pending_q;
-  ctx_t handoff_ctx_q;
+  logic   pending_q;
+  ctx_t   handoff_ctx_q;
   epoch_t handoff_epoch_q;
   logic drained, take, take_current;
 
@@ -150,7 +150,7 @@ module fn_spec_argmax
 
   always_comb begin
     empty_d = empty_q;
-    key_d = key_q;
+    key_d   = key_q;
     index_d = index_q;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       for (int lane = 0; lane < TokenLanes; lane++) begin
@@ -162,7 +162,7 @@ module fn_spec_argmax
         end else if (keyed_valid_q && keyed_q.ctx == ctx_t'(ctx) && !keyed_q.nan[lane]
                      && (empty_q[ctx][lane] || greater[ctx][lane] || tie_lower[ctx][lane])) begin
           empty_d[ctx][lane] = 1'b0;
-          key_d[ctx][lane] = keyed_q.keys[lane];
+          key_d[ctx][lane]   = keyed_q.keys[lane];
           index_d[ctx][lane] = keyed_q.channel;
         end
       end
@@ -179,7 +179,7 @@ module fn_spec_argmax
   end
 
   always_ff @(posedge clk_i) begin
-    key_q <= key_d;
+    key_q   <= key_d;
     index_q <= index_d;
   end
 
@@ -224,8 +224,7 @@ module fn_spec_argmax
   `FN_ASSERT_KNOWN(cmd_valid_known_a, cmd_valid_i)
   `FN_ASSERT(handoff_opcode_a, cmd_valid_i |-> cmd_i.opcode == OpHandoff)
   `FN_ASSERT(channel_range_a, argmax_valid_i |-> argmax_i.channel < (1 << TokenW))
-  `FN_ASSERT(no_beat_into_clear_a,
-             keyed_valid_q |-> !clear_i[keyed_q.ctx])
+  `FN_ASSERT(no_beat_into_clear_a, keyed_valid_q |-> !clear_i[keyed_q.ctx])
   `FN_ASSERT(ready_low_in_reset_a, !active_q |-> !cmd_ready_o)
 
 endmodule

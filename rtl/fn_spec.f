@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/spec/fn_spec_argmax.sv
+rtl/spec/fn_spec_hist.sv
+rtl/spec/fn_spec_commit.sv
+rtl/spec/fn_spec.sv
