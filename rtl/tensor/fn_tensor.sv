@@ -81,6 +81,7 @@ module fn_tensor
   logic [KWordsW-1:0] tile_words_d, tile_words_q;
   logic fourth_valid_q, fourth_aborted_q;
   matmul_t fourth_job_q;
+  logic [TileW+SplitW-1:0] product_low_d, product_high_d;
   ring_ptr_t product_low_q, product_high_q;
   // Sizes arrive resolved in size_a and size_b, and decode has checked the reserved bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -217,14 +218,17 @@ module fn_tensor
     end
   end
 
+  assign product_low_d  = third_job_q.tiles * tile_words_q[SplitW-1:0];
+  assign product_high_d = third_job_q.tiles * tile_words_q[KWordsW-1:SplitW];
+
   always_ff @(posedge clk_i) begin
     third_job_q <= second_q.job;
     tile_words_q <= tile_words_d;
 
     // Stream length in two halves, each a multiply of one stage
     fourth_job_q <= third_job_q;
-    product_low_q <= ring_ptr_t'(third_job_q.tiles) * ring_ptr_t'(tile_words_q[SplitW-1:0]);
-    product_high_q <= ring_ptr_t'(third_job_q.tiles) * ring_ptr_t'(tile_words_q[KWordsW-1:SplitW]);
+    product_low_q <= ring_ptr_t'(product_low_d);
+    product_high_q <= ring_ptr_t'(product_high_d);
   end
 
   // Slots

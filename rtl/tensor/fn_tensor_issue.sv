@@ -112,7 +112,9 @@ module fn_tensor_issue
   logic fire_row, fire_scales, fire_marker, flush_done, command_end;
   logic [WeightReadLanes-1:0] flush_lane_pop;
   logic flush_act_pop;
-  logic [2:0] words_taken;
+  logic [2:0] words_step;
+  ring_ptr_t position_next, half_start;
+  logic half_left;
   logic [7:0] int8_lanes;
 
   assign slot = slot_ptr_q[SlotW-1:0];
@@ -177,6 +179,25 @@ module fn_tensor_issue
         !rows_pending_i[slot] && flush_lane_pop == '0 && !flush_act_pop;
   end
 
+  // Next ring position, formed before the issue decision because the draft valid arrives late
+  always_comb begin
+    if (state_q == StScales) begin
+      words_step = 3'(WeightReadLanes);
+    end else if (src_q == WeightFromDraft) begin
+      words_step = '0;
+    end else begin
+      words_step = words_per_k_q;
+    end
+    position_next = position_q + ring_ptr_t'(words_step);
+    if (ring_q == '0) begin
+      half_left  = position_next[WbHalfLog2] != position_q[WbHalfLog2];
+      half_start = {position_next[RingPtrW-1:WbHalfLog2], WbHalfLog2'(0)};
+    end else begin
+      half_left  = position_next[KvbSlotLog2] != position_q[KvbSlotLog2];
+      half_start = {position_next[RingPtrW-1:KvbSlotLog2], KvbSlotLog2'(0)};
+    end
+  end
+
   // Walk
   always_comb begin
     state_d = state_q;
@@ -201,7 +222,6 @@ module fn_tensor_issue
     fire_scales = 1'b0;
     fire_marker = 1'b0;
     command_end = 1'b0;
-    words_taken = '0;
     lane_pop_o = '0;
     act_pop_o = 1'b0;
     draft_ready_o = 1'b0;
@@ -243,7 +263,6 @@ module fn_tensor_issue
           fire_scales = 1'b1;
           lane_pop_o = scale_lanes;
           stream_write_o = scales_to_queue_q;
-          words_taken = 3'(WeightReadLanes);
           scale_half_d = !scale_half_q;
           if (scale_half_q) begin
             state_d = StRows;
@@ -262,7 +281,6 @@ module fn_tensor_issue
         if (fire_row) begin
           lane_pop_o = needed_lanes;
           act_pop_o = k_q[1:0] == 2'(RowsPerActWord - 1) || is_last_k;
-          words_taken = src_q == WeightFromDraft ? 3'd0 : words_per_k_q;
           k_d = k_q + 1'b1;
           if (group_end) begin
             state_d = stream_scales_q ? StScales : StRows;
@@ -299,13 +317,9 @@ module fn_tensor_issue
 
     // Ring position and release at each half left
     if (fire_scales || fire_row) begin
-      position_d = position_q + ring_ptr_t'(words_taken);
-      if (ring_q == '0) begin
-        if (position_d[WbHalfLog2] != position_q[WbHalfLog2]) begin
-          release_d[ring_q] = {position_d[RingPtrW-1:WbHalfLog2], WbHalfLog2'(0)};
-        end
-      end else if (position_d[KvbSlotLog2] != position_q[KvbSlotLog2]) begin
-        release_d[ring_q] = {position_d[RingPtrW-1:KvbSlotLog2], KvbSlotLog2'(0)};
+      position_d = position_next;
+      if (half_left) begin
+        release_d[ring_q] = half_start;
       end
     end
 
@@ -313,8 +327,8 @@ module fn_tensor_issue
       slot_ptr_d = slot_ptr_q + 1'b1;
       state_d = StIdle;
       if (src_q != WeightFromDraft) begin
-        consume_d[ring_q] = position_d;
-        release_d[ring_q] = position_d;
+        consume_d[ring_q] = position_next;
+        release_d[ring_q] = position_next;
       end
     end
 
@@ -412,12 +426,11 @@ module fn_tensor_issue
     end
   end
 
-  // Operands are data only and follow ctrl_q
+  // Operands load every cycle, so the late issue decision drives no enables, and ctrl_q says
+  // whether they count
   always_ff @(posedge clk_i) begin
-    if (fire_row) begin
-      weights_q <= weights_d;
-      acts_q <= acts_d;
-    end
+    weights_q <= weights_d;
+    acts_q <= acts_d;
   end
 
   assign ctrl_o = ctrl_q;
