@@ -583,6 +583,8 @@ module tb_fn_spec;
 
   // Run sequencing
   int cycle = 0;
+  int restart_from[NumCtx] = '{0, 0};
+  int restart_best = 1000;
   int run_index = 0;
   int idle_cycles = 0;
   bit finished = 1'b0;
@@ -823,6 +825,13 @@ module tb_fn_spec;
         end
       end
 
+      // Restart latency, from the edge that raises squash done to the edge that sees the relaunch
+      if (launch_valid && restart_from[launch.ctx] != 0) begin
+        if (cycle - restart_from[launch.ctx] < restart_best)
+          restart_best = cycle - restart_from[launch.ctx];
+        restart_from[launch.ctx] = 0;
+      end
+
       if (launch_valid && launch_ready && !fault_abort[launch.ctx]) begin
         model_launch(int'(launch.ctx), launch.step);
         if (s_phase[launch.ctx] != SchedIdle)
@@ -896,6 +905,7 @@ module tb_fn_spec;
             squash_done[ctx]   <= 1'b1;
             retry_allowed[ctx] <= abort_retry[ctx];
             m_abort[ctx] = 1'b0;
+            restart_from[ctx] = abort_retry[ctx] && !m_stopping ? cycle : 0;
             if (!abort_retry[ctx]) begin
               m_parked[ctx] = 1'b1;
               m_expect_parked[ctx] = 4;
@@ -1053,6 +1063,11 @@ module tb_fn_spec;
                 stat_faults, stat_parks, stat_hist_errors, stat_wraps, stat_catch_up);
             $display("tb_fn_spec: stops by EOS %0d, by limit %0d, by STOP %0d, %0d ignored starts",
                      stat_eos_stops, stat_limit_stops, stat_user_stops, stat_ignored_starts);
+            // A pulse driven at one edge is seen by the controller in the next cycle, and its
+            // launch is seen here one edge after it rises, so one edge is taken off
+            $display("tb_fn_spec: fastest relaunch offered %0d cycles after squash done",
+                     restart_best - 1);
+            if (!big && restart_best - 1 > 2) fail("no relaunch within 2 cycles of squash done");
             if (stat_commits == 0 || (!big && (stat_verifies == 0 || stat_wraps == 0 || stat_faults == 0)))
               fail("coverage: no commits, verifies, ring splits or faults");
             if (errors == 0) $display("PASS tb_fn_spec");
