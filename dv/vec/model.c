@@ -222,6 +222,10 @@ static void combine(uint32_t p[16], uint32_t *sum) {
 }
 
 /* DPI interface */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 void vec_model_write(int address, const uint32_t *word) {
   memcpy(memory[address % TB_WORDS], word, sizeof memory[0]);
 }
@@ -411,3 +415,7 @@ void vec_model_run(int function, int src_a, int src_b, int dest, int count, int 
       break;
   }
 }
+
+#ifdef __cplusplus
+}
+#endif
