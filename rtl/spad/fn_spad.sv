@@ -169,7 +169,6 @@ module fn_spad
 
   // Ready and read responses
   logic [NumSpadLanes-1:0] read_q, read_d;
-  bank_t [NumSpadLanes-1:0] read_bank_q;
   logic [NumSpadLanes-1:0] rsp_valid_q;
   spad_rsp_t [NumSpadLanes-1:0] rsp_q;
 
@@ -191,10 +190,16 @@ module fn_spad
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < NumSpadLanes; lane++) begin
-      read_bank_q[lane] <= lane_bank[lane];
-      if (ReadLanes[lane] && read_q[lane]) rsp_q[lane].rdata <= bank_read_data[read_bank_q[lane]];
+  for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_response
+    if (ReadLanes[lane]) begin : g_read
+      bank_t read_bank_q;
+
+      always_ff @(posedge clk_i) begin
+        read_bank_q <= lane_bank[lane];
+        if (read_q[lane]) rsp_q[lane].rdata <= bank_read_data[read_bank_q];
+      end
+    end else begin : g_write
+      assign rsp_q[lane] = '0;
     end
   end
 
