@@ -59,10 +59,11 @@ module fn_tensor
     output logic mac_busy_o
 );
 
-  localparam int unsigned IntakeStages = 4;
+  localparam int unsigned IntakeStages = 5;
   localparam int unsigned OccupancyW = $clog2(NumSlots + IntakeStages + 1);
   localparam int unsigned KWordsW = SizeW + 2;
-  localparam int unsigned SplitW = KWordsW / 2;
+  localparam int unsigned SliceW = 7;
+  localparam int unsigned Slices = (KWordsW + SliceW - 1) / SliceW;
 
   typedef struct packed {
     logic valid;
@@ -81,8 +82,11 @@ module fn_tensor
   logic [KWordsW-1:0] tile_words_d, tile_words_q;
   logic fourth_valid_q, fourth_aborted_q;
   matmul_t fourth_job_q;
-  logic [TileW+SplitW-1:0] product_low_d, product_high_d;
-  ring_ptr_t product_low_q, product_high_q;
+  logic [Slices*SliceW-1:0] tile_words_wide;
+  logic [Slices-1:0][TileW+SliceW-1:0] partial_d, partial_q;
+  logic fifth_valid_q, fifth_aborted_q;
+  matmul_t fifth_job_q;
+  ring_ptr_t total_d, total_q;
   // Sizes arrive resolved in size_a and size_b, and decode has checked the reserved bits
   /* verilator lint_off UNUSEDSIGNAL */
   matmul_ops_t ops;
@@ -137,7 +141,7 @@ module fn_tensor
   // Intake
   assign occupancy = OccupancyW'(slot_ptr_t'(alloc_ptr_q - retire_ptr_q)) +
       OccupancyW'(first_q.valid) + OccupancyW'(second_q.valid) + OccupancyW'(third_valid_q) +
-      OccupancyW'(fourth_valid_q);
+      OccupancyW'(fourth_valid_q) + OccupancyW'(fifth_valid_q);
   assign cmd_ready_o = alive_q && occupancy < OccupancyW'(NumSlots);
   assign accept = cmd_valid_i && cmd_ready_o;
   assign ops = matmul_ops_t'(cmd_i.operands);
@@ -208,6 +212,8 @@ module fn_tensor
       third_aborted_q <= 1'b0;
       fourth_valid_q <= 1'b0;
       fourth_aborted_q <= 1'b0;
+      fifth_valid_q <= 1'b0;
+      fifth_aborted_q <= 1'b0;
     end else begin
       first_q <= first_d;
       second_q <= second_d;
@@ -215,20 +221,31 @@ module fn_tensor
       third_aborted_q <= third_aborted_d;
       fourth_valid_q <= third_valid_q;
       fourth_aborted_q <= third_aborted_q || abort_i[third_job_q.ctx];
+      fifth_valid_q <= fourth_valid_q;
+      fifth_aborted_q <= fourth_aborted_q || abort_i[fourth_job_q.ctx];
     end
   end
 
-  assign product_low_d  = third_job_q.tiles * tile_words_q[SplitW-1:0];
-  assign product_high_d = third_job_q.tiles * tile_words_q[KWordsW-1:SplitW];
+  // Stream length as tiles times slices of the tile's words, then their sum
+  assign tile_words_wide = (Slices * SliceW)'(tile_words_q);
+  always_comb begin
+    for (int slice = 0; slice < Slices; slice++) begin
+      partial_d[slice] = third_job_q.tiles * tile_words_wide[slice*SliceW+:SliceW];
+    end
+    total_d = '0;
+    for (int slice = 0; slice < Slices; slice++) begin
+      total_d = total_d + (ring_ptr_t'(partial_q[slice]) << (slice * SliceW));
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     third_job_q <= second_q.job;
     tile_words_q <= tile_words_d;
 
-    // Stream length in two halves, each a multiply of one stage
     fourth_job_q <= third_job_q;
-    product_low_q <= ring_ptr_t'(product_low_d);
-    product_high_q <= ring_ptr_t'(product_high_d);
+    partial_q <= partial_d;
+    fifth_job_q <= fourth_job_q;
+    total_q <= total_d;
   end
 
   // Slots
@@ -262,9 +279,9 @@ module fn_tensor
         slot_busy_q[retire_slot] <= 1'b0;
         retire_ptr_q <= retire_ptr_q + 1'b1;
       end
-      if (fourth_valid_q) begin
+      if (fifth_valid_q) begin
         slot_busy_q[alloc_slot] <= 1'b1;
-        slot_aborted_q[alloc_slot] <= fourth_aborted_q || abort_i[fourth_job_q.ctx];
+        slot_aborted_q[alloc_slot] <= fifth_aborted_q || abort_i[fifth_job_q.ctx];
         ascale_ready_q[alloc_slot] <= 1'b0;
         fetch_done_q[alloc_slot] <= 1'b0;
         rows_done_q[alloc_slot] <= 1'b0;
@@ -275,9 +292,9 @@ module fn_tensor
 
   // Slot contents are data, written once per command
   always_ff @(posedge clk_i) begin
-    if (fourth_valid_q) begin
-      slots_q[alloc_slot] <= fourth_job_q;
-      slots_q[alloc_slot].total_words <= product_low_q + (product_high_q << SplitW);
+    if (fifth_valid_q) begin
+      slots_q[alloc_slot] <= fifth_job_q;
+      slots_q[alloc_slot].total_words <= total_q;
     end
     if (ascale_valid) begin
       ascale_q[ascale_slot] <= ascale_value;
@@ -305,7 +322,8 @@ module fn_tensor
       busy_o[c] = (first_q.valid && first_q.job.ctx == ctx_t'(c)) ||
           (second_q.valid && second_q.job.ctx == ctx_t'(c)) ||
           (third_valid_q && third_job_q.ctx == ctx_t'(c)) ||
-          (fourth_valid_q && fourth_job_q.ctx == ctx_t'(c));
+          (fourth_valid_q && fourth_job_q.ctx == ctx_t'(c)) ||
+          (fifth_valid_q && fifth_job_q.ctx == ctx_t'(c));
       for (int slot = 0; slot < NumSlots; slot++) begin
         if (slot_busy_q[slot] && slots_q[slot].ctx == ctx_t'(c)) begin
           busy_o[c] = 1'b1;
