@@ -28,10 +28,13 @@ module fn_spec
 
     // Squash
     output logic [NumCtx-1:0] squash_req_o,
-    input  logic [NumCtx-1:0] squash_done_i,
-    input  logic [NumCtx-1:0] fault_abort_i,
-    input  logic [NumCtx-1:0] retry_allowed_i,
+    input logic [NumCtx-1:0] squash_done_i,
+    input logic [NumCtx-1:0] fault_abort_i,
+    input logic [NumCtx-1:0] retry_allowed_i,
     output logic [NumCtx-1:0] parked_o,
+    output ctx_state_e [NumCtx-1:0] ctx_state_o,
+    output logic hist_fault_valid_o,
+    output ext_addr_t hist_fault_addr_o,
 
     // HANDOFF commands and argmax updates
     input  logic                     cmd_valid_i,
@@ -577,7 +580,8 @@ module fn_spec
           plan_drop_d[ctx] = 1'b1;
         end
       end
-      if (squash_done_i[ctx] && (abort_q[ctx] || fault_abort_i[ctx])) begin
+      // A squash done in the cycle of a new abort still belongs to the previous squash
+      if (squash_done_i[ctx] && abort_q[ctx]) begin
         abort_d[ctx] = 1'b0;
         if (!retry_allowed_i[ctx]) begin
           parked_d[ctx] = 1'b1;
@@ -699,6 +703,37 @@ module fn_spec
   assign squash_req_o = '0;
   assign squash_event_o = 1'b0;
   assign parked_o = parked_event_q;
+
+  // Context states for the register port
+  always_comb begin
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (parked_q[ctx]) begin
+        ctx_state_o[ctx] = CtxParked;
+      end else if (abort_q[ctx]) begin
+        ctx_state_o[ctx] = CtxFaulted;
+      end else if (busy_q[ctx] || plan_q[ctx] != PlanIdle) begin
+        ctx_state_o[ctx] = CtxRunning;
+      end else begin
+        ctx_state_o[ctx] = CtxIdle;
+      end
+    end
+  end
+
+  // A failed token-history write is a fault of the target, reported once
+  logic hist_fault_q;
+  ext_addr_t hist_fault_addr_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_fault_q <= 1'b0;
+      hist_fault_addr_q <= '0;
+    end else begin
+      hist_fault_q <= commit_q == CommitWait && hist_done && hist_error;
+      hist_fault_addr_q <= run_cfg_i.hist_base
+          + ExtAddrW'({record_q.entry & ~(32'hFFFF_FFFF << run_cfg_i.hist_size_log2), 2'b00});
+    end
+  end
+  assign hist_fault_valid_o = hist_fault_q;
+  assign hist_fault_addr_o = hist_fault_addr_q;
   assign run_active_o = run_active_q;
   assign run_done_o = run_done_q;
   assign committed_o = committed_q;
