@@ -237,17 +237,27 @@ module fn_vec_exp
   // The shifter leaves 2^22 + n in the mantissa, and 2^22 vanishes modulo 2^16
   assign n = signed'(a.mantissa[15:0]);
 
+  // The table entry is registered so the ROM does not share a stage with the multiplier
+  logic signed [15:0] n_early;
+  fp32_t entry_q;
+
   fn_vec_delay #(
       .WIDTH(16),
-      .DEPTH(4 * M + 5 * A)
+      .DEPTH(4 * M + 5 * A - 1)
   ) u_n_table (
       .clk_i (clk_i),
       .data_i(n),
-      .data_o(n_table)
+      .data_o(n_early)
   );
 
-  assign table_index = IndexW'(n_table);
-  assign entry = EXP_TABLE[table_index];
+  assign table_index = IndexW'(n_early);
+
+  always_ff @(posedge clk_i) begin
+    entry_q <= EXP_TABLE[table_index];
+    n_table <= n_early;
+  end
+
+  assign entry = entry_q;
 
   fn_fp32_mul u_y1 (
       .clk_i(clk_i),
