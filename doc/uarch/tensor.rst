@@ -45,9 +45,10 @@ Commands
 The engine takes only MATMUL. It reads K from ``size_a`` and N from ``size_b``,
 the sizes that decode has resolved, and ignores the size operands. In table
 mode the 16-bit ``scale`` operand holds the TB word address of the scale table
-(bits 14:0), and in immediate mode the FP16 scale itself. Four intake stages
+(bits 14:0), and in immediate mode the FP16 scale itself. Five intake stages
 derive the counts that the walkers need (the stream length is a multiply split
-over two of them), so a command takes a slot four cycles after it is accepted. ``cmd_ready_o`` is high while the slots and the
+into slices over two of them), so a command takes a slot five cycles after it
+is accepted. ``cmd_ready_o`` is high while the slots and the
 intake stages together hold fewer than four commands.
 
 .. list-table:: Counts derived at intake

@@ -28,7 +28,6 @@ module fn_tensor_array
 );
 
   mac_ctrl_t ctrl_q;
-  logic [WeightLanes-1:0] lane_add_q, lane_first_q, lane_capture_q;
   product_t [WeightLanes-1:0][TokenLanes-1:0] products_q;
   acc_t [WeightLanes-1:0][TokenLanes-1:0] acc_q, sums;
   acc_t [WeightLanes-1:0][TokenLanes-1:0] hold_q;
@@ -36,19 +35,11 @@ module fn_tensor_array
   logic capture_data, capture_scales;
 
   // Multiply
-  // Each weight lane gets its own copy of the add, first and capture flags, which would
-  // otherwise each drive all 65,536 accumulator and hold bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q <= '0;
-      lane_add_q <= '0;
-      lane_first_q <= '0;
-      lane_capture_q <= '0;
     end else begin
       ctrl_q <= ctrl_i;
-      lane_add_q <= {WeightLanes{ctrl_i.add}};
-      lane_first_q <= {WeightLanes{ctrl_i.first}};
-      lane_capture_q <= {WeightLanes{ctrl_i.capture && ctrl_i.add}};
     end
   end
 
@@ -65,17 +56,15 @@ module fn_tensor_array
   always_comb begin
     for (int lane = 0; lane < WeightLanes; lane++) begin
       for (int token = 0; token < TokenLanes; token++) begin
-        sums[lane][token] = (lane_first_q[lane] ? acc_t'(0) : acc_q[lane][token]) +
+        sums[lane][token] = (ctrl_q.first ? acc_t'(0) : acc_q[lane][token]) +
             acc_t'(products_q[lane][token]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < WeightLanes; lane++) begin
-      if (lane_add_q[lane]) begin
-        acc_q[lane] <= sums[lane];
-      end
+    if (ctrl_q.add) begin
+      acc_q <= sums;
     end
   end
 
@@ -84,10 +73,10 @@ module fn_tensor_array
   assign capture_scales = capture_data && ctrl_q.meta.uses_queue;
 
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < WeightLanes; lane++) begin
-      if (lane_capture_q[lane]) begin
-        hold_q[lane] <= sums[lane];
-      end else if (shift_i && lane < WeightLanes - 1) begin
+    if (capture_data) begin
+      hold_q <= sums;
+    end else if (shift_i) begin
+      for (int lane = 0; lane < WeightLanes - 1; lane++) begin
         hold_q[lane] <= hold_q[lane+1];
       end
     end
@@ -110,9 +99,6 @@ module fn_tensor_array
   // Checks
   `FN_ASSERT(capture_carries_data_a, ctrl_q.capture |-> ctrl_q.add != ctrl_q.meta.marker)
   `FN_ASSERT(first_has_add_a, ctrl_q.first |-> ctrl_q.add)
-  `FN_ASSERT(
-      lane_copies_agree_a,
-      lane_add_q == {WeightLanes{ctrl_q.add}} && lane_first_q == {WeightLanes{ctrl_q.first}} && lane_capture_q == {WeightLanes{capture_data}})
   `FN_COVER(capture_while_shifting_c, capture_data && shift_i)
 
 endmodule
