@@ -6,6 +6,8 @@ SIM ?= poppy
 # Fields in braces are filled per test: {top} {flist} {seed} {dir} {extra} {sources} {plusargs}
 SIM_BUILD = poppy elab --top {top} -f {flist} {sources}
 SIM_RUN = poppy sim --threads 1 --top {top} --seed {seed} -f {flist} {extra}
+# Random start state of one module: {module} and {seed} are filled per run
+SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 
 # Logic checks: latches, loops, undriven and multiply driven nets
 # $(1) top, $(2) flat file list, $(3) file that names trusted models, one a line
