@@ -37,15 +37,17 @@ ifeq ($(SIM),verilator)
 TEST_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
   --x-initial unique -Mdir {dir}/obj -o sim --top-module {top} -f {flist} {sources}
 TEST_RUN = {dir}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
+TEST_RANDOM_INIT =
 TEST_OUT = $(BUILD)/test-verilator
 else
 TEST_BUILD = $(SIM_BUILD)
 TEST_RUN = $(SIM_RUN)
+TEST_RANDOM_INIT = $(SIM_RANDOM_INIT)
 TEST_OUT = $(BUILD)/test
 endif
 RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
   $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
-  --build '$(TEST_BUILD)' --run '$(TEST_RUN)'
+  --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
 .PHONY: all ci lint test test-one elab elab-all synth pnr model format-check mutants mutants-ci clean help
 
@@ -175,7 +177,8 @@ format-check:
 	exit $$status
 
 # Mutants: deliberate faults in copies of the RTL
-MUTANTS_RUN = TEST_BUILD='$(TEST_BUILD)' TEST_RUN='$(TEST_RUN)' $(PYTHON) scripts/mutants_run \
+MUTANTS_RUN = TEST_BUILD='$(TEST_BUILD)' TEST_RUN='$(TEST_RUN)' TEST_RANDOM_INIT='$(TEST_RANDOM_INIT)' \
+  $(PYTHON) scripts/mutants_run \
   --out $(BUILD)/mutants --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
 mutants:
 	@test -n "$(UNITS)" || { echo "mutants: give UNITS=\"unit ...\""; exit 1; }

@@ -87,11 +87,18 @@ def run(command, log_path, timeout, cwd, mode="w"):
     return code, time.monotonic() - start
 
 
-def fill(template, test, folder, seed=""):
-    sources = [word for word in test.extra if not word.startswith("+")]
-    plusargs = [word for word in test.extra if word.startswith("+")]
+RANDOM_INIT = "random-init="
+
+
+def fill(template, test, folder, seed="", random_init=""):
+    """Fill a command template. A word random-init=MODULE starts MODULE from random state."""
+    modules = [word[len(RANDOM_INIT):] for word in test.extra if word.startswith(RANDOM_INIT)]
+    words = [word for word in test.extra if not word.startswith(RANDOM_INIT)]
+    sources = [word for word in words if not word.startswith("+")]
+    plusargs = [word for word in words if word.startswith("+")]
+    start = " ".join(random_init.format(module=module, seed=seed or 1) for module in modules)
     return template.format(flist=os.path.join(folder, "files.f"), top=test.top, seed=seed,
-                           dir=folder, extra=" ".join(test.extra),
+                           dir=folder, extra=" ".join(words + [start]).strip(),
                            sources=" ".join(sources), plusargs=" ".join(plusargs))
 
 
@@ -100,7 +107,8 @@ def prepare(test, args):
     folder = os.path.join(args.out, test.name)
     os.makedirs(folder, exist_ok=True)
     missing = [path for path in [test.filelist] + test.extra
-               if not path.startswith("+") and not os.path.isfile(os.path.join(args.root, path))]
+               if not path.startswith(("+", RANDOM_INIT))
+               and not os.path.isfile(os.path.join(args.root, path))]
     if missing:
         return "missing " + " ".join(missing)
     flat = flist.Flat(args.root)
@@ -129,7 +137,8 @@ def prepare(test, args):
 def judge(test, seed, args):
     folder = os.path.join(args.out, test.name)
     log_path = os.path.join(args.out, f"{test.name}.s{seed}.log")
-    code, seconds = run(fill(args.run, test, folder, seed), log_path, args.timeout, args.root)
+    code, seconds = run(fill(args.run, test, folder, seed, args.random_init), log_path,
+                        args.timeout, args.root)
     if code is None:
         return "timeout", f"time-out after {args.timeout} s", seconds, log_path
     with open(log_path, errors="replace") as log:
@@ -160,6 +169,8 @@ def main():
                         help="command that builds a test once")
     parser.add_argument("--run", default=os.environ.get("TEST_RUN", ""),
                         help="command that runs one seed")
+    parser.add_argument("--random-init", default=os.environ.get("TEST_RANDOM_INIT", ""),
+                        help="run options that start {module} from random state, seeded by {seed}")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=float, default=600)
     args = parser.parse_args()

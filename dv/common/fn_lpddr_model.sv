@@ -646,9 +646,14 @@ module fn_lpddr_model
     wr_rsp_q <= wr_rsp_now;
   end
 
-  // Manager outputs during reset
+  // Manager outputs during reset. A simulation that starts with reset already low gives the
+  // asynchronous reset no edge, so flops from a random start state are cleared only by the first
+  // clock edge; the check starts at the second edge of each reset.
+  bit reset_seen = 1'b0;
+  always @(posedge clk_i) reset_seen <= !rst_ni;
+
   always @(posedge clk_i) begin
-    if (!rst_ni && check_reset_outputs && (rd0_req_i.ar_valid === 1'b1 ||
+    if (!rst_ni && reset_seen && check_reset_outputs && (rd0_req_i.ar_valid === 1'b1 ||
         rd0_req_i.r_ready === 1'b1 || rd1_req_i.ar_valid === 1'b1 || rd1_req_i.r_ready === 1'b1 ||
         wr_req_i.aw_valid === 1'b1 || wr_req_i.w_valid === 1'b1 || wr_req_i.b_ready === 1'b1)) begin
       protocol_error("valid or ready high during reset");
