@@ -56,14 +56,19 @@ module fn_tensor_array
   always_comb begin
     for (int lane = 0; lane < WeightLanes; lane++) begin
       for (int token = 0; token < TokenLanes; token++) begin
-        sums[lane][token] = (ctrl_q.first ? acc_t'(0) : acc_q[lane][token]) +
-            acc_t'(products_q[lane][token]);
+        sums[lane][token] = acc_q[lane][token] + acc_t'(products_q[lane][token]);
       end
     end
   end
 
+  // We clear the accumulators while a group's first channel is still in the operand register,
+  // so the wide first flag stays off the adder path
   always_ff @(posedge clk_i) begin
-    if (ctrl_q.add) begin
+    if (ctrl_i.first) begin
+      for (int lane = 0; lane < WeightLanes; lane++) begin
+        acc_q[lane] <= '0;
+      end
+    end else if (ctrl_q.add) begin
       acc_q <= sums;
     end
   end
