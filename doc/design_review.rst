@@ -25,7 +25,7 @@ suite exercises the case yet.
      - Streams pair with their matmul in hardware, in program order, behind
        the ring watermark. Counters are signalled only at completion and every
        queue posts completions in program order.
-     - not yet covered
+     - ``tb_fn_sched`` (stream pairing, completions in order), ``tb_fn_dma`` and ``tb_fn_tensor`` (landed watermark)
    * - R2
      - A verify at P = 100 with n = 8, C = 64 and W = 48 loads [60, 108) but
        token 100 needs [53, 100]. Softmax lanes and P.V groups keyed to the
@@ -51,7 +51,7 @@ suite exercises the case yet.
      - high
      - One argmax state per context, selected by the context carried with the
        drain.
-     - not yet covered
+     - ``tb_fn_spec_argmax`` (both contexts interleaved)
    * - R5
      - After a fault, a mid-step squash, a sequential all-accept, a switch
        from target-only mode or a draft model switch, the draft's length counts
@@ -77,7 +77,7 @@ suite exercises the case yet.
      - medium
      - Two program banks per context. A new program loads into the idle bank
        and takes effect at the first launch after the load completes.
-     - not yet covered
+     - ``tb_fn_sched`` (program reload during a step)
    * - R8
      - Re-arming to change a rotation overlap copies a stale seed length over
        the running KV length, and an arm during layer 1 moves the KV base at
@@ -86,7 +86,7 @@ suite exercises the case yet.
      - The controller owns the running KV length. Arming takes only fields
        written since the last arm, KV and rotation fields copy at step start,
        a pending bit is readable and shadow writes while pending get SLVERR.
-     - not yet covered
+     - ``tb_fn_regs`` (arming classes, pending, SLVERR), ``tb_fn_spec`` (KV length seeded at START only)
    * - R9
      - Both DMA lanes and two tensor read lanes walk one 8-bank WB half. Bank
        collisions cost about 0.1 beats per cycle and the verify layer falls to
@@ -152,7 +152,7 @@ suite exercises the case yet.
      - An armed set that includes the program registers becomes active as a
        whole, layer sizes included, at the first launch after the new program
        has loaded.
-     - not yet covered
+     - ``tb_fn_regs`` (draft program switch)
    * - S4
      - A rejection sets Lt to 101 while the draft has processed up to 107, the
        host then selects target-only mode until Lt reaches 107, and on return
