@@ -86,7 +86,7 @@ suite exercises the case yet.
      - The controller owns the running KV length. Arming takes only fields
        written since the last arm, KV and rotation fields copy at step start,
        a pending bit is readable and shadow writes while pending get SLVERR.
-     - ``tb_fn_regs`` (arming classes, pending, SLVERR), ``tb_fn_spec`` (KV length seeded at START only)
+     - ``tb_fn_regs`` (arming classes, pending, SLVERR, KV_SEED_LEN refused while running), ``tb_fn_spec`` (KV length starts from the seed)
    * - R9
      - Both DMA lanes and two tensor read lanes walk one 8-bank WB half. Bank
        collisions cost about 0.1 beats per cycle and the verify layer falls to
