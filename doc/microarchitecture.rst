@@ -132,3 +132,18 @@ last 112 KB, which holds a draft of hidden 1,024 with a KV capacity of at most
 The attention phase peaks at 832 KB and the FFN phase at 912 KB (residual,
 SwiGLU output, rotation work area and the INT8 result). Weight group scales
 travel in the weight stream and never occupy the TB.
+
+Unit pages
+----------
+
+.. toctree::
+   :maxdepth: 1
+
+   uarch/sched
+   uarch/squash_model
+   uarch/dma
+   uarch/spad
+   uarch/tensor
+   uarch/vec
+   uarch/spec
+   uarch/fault
