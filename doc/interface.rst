@@ -776,8 +776,9 @@ Steps and speculation
 Let Lt be the target's committed KV length. The history then holds Lt + 1
 tokens and the last one, c, is the next input of the target at position Lt.
 
-A run starts with prompt steps. The target processes the PROMPT_LEN prompt
-tokens, read from the history, in steps of up to eight tokens at positions 0
+A run starts with prompt steps. A context starts from its KV_SEED_LEN, which
+is taken as at most PROMPT_LEN - 1 so that the last prompt token always runs.
+The target processes the PROMPT_LEN prompt tokens, read from the history, in steps of up to eight tokens at positions 0
 onwards, and its argmax at the last prompt position is the first generated
 token. It is appended to the history and Lt becomes PROMPT_LEN. In sequential
 and adaptive parallel mode the draft processes the prompt in the same way.
@@ -852,7 +853,10 @@ and aborts c. After the abort the controller relaunches c from its committed
 state while RETRY_BUDGET allows, counting one retry per fault, and otherwise
 parks c (IRQ bit 3 + c). A parked or faulted draft leaves the run in
 target-only mode, so tokens keep coming. A faulted target stops token output
-until its relaunch. The watchdog of a context counts cycles in which it has
+until its relaunch, and a parked target leaves the run active, with no tokens,
+until the host writes STOP. A token-history read that fails is issued again,
+and a failed history write faults the target with cause 12, so its step runs
+again from the previous commit. The watchdog of a context counts cycles in which it has
 work queued or issued but neither issues nor completes anything, and faults
 the context when the count reaches WDOG_LIMIT.
 
