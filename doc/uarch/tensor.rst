@@ -230,9 +230,16 @@ Results
    * - Item
      - Result
    * - MAC busy, 512 x 4,096 INT4 WB matrix, no stalls
-     - 0.9757 (16,384 MAC cycles in 16,793)
+     - 0.9756, from command acceptance to completion
+   * - Synthesis at the slow corner, 2,604 ps clock
+     - 512,801 cells, 113,135 of them registers, area 78,718 um\ :sup:`2`
+   * - Timing, by the synthesis estimate of the layout
+     - met with 5 ps to spare
+   * - Timing before repair, ideal clock
+     - worst slack -342 ps, every failing endpoint inside the drain's FP32
+       multipliers (the common multiplier misses by 89 ps on its own)
    * - Testbench, three random seeds and the long run
-     - pass
+     - pass, also from a random start state
 
 Testbench
 ---------
