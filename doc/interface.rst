@@ -194,7 +194,9 @@ Global registers
      - STATUS
      - RO
      - [0] run active, [1] run done, [6:4] context 0 state, [10:8] context
-       1 state (0 idle, 1 running, 2 squashing, 3 faulted, 4 parked)
+       1 state (0 idle, 1 running, 2 squashing, 3 faulted, 4 parked).
+       Run done is set when a run ends and cleared when the next run starts.
+       Clearing IRQ_STATUS bit 0 leaves it set.
    * - 0x034
      - IRQ_STATUS
      - RW1C

@@ -389,6 +389,23 @@ module tb_fn_regs;
     @(negedge clk_i);
     check("irq cleared", 64'(irq), 64'd0);
 
+    // Run done stays in STATUS after its interrupt is cleared, until the next run
+    run_active = 1'b1;
+    @(negedge clk_i);
+    run_active = 1'b0;
+    run_done   = 1'b1;
+    @(negedge clk_i);
+    run_done = 1'b0;
+    write(RegIrqStatus, 32'hFF, RespOkay);
+    read_check(RegStatus, 32'h2);
+    run_active = 1'b1;
+    @(negedge clk_i);
+    @(negedge clk_i);
+    read_check(RegStatus, 32'h1);
+    run_active = 1'b0;
+    @(negedge clk_i);
+    read_check(RegStatus, 32'h0);
+
     // Faults are recorded per context
     @(negedge clk_i);
     fault_valid = 1'b1;

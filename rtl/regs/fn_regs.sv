@@ -99,6 +99,7 @@ module fn_regs
   logic [4:0] hist_size_log2_q;
   logic [31:0] prompt_len_q;
   logic [NumIrqs-1:0] irq_status_q, irq_status_d;
+  logic run_done_q, run_done_d;
   logic [NumIrqs-1:0] irq_enable_q;
   logic perf_freeze_q;
   logic irq_q;
@@ -171,13 +172,7 @@ module fn_regs
       RegGenerated: global_rdata = generated_i;
       RegStatus: begin
         global_rdata = 32'({
-          5'd0,
-          ctx_status_i[1].state,
-          1'b0,
-          ctx_status_i[0].state,
-          2'd0,
-          run_done_status(irq_status_q),
-          run_active_i
+          5'd0, ctx_status_i[1].state, 1'b0, ctx_status_i[0].state, 2'd0, run_done_q, run_active_i
         });
       end
       RegIrqStatus: global_rdata = 32'(irq_status_q);
@@ -187,9 +182,20 @@ module fn_regs
     endcase
   end
 
-  function automatic logic run_done_status(logic [NumIrqs-1:0] status);
-    return status[IrqDone];
-  endfunction
+  // The done bit outlives the interrupt, so the host can clear IRQ_STATUS before it reads STATUS
+  always_comb begin
+    run_done_d = run_done_q;
+    if (run_done_i) run_done_d = 1'b1;
+    else if (run_active_i) run_done_d = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_done_q <= 1'b0;
+    end else begin
+      run_done_q <= run_done_d;
+    end
+  end
 
   logic global_read_ok;
   always_comb begin
