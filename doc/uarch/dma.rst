@@ -261,7 +261,8 @@ backpressure on every channel, out-of-order and interleaved responses). The
 expected scratchpad and LPDDR contents are computed in the testbench from the
 move rules above. Ring streams are read back by a consumer that follows the
 landed watermark on the tensor lanes, checks every word and releases whole
-halves. Other lanes read and write the scratchpad at random meanwhile.
+halves, and no ring may land more than its size past its release pointer.
+Other lanes read and write the scratchpad at random meanwhile.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -293,6 +294,13 @@ halves. Other lanes read and write the scratchpad at random meanwhile.
        first cycle after reset
    * - throughput
      - a 2 MB WLOAD with the consumer releasing halves, no refresh stalls
+   * - s1 (``tb_fn_dma_s1``, run alone)
+     - a 4 MB WLOAD whose consumer stops, so the WB fills and the stream
+       waits, while the draft's K and V windows and a LOAD2D complete with
+       the right data. The stream must not move until the consumer resumes,
+       and then completes. The same with the draft's V window stalled on a
+       full KVB ring while the target's KV windows, a LOAD2D and a WLOAD
+       longer than the WB complete
 
 The weight stream runs at 57.6 to 57.8 B per cycle while it flows, from the
 first landed words to the last (three seeds), against 57 required and 57.6

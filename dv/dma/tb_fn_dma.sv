@@ -24,6 +24,9 @@ module tb_fn_dma;
   localparam int KvTileSlots = 128;
   localparam int RefreshPeriod = 1498;
   localparam int RefreshCycles = 30;
+  localparam int StalledStreamWords = 131072;
+  localparam int StallHoldCycles = 20000;
+  localparam int OtherContextCycles = 40000;
 
   typedef struct {
     word_t data;
@@ -317,6 +320,24 @@ module tb_fn_dma;
     ring_pushed[ring]++;
   endfunction
 
+  // No ring lands more than its size past its release pointer
+  function automatic longint ring_release(int ring);
+    return ring == RingWb ? longint'(wb_release) : longint'(kvb_release[ring-1]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int ring = 0; ring < NumRings; ring++) begin
+        if (ring_landed(ring) > ring_release(ring) + ring_size(ring)) begin
+          fail(
+              $sformatf(
+              "ring %0d landed %0d with release at %0d", ring, ring_landed(ring), ring_release(ring)
+              ));
+        end
+      end
+    end
+  end
+
   // Scratchpad access through a lane of the testbench
   semaphore check_lane = new(1);
   semaphore write_lane = new(1);
@@ -506,8 +527,15 @@ module tb_fn_dma;
   endfunction
 
   task automatic test_kvload(int c, kv_kind_e kind, int head_dim, ext_addr_t ext);
-    kv_load_ops_t ops = '0;
     int count_before = ld_done[c];
+    start_kvload(c, kind, head_dim, ext);
+    wait (ld_done[c] == count_before + 1);
+    wait (ring_checked[c+1] == ring_pushed[c+1]);
+  endtask
+
+  // Expected ring words of a KV window, then the command
+  task automatic start_kvload(int c, kv_kind_e kind, int head_dim, ext_addr_t ext);
+    kv_load_ops_t ops = '0;
     longint first, last, cap, tiles;
     int ring = c + 1;
     ops.kind = kind;
@@ -540,8 +568,6 @@ module tb_fn_dma;
       end
     end
     send_ld(c, make_cmd(c, OpKvLoad, OperandW'(ops), ext));
-    wait (ld_done[c] == count_before + 1);
-    wait (ring_checked[ring] == ring_pushed[ring]);
   endtask
 
   // Stores: TB source words, then the LPDDR image expected after the store
@@ -830,6 +856,96 @@ module tb_fn_dma;
     if (rate < MinBytesPerCycle) fail($sformatf("weight stream at %0.2f B per cycle", rate));
   endtask
 
+  // One context's stream waits on its full ring while the other context's loads run
+  task automatic wait_ring_full(int ring);
+    longint start = cycle;
+    bit full = 1'b0;
+    while (!full && cycle - start < OtherContextCycles) begin
+      @(negedge clk);
+      full = ring_landed(ring) == ring_size(ring);
+    end
+    if (!full) begin
+      fail($sformatf("ring %0d filled to %0d of %0d words", ring, ring_landed(ring), ring_size(ring)
+           ));
+    end
+  endtask
+
+  task automatic hold_stalled(int ring, int c, int loads, ref bit other_done, input string what);
+    longint start = cycle;
+    longint landed = ring_landed(ring);
+    bit moved = 1'b0;
+    while ((!other_done || cycle - start < StallHoldCycles) && cycle - start < OtherContextCycles)
+    begin
+      @(negedge clk);
+      if (!moved && (ring_landed(ring) != landed || ld_done[c] != loads)) begin
+        fail($sformatf("%s: stalled stream of ctx %0d moved with its ring full", what, c));
+        moved = 1'b1;
+      end
+    end
+    if (!other_done) begin
+      fail($sformatf(
+           "%s: ctx %0d loads blocked behind the stalled stream of ctx %0d", what, 1 - c, c));
+    end
+  endtask
+
+  task automatic test_s1();
+    weight_load_ops_t ops = '0;
+    ext_addr_t ext = StreamBase + 32'h800000;
+    int loads;
+    bit draft_done = 1'b0;
+    bit target_done = 1'b0;
+    $display("[%0d] target stream stalled on a full WB, draft loads go on", cycle);
+    ring_restart(0);
+    ring_restart(1);
+    ring_enable[RingWb] = 1'b0;
+    ops.words = 24'(StalledStreamWords);
+    for (int k = 0; k < StalledStreamWords; k++) ring_push(RingWb, u_mem.read_word(ext + 32 * k));
+    loads = ld_done[0];
+    send_ld(0, make_cmd(0, OpWeightLoad, OperandW'(ops), ext));
+    wait_ring_full(RingWb);
+    fork
+      begin : draft_loads
+        set_step(1, 8, 300, 0, 10);
+        test_kvload(1, KvKeys, 128, KvBase + 32'h400000);
+        test_kvload(1, KvValues, 128, KvBase + 32'h480000);
+        test_load2d(1, LoadBase + 32'hA00000, 2000, 24, 16, 1024, 24);
+        draft_done = 1'b1;
+      end
+    join_none
+    hold_stalled(RingWb, 0, loads, draft_done, "S1");
+    disable draft_loads;
+
+    // Consumer resumes
+    ring_enable[RingWb] = 1'b1;
+    wait (ld_done[0] == loads + 1);
+    wait (ring_checked[RingWb] == ring_pushed[RingWb]);
+
+    $display("[%0d] draft KV stream stalled on a full ring, target moves go on", cycle);
+    ring_restart(0);
+    ring_restart(1);
+    ring_enable[2] = 1'b0;
+    set_step(1, 8, 5000, 0, 13);
+    loads = ld_done[1];
+    start_kvload(1, KvValues, 128, KvBase + 32'h500000);
+    wait_ring_full(2);
+    fork
+      begin : target_loads
+        longint cycles;
+        set_step(0, 8, 600, 0, 10);
+        test_kvload(0, KvKeys, 64, KvBase + 32'h600000);
+        test_kvload(0, KvValues, 128, KvBase + 32'h640000);
+        test_load2d(0, LoadBase + 32'hB00000, 3000, 16, 12, 4096 + 512, 16);
+        test_wload(StreamBase + 32'h1000000, WbWords + 3000, cycles);
+        target_done = 1'b1;
+      end
+    join_none
+    hold_stalled(2, 1, loads, target_done, "S1 reverse");
+    disable target_loads;
+    ring_enable[2] = 1'b1;
+    wait (ld_done[1] == loads + 1);
+    wait (ring_checked[2] == ring_pushed[2]);
+  endtask
+
   task automatic test_abort();
     int loads_before, stores_before;
     longint drained_at;
@@ -1017,6 +1133,7 @@ module tb_fn_dma;
     if (only == "" || only == "errors") test_errors();
     if (only == "" || only == "reset") test_reset();
     if (only == "" || only == "throughput") test_throughput();
+    if (only == "s1") test_s1();
 
     repeat (50) @(negedge clk);
     if (faults.size() != 0) fail($sformatf("%0d unexpected faults", faults.size()));
