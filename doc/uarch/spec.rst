@@ -233,6 +233,28 @@ ignored STARTs, history errors, fault aborts with and without retry, and
 random back-pressure. ``tb_fn_spec_big_vocab`` runs one sequential run with a
 vocabulary of 131,072.
 
+The model also keeps the input token that every draft position was last
+written with. At each draft launch, every position below the step's own must
+hold the committed token (at or below Lt) or the current round's draft (above
+it), and the step must not start past the draft's valid length.
+
+``tb_fn_spec_mode_change`` writes RUN_CFG during sequential runs at k = 7, in
+three runs per seed:
+
+* The design review's case. After a 100-token prompt the draft drafts at 100
+  to 106 and the verify rejects d1, so Lt becomes 101. The host selects
+  target-only mode at the verify's launch and returns to sequential once Lt
+  reaches 110. The valid length must read 107 before the verify and 101 from
+  the commit until the return, and the draft must then catch up from 101 with
+  the committed tokens before it drafts at Lt.
+* Target-only mode selected at the launch of the third draft step of a round,
+  with that step's END held back until the target-only step has committed.
+  The step's retirement must change nothing, the valid length stays at the
+  new Lt, and the return to sequential is checked as above.
+* The depth changed from 7 to 2 at the fourth draft step of a round and from 2
+  to 6 at the second step of the next one. Each round keeps the depth read at
+  its first step, so the verifies carry 8, 3 and 7 tokens.
+
 .. list-table:: Results
    :header-rows: 1
 
@@ -249,10 +271,11 @@ vocabulary of 131,072.
    * - ``tb_fn_spec_big_vocab``
      - 1
      - pass
+   * - ``tb_fn_spec_mode_change``
+     - 1, 2, 3
+     - pass
 
-Faults planted in scratch copies of the RTL were found, with two
-exceptions. Removing the epoch check of the argmax input stage passes, because
-the key stage checks the epoch again. Removing the stale marking of a draft
-step passes, because the testbench never changes the mode during a run, which
-is the only way such a step arises. Mid-run changes of mode and depth are not
-yet tested.
+Faults planted in scratch copies of the RTL were found, with one exception.
+Removing the epoch check of the argmax input stage passes, because the key
+stage checks the epoch again. Removing the stale marking of a draft step, or
+the clamp of the valid length at a commit, fails ``tb_fn_spec_mode_change``.

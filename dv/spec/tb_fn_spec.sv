@@ -93,6 +93,7 @@ module tb_fn_spec;
   bit big;
   int fault_rate;
   int hist_error_percent;
+  bit mode_change;
   int errors = 0;
 
   function automatic void fail(string message);
@@ -112,6 +113,42 @@ module tb_fn_spec;
   int run_stop_at;
   int run_cycles;
   int parked_cycles;
+
+  // RUN_CFG changes during a run
+  typedef enum {
+    ChangeNone,
+    ChangeAfterReject,
+    ChangeModeMidRound,
+    ChangeDepthMidRound
+  } change_e;
+
+  change_e change;
+  int change_phase;
+  int change_done_phase;
+  int miss_position;
+  int clamp_length;
+  int catch_up_next;
+  int return_lt;
+  bit hold_draft_end;
+  bit cfg_pending = 1'b0;
+  spec_mode_e cfg_mode;
+  logic [2:0] cfg_depth;
+
+  // The host's register writes land between clock edges, so the controller and the model both
+  // see them from the next edge on
+  always @(negedge clk) begin
+    if (cfg_pending) begin
+      run_cfg.mode  = cfg_mode;
+      run_cfg.depth = cfg_depth;
+      cfg_pending   = 1'b0;
+    end
+  end
+
+  function automatic void request_cfg(spec_mode_e mode, int depth);
+    cfg_pending = 1'b1;
+    cfg_mode = mode;
+    cfg_depth = 3'(depth);
+  endfunction
 
   // Token oracle: the target's next token depends on the position and the input token only, so
   // the token stream is fixed by the prompt whatever the mode, the depth or the faults.
@@ -136,7 +173,8 @@ module tb_fn_spec;
   function automatic token_t draft_next(int unsigned position, token_t token);
     int unsigned h;
     h = mix(position, 32'(token), salt ^ 32'h5BD1_E995);
-    if (h % 100 < accept_percent) return target_next(position, token);
+    if (int'(position) == miss_position) h = 32'hFFFF_FFFF;
+    else if (h % 100 < accept_percent) return target_next(position, token);
     return token_t'((32'(target_next(position, token)) + 1 + (h >> 16) % 5) % vocabulary);
   endfunction
 
@@ -186,6 +224,10 @@ module tb_fn_spec;
   bit m_draft_faulted;
   int m_expect_parked[NumCtx];
 
+  // Draft KV cache: the input token each position was last written with, or -1 when an aborted
+  // step may have left it half written
+  int m_draft_kv[int];
+
   // Pending commit
   bit pc_valid;
   int pc_entry;
@@ -231,6 +273,36 @@ module tb_fn_spec;
                  first + lane
              )
              ));
+      end
+    end
+  endfunction
+
+  // A draft step attends to every position below its own. Those at or below Lt must hold the
+  // committed tokens and those above it the drafts of the current round.
+  function automatic void check_draft_kv(step_t step);
+    int history_end;
+    history_end = m_prompt_done ? m_lt + 1 : prompt_len;
+    for (int position = 0; position < int'(step.position); position++) begin
+      int expected;
+      if (position < history_end) expected = int'(stream_at(position));
+      else if (m_round && position - history_end < m_j) expected = int'(m_d[position-history_end]);
+      else expected = -1;
+      if (!m_draft_kv.exists(position)) begin
+        if (position >= int'(kv_seed_len[Draft])) begin
+          fail($sformatf(
+               "draft step at %0d attends to position %0d, never written", step.position, position
+               ));
+          return;
+        end
+      end else if (expected < 0 || m_draft_kv[position] != expected) begin
+        fail($sformatf(
+             "draft step at %0d attends to position %0d written with token %0d, expected %0d",
+             step.position,
+             position,
+             m_draft_kv[position],
+             expected
+             ));
+        return;
       end
     end
   endfunction
@@ -284,6 +356,9 @@ module tb_fn_spec;
       int limit;
       limit = limit_now();
       if (!sequential_now()) fail("draft launch outside sequential mode");
+      if (int'(step.position) > m_v)
+        fail($sformatf("draft step at %0d past its valid length %0d", step.position, m_v));
+      check_draft_kv(step);
       if (m_v < limit) begin
         int most;
         most = limit - m_v < 8 ? limit - m_v : 8;
@@ -327,6 +402,9 @@ module tb_fn_spec;
     step = m_step[ctx];
     m_step_active[ctx] = 1'b0;
     if (ctx == Draft) begin
+      for (int lane = 0; lane < int'(step.tokens); lane++) begin
+        m_draft_kv[int'(step.position)+lane] = int'(step.token_ids[lane]);
+      end
       if (m_draft_stale) return;
       if (m_kind[ctx] == KindCatchUp) begin
         m_v = step.position + step.tokens;
@@ -431,6 +509,11 @@ module tb_fn_spec;
   endfunction
 
   function automatic void model_abort(int ctx);
+    if (ctx == Draft && m_step_active[ctx]) begin
+      for (int lane = 0; lane < int'(m_step[ctx].tokens); lane++) begin
+        m_draft_kv[int'(m_step[ctx].position)+lane] = -1;
+      end
+    end
     m_abort[ctx] = 1'b1;
     m_step_active[ctx] = 1'b0;
     if (ctx == Draft) begin
@@ -589,6 +672,165 @@ module tb_fn_spec;
   int idle_cycles = 0;
   bit finished = 1'b0;
 
+  // Directed run settings
+  function automatic void configure_change();
+    change = change_e'(run_index % 3 + 1);
+    run_cfg.mode = ModeSequential;
+    run_cfg.depth = 3'd7;
+    run_cfg.eos_enable = 1'b0;
+    run_cfg.max_tokens = 80;
+    eos_rate = 0;
+    accept_percent = change == ChangeAfterReject ? 100 : 75;
+    prompt_len = change == ChangeAfterReject ? 100 : $urandom_range(30, 9);
+    ring_log2 = 8;
+    run_cfg.hist_size_log2 = 5'(ring_log2);
+    run_cfg.prompt_len = prompt_len;
+    kv_seed_len = '0;
+    run_faults = 1'b0;
+    run_stop_planned = 1'b0;
+    // The first verify rejects d1, leaving Lt at 101 with the draft at 107
+    if (change == ChangeAfterReject) miss_position = prompt_len;
+    change_done_phase = change == ChangeDepthMidRound ? 5 : 4;
+  endfunction
+
+  // Catch-up after the return to sequential mode
+  function automatic void check_return(int ctx, step_t step);
+    if (ctx != Draft) return;
+    if (m_kind[Draft] == KindCatchUp) begin
+      if (int'(step.position) != catch_up_next)
+        fail($sformatf(
+             "catch-up at %0d after the return, expected %0d", step.position, catch_up_next));
+      for (int lane = 0; lane < int'(step.tokens); lane++) begin
+        if (step.token_ids[lane] != stream_at(catch_up_next + lane))
+          fail($sformatf(
+               "catch-up lane %0d carries %0d, history entry %0d holds %0d",
+               lane,
+               step.token_ids[lane],
+               catch_up_next + lane,
+               stream_at(
+                   catch_up_next + lane
+               )
+               ));
+      end
+      catch_up_next = int'(step.position) + int'(step.tokens);
+    end else begin
+      if (catch_up_next == clamp_length)
+        fail($sformatf("draft step at %0d with no catch-up from %0d", step.position, clamp_length));
+      if (int'(step.position) != catch_up_next || int'(step.position) != m_lt)
+        fail($sformatf(
+             "draft step at %0d, catch-up ended at %0d, Lt %0d", step.position, catch_up_next, m_lt
+             ));
+      change_phase++;
+    end
+  endfunction
+
+  function automatic void change_launch(int ctx, step_t step);
+    case (change)
+      ChangeAfterReject: begin
+        case (change_phase)
+          0:
+          if (ctx == Target && m_kind[Target] == KindDecode && int'(step.tokens) > 1) begin
+            if (int'(step.position) != prompt_len || int'(step.tokens) != 8)
+              fail($sformatf("first verify of %0d tokens at %0d", step.tokens, step.position));
+            if (kv_len[Draft] != 32'(prompt_len + 7))
+              fail($sformatf(
+                   "draft valid length %0d before the first verify, expected %0d",
+                   kv_len[Draft],
+                   prompt_len + 7
+                   ));
+            request_cfg(ModeTargetOnly, 7);
+            change_phase = 1;
+          end
+          2:
+          if (ctx == Target && m_lt >= return_lt) begin
+            request_cfg(ModeSequential, 7);
+            catch_up_next = clamp_length;
+            change_phase  = 3;
+          end
+          3: check_return(ctx, step);
+          default: ;
+        endcase
+      end
+      ChangeModeMidRound: begin
+        case (change_phase)
+          0:
+          if (ctx == Draft && m_kind[Draft] == KindDraft && m_j == 2 && m_k == 7) begin
+            request_cfg(ModeTargetOnly, 7);
+            hold_draft_end = 1'b1;
+            change_phase   = 1;
+          end
+          2:
+          if (ctx == Target && m_lt >= return_lt) begin
+            request_cfg(ModeSequential, 7);
+            catch_up_next = clamp_length;
+            change_phase  = 3;
+          end
+          3: check_return(ctx, step);
+          default: ;
+        endcase
+      end
+      ChangeDepthMidRound: begin
+        case (change_phase)
+          0:
+          if (ctx == Draft && m_kind[Draft] == KindDraft && m_j == 3 && m_k == 7) begin
+            request_cfg(ModeSequential, 2);
+            change_phase = 1;
+          end
+          1, 3, 4:
+          if (ctx == Target && m_kind[Target] == KindDecode && int'(step.tokens) > 1) begin
+            automatic int expected = change_phase == 1 ? 8 : change_phase == 3 ? 3 : 7;
+            if (int'(step.tokens) != expected)
+              fail(
+                  $sformatf(
+                  "verify of %0d tokens after the depth change, expected %0d", step.tokens, expected
+                  ));
+            change_phase = change_phase == 1 ? 2 : change_phase + 1;
+          end
+          2:
+          if (ctx == Draft && m_kind[Draft] == KindDraft && m_j == 1) begin
+            if (m_k != 2) fail($sformatf("draft round of depth %0d after the change to 2", m_k));
+            request_cfg(ModeSequential, 6);
+            change_phase = 3;
+          end
+          default: ;
+        endcase
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Clamp at the commit after the change
+  function automatic void change_commit();
+    if (change_phase != 1 || change == ChangeDepthMidRound || change == ChangeNone) return;
+    if (change == ChangeAfterReject) begin
+      if (accepted != '0 || rejected != 4'd7)
+        fail($sformatf(
+             "first verify accepted %0d and rejected %0d, expected 0 and 7", accepted, rejected));
+      if (committed != 32'(prompt_len + 1))
+        fail($sformatf("Lt %0d after the rejection", committed));
+    end else if (!m_draft_stale) begin
+      fail("the draft step of the old round was not running at the commit");
+    end
+    if (kv_len[Draft] != committed)
+      fail($sformatf(
+           "draft valid length %0d after the commit, expected Lt = %0d", kv_len[Draft], committed));
+    clamp_length = int'(committed);
+    return_lt = clamp_length + (change == ChangeAfterReject ? 9 : 4);
+    hold_draft_end = 1'b0;
+    change_phase = 2;
+  endfunction
+
+  // Valid length held in target-only mode
+  function automatic void change_cycle();
+    if ((change == ChangeAfterReject || change == ChangeModeMidRound) && change_phase == 2 &&
+        kv_len[Draft] != 32'(clamp_length)) begin
+      fail($sformatf(
+           "draft valid length %0d in target-only mode, clamped to %0d", kv_len[Draft], clamp_length
+           ));
+      clamp_length = int'(kv_len[Draft]);
+    end
+  endfunction
+
   function automatic void configure_run();
     run_cfg = '0;
     case ($urandom_range(
@@ -644,6 +886,11 @@ module tb_fn_spec;
       run_stop_planned = 1'b1;
       run_stop_at = $urandom_range(30000, 5000);
     end
+    change = ChangeNone;
+    change_phase = 0;
+    miss_position = -1;
+    hold_draft_end = 1'b0;
+    if (mode_change) configure_change();
 
     stream.delete();
     memory.delete();
@@ -672,6 +919,7 @@ module tb_fn_spec;
     m_parked[0] = 1'b0;
     m_parked[1] = 1'b0;
     m_draft_faulted = 1'b0;
+    m_draft_kv.delete();
     run_cycles = 0;
     parked_cycles = 0;
     stat_runs++;
@@ -688,6 +936,13 @@ module tb_fn_spec;
     if (kv_len[Target] != 32'(m_lt)) fail("target KV length differs from COMMITTED");
     if (kv_len[Draft] != 32'(m_v))
       fail($sformatf("draft valid length %0d, expected %0d", kv_len[Draft], m_v));
+    if (change != ChangeNone && change_phase != change_done_phase)
+      fail($sformatf(
+           "run with change %s ended in phase %0d of %0d",
+           change.name(),
+           change_phase,
+           change_done_phase
+           ));
 
     // Properties of the token stream, from the history itself
     if (m_gen != 0) begin
@@ -734,8 +989,11 @@ module tb_fn_spec;
     if (!$value$plusargs("runs=%d", runs)) runs = 20;
     if (!$value$plusargs("big=%d", big)) big = 1'b0;
     if (!$value$plusargs("faults=%d", fault_rate)) fault_rate = 1500;
-    if (!$value$plusargs("hist_errors=%d", hist_error_percent)) hist_error_percent = 4;
+    if (!$value$plusargs("mode_change=%d", mode_change)) mode_change = 1'b0;
+    if (!$value$plusargs("hist_errors=%d", hist_error_percent))
+      hist_error_percent = mode_change ? 0 : 4;
     if (big) runs = 1;
+    if (mode_change) runs = 3;
     stop_deadline = big ? 6_000_000 : 150000;
     run_cfg = '0;
     run_cfg.depth = 3'd1;
@@ -837,6 +1095,7 @@ module tb_fn_spec;
         if (s_phase[launch.ctx] != SchedIdle)
           fail("launch while the scheduler still runs the context");
         sched_start(int'(launch.ctx), launch.step);
+        change_launch(int'(launch.ctx), launch.step);
       end
 
       if (cmd_valid && cmd_ready) begin
@@ -865,6 +1124,7 @@ module tb_fn_spec;
                  ));
           expect_commit = 0;
         end
+        change_commit();
       end else if (expect_commit != 0) begin
         if (--expect_commit == 0) fail("the commit did not show within the window");
       end
@@ -880,6 +1140,7 @@ module tb_fn_spec;
         end
       end
       if (squash_req != '0 || squash_event) fail("squash request outside adaptive parallel mode");
+      change_cycle();
 
       if (run_active != (m_active && !run_done) && !(m_active && run_cycles == 0))
         fail($sformatf("run active %0d, model %0d", run_active, m_active));
@@ -940,7 +1201,7 @@ module tb_fn_spec;
           SchedEnd: begin
             if (s_delay[ctx] > 0) begin
               s_delay[ctx]--;
-            end else if (!end_issued) begin
+            end else if (!end_issued && !(ctx == Draft && hold_draft_end)) begin
               end_valid <= 1'b1;
               end_ctx   <= ctx_t'(ctx);
               s_phase[ctx] = SchedIdle;
@@ -1067,8 +1328,9 @@ module tb_fn_spec;
             // launch is seen here one edge after it rises, so one edge is taken off
             $display("tb_fn_spec: fastest relaunch offered %0d cycles after squash done",
                      restart_best - 1);
-            if (!big && restart_best - 1 > 2) fail("no relaunch within 2 cycles of squash done");
-            if (stat_commits == 0 || (!big && (stat_verifies == 0 || stat_wraps == 0 || stat_faults == 0)))
+            if (!big && !mode_change && restart_best - 1 > 2)
+              fail("no relaunch within 2 cycles of squash done");
+            if (stat_commits == 0 || (!big && !mode_change && (stat_verifies == 0 || stat_wraps == 0 || stat_faults == 0)))
               fail("coverage: no commits, verifies, ring splits or faults");
             if (errors == 0) $display("PASS tb_fn_spec");
             else $display("FAIL tb_fn_spec: %0d mismatches", errors);
