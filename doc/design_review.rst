@@ -136,7 +136,8 @@ suite exercises the case yet.
      - The DMA holds one active LD instruction per context and interleaves
        bursts, each only when its ring has room. A matmul on a ring issues
        only after its paired stream has issued.
-     - not yet covered
+     - ``tb_fn_dma_s1`` (each context's loads finish while the other's
+       stream waits on its full ring)
    * - S2
      - An ST instruction posts completion at its last write beat, the fabric
        holds the write, and the LD that waits on it reads stale KV slots.
@@ -161,7 +162,7 @@ suite exercises the case yet.
      - high
      - The draft's valid length is a register that only retired draft steps
        raise and that every rejection or mismatch clamps to the new Lt.
-     - not yet covered
+     - ``tb_fn_spec_mode_change``
    * - S5
      - A squash bumps the draft's epoch while a background program load is
        half done. The load's remaining data is dropped and the bank is either
