@@ -91,9 +91,12 @@ RANDOM_INIT = "random-init="
 
 
 def fill(template, test, folder, seed="", random_init=""):
-    """Fill a command template. A word random-init=MODULE starts MODULE from random state."""
+    """Fill a command template. A word random-init=MODULE starts MODULE from random state.
+    In a plusarg, {dir} names the test's build folder and {seed} the seed of the run."""
     modules = [word[len(RANDOM_INIT):] for word in test.extra if word.startswith(RANDOM_INIT)]
-    words = [word for word in test.extra if not word.startswith(RANDOM_INIT)]
+    words = [word.replace("{dir}", folder).replace("{seed}", str(seed or 1))
+             if word.startswith("+") else word
+             for word in test.extra if not word.startswith(RANDOM_INIT)]
     sources = [word for word in words if not word.startswith("+")]
     plusargs = [word for word in words if word.startswith("+")]
     start = " ".join(random_init.format(module=module, seed=seed or 1) for module in modules)
