@@ -160,6 +160,11 @@ Tests
        reset is released and taken on the third rising edge, and reset values
        afterwards
      - yes
+   * - ``tb_fn_npu_perf_verify_layer``
+     - one 8-token step of a 1,024 x 4,096 W4 layer with the memory at 154
+       cycles and 10% backpressure, output bit-exact against the model, MAC
+       busy of at least 85% over the layer (see `MAC busy`_)
+     - yes
    * - decode, target-only
      - a run of the target decoder, the token stream, COMMITTED, GENERATED and
        STATUS at done, no fault recorded
@@ -183,6 +188,51 @@ Tests
 Decoding tests are added to the test list once their path runs end to end.
 Their inputs are generated at test time from fixed seeds by ``gen_case.py``
 into the build folder.
+
+MAC busy
+~~~~~~~~
+
+``dv/top/tb_fn_npu_perf.sv`` runs the verify layer of the MAC busy
+requirement through the top level. At the start of the run it calls
+``gen_layer_case.py``, which draws INT8 activations for eight tokens, a
+1,024 x 4,096 INT4 matrix and its FP16 group-128 scales from the seed, and
+writes the memory image, the register writes and the expected results into
+the test's build folder. The step program has six instructions: LOAD2D of the
+4,096 activation rows and the scale word, WLOAD of the 67,584-word stream, one
+MATMUL with stream scales into the TB, STORE2D of the 1,024 FP32 rows, HANDOFF
+and END. With PROMPT_LEN 8 and MAX_TOKENS 1 the run is exactly one prompt
+step. The memory model runs at its default latency of 154 cycles (400 ns)
+spread by 40, with 10% backpressure on every channel and no refresh.
+
+The stored rows must equal the model bit for bit, the history must hold the
+token the run model commits, and MAC_BUSY must be 32,768 (one cycle for each
+input channel of each of the eight tiles). Both figures divide MAC_BUSY by a
+cycle count, and the test fails when the layer figure is below 0.85.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Cycles counted
+     - Seed 1
+   * - ``mac_busy_verify_layer``
+     - From the first weight-stream burst accepted on either read port to the
+       first output-store burst accepted on the write port. The store waits
+       for the MATMUL to complete, so the window holds every MAC cycle, the
+       memory latency at the start and the final drain.
+     - 0.857 (38,216 cycles)
+   * - ``mac_busy_run``
+     - CYCLES, from START to the end of the run. This adds the activation
+       load (about 620 cycles ahead of the first weight burst), the output
+       store, HANDOFF, END and the commit.
+     - 0.817 (40,121 cycles)
+
+Seeds 2 and 3 gave 0.859 and 0.854 over the layer. While the stream flows
+each read port carries 28.5 B per cycle of the 28.8 B that the memory offers
+with 10% R backpressure, keeps 15.8 of its 16 bursts outstanding on average
+and never holds R ready low. The layer is therefore limited by read bandwidth,
+as the budget in :doc:`microarchitecture` expects. The test prints these port
+figures as ``MEASURE`` lines.
 
 Cover points
 ~~~~~~~~~~~~

@@ -70,7 +70,7 @@ squash protocol. The tools behind each step and their versions are listed in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MAC busy, 8-token verify of a 1,024 x 4,096 W4 layer | 85% | not measured yet | `make test` |
+| MAC busy, 8-token verify of a 1,024 x 4,096 W4 layer | 85% | 85.7% over the layer, 81.7% over the whole run (`doc/verification.rst`) | `make test` |
 | Draft decompression rate, 1,024 x 1,024 layer | 90% of 128 weights per cycle | not measured yet | |
 | Restart after a rejection | 100 cycles | not measured yet | |
 | Rotation error | 70 dB | not measured yet | |
