@@ -677,6 +677,67 @@ module tb_fn_sched;
     end
   end
 
+  // Watchdog inputs: work flagged while jobs are out, progress only after an issue or completion
+  localparam int unsigned WorkSlack = 3;
+  localparam int unsigned ProgressSlack = 2;
+  localparam int unsigned ActivitySlack = 3;
+  int quiet_cycles[NumCtx];
+  int loaded_cycles[NumCtx];
+  int last_activity[NumCtx];
+  int progress_due[NumCtx];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (has_work !== '0 || progress !== '0) fail("work or progress flagged during reset");
+      for (int c = 0; c < NumCtx; c++) begin
+        quiet_cycles[c]  = 0;
+        loaded_cycles[c] = 0;
+        last_activity[c] = -10;
+        progress_due[c]  = 0;
+      end
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic issued_now, completed_now;
+        issued_now = (ld_valid[c] && ld_ready[c]) || (dwl_valid[c] && dwl_ready[c]) ||
+            (st_valid[c] && st_ready[c]);
+        completed_now = ld_cpl_valid[c] || dwl_cpl_valid[c] || st_cpl_valid[c];
+        for (int e = 0; e < NumCmpEngines; e++) begin
+          if (cmp_valid[e] && cmp_ready[e] && cmp_cmd[e].ctx == ctx_t'(c)) issued_now = 1'b1;
+          if (cmp_cpl_valid[e] && cmp_cpl[e].ctx == ctx_t'(c)) completed_now = 1'b1;
+        end
+
+        if ($isunknown({has_work[c], progress[c]})) begin
+          fail($sformatf("ctx %0d work or progress unknown", c));
+        end
+
+        // Progress within two cycles of an issue, and never without one or a completion
+        if (progress[c]) begin
+          progress_due[c] = 0;
+          if (cycle - last_activity[c] > ActivitySlack) begin
+            fail($sformatf("ctx %0d progress without an issue or completion", c));
+          end
+        end else if (progress_due[c] != 0 && cycle >= progress_due[c]) begin
+          fail($sformatf("ctx %0d issued without progress", c));
+          progress_due[c] = 0;
+        end
+        if (issued_now && progress_due[c] == 0) progress_due[c] = cycle + ProgressSlack;
+        if (issued_now || completed_now) last_activity[c] = cycle;
+
+        // Work while the context has jobs out, none while it has no step
+        if (running[c] || draining[c] || current_jobs[c] != 0) quiet_cycles[c] = 0;
+        else quiet_cycles[c]++;
+        if (running[c] && !draining[c] && current_jobs[c] != 0) loaded_cycles[c]++;
+        else loaded_cycles[c] = 0;
+        if (quiet_cycles[c] > WorkSlack && has_work[c]) begin
+          fail($sformatf("ctx %0d work flagged without a step", c));
+        end
+        if (loaded_cycles[c] > WorkSlack && !has_work[c]) begin
+          fail($sformatf("ctx %0d jobs out but no work flagged", c));
+        end
+      end
+    end
+  end
+
   // Launch port, shared by both contexts
   semaphore launch_lock = new(1);
 
