@@ -204,6 +204,128 @@ module tb_fn_dma;
     end
   end
 
+  // The read managers take turns, so after both were idle the first two bursts use both. A burst
+  // sits in its manager's skid until taken, so a burst seen on the other manager before the first
+  // manager's second handshake counts as a turn.
+  localparam int ManagerIdleCycles = 4;
+  int rd_outstanding  [2];
+  int rd_idle_cycles;
+  int turn_port;
+  int turn_taken;
+  int turn_checks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_outstanding = '{0, 0};
+      rd_idle_cycles = 0;
+      turn_port = -2;
+    end else begin
+      logic [1:0] ar_seen, ar_taken, r_last;
+      ar_seen = {lpr1_req.ar_valid, lpr0_req.ar_valid};
+      ar_taken = ar_seen & {lpr1_rsp.ar_ready, lpr0_rsp.ar_ready};
+      r_last = {
+        lpr1_rsp.r_valid && lpr1_req.r_ready && lpr1_rsp.r.last,
+        lpr0_rsp.r_valid && lpr0_req.r_ready && lpr0_rsp.r.last
+      };
+
+      if (turn_port == -1 && ar_seen != '0) begin
+        if (ar_seen == 2'b11) begin
+          turn_checks++;
+          turn_port = -2;
+        end else begin
+          turn_port  = ar_seen[1] ? 1 : 0;
+          turn_taken = 0;
+        end
+      end
+      if (turn_port >= 0) begin
+        if (ar_seen[1-turn_port]) begin
+          turn_checks++;
+          turn_port = -2;
+        end else if (ar_taken[turn_port]) begin
+          turn_taken++;
+          if (turn_taken == 2) begin
+            fail($sformatf("read manager %0d took two bursts in a row, the other idle", turn_port));
+            turn_port = -2;
+          end
+        end
+      end
+
+      for (int port = 0; port < 2; port++) begin
+        rd_outstanding[port] += int'(ar_taken[port]) - int'(r_last[port]);
+      end
+      if (ar_seen == '0 && rd_outstanding[0] == 0 && rd_outstanding[1] == 0) rd_idle_cycles++;
+      else rd_idle_cycles = 0;
+      if (turn_port == -2 && rd_idle_cycles >= ManagerIdleCycles) turn_port = -1;
+    end
+  end
+
+  // Bank arbitration: the DMA write lanes first in the WB and KVB, round robin among the rest
+  localparam int NumSpadBanks = TbBanks + 2 * WbBanksPerHalf + 2 * KvbBanksPerHalf;
+  localparam int FirstRingBank = TbBanks;
+  int last_served[NumSpadBanks];
+  longint arbitration_checks = 0;
+
+  function automatic int spad_bank(spad_addr_t addr);
+    if (addr < SpadWbBase) return int'(addr % TbBanks);
+    if (addr < SpadKvbBase) begin
+      return FirstRingBank + int'(addr[13]) * WbBanksPerHalf + int'(addr % WbBanksPerHalf);
+    end
+    if (addr < SpadKvbBase + KvbWords) begin
+      return FirstRingBank + 2 * WbBanksPerHalf + int'(addr[12]) * KvbBanksPerHalf +
+          int'(addr % KvbBanksPerHalf);
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (last_served[bank]) last_served[bank] = -1;
+    end else begin
+      logic [NumSpadLanes-1:0] asking[NumSpadBanks];
+      foreach (asking[bank]) asking[bank] = '0;
+      for (int lane = 0; lane < NumSpadLanes; lane++) begin
+        int bank = lane_valid[lane] ? spad_bank(lane_req[lane].addr) : -1;
+        if (bank >= 0) asking[bank][lane] = 1'b1;
+      end
+
+      for (int bank = 0; bank < NumSpadBanks; bank++) begin
+        logic [NumSpadLanes-1:0] granted;
+        int first, lanes, winner;
+        bit dma_first;
+        if (asking[bank] == '0) continue;
+        first = bank < FirstRingBank ? 0 : LaneDmaRead;
+        lanes = NumSpadLanes - first;
+        dma_first = bank >= FirstRingBank && asking[bank][LaneDmaWrite1:LaneDmaWrite0] != '0;
+        winner = -1;
+        if (dma_first) begin
+          winner = asking[bank][LaneDmaWrite0] ? LaneDmaWrite0 : LaneDmaWrite1;
+        end else if (last_served[bank] >= 0) begin
+          for (int step = 1; step <= lanes && winner < 0; step++) begin
+            int lane = first + (last_served[bank] - first + step) % lanes;
+            if (asking[bank][lane]) winner = lane;
+          end
+        end
+
+        granted = asking[bank] & lane_ready;
+        if (winner >= 0 ? granted != (NumSpadLanes'(1) << winner) : !$onehot(granted)) begin
+          fail($sformatf(
+               "bank %0d granted lanes %b of %b, expected lane %0d",
+               bank,
+               granted,
+               asking[bank],
+               winner
+               ));
+        end
+        if (winner >= 0 && $countones(asking[bank]) > 1) arbitration_checks++;
+        if (!dma_first) begin
+          for (int lane = 0; lane < NumSpadLanes; lane++) begin
+            if (granted[lane]) last_served[bank] = lane;
+          end
+        end
+      end
+    end
+  end
+
   // Ring consumers: read behind the landed watermark, check, release whole halves
   expect_t ring_expect[NumRings][longint];
   longint ring_pushed[NumRings], ring_next[NumRings], ring_checked[NumRings];
@@ -1139,6 +1261,10 @@ module tb_fn_dma;
     if (faults.size() != 0) fail($sformatf("%0d unexpected faults", faults.size()));
     if (u_mem.protocol_errors != 0) fail("AXI protocol errors");
     u_mem.report();
+    $display("%0d contended bank grants checked", arbitration_checks);
+    if (only == "" && arbitration_checks == 0) fail("no contended bank grant");
+    $display("%0d burst pairs after idle read managers", turn_checks);
+    if (only == "" && turn_checks == 0) fail("no burst pair after idle read managers");
     $display("%0d words and bytes checked in %0d cycles", checks, cycle);
     if (errors == 0) $display("PASS tb_fn_dma");
     else $display("FAIL tb_fn_dma: %0d errors", errors);
