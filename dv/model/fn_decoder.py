@@ -49,8 +49,9 @@ class Shape:
 class Model:
     """Random INT4 decoder whose weight blocks come from 256-entry codebooks."""
 
-    def __init__(self, shape, seed, span_log2=7, rope_base=10000.0, epsilon=1e-5):
+    def __init__(self, shape, seed, span_log2=7, rope_base=10000.0, epsilon=1e-5, rotated=True):
         self.shape = shape
+        self.rotated = rotated
         self.span_log2 = span_log2
         self.epsilon = np.float32(epsilon)
         rng = np.random.default_rng(seed)
@@ -148,7 +149,10 @@ def reference_step(model, cache, tokens, position, capacity, floor=0):
             gu = model.dequant(layer["gu"]) @ xn
             g, u = np.split(gu, 2)
             hidden = g / (1.0 + np.exp(-g)) * u
-            x = x + (model.dequant(layer["down"]) @ model.rotation) @ hidden
+            down = model.dequant(layer["down"])
+            if model.rotated:
+                down = down @ model.rotation
+            x = x + down @ hidden
         xn = x / np.sqrt(np.mean(x * x) + float(model.epsilon)) * model.gammas[s.layers]
         out.append(int(np.argmax(model.dequant(model.lm) @ xn)))
     return out
@@ -265,11 +269,11 @@ class Layout:
         assert address - base <= 16384, "TB map over half the buffer"
 
 
-def write_model(machine, layout):
+def write_model(machine, layout, rope_rows=None):
     model = layout.model
     s = model.shape
     machine.lpddr.write_block(layout.embedding, model.embedding.tobytes())
-    machine.lpddr.write_block(layout.rope, model.rope.tobytes())
+    machine.lpddr.write_block(layout.rope, model.rope[:rope_rows].tobytes())
     machine.lpddr.write_block(layout.gammas, model.gammas.astype(np.float32).tobytes())
     const = np.zeros(16, dtype=np.uint16)
     const[:8] = fp.fp32_to_fp16(np.float32(1.0 / 127))
@@ -414,9 +418,12 @@ def step_program(layout):
                        2 * s.ffn)
         vec("SWIGLU", src_a=tb["gu"], src_b=tb["gu"] + s.ffn, dest=tb["h"],
             length=isa.size_imm(s.ffn))
-        vec("TOFP16", src_a=tb["h"], dest=tb["h16"], length=isa.size_imm(s.ffn))
-        e(isa.encode("ROTATE", src=tb["h16"], dest=tb["hq"], work=tb["work"],
-                     length=isa.size_imm(s.ffn)))
+        if model.rotated:
+            vec("TOFP16", src_a=tb["h"], dest=tb["h16"], length=isa.size_imm(s.ffn))
+            e(isa.encode("ROTATE", src=tb["h16"], dest=tb["hq"], work=tb["work"],
+                         length=isa.size_imm(s.ffn)))
+        else:
+            vec("QUANTIZE", src_a=tb["h"], dest=tb["hq"], length=isa.size_imm(s.ffn))
         matmul_weights((layer, "down"), tb["hq"], tb["hq"] + s.ffn // 4, tb["d"], s.ffn, s.hidden)
         vec("ADD", src_a=tb["x"], src_b=tb["d"], dest=tb["x"], length=isa.size_imm(s.hidden))
     gamma = tb["gamma"] + s.layers * s.hidden // 8
@@ -441,11 +448,12 @@ def configure(machine, layout):
     stream_base = layout.nms_base_register if layout.draft is not None \
         else layout.lpddr_base_register
     config.bases = [stream_base, layout.lpddr_base_register, 0, 0, 0, 0]
-    config.rot_n = s.ffn
-    config.rot_upper = (s.rot_k, s.rot_m, 1)
-    config.rot_lower = (s.rot_k, s.rot_m, 0)
-    config.hmat_upper = hmat_rows(layout.model.hmat)
-    config.hmat_lower = [0] * 32
+    if layout.model.rotated:
+        config.rot_n = s.ffn
+        config.rot_upper = (s.rot_k, s.rot_m, 1)
+        config.rot_lower = (s.rot_k, s.rot_m, 0)
+        config.hmat_upper = hmat_rows(layout.model.hmat)
+        config.hmat_lower = [0] * 32
 
 
 def _base_registers(layout, nms_base):
@@ -454,10 +462,10 @@ def _base_registers(layout, nms_base):
 
 
 def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacity_log2=7,
-               calibrate_tokens=None, perturb=0.0):
+               calibrate_tokens=None, perturb=0.0, rotated=True, rope_rows=None):
     """Target in context 0 and a draft in context 1, both written into a fresh machine."""
     machine = fm.Machine()
-    target = Model(Shape(vocab=vocab), target_seed)
+    target = Model(Shape(vocab=vocab), target_seed, rotated=rotated)
     calibrate(target, calibrate_tokens or list(range(1, 17)), 1 << capacity_log2)
     target_layout = Layout(target, 0, 0x1000_0000, 0, 0, capacity_log2)
     _base_registers(target_layout, 0)
@@ -465,7 +473,7 @@ def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacit
         draft_model = target
         draft_weights = perturbed_copy(target, perturb, draft_seed)
     else:
-        draft_model = Model(Shape(vocab=vocab), draft_seed)
+        draft_model = Model(Shape(vocab=vocab), draft_seed, rotated=rotated)
         draft_model.k_scale = target.k_scale
         draft_model.v_scale = target.v_scale
         calibrate(draft_model, calibrate_tokens or list(range(1, 17)), 1 << capacity_log2)
@@ -474,7 +482,7 @@ def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacit
                           draft=draft_weights)
     _base_registers(draft_layout, 0x0100_0000)
     for layout in (target_layout, draft_layout):
-        write_model(machine, layout)
+        write_model(machine, layout, rope_rows)
         configure(machine, layout)
         layout.code = step_program(layout)
         machine.lpddr.write_block(layout.program, isa.program_bytes(layout.code))

@@ -8,10 +8,23 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fn_decoder as fd  # noqa: E402
+import fn_isa as isa  # noqa: E402
 import fn_spec  # noqa: E402
 
 HIST_BASE = 0x0800_0000
 HIST_SIZE_LOG2 = 10
+
+# A step streams about 10 MB of weights in some 200,000 cycles, and the run limit allows twice that
+CYCLES_PER_STEP = 400_000
+
+# TB regions checked at the END of every target step: name, rows, element type
+TENSORS = [("x", "hidden", isa.ELEM_FP32), ("qkv", "qkv", isa.ELEM_FP32),
+           ("k8", "hidden", isa.ELEM_INT8), ("v8", "hidden", isa.ELEM_INT8),
+           ("scores", "window", isa.ELEM_FP32), ("p8", "window", isa.ELEM_INT8),
+           ("attn", "hidden", isa.ELEM_FP32), ("aq", "hidden", "quantized"),
+           ("o", "hidden", isa.ELEM_FP32), ("gu", "gu", isa.ELEM_FP32),
+           ("h", "ffn", isa.ELEM_FP32), ("hq", "ffn", "quantized"),
+           ("d", "hidden", isa.ELEM_FP32), ("xq", "hidden", "quantized")]
 
 
 def host_writes(layouts, mode, depth, max_tokens, prompt_len):
@@ -30,16 +43,77 @@ def host_writes(layouts, mode, depth, max_tokens, prompt_len):
             config += [(0x040 + 8 * (number - 2), value & 0xFFFF_FFFF),
                        (0x044 + 8 * (number - 2), value >> 32)]
         s = layout.model.shape
-        config += [(0x090, s.ffn), (0x094, s.rot_k | (s.rot_m - 1) << 8 | 1 << 16),
-                   (0x098, s.rot_k | (s.rot_m - 1) << 8)]
-        config += [(0x100 + 4 * row, value) for row, value in
-                   enumerate(fd.hmat_rows(layout.model.hmat))]
+        if layout.model.rotated:
+            config += [(0x090, s.ffn), (0x094, s.rot_k | (s.rot_m - 1) << 8 | 1 << 16),
+                       (0x098, s.rot_k | (s.rot_m - 1) << 8)]
+            config += [(0x100 + 4 * row, value) for row, value in
+                       enumerate(fd.hmat_rows(layout.model.hmat))]
         writes += [("W", bank + offset, value) for offset, value in config]
         writes += [("W", bank + 0x00C, 1), ("P", bank + 0x00C, 1, 0)]
     writes += [("W", 0x00C, mode | depth << 4), ("W", 0x010, max_tokens),
                ("W", 0x018, HIST_BASE), ("W", 0x01C, 0), ("W", 0x020, HIST_SIZE_LOG2),
                ("W", 0x024, prompt_len)]
     return writes
+
+
+def masked_word(data, mask):
+    """One check line: 32 data bytes and their byte mask, most significant byte first."""
+    value = bytes(data)[::-1].hex()
+    bits = sum(1 << index for index, used in enumerate(mask) if used)
+    return f"{value} {bits:08x}"
+
+
+def row_bytes(rows, elem, lanes):
+    """Word offsets and byte masks covering rows 0 to rows - 1 of lanes 0 to lanes - 1."""
+    size = {isa.ELEM_FP32: 4, isa.ELEM_FP16: 2, isa.ELEM_INT8: 1}[elem]
+    per_word = 32 // (8 * size)
+    masks = {}
+    for row in range(rows):
+        mask = masks.setdefault(row // per_word, [False] * 32)
+        start = (row % per_word) * 8 * size
+        for lane in range(lanes):
+            mask[start + lane * size:start + (lane + 1) * size] = [True] * size
+    return sorted(masks.items())
+
+
+def tensor_lines(machine, layout, step, window):
+    s = layout.model.shape
+    sizes = {"hidden": s.hidden, "qkv": 3 * s.hidden, "gu": 2 * s.ffn, "ffn": s.ffn,
+             "window": window}
+    lines = []
+    for name, size, elem in TENSORS:
+        rows = sizes[size]
+        base = layout.tb[name]
+        words = row_bytes(rows, isa.ELEM_INT8 if elem == "quantized" else elem, step.n)
+        if elem == "quantized":
+            words.append((-(-rows // 4), [byte < 2 * step.n for byte in range(32)]))
+        for offset, mask in words:
+            data = machine.words(base + offset, 1)
+            lines.append(f"{name} {base + offset:x} {masked_word(data, mask)}")
+    return lines
+
+
+def kv_lines(machine, layout, committed):
+    """Bytes of every ring slot that holds one of the last C committed positions."""
+    s = layout.model.shape
+    capacity = layout.capacity
+    positions = range(max(0, committed - capacity), committed)
+    slots = sorted(p % capacity for p in positions)
+    lines = []
+    for layer in range(s.layers):
+        for head in range(s.heads):
+            keys = layout.kv_base + layout.ring(layer, head, 0)
+            values = layout.kv_base + layout.ring(layer, head, 1)
+            wanted = set()
+            for channel in range(s.head_dim):
+                wanted.update(keys + channel * capacity + slot for slot in slots)
+            for slot in slots:
+                wanted.update(range(values + slot * s.head_dim, values + (slot + 1) * s.head_dim))
+            for word in sorted({address & ~31 for address in wanted}):
+                data = machine.lpddr.read(word, 32)
+                mask = [word + byte in wanted for byte in range(32)]
+                lines.append(f"{word:x} {masked_word(data, mask)}")
+    return lines
 
 
 def main():
@@ -53,14 +127,31 @@ def main():
     parser.add_argument("--perturb", type=float, default=0.0)
     parser.add_argument("--vocab", type=int, default=1024)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kv-cap-log2", type=int, default=7, help="KV_CAP_LOG2 of both contexts")
+    parser.add_argument("--no-rotate", action="store_true",
+                        help="target without ROTATE: QUANTIZE before the down projection and "
+                        "its weights stored unrotated")
+    parser.add_argument("--tensor-steps", type=int, default=-1,
+                        help="target steps whose TB tensors are checked, all by default")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     prompt = [int(t) for t in rng.integers(1, args.vocab, args.prompt)]
     machine, target_layout, draft_layout = fd.build_pair(
         target_seed=args.seed, draft_kind=args.draft, draft_seed=args.seed + 1, vocab=args.vocab,
-        perturb=args.perturb)
-    target = fd.step_function(machine, target_layout)
+        perturb=args.perturb, capacity_log2=args.kv_cap_log2, rotated=not args.no_rotate,
+        rope_rows=args.prompt + args.tokens + 8)
+    target_only = fd.step_function(machine, target_layout)
+    checks = []
+
+    def target(tokens, position, floor):
+        # Tensors are taken from the run of the chosen mode, whose target steps the RTL repeats
+        out = target_only(tokens, position, floor)
+        if recording and (args.tensor_steps < 0 or len(checks) < args.tensor_steps):
+            step = fd.fm.Step(tokens, position, floor)
+            start, end = machine.window(0, step)
+            checks.append(tensor_lines(machine, target_layout, step, end - start))
+        return out
     draft = fd.step_function(machine, draft_layout)
 
     # The image holds the models before any step has run
@@ -72,11 +163,19 @@ def main():
     with open(os.path.join(args.out, "nms.img"), "w") as handle:
         handle.write(machine.nms.image(64))
 
+    recording = args.mode == 0
     reference = fn_spec.Run(target, None, prompt, mode=0, max_tokens=args.tokens)
     expected = reference.run()
-    speculative = fn_spec.Run(target, draft, prompt, mode=args.mode, depth=args.depth,
-                              max_tokens=args.tokens)
-    streamed = speculative.run()
+    speculative = reference
+    streamed = expected
+    if args.mode != 0:
+        # Adaptive parallel steps depend on timing, so only sequential runs are recorded
+        recording = args.mode == 1
+        speculative = fn_spec.Run(target, draft, prompt, mode=args.mode, depth=args.depth,
+                                  max_tokens=args.tokens)
+        streamed = speculative.run()
+    recording = False
+    kv = kv_lines(machine, target_layout, len(streamed) - 1) if args.mode != 2 else []
 
     cache = {}
     float_tokens = list(prompt)
@@ -103,6 +202,8 @@ def main():
     with open(os.path.join(args.out, "expect.txt"), "w") as handle:
         handle.write(f"committed {len(expected) - 1}\ngenerated {len(expected) - len(prompt)}\n")
         handle.write(f"depth {args.depth}\nhist {HIST_BASE:x} {HIST_SIZE_LOG2}\n")
+        steps = len(speculative.steps[0]) + len(speculative.steps[1])
+        handle.write(f"cycles {CYCLES_PER_STEP * (steps + 1)}\n")
         for token in expected:
             handle.write(f"token {token}\n")
         s = target_layout.model.shape
@@ -110,6 +211,11 @@ def main():
             for head in range(s.heads):
                 base = target_layout.kv_base + target_layout.ring(layer, head, 1)
                 handle.write(f"vring 0 {base:x} {target_layout.capacity} {s.head_dim}\n")
+    with open(os.path.join(args.out, "tensors.txt"), "w") as handle:
+        for number, lines in enumerate(checks):
+            handle.writelines(f"{number} {line}\n" for line in lines)
+    with open(os.path.join(args.out, "kv.txt"), "w") as handle:
+        handle.writelines(f"{line}\n" for line in kv)
     history = fd.fm.Memory()
     for index, token in enumerate(expected):
         history.write_block(HIST_BASE + 4 * index, int(token).to_bytes(4, "little"))

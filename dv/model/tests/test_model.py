@@ -124,3 +124,22 @@ def test_softmax_masked_rows_and_position_partials():
     shifted = fv.softmax(x[4:], np.float32(1.0), 4, 12, 4, 64)
     assert (floored[:4] == 0).all()
     assert (fp.bits(shifted) == fp.bits(floored[4:])).all()
+
+
+def test_unrotated_target_program():
+    shape = fd.Shape(vocab=1024)
+    rotated = fd.Model(shape, 1)
+    plain = fd.Model(shape, 1, rotated=False)
+    assert (rotated.matrices[0]["down"]["w"] == plain.matrices[0]["down"]["w"]).all()
+    rotated.k_scale = rotated.v_scale = plain.k_scale = plain.v_scale = np.float32(0.05)
+    codes = {}
+    for model in (rotated, plain):
+        layout = fd.Layout(model, 0, 0x1000_0000, 0, 0, 7)
+        fd._base_registers(layout, 0)
+        codes[model.rotated] = [isa.decode(word) for word in fd.step_program(layout)]
+        assert isa.check_balance(fd.step_program(layout)) == [[0] * 4 for _ in range(4)]
+    assert sum(ins["name"] == "ROTATE" for ins in codes[True]) == shape.layers
+    assert not any(ins["name"] == "ROTATE" for ins in codes[False])
+    quantized = [ins["dest"] for ins in codes[False] if ins["name"] == "VECTOR" and
+                 ins["func"] == isa.VEC_FUNCS["QUANTIZE"] and ins["src_a"] == layout.tb["h"]]
+    assert quantized == [layout.tb["hq"]] * shape.layers
