@@ -992,7 +992,9 @@ module tb_fn_dma;
     end
   endtask
 
-  task automatic hold_stalled(int ring, int c, int loads, ref bit other_done, input string what);
+  bit other_done;
+
+  task automatic hold_stalled(int ring, int c, int loads, string what);
     longint start = cycle;
     longint landed = ring_landed(ring);
     bit moved = 1'b0;
@@ -1014,8 +1016,6 @@ module tb_fn_dma;
     weight_load_ops_t ops = '0;
     ext_addr_t ext = StreamBase + 32'h800000;
     int loads;
-    bit draft_done = 1'b0;
-    bit target_done = 1'b0;
     $display("[%0d] target stream stalled on a full WB, draft loads go on", cycle);
     ring_restart(0);
     ring_restart(1);
@@ -1025,16 +1025,17 @@ module tb_fn_dma;
     loads = ld_done[0];
     send_ld(0, make_cmd(0, OpWeightLoad, OperandW'(ops), ext));
     wait_ring_full(RingWb);
+    other_done = 1'b0;
     fork
       begin : draft_loads
         set_step(1, 8, 300, 0, 10);
         test_kvload(1, KvKeys, 128, KvBase + 32'h400000);
         test_kvload(1, KvValues, 128, KvBase + 32'h480000);
         test_load2d(1, LoadBase + 32'hA00000, 2000, 24, 16, 1024, 24);
-        draft_done = 1'b1;
+        other_done = 1'b1;
       end
     join_none
-    hold_stalled(RingWb, 0, loads, draft_done, "S1");
+    hold_stalled(RingWb, 0, loads, "S1");
     disable draft_loads;
 
     // Consumer resumes
@@ -1050,6 +1051,7 @@ module tb_fn_dma;
     loads = ld_done[1];
     start_kvload(1, KvValues, 128, KvBase + 32'h500000);
     wait_ring_full(2);
+    other_done = 1'b0;
     fork
       begin : target_loads
         longint cycles;
@@ -1058,10 +1060,10 @@ module tb_fn_dma;
         test_kvload(0, KvValues, 128, KvBase + 32'h640000);
         test_load2d(0, LoadBase + 32'hB00000, 3000, 16, 12, 4096 + 512, 16);
         test_wload(StreamBase + 32'h1000000, WbWords + 3000, cycles);
-        target_done = 1'b1;
+        other_done = 1'b1;
       end
     join_none
-    hold_stalled(2, 1, loads, target_done, "S1 reverse");
+    hold_stalled(2, 1, loads, "S1 reverse");
     disable target_loads;
     ring_enable[2] = 1'b1;
     wait (ld_done[1] == loads + 1);
