@@ -571,8 +571,10 @@ module tb_fn_npu;
     logic [39:0] addr;
     int beats;
     bit history;
+    lp_id_t id;
   } aw_seen_t;
   aw_seen_t aw_seen[$];
+  lp_w_t w_pending[$];
   int w_beat = 0;
   int unsigned committed_seen = 0;
 
@@ -582,26 +584,65 @@ module tb_fn_npu;
       entry.addr = lpw_req.aw.addr;
       entry.beats = int'(lpw_req.aw.len) + 1;
       entry.history = lpw_req.aw.id.client == ClientHistory;
+      entry.id = lpw_req.aw.id;
       aw_seen.push_back(entry);
     end
-    if (rst_n && lpw_req.w_valid && lpw_rsp.w_ready) begin
-      if (aw_seen.size() == 0) begin
-        fail("W beat before its AW");
-      end else begin
-        automatic logic [39:0] beat_addr = aw_seen[0].addr + w_beat * 32;
-        for (int lane = 0; lane < 8; lane++) begin
-          if (lpw_req.w.strb[lane*4+:4] != 4'h0) begin
-            automatic logic [39:0] entry_addr = beat_addr + lane * 4;
-            if (aw_seen[0].history) check_history_entry(entry_addr, lpw_req.w.data[lane*32+:32]);
-            else mark_written(entry_addr);
+    // Write data may come ahead of its address, so beats wait here for their AW
+    if (rst_n && lpw_req.w_valid && lpw_rsp.w_ready) w_pending.push_back(lpw_req.w);
+    while (aw_seen.size() != 0 && w_pending.size() != 0) begin
+      automatic lp_w_t beat = w_pending.pop_front();
+      automatic logic [39:0] beat_addr = aw_seen[0].addr + w_beat * 32;
+      for (int lane = 0; lane < 8; lane++) begin
+        if (beat.strb[lane*4+:4] != 4'h0) begin
+          automatic logic [39:0] entry_addr = beat_addr + lane * 4;
+          if (aw_seen[0].history) begin
+            check_history_entry(entry_addr, beat.data[lane*32+:32]);
+            history_written[aw_seen[0].id] = int'((entry_addr - hist_base) >> 2) + 1;
+          end else begin
+            mark_written(entry_addr);
           end
         end
-        w_beat++;
-        if (w_beat == aw_seen[0].beats) begin
-          w_beat = 0;
-          void'(aw_seen.pop_front());
-        end
       end
+      w_beat++;
+      if (w_beat == aw_seen[0].beats) begin
+        w_beat = 0;
+        void'(aw_seen.pop_front());
+      end
+    end
+  end
+
+  // A token commit follows the target's END and the OKAY of the history write that holds its
+  // tokens. COMMITTED also moves during the prompt steps, which commit no token, so the
+  // commits are taken from GENERATED.
+  int unsigned history_written[lp_id_t];
+  int unsigned history_acked = 0;
+  bit target_end_seen = 1'b0;
+  bit active_before = 1'b0;
+  logic [31:0] generated_before = '0;
+  int unsigned commits_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "decode") begin
+      if (lpw_rsp.b_valid && lpw_req.b_ready && history_written.exists(lpw_rsp.b.id)) begin
+        if (lpw_rsp.b.resp == RespOkay && history_written[lpw_rsp.b.id] > history_acked) begin
+          history_acked = history_written[lpw_rsp.b.id];
+        end
+        history_written.delete(lpw_rsp.b.id);
+      end
+      if (u_dut.end_valid && u_dut.end_ctx == 0) target_end_seen = 1'b1;
+      if (active_before && u_dut.generated != generated_before) begin
+        commits_checked++;
+        if (!target_end_seen) begin
+          fail($sformatf("commit of %0d before the target's END", u_dut.committed));
+        end
+        if (history_acked < u_dut.committed + 1) begin
+          fail($sformatf("commit of %0d while only %0d history entries have had OKAY",
+                         u_dut.committed, history_acked));
+        end
+        target_end_seen = 1'b0;
+      end
+      active_before = u_dut.run_active;
+      generated_before = u_dut.generated;
     end
   end
 
@@ -639,7 +680,9 @@ module tb_fn_npu;
       if (addr >= vrings[r].base && addr < vrings[r].base + vrings[r].capacity * vrings[r].head_dim)
           begin
         int slot = int'((addr - vrings[r].base) / vrings[r].head_dim);
-        if (slot_poisoned[r].exists(slot)) slot_poisoned[r].delete(slot);
+        if (slot_poisoned.exists(r) && slot_poisoned[r].exists(slot)) begin
+          slot_poisoned[r].delete(slot);
+        end
       end
     end
   endfunction
@@ -653,7 +696,7 @@ module tb_fn_npu;
           int slot;
           if (a < vrings[r].base) continue;
           slot = int'((a - vrings[r].base) / vrings[r].head_dim);
-          if (slot_poisoned[r].exists(slot)) begin
+          if (slot_poisoned.exists(r) && slot_poisoned[r].exists(slot)) begin
             fail($sformatf("read of rejected value entry, ring %0d slot %0d at 0x%010h", r, slot,
                            a));
           end
@@ -673,7 +716,116 @@ module tb_fn_npu;
     end
   end
 
+  // Scratchpad tensors and KV rings against the model. The TB is followed through every
+  // scratchpad write, and the words listed for a target step are compared at its END.
+  typedef struct {
+    int step;
+    string name;
+    logic [39:0] addr;
+    logic [255:0] data;
+    logic [31:0] mask;
+  } word_check_t;
+  word_check_t tensor_checks[$];
+  word_check_t kv_checks[$];
+  logic [255:0] tb_shadow[int];
+  int unsigned target_steps = 0;
+  int unsigned tensor_words = 0;
+  int unsigned tensor_errors = 0;
+
+  task automatic load_checks(string file, bit with_step, ref word_check_t checks[$]);
+    int fd;
+    word_check_t entry;
+    fd = $fopen({case_dir, "/", file}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", case_dir, "/", file});
+      return;
+    end
+    entry.step = 0;
+    entry.name = "kv";
+    forever begin
+      if (with_step) begin
+        if ($fscanf(fd, "%d %s %h %h %h", entry.step, entry.name, entry.addr, entry.data,
+                    entry.mask) != 5)
+          break;
+      end else if ($fscanf(fd, "%h %h %h", entry.addr, entry.data, entry.mask) != 3) begin
+        break;
+      end
+      checks.push_back(entry);
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic logic [255:0] byte_mask(logic [31:0] mask);
+    logic [255:0] bits = '0;
+    for (int b = 0; b < 32; b++) bits[b*8+:8] = {8{mask[b]}};
+    return bits;
+  endfunction
+
+  function automatic bit word_differs(word_check_t check, logic [255:0] seen);
+    logic [255:0] bits = byte_mask(check.mask);
+    return ((seen ^ check.data) & bits) != '0 || $isunknown(seen & bits);
+  endfunction
+
+  function automatic void check_step_tensors();
+    int step_errors = 0;
+    while (tensor_checks.size() != 0 && tensor_checks[0].step == int'(target_steps)) begin
+      word_check_t check = tensor_checks.pop_front();
+      logic [255:0] seen = tb_shadow.exists(int'(check.addr)) ? tb_shadow[int'(check.addr)] : 'x;
+      tensor_words++;
+      if (word_differs(check, seen)) begin
+        tensor_errors++;
+        if (step_errors++ < 8) begin
+          fail($sformatf("step %0d tensor %s TB word 0x%04h is %h, model %h (byte mask %h)",
+                         target_steps, check.name, check.addr, seen, check.data, check.mask));
+        end
+      end
+    end
+    $display("target step %0d ended at cycle %0d, %0d tensor words differ", target_steps, cycle,
+             step_errors);
+    target_steps++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "decode") begin
+      for (int lane = 0; lane < fn_pkg::NumSpadLanes; lane++) begin
+        if (u_dut.spad_req_valid[lane] && u_dut.spad_req_ready[lane] &&
+            u_dut.spad_req[lane].write && u_dut.spad_req[lane].addr < fn_pkg::SpadWbBase) begin
+          tb_shadow[int'(u_dut.spad_req[lane].addr)] = u_dut.spad_req[lane].wdata;
+        end
+      end
+      if (u_dut.end_valid && u_dut.end_ctx == 0) check_step_tensors();
+    end
+  end
+
+  task automatic check_kv_rings();
+    int differ = 0;
+    foreach (kv_checks[i]) begin
+      logic [255:0] seen = u_lpddr.read_word(kv_checks[i].addr);
+      if (word_differs(kv_checks[i], seen)) begin
+        if (differ++ < 8) begin
+          fail($sformatf("KV word at 0x%010h is %h, model %h (byte mask %h)", kv_checks[i].addr,
+                         seen, kv_checks[i].data, kv_checks[i].mask));
+        end
+      end
+    end
+    if (differ != 0) fail($sformatf("%0d KV words differ from the model", differ));
+  endtask
+
+  // The generator's options come comma-separated in one plusarg
+  task automatic make_case(string options);
+    string command = {"python3 dv/model/gen_case.py ", case_dir};
+    int status;
+    foreach (options[i]) begin
+      if (options[i] == ",") options[i] = " ";
+    end
+    command = {command, " ", options};
+    $display("%s", command);
+    status = $system(command);
+    if (status != 0) fail($sformatf("case generator exited with %0d", status));
+  endtask
+
   task automatic test_decode();
+    string case_args;
     logic [31:0] seen;
     logic [31:0] status;
     bit raised;
@@ -683,7 +835,16 @@ module tb_fn_npu;
       fail("decoding test without +case=DIR");
       return;
     end
+    if ($value$plusargs("case_args=%s", case_args)) begin
+      make_case(case_args);
+      if (errors != 0) return;
+    end
     load_case();
+    load_checks("tensors.txt", 1'b1, tensor_checks);
+    load_checks("kv.txt", 1'b0, kv_checks);
+    if (tensor_checks.size() == 0 || kv_checks.size() == 0) fail("no tensor or KV checks in case");
+    watchdog_limit = cycle + run_cycles + 100_000;
+    u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
     apply_host_writes("host.txt");
     host.write_ok(RegIrqEnable, 32'hFF);
     host.write_ok(RegRunCtrl, 32'h1 << 0);
@@ -711,6 +872,17 @@ module tb_fn_npu;
       fail("token history differs from target-only decoding");
     end
     if (tokens_seen == 0) fail("no history write seen");
+    check_kv_rings();
+    if (commits_checked == 0 || commits_checked > expected_generated) begin
+      fail($sformatf("%0d commits seen for %0d generated tokens", commits_checked,
+                     expected_generated));
+    end
+    if (tensor_checks.size() != 0) begin
+      fail($sformatf("%0d tensor words of steps past %0d never checked", tensor_checks.size(),
+                     target_steps));
+    end
+    $display("decode: %0d target steps, %0d tensor words checked, %0d differ, %0d cycles",
+             target_steps, tensor_words, tensor_errors, cycle - start);
   endtask
 
   // Main
