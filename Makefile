@@ -49,12 +49,12 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
-.PHONY: all ci lint test test-one elab elab-all synth pnr model format-check mutants mutants-ci clean help
+.PHONY: all ci lint test test-one test-long elab elab-all synth pnr model format-check mutants mutants-ci clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test [SIM=verilator] | test-one T=name | elab | synth | pnr | model"
+	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | elab | synth | pnr | model"
 	@echo "make format-check | mutants UNITS=\"unit ...\" | ci | clean"
 	@echo "builds: $(BUILDS)"
 
@@ -100,6 +100,12 @@ test-one:
 	@test -n "$(T)" || { echo "test-one: give T=name"; exit 1; }
 	$(RUN_TESTS) --out $(TEST_OUT) --only $(T)
 
+# Runs too long for CI, such as decoding 40 tokens
+LONG_LIST := dv/tests_long.list
+LONG_TIMEOUT ?= 7200
+test-long:
+	$(RUN_TESTS) --list $(LONG_LIST) --timeout $(LONG_TIMEOUT) --out $(TEST_OUT)-long
+
 # Logic checks: the whole design, each unit, and each common module alone
 ELAB_BUILDS := $(if $(wildcard $(COMMON_LIST)),fn_common) $(BUILDS)
 elab:
@@ -137,7 +143,8 @@ elab-%:
 
 # Synthesis of the whole design at the slow corner
 SYN_OUT := $(BUILD)/synth
-SYN_MACRO_LIBS ?=
+SYN_MACRO_LIBS ?= $(addprefix $(SYN_LIB_DIR)/,fakeram7_256x256.lib fakeram7_64x256.lib fakeregfile_128x64.lib)
+SYN_UNITS ?= fn_regs fn_sched fn_dma fn_spad fn_tensor fn_vec fn_spec fn_fault
 synth:
 	@mkdir -p $(SYN_OUT)
 	$(FLIST) $(PREFIX_ARGS) rtl/$(MAIN_BUILD).f -o $(SYN_OUT)/files.f

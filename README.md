@@ -62,7 +62,8 @@ It runs `make lint` (Verilator `-Wall` and slang on every build), `make test`
 (synthesis logic checks for latches, loops and driver faults) and the mutants of
 the units listed in `dv/mutants_units.list`. `make synth` synthesizes the whole
 design at the ASAP7 slow corner, and `make model` runs the Murphi models of the
-squash protocol. The tools behind each step and their versions are listed in
+squash protocol. `make test-long` runs the tests of `dv/tests_long.list`, which
+take too long for CI, such as decoding 40 tokens. The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
 `.ci/run` installs into `build/venv`.
 
