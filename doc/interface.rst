@@ -782,8 +782,10 @@ A run starts with prompt steps. A context starts from its KV_SEED_LEN, which
 is taken as at most PROMPT_LEN - 1 so that the last prompt token always runs.
 The target processes the PROMPT_LEN prompt tokens, read from the history, in steps of up to eight tokens at positions 0
 onwards, and its argmax at the last prompt position is the first generated
-token. It is appended to the history and Lt becomes PROMPT_LEN. In sequential
-and adaptive parallel mode the draft processes the prompt in the same way.
+token. It is appended to the history and Lt becomes PROMPT_LEN. While the
+prompt runs, COMMITTED follows the end of each retired prompt step (8, 16 and
+so on), which commits no token. In sequential and adaptive parallel mode the
+draft processes the prompt in the same way.
 
 Each step is launched by the speculation controller with its parameters:
 token count n (1 to 8), start position P, window floor F and the n token ids.
