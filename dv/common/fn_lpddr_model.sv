@@ -77,6 +77,13 @@ module fn_lpddr_model
     int remaining;
   } error_range_t;
 
+  typedef struct {
+    addr_t lo;
+    addr_t hi;
+    bit on_read;
+    bit on_write;
+  } hold_range_t;
+
   // Knobs
   int unsigned latency_mean = MeanLatency;
   int unsigned latency_spread = LatencySpread;
@@ -99,6 +106,7 @@ module fn_lpddr_model
   bit check_reset_outputs = 1'b1;
   bit trace = 1'b0;
   error_range_t error_ranges[$];
+  hold_range_t hold_ranges[$];
 
   // Memory
   word_t mem[addr_t];
@@ -203,6 +211,22 @@ module fn_lpddr_model
 
   task automatic clear_error_ranges();
     error_ranges.delete();
+  endtask
+
+  // Bursts touching [lo, hi) get no read data or write response until the range is released
+  task automatic add_hold_range(addr_t lo, addr_t hi, bit on_read, bit on_write);
+    hold_range_t range;
+    range.lo = lo;
+    range.hi = hi;
+    range.on_read = on_read;
+    range.on_write = on_write;
+    hold_ranges.push_back(range);
+  endtask
+
+  task automatic release_hold_range(addr_t lo, addr_t hi);
+    for (int i = hold_ranges.size() - 1; i >= 0; i--) begin
+      if (hold_ranges[i].lo == lo && hold_ranges[i].hi == hi) hold_ranges.delete(i);
+    end
   endtask
 
   // Memory access
@@ -344,6 +368,17 @@ module fn_lpddr_model
     return RespOkay;
   endfunction
 
+  function automatic bit held(addr_t addr, int unsigned beats, bit is_read);
+    addr_t last = addr + beats * BeatBytes;
+    foreach (hold_ranges[i]) begin
+      if ((is_read ? hold_ranges[i].on_read : hold_ranges[i].on_write) &&
+          addr < hold_ranges[i].hi && last > hold_ranges[i].lo) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void protocol_error(string what);
     protocol_errors++;
     $error("%s: %s", Name, what);
@@ -443,7 +478,7 @@ module fn_lpddr_model
       if (!interleave) begin
         for (int i = 0; i < rd_q[p].size(); i++) begin
           if (rd_q[p][i].sent != 0) begin
-            candidates.push_back(i);
+            if (!held(rd_q[p][i].addr, rd_q[p][i].beats, 1'b1)) candidates.push_back(i);
             continuing = 1'b1;
             break;
           end
@@ -452,7 +487,7 @@ module fn_lpddr_model
       if (!continuing) begin
         for (int i = 0; i < rd_q[p].size(); i++) begin
           bit older_same_id = 1'b0;
-          if (rd_q[p][i].ready_at > cycle) begin
+          if (held(rd_q[p][i].addr, rd_q[p][i].beats, 1'b1) || rd_q[p][i].ready_at > cycle) begin
             if (!reorder) break;
             continue;
           end
@@ -588,7 +623,7 @@ module fn_lpddr_model
     if (!wr_rsp_now.b_valid && !in_refresh() && !chance(bp_b_pct)) begin
       foreach (b_q[i]) begin
         bit older_same_id = 1'b0;
-        if (b_q[i].ready_at > cycle) begin
+        if (held(b_q[i].addr, b_q[i].data.size(), 1'b0) || b_q[i].ready_at > cycle) begin
           if (!reorder) break;
           continue;
         end
