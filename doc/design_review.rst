@@ -70,14 +70,16 @@ suite exercises the case yet.
        Commit follows END and the history write's OKAY. Errors carry their
        epoch, old-epoch errors are only logged, and aborts merge in the
        scheduler.
-     - not yet covered
+     - ``tb_fn_npu_sq05_store_slverr``, ``tb_fn_npu_sq03_stale_error``,
+       ``tb_fn_npu_sq03_merge``
    * - R7
      - A new draft program base either mixes old and new instructions in one
        step or makes the restart wait for a 16 KB program load.
      - medium
      - Two program banks per context. A new program loads into the idle bank
        and takes effect at the first launch after the load completes.
-     - ``tb_fn_sched`` (program reload during a step)
+     - ``tb_fn_sched`` (program reload during a step),
+       ``tb_fn_npu_sq04_prog_load``
    * - R8
      - Re-arming to change a rotation overlap copies a stale seed length over
        the running KV length, and an arm during layer 1 moves the KV base at
@@ -144,7 +146,7 @@ suite exercises the case yet.
      - high
      - A store completes, and signals its children, only after every write
        response has returned OKAY.
-     - not yet covered
+     - ``tb_fn_npu_sq05_store_load``
    * - S3
      - A draft model switch armed while the old model runs applies the new
        layer sizes to the rest of the old step, or runs the old program with
@@ -171,4 +173,4 @@ suite exercises the case yet.
      - Program fetches use their own client tag, exempt from epochs and from
        the squash's burst drop. A bank is valid only when every burst of its
        load returned OKAY.
-     - not yet covered
+     - ``tb_fn_npu_sq04_prog_load``

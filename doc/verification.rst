@@ -92,7 +92,9 @@ cycle watchdog and ends with ``PASS tb_fn_npu`` or ``FAIL tb_fn_npu``.
        responses, random backpressure on every channel (10%), SLVERR and
        DECERR by address range or probability, responses out of order across
        IDs with interleaved beats, writes applied at burst completion or, as
-       an option, at the B handshake, and protocol checks
+       an option, at the B handshake, bursts of an address range held without
+       read data or write response until the range is released, and protocol
+       checks
    * - ``fn_nms_model``
      - the same for the 512-bit read-only store, latency 32 to 256 cycles, and
        a per-word count of beats read
@@ -165,6 +167,101 @@ Tests
        cycles and 10% backpressure, output bit-exact against the model, MAC
        busy of at least 85% over the layer (see `MAC busy`_)
      - yes
+   * - ``tb_fn_npu_abort_host_draft``
+     - CTX_ABORT of the draft while both contexts move data in sequential mode,
+       with the target's stores, tokens, epoch and FAULT_INFO unchanged,
+       FAULT_INFO of the draft cause 13 with epoch 0, CTX_STATUS epoch 1, the
+       relaunch reading from the newly armed bases and LAST_RESTART at most 100
+     - fails, see below
+   * - ``tb_fn_npu_abort_host_target``
+     - the same with the target aborted while the draft runs
+     - fails, see below
+   * - ``tb_fn_npu_axi_slverr_draft``
+     - SLVERR on a draft read burst while the target runs, giving cause 10, its
+       epoch and FAULT_ADDR for the draft alone, a relaunch with RETRY_BUDGET 1
+       and a run that finishes with every token and store correct
+     - yes
+   * - ``tb_fn_npu_axi_decerr_target``
+     - the same with DECERR (cause 11) on a target burst while the draft runs
+     - yes
+   * - ``tb_fn_npu_retry_park``
+     - SLVERR on the draft with RETRY_BUDGET 0, which parks it (STATUS,
+       CTX_STATUS, IRQ bits 2 and 4) with no draft read afterwards, and the run
+       finishes target-only
+     - yes
+   * - ``tb_fn_npu_sq01_epoch_alias``
+     - SQ-01 with the 8-bit epoch. A target read is held over 255 host aborts, a
+       256th abort wraps the epoch to the held read's value, and the old data is
+       released while the restarted load is held. No store may come before that
+       load returns.
+     - yes
+   * - ``tb_fn_npu_sq02_write_drain``
+     - SQ-02. A store's B is held for 200 cycles after the abort, the context
+       stays out of the running state meanwhile, the restarted step reads only
+       after that B and LAST_RESTART is at most 100.
+     - yes
+   * - ``tb_fn_npu_sq03_stale_error``
+     - SQ-03 and R6. An SLVERR of the aborted epoch released after the restart
+       records no fault and moves no epoch.
+     - yes
+   * - ``tb_fn_npu_sq03_merge``
+     - SQ-03. An SLVERR released 0 to 7 cycles after a CTX_ABORT write is taken
+       gives exactly one epoch step, recorded as cause 10 or 13 of the old
+       epoch.
+     - yes
+   * - ``tb_fn_npu_sq04_prog_load``
+     - SQ-04, S5 and R7. A draft program is armed while the draft runs and its
+       second fetch burst is held across a host abort. The relaunch runs the old
+       bank, and the new program runs once the load completes and the bank
+       switches.
+     - yes
+   * - ``tb_fn_npu_sq04_prog_load_error``
+     - SQ-04 with SLVERR on a fetch burst of that load, which must fault the
+       draft with cause 10 and clear the pending bit without activating the set,
+       every later launch using the old bank
+     - fails, see below
+   * - ``tb_fn_npu_sq05_store_load``
+     - SQ-05 and S2. With writes applied at B and B delayed by 300 cycles, a
+       LOAD2D that waits on a STORE2D of the same words reads only after the B
+       and gets the new data, and no history write comes while a target store is
+       unanswered.
+     - yes
+   * - ``tb_fn_npu_sq05_store_slverr``
+     - SQ-05 and R6. SLVERR on the second store faults the target with cause 10
+       and the burst's address, and the step commits only after its rerun.
+     - yes
+   * - ``tb_fn_npu_sq06_abort_after_launch``
+     - SQ-06. A second host abort 0 to 23 cycles after the relaunch is seen
+       running gives one epoch step per abort and no later fault.
+     - yes
+   * - ``tb_fn_npu_sq07_old_completions``
+     - SQ-07. The data of both loads of an aborted step is released while the
+       restarted loads are held, and no store runs on it.
+     - yes
+   * - ``tb_fn_npu_sq08_store_outstanding``
+     - SQ-08, as SQ-02 with the held store signalling a later load
+     - yes
+   * - ``tb_fn_npu_sq09_issue_sweep``
+     - SQ-09. Host aborts 0 to 47 cycles after a step's load data, across the
+       CMP and ST issue, each give one epoch step and a clean restart.
+     - yes
+   * - ``tb_fn_npu_sq10_abort_at_end``
+     - SQ-10. Host aborts from 6 cycles before to 9 cycles after the release of
+       the last store's B, with each history entry committed exactly once.
+     - yes
+   * - ``tb_fn_npu_wdog_wait_counter``
+     - a LOAD2D waiting on an ST counter that is never signalled, with
+       WDOG_LIMIT 400, faults with cause 9 between 390 and 440 cycles after the
+       last port activity and parks with RETRY_BUDGET 0
+     - yes
+   * - ``tb_fn_npu_wdog_no_complete``
+     - the same with the load's read data held
+     - yes
+   * - ``tb_fn_npu_abort_reg_access``
+     - register reads and writes back to back through twelve host aborts at
+       shifted phases, a relaunch after each, and a START right after an abort
+       of the idle target ends
+     - yes
    * - decode, target-only
      - a run of the target decoder, the token stream, COMMITTED, GENERATED and
        STATUS at done, no fault recorded
@@ -234,6 +331,46 @@ and never holds R ready low. The layer is therefore limited by read bandwidth,
 as the budget in :doc:`microarchitecture` expects. The test prints these port
 figures as ``MEASURE`` lines.
 
+Squash and abort
+~~~~~~~~~~~~~~~~
+
+``dv/top/tb_fn_npu_abort.sv`` runs the squash, abort, fault and ordering
+tests through real runs of the block, one test per ``+test=NAME``. Each
+context gets a step program of a few instructions (LOAD2D from base register
+2, VECTOR COPY of FP32 rows, HANDOFF, STORE2D to base register 3 and END,
+with an extra store and a load that waits on it for the ordering tests), is
+loaded through ARM and started with START. HANDOFF without a MATMUL hands over
+channel 0, so every generated token is 0. The programs are encoded from the
+``fn_pkg`` operand structs and agree with ``fn_isa.py``, which also finds
+their counters balanced. Adaptive parallel mode is not built, so the cases
+that the squash models drive with a controller squash are driven here with
+CTX_ABORT.
+
+Each context and each set of base registers (a generation) has its own
+source and store areas, so a test arms new bases before an abort and tells
+the aborted step's traffic from the restarted step's by address. Monitors on
+the ports check, in every test:
+
+* every store beat against the source words it must carry,
+* that a read never overlaps a write that has no response yet,
+* that a context reads a newer generation only when no older write of it is
+  unanswered, and never reads or writes an older generation afterwards,
+* that no token-history write starts while a target store is unanswered,
+* that each history entry is written exactly once with token 0.
+
+The tests take 4 to 25 seconds each on one core. Three of them fail:
+
+* ``tb_fn_npu_abort_host_draft`` and ``tb_fn_npu_abort_host_target`` read
+  LAST_RESTART as 187 and 186 cycles. The aborted context was running a
+  prompt step, and its relaunch waits for a token-history read before it
+  issues. ``tb_fn_npu_abort_reg_access``, ``tb_fn_npu_sq02_write_drain`` and
+  ``tb_fn_npu_sq08_store_outstanding`` abort after the first token and read
+  11 cycles.
+* ``tb_fn_npu_sq04_prog_load_error`` sees no fault after the SLVERR on the
+  fetch burst. FAULT_INFO stays clear and the epoch stays 0, and the
+  arm-taken interrupt is raised although nothing became active. The bank
+  does stay on the old program.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -265,3 +402,9 @@ follow these readings:
 * ROTATE takes n from ROT_N, and the test programs set ``length`` equal to it.
 * KVLOAD of keys streams whole 128-position tiles, so key reads past the
   window end are allowed. The rejected-entry monitor checks value rings only.
+* The restart budget of 100 cycles holds also when the restarted step needs
+  a token-history read.
+* Whether a host abort uses a retry is not stated. The tests give budgets
+  that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
+  accepts a park after its 256th abort with RETRY_BUDGET 255.
+* HANDOFF with no MATMUL in the step hands over channel 0 in every lane.
