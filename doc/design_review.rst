@@ -34,7 +34,8 @@ suite exercises the case yet.
      - Stream [max(F, P - W + 1), P + n), at most C - 9 slots. Softmax partial
        sums keyed to absolute position and P.V as one INT32 group over the
        window, so results do not depend on the step's shape.
-     - not yet covered
+     - ``tb_fn_npu_decode_kv64`` (eight-token steps with windows of C - 9
+       slots, a window that wraps the ring), ``tb_fn_npu_decode_long_kv64``
    * - R3
      - A 14,336 to 4,096 down projection needs 896 KB per 128-row tile
        against a 256 KB WB half. One instruction waits on its own release, and
@@ -43,7 +44,7 @@ suite exercises the case yet.
      - high
      - One matmul per matrix consumes the WB ring and releases each half as
        its read pointer leaves it. No partial sum crosses instructions.
-     - not yet covered
+     - ``tb_fn_npu_decode`` (the 946 KB gate and up stream in one MATMUL)
    * - R4
      - Target and draft LM-head tiles interleave on the tensor engine and
        drain into one running maximum, so a draft logit can win a target
@@ -51,7 +52,8 @@ suite exercises the case yet.
      - high
      - One argmax state per context, selected by the context carried with the
        drain.
-     - ``tb_fn_spec_argmax`` (both contexts interleaved)
+     - ``tb_fn_spec_argmax`` (both contexts interleaved), ``tb_fn_npu_decode``
+       (target LM head through the drain, context 0 only)
    * - R5
      - After a fault, a mid-step squash, a sequential all-accept, a switch
        from target-only mode or a draft model switch, the draft's length counts
@@ -70,7 +72,9 @@ suite exercises the case yet.
        Commit follows END and the history write's OKAY. Errors carry their
        epoch, old-epoch errors are only logged, and aborts merge in the
        scheduler.
-     - ``tb_fn_npu_sq05_store_slverr``, ``tb_fn_npu_sq03_stale_error``,
+     - ``tb_fn_npu_decode`` (every commit after the target's END and the
+       history write's OKAY, in clean runs),
+       ``tb_fn_npu_sq05_store_slverr``, ``tb_fn_npu_sq03_stale_error``,
        ``tb_fn_npu_sq03_merge``
    * - R7
      - A new draft program base either mixes old and new instructions in one
