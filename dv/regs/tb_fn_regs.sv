@@ -354,7 +354,8 @@ module tb_fn_regs;
     check("switch: kv base", 64'(ctx_cfg[1].kv_base), 64'h30_0000);
     read_check(bank(1, CtxArm), 32'b1000);
 
-    // A failed load clears pending without activation
+    // A failed load clears pending without activation and is recorded as a fault
+    write(RegIrqStatus, 32'hFF, RespOkay);
     load_error_next = 1'b1;
     write(bank(1, CtxProgBaseLo), 32'h0004_0000, RespOkay);
     write(bank(1, CtxLayerSize2), 32'd99, RespOkay);
@@ -364,6 +365,12 @@ module tb_fn_regs;
     load_error_next = 1'b0;
     read_check(bank(1, CtxArm), 32'b1000);
     check("failed load: no activation", 64'(ctx_cfg[1].layer_size[2]), 64'd0);
+    read_check(bank(1, CtxFaultInfo), 32'h8000_000A);
+    read_check(bank(1, CtxFaultAddrLo), 32'h0004_0000);
+    read(RegIrqStatus, data, RespOkay);
+    check("failed load: fault irq", 64'(data[IrqFault1]), 64'd1);
+    check("failed load: no arm taken", 64'(data[IrqArmTaken1]), 64'd0);
+    write(RegIrqStatus, 32'hFF, RespOkay);
 
     // Interrupts: set wins over a clear in the same cycle
     write(RegIrqEnable, 32'h21, RespOkay);

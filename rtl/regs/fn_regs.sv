@@ -107,6 +107,7 @@ module fn_regs
   logic [NumCtx-1:0] bank_error;
   logic [NumCtx-1:0][31:0] bank_rdata;
   logic [NumCtx-1:0] arm_taken;
+  logic [NumCtx-1:0] load_fault;
   logic perf_hit;
   logic [31:0] perf_rdata;
 
@@ -215,8 +216,8 @@ module fn_regs
       irq_status_d = irq_status_q & ~wdata[NumIrqs-1:0];
     end
     if (run_done_i) irq_status_d[IrqDone] = 1'b1;
-    if (fault_valid_i && fault_i.ctx == 1'b0) irq_status_d[IrqFault0] = 1'b1;
-    if (fault_valid_i && fault_i.ctx == 1'b1) irq_status_d[IrqFault1] = 1'b1;
+    if (fault_valid_i && fault_i.ctx == 1'b0 || load_fault[0]) irq_status_d[IrqFault0] = 1'b1;
+    if (fault_valid_i && fault_i.ctx == 1'b1 || load_fault[1]) irq_status_d[IrqFault1] = 1'b1;
     if (parked_i[0]) irq_status_d[IrqParked0] = 1'b1;
     if (parked_i[1]) irq_status_d[IrqParked1] = 1'b1;
     if (token_commit_i) irq_status_d[IrqToken] = 1'b1;
@@ -302,6 +303,7 @@ module fn_regs
         .bank_switch_i    (bank_switch_i[ctx]),
         .ctx_idle_i       (ctx_idle_i[ctx]),
         .arm_taken_o      (arm_taken[ctx]),
+        .load_fault_o     (load_fault[ctx]),
         .prog_load_valid_o(prog_load_valid_o[ctx]),
         .prog_load_ready_i(prog_load_ready_i[ctx]),
         .prog_load_o      (prog_load_o[ctx]),

@@ -30,6 +30,7 @@ module fn_regs_ctx
     input  logic bank_switch_i,
     input  logic ctx_idle_i,
     output logic arm_taken_o,
+    output logic load_fault_o,
 
     // Program load
     output logic       prog_load_valid_o,
@@ -243,7 +244,12 @@ module fn_regs_ctx
     end
   end
 
-  assign arm_taken_o = (pending && armed_d == '0);
+  // A failed program load drops the armed set without taking it and is recorded as a fault,
+  // while the running program carries on from its own bank
+  logic load_failed;
+  assign load_failed  = load_state_q == LoadBusy && prog_load_done_i && prog_load_error_i;
+  assign arm_taken_o  = pending && armed_d == '0 && !load_failed;
+  assign load_fault_o = load_failed;
 
   // Program load sequence
   always_comb begin
@@ -334,6 +340,11 @@ module fn_regs_ctx
         fault_cause_q <= fault_i.cause;
         fault_epoch_q <= fault_i.epoch;
         fault_addr_q  <= fault_i.addr;
+      end else if (load_failed) begin
+        fault_valid_q <= 1'b1;
+        fault_cause_q <= FaultAxiSlverr;
+        fault_epoch_q <= status_i.epoch;
+        fault_addr_q  <= prog_load_o.base;
       end
     end
   end
