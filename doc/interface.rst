@@ -372,9 +372,11 @@ reads PROG_LEN instructions from PROG_BASE through the LPDDR read managers
 with the program client. Program loads are not part of any step, so a squash
 or abort of the context neither drops nor discards them, and their responses
 carry no epoch. The bank becomes valid only when every burst of the load has
-returned OKAY. A load with an error response leaves the bank invalid, faults
-the context with cause 10 or 11 and clears the pending bit without activating
-the armed set. START requires a valid active bank for context 0, and for
+returned OKAY. A load with an error response leaves the bank invalid, records
+cause 10 in the context's FAULT_INFO with PROG_BASE in FAULT_ADDR, sets IRQ
+bit 1 + c and clears the pending bit without activating the armed set (so IRQ
+bit 6 + c stays clear). The running program is not aborted and carries on
+from its own bank. START requires a valid active bank for context 0, and for
 context 1 unless the mode is target-only. Otherwise START is ignored.
 
 Instruction set

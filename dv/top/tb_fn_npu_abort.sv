@@ -1124,9 +1124,9 @@ module tb_fn_npu_abort;
     reg_write(CtxBank[1] + CtxProgLen, next.size());
     reg_write(CtxBank[1] + CtxArm, 32'h1);
 
+    // A failed load is recorded against the program base and leaves the running step alone
     if (load_error) begin
       wait_fault(1, 5000, what, info);
-      expected_epoch[1]++;
       check_fault_info(1, CauseSlverr, 0, what);
       index = -1;
       foreach (read_log[i]) if (read_log[i].resp == RespSlverr) index = i;
@@ -1135,9 +1135,8 @@ module tb_fn_npu_abort;
         return;
       end
       released = read_log[index].done;
-      host.read_expect(CtxBank[1] + CtxFaultAddrLo, lo32(read_log[index].addr), '1, RespOkay, {
+      host.read_expect(CtxBank[1] + CtxFaultAddrLo, lo32(prog_addr(1, 1)), '1, RespOkay, {
                        what, ": FAULT_ADDR_LO"});
-      wait_abort_done(1, 5000, what);
       host.poll(CtxBank[1] + CtxArm, 32'h1, 32'h0, 20000, met);
       if (!met) fail({what, ": arm still pending after the failed load"});
       host.read_expect(CtxBank[1] + CtxStatus, status_before, 32'h0003_0000, RespOkay, {
