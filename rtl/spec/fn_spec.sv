@@ -141,6 +141,7 @@ module fn_spec
   step_info_t [NumCtx-1:0] run_info_d, run_info_q;
   step_t [NumCtx-1:0] run_step_d, run_step_q;
   logic [NumCtx-1:0] abort_d, abort_q;
+  logic [NumCtx-1:0] relaunch_held_d, relaunch_held_q;
   logic [NumCtx-1:0] parked_d, parked_q;
   token_t [NumCtx-1:0][TokenLanes-1:0] results_d, results_q;
 
@@ -393,6 +394,45 @@ module fn_spec
     end
   end
 
+  // Relaunch after an abort: the step that was in flight never committed, so when it is still
+  // the step the planner would choose it goes out again with its token ids, without a history
+  // read, which keeps the restart within its cycle budget.
+  logic [NumCtx-1:0] relaunch_ok;
+
+  // Only steps whose inputs come from the history need this, because every other step takes
+  // its token ids from registers and is planned again at once.
+  function automatic logic same_step(step_info_t held_info, step_info_t info, pos_t held_position,
+                                     pos_t position, pos_t held_floor, pos_t floor,
+                                     logic [3:0] held_tokens, logic [3:0] tokens);
+    return (info.kind == StepPrompt || info.kind == StepCatchUp) && held_info == info
+        && held_position == position && held_floor == floor && held_tokens == tokens;
+  endfunction
+
+  assign relaunch_ok[Target] = relaunch_held_q[Target] && run_active_q && !stopping_q
+      && commit_q == CommitIdle
+      && same_step(
+      run_info_q[Target],
+      target_info,
+      run_step_q[Target].position,
+      target_step.position,
+      run_step_q[Target].floor,
+      target_step.floor,
+      run_step_q[Target].tokens,
+      target_step.tokens
+  );
+  assign relaunch_ok[Draft] = relaunch_held_q[Draft] && run_active_q && !stopping_q
+      && sequential && bank_valid_i[Draft] && !draft_stale_q && commit_q == CommitIdle
+      && same_step(
+      run_info_q[Draft],
+      draft_info,
+      run_step_q[Draft].position,
+      draft_step.position,
+      run_step_q[Draft].floor,
+      draft_step.floor,
+      run_step_q[Draft].tokens,
+      draft_step.tokens
+  );
+
   // Next state
   logic quiet;
   logic start_ok;
@@ -422,6 +462,7 @@ module fn_spec
     run_info_d = run_info_q;
     run_step_d = run_step_q;
     abort_d = abort_q;
+    relaunch_held_d = relaunch_held_q;
     parked_d = parked_q;
     results_d = results_q;
     commit_d = commit_q;
@@ -572,7 +613,8 @@ module fn_spec
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (fault_abort_i[ctx]) begin
         abort_d[ctx] = 1'b1;
-        busy_d[ctx]  = 1'b0;
+        relaunch_held_d[ctx] = busy_q[ctx] || relaunch_held_q[ctx];
+        busy_d[ctx] = 1'b0;
         if (plan_q[ctx] == PlanLaunch || plan_d[ctx] == PlanLaunch) begin
           plan_d[ctx] = PlanIdle;
         end
@@ -583,9 +625,16 @@ module fn_spec
       // A squash done in the cycle of a new abort still belongs to the previous squash
       if (squash_done_i[ctx] && abort_q[ctx]) begin
         abort_d[ctx] = 1'b0;
+        relaunch_held_d[ctx] = 1'b0;
         if (!retry_allowed_i[ctx]) begin
           parked_d[ctx] = 1'b1;
           parked_event_d[ctx] = 1'b1;
+        end else if (relaunch_ok[ctx]) begin
+          plan_d[ctx] = PlanLaunch;
+          plan_sent_d[ctx] = 1'b0;
+          plan_drop_d[ctx] = 1'b0;
+          plan_step_d[ctx] = run_step_q[ctx];
+          plan_info_d[ctx] = run_info_q[ctx];
         end
       end
     end
@@ -648,6 +697,7 @@ module fn_spec
       plan_drop_q <= '0;
       busy_q <= '0;
       abort_q <= '0;
+      relaunch_held_q <= '0;
       parked_q <= '0;
       commit_q <= CommitIdle;
       client_q <= ClientCommit;
@@ -675,6 +725,7 @@ module fn_spec
       plan_drop_q <= plan_drop_d;
       busy_q <= busy_d;
       abort_q <= abort_d;
+      relaunch_held_q <= relaunch_held_d;
       parked_q <= parked_d;
       commit_q <= commit_d;
       client_q <= client_d;
