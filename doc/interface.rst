@@ -826,9 +826,10 @@ its valid length to F. The draft catches up from its valid length.
 In adaptive parallel mode the ACCEPTED, REJECTED and SQUASHES counts depend
 on the timing of the two contexts, while the token stream does not.
 
-Mode, draft program and rotation settings are read at step launch, and the
-draft depth k when a draft round starts with its first draft step, so a
-change takes effect at the next step of each context.
+Mode, draft program and rotation settings are read at step launch, so a
+change takes effect at the next step of each context. The draft depth k is
+read when a draft round starts with its first draft step, so a change takes
+effect at the next round.
 
 Squash and abort
 ~~~~~~~~~~~~~~~~
