@@ -58,6 +58,12 @@ pair: the last table load signals CMP once, each head's value transpose
 signals ST for its key append, and each value append signals LD for the key
 window load of the same head, so the append is ordered before the read.
 
+``gen_case.py --no-rotate`` builds the target without rotation. QUANTIZE of
+the SwiGLU output takes the place of TOFP16 and ROTATE ahead of the down
+projection, whose weights are then stored unrotated, and the program has 416
+instructions. The decoding tests use this target until the rotation unit is
+built. The rotated target stays the default.
+
 Model checks
 ~~~~~~~~~~~~
 
@@ -262,10 +268,25 @@ Tests
        shifted phases, a relaunch after each, and a START right after an abort
        of the idle target ends
      - yes
-   * - decode, target-only
-     - a run of the target decoder, the token stream, COMMITTED, GENERATED and
-       STATUS at done, no fault recorded
-     - waits for the datapath
+   * - ``tb_fn_npu_decode``
+     - target-only decoding of the unrotated target, a five-token prompt and
+       three generated tokens: the token stream, the TB tensors of every step
+       and the KV rings against the model, the order of every commit,
+       COMMITTED, GENERATED and STATUS at done, no fault recorded
+     - yes
+   * - ``tb_fn_npu_decode_kv64``
+     - the same with KV_CAP_LOG2 6 (W = 48), a 64-token prompt in eight steps
+       of eight and two generated tokens, so the later prompt steps read
+       windows of C - 9 slots and the last step appends into slot 0 and reads
+       a window that wraps the ring
+     - yes
+   * - ``tb_fn_npu_decode_long``
+     - the decode test with 40 generated tokens
+     - ``make test-long``
+   * - ``tb_fn_npu_decode_long_kv64``
+     - 40 generated tokens after a 30-token prompt at KV_CAP_LOG2 6, so the
+       windows slide from position 48 on and the ring wraps at 64
+     - ``make test-long``
    * - decode, sequential
      - the same with the VQ draft at depth 3, plus the rejected-entry monitor
      - waits for the datapath
@@ -284,7 +305,71 @@ Tests
 
 Decoding tests are added to the test list once their path runs end to end.
 Their inputs are generated at test time from fixed seeds by ``gen_case.py``
-into the build folder.
+into the build folder. The testbench calls it at the start of the run with the
+options of the ``+case_args`` plusarg, commas standing for spaces. Runs too
+long for CI are listed in ``dv/tests_long.list`` and run by ``make
+test-long``.
+
+Decoding checks
+~~~~~~~~~~~~~~~
+
+Besides the token stream, a decoding run is compared with the model inside the
+block. The testbench follows the TB through every write that the scratchpad
+accepts, and at the END of each target step it compares the token lanes below
+n of these regions with the model's TB after the same step: ``x``, ``qkv``,
+``k8``, ``v8``, ``scores``, ``p8``, ``attn``, ``aq``, ``o``, ``gu``, ``h``,
+``hq``, ``d`` and ``xq`` of the TB map in ``fn_decoder.py``, with the scale
+words of the quantized ones. Score and probability rows are compared over the
+window only. At done every ring slot that holds one of the last C committed
+positions is compared byte for byte. Every token commit (a change of
+GENERATED) must come after an END of the target and after the OKAY of the
+history write that holds the committed token.
+
+The decoding tests start ``fn_npu`` from a random state, as silicon does. The
+TB words of the don't-care lanes are read before they are ever written, and
+from the simulator's unknown start they would carry X into the FP units and
+trip their known-value assertions.
+
+The memory model runs at its defaults in these tests: 154 cycles of latency
+spread by 40, refresh windows of 30 cycles every 1,498, and 10% backpressure
+on every channel. A step streams about 10 MB of weights, so every step takes
+about 200,000 cycles whatever its token count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Target steps
+     - Cycles
+     - Run time
+   * - ``tb_fn_npu_decode``
+     - 3
+     - 598,673
+     - 112 s
+   * - ``tb_fn_npu_decode_kv64``
+     - 9
+     - 1,845,286
+     - 231 s
+   * - ``tb_fn_npu_decode_long``
+     - 40
+     - 8,050,663
+     - 781 s
+   * - ``tb_fn_npu_decode_long_kv64``
+     - 43
+     - 8,837,743
+     - 866 s
+
+The run times include about 45 s of case generation for the CI tests and about
+four minutes for the long ones, where the model takes some 6 s per target step.
+The simulator itself runs ``fn_npu`` at about 17,000 cycles per second on one
+thread while the machine is quiet, and at half that when it is busy, as it was
+for part of these runs. ``make test-long`` took 14.5 minutes for both long
+tests in parallel.
+
+The unrotated target agrees with the float64 decoder on the first 4 of the 40
+tokens of ``tb_fn_npu_decode_long`` and on the first 21 of
+``tb_fn_npu_decode_long_kv64``. After the first difference the two decoders
+continue from different histories, so later tokens are not compared.
 
 MAC busy
 ~~~~~~~~
