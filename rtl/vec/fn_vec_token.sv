@@ -34,6 +34,7 @@ module fn_vec_token
 );
 
   localparam int unsigned A = FP32_ADD_LATENCY;
+  localparam int unsigned TokenW = $clog2(Tokens);
 
   typedef enum logic [3:0] {
     StateIdle,
@@ -161,31 +162,81 @@ module fn_vec_token
   logic mul_valid, mul_out_valid, rsqrt_valid, rsqrt_out_valid;
   logic half_valid, half_out_valid, back_out_valid;
   fp32_t mul_a[Tokens], mul_b[Tokens];
-  fp32_t mul_out[Tokens], rsqrt_out[Tokens], back_out[Tokens];
+  fp32_t mul_out, back_out[Tokens];
+  logic mul_valid_q;
+  fp32_t mul_a_q, mul_b_q;
+  logic [TokenW-1:0] mul_issue_token_q, mul_done_token_q;
+  logic rsqrt_in_valid_q;
+  fp32_t rsqrt_in_q, rsqrt_out;
+  logic [TokenW-1:0] rsqrt_issue_token_q, rsqrt_done_token_q;
   fp16_t half_out[Tokens];
   logic [Tokens-1:1] unused_valid;
 
+  // One multiplier and one reciprocal square root take the tokens in turn, since each runs at
+  // most twice per command. Their operands are registered because the state decode and the token
+  // select do not fit in front of a multiplier's first stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+      mul_issue_token_q <= '0;
+      mul_done_token_q <= '0;
+    end else begin
+      mul_valid_q <= mul_valid;
+      if (mul_valid) begin
+        mul_issue_token_q <= mul_issue_token_q + 1'b1;
+      end
+      if (mul_out_valid) begin
+        mul_done_token_q <= mul_done_token_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    mul_a_q <= mul_a[mul_issue_token_q];
+    mul_b_q <= mul_b[mul_issue_token_q];
+  end
+
+  fn_fp32_mul u_mul (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(mul_valid_q),
+      .a_i(mul_a_q),
+      .b_i(mul_b_q),
+      .valid_o(mul_out_valid),
+      .result_o(mul_out)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsqrt_in_valid_q <= 1'b0;
+      rsqrt_issue_token_q <= '0;
+      rsqrt_done_token_q <= '0;
+    end else begin
+      rsqrt_in_valid_q <= rsqrt_valid;
+      if (rsqrt_valid) begin
+        rsqrt_issue_token_q <= rsqrt_issue_token_q + 1'b1;
+      end
+      if (rsqrt_out_valid) begin
+        rsqrt_done_token_q <= rsqrt_done_token_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsqrt_in_q <= partial_q[0][rsqrt_issue_token_q];
+  end
+
+  fn_vec_rsqrt u_rsqrt (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(rsqrt_in_valid_q),
+      .value_i(rsqrt_in_q),
+      .valid_o(rsqrt_out_valid),
+      .result_o(rsqrt_out)
+  );
+
   for (genvar token = 0; token < Tokens; token++) begin : g_scalar
-    logic mul_token_valid, rsqrt_token_valid, half_token_valid, back_token_valid;
-
-    fn_fp32_mul u_mul (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .valid_i(mul_valid),
-        .a_i(mul_a[token]),
-        .b_i(mul_b[token]),
-        .valid_o(mul_token_valid),
-        .result_o(mul_out[token])
-    );
-
-    fn_vec_rsqrt u_rsqrt (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .valid_i(rsqrt_valid),
-        .value_i(partial_q[0][token]),
-        .valid_o(rsqrt_token_valid),
-        .result_o(rsqrt_out[token])
-    );
+    logic half_token_valid, back_token_valid;
 
     fn_fp32_to_fp16 u_half (
         .clk_i(clk_i),
@@ -206,13 +257,10 @@ module fn_vec_token
     );
 
     if (token == 0) begin : g_first
-      assign mul_out_valid   = mul_token_valid;
-      assign rsqrt_out_valid = rsqrt_token_valid;
-      assign half_out_valid  = half_token_valid;
-      assign back_out_valid  = back_token_valid;
+      assign half_out_valid = half_token_valid;
+      assign back_out_valid = back_token_valid;
     end else begin : g_other
-      assign unused_valid[token] = ^{mul_token_valid, rsqrt_token_valid, half_token_valid,
-                                     back_token_valid};
+      assign unused_valid[token] = ^{half_token_valid, back_token_valid};
     end
   end
 
@@ -307,13 +355,16 @@ module fn_vec_token
       StateMeanSquare: begin
         if (pending_q == 3'd0) begin
           mul_issue = 1'b1;
-          pending_d = 3'd1;
-        end else if (mul_out_valid) begin
-          for (int token = 0; token < Tokens; token++) begin
-            factor_d[token] = mul_out[token];
+          if (mul_issue_token_q == TokenW'(Tokens - 1)) begin
+            pending_d = 3'd1;
           end
-          state_d   = StateEpsilon;
-          pending_d = 3'd0;
+        end
+        if (mul_out_valid) begin
+          factor_d[mul_done_token_q] = mul_out;
+          if (mul_done_token_q == TokenW'(Tokens - 1)) begin
+            state_d   = StateEpsilon;
+            pending_d = 3'd0;
+          end
         end
       end
 
@@ -330,12 +381,15 @@ module fn_vec_token
       StateRsqrt: begin
         if (pending_q == 3'd0) begin
           rsqrt_issue = 1'b1;
-          pending_d   = 3'd1;
-        end else if (rsqrt_out_valid) begin
-          for (int token = 0; token < Tokens; token++) begin
-            factor_d[token] = rsqrt_out[token];
+          if (rsqrt_issue_token_q == TokenW'(Tokens - 1)) begin
+            pending_d = 3'd1;
           end
-          state_d = StateWait;
+        end
+        if (rsqrt_out_valid) begin
+          factor_d[rsqrt_done_token_q] = rsqrt_out;
+          if (rsqrt_done_token_q == TokenW'(Tokens - 1)) begin
+            state_d = StateWait;
+          end
         end
       end
 
@@ -361,13 +415,16 @@ module fn_vec_token
         end
         if (pending_q == 3'd0) begin
           mul_issue = 1'b1;
-          pending_d = 3'd1;
-        end else if (mul_out_valid) begin
-          for (int token = 0; token < Tokens; token++) begin
-            factor_d[token] = mul_out[token];
+          if (mul_issue_token_q == TokenW'(Tokens - 1)) begin
+            pending_d = 3'd1;
           end
-          state_d   = StateQuantHalf;
-          pending_d = 3'd0;
+        end
+        if (mul_out_valid) begin
+          factor_d[mul_done_token_q] = mul_out;
+          if (mul_done_token_q == TokenW'(Tokens - 1)) begin
+            state_d   = StateQuantHalf;
+            pending_d = 3'd0;
+          end
         end
       end
 
@@ -450,5 +507,8 @@ module fn_vec_token
 
   `FN_ASSERT(start_when_idle_a, start_i |-> state_q == StateIdle)
   `FN_ASSERT(no_accumulate_while_busy_a, acc_valid_i |-> state_q == StateIdle)
+  `FN_ASSERT(rsqrt_result_expected_a, rsqrt_out_valid |-> state_q == StateRsqrt)
+  `FN_ASSERT(mul_result_expected_a,
+             mul_out_valid |-> state_q inside {StateMeanSquare, StateQuantScale})
 
 endmodule
