@@ -2,6 +2,10 @@
 #include <string.h>
 #include "../../sw/include/fn_regs.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 struct fn_reg_name {
   const char *name;
   unsigned offset;
@@ -74,3 +78,7 @@ long long fn_regs_header_offset(const char *name) {
   }
   return -1;
 }
+
+#ifdef __cplusplus
+}
+#endif
