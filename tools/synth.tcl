@@ -33,6 +33,15 @@ foreach word [split [read $handle]] {
   }
 }
 close $handle
+
+# Units kept as modules, so that each has its own figures
+set units {}
+if {[info exists ::env(SYN_UNITS)]} {
+  set units [string trim $::env(SYN_UNITS)]
+}
+if {$units ne ""} {
+  set_keep_hierarchy -in_place {*}$units
+}
 read_rtl -top $top {*}$files
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
@@ -51,3 +60,26 @@ report_wns > $out_dir/wns.rpt
 report_tns > $out_dir/tns.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.rpt
 report_cell_usage > $out_dir/cells.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+
+# Worst endpoints of each kept instance
+if {$units ne ""} {
+  set instances {}
+  foreach cell [get_cells *] {
+    set name [get_full_name $cell]
+    set slash [string first / $name]
+    if {$slash > 0} {
+      dict set instances [string range $name 0 [expr {$slash - 1}]] 1
+    }
+  }
+  set report $out_dir/units.rpt
+  close [open $report w]
+  foreach instance [lsort [dict keys $instances]] {
+    set handle [open $report a]
+    puts $handle "== $instance"
+    close $handle
+    set ends [get_cells $instance/*]
+    report_checks -to $ends -path_count 10 -format end >> $report
+    report_checks -to $ends >> $report
+  }
+}
