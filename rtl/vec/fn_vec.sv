@@ -507,6 +507,18 @@ module fn_vec
 
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The converted operand is selected by a registered flag, so the function decode stays off the
+  // first multiplier's operand. The function is fixed long before the first operand arrives.
+  logic use_converted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_converted_q <= 1'b0;
+    end else begin
+      use_converted_q <= func == VecToFp32;
+    end
+  end
+
   // SWIGLU keeps g and u in a RAM until the reciprocal is done
   logic [DelayAddressW-1:0] delay_write_q;
   logic [Lanes-1:0][63:0] delay_in, delay_out;
@@ -592,7 +604,7 @@ module fn_vec
         .rst_ni(rst_ni),
         .cfg_i(lane_cfg[Half]),
         .valid_i(operand_valid_q),
-        .a1_i(func == VecToFp32 ? converted[lane] : a1_q[lane]),
+        .a1_i(use_converted_q ? converted[lane] : a1_q[lane]),
         .b1_i(b1_q[lane]),
         .a2_i(a2_q[lane]),
         .b2_i(b2_q[lane]),
@@ -978,6 +990,7 @@ module fn_vec
   // Checks
   `FN_ASSERT_KNOWN(cmd_valid_known_a, cmd_valid_i)
   `FN_ASSERT(one_command_a, cmd_take |-> state_q == StateIdle)
+  `FN_ASSERT(converted_select_settled_a, operand_valid_q |-> use_converted_q == (func == VecToFp32))
   `FN_ASSERT(reserve_bound_a, reserved_q <= queue_free)
   `FN_ASSERT(inflight_bound_a, inflight_q <= InflightW'(QueueDepth))
   `FN_ASSERT(single_queue_source_a, $onehot0({pack_valid, direct_valid, transpose_valid}))

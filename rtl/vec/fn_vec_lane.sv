@@ -36,6 +36,18 @@ module fn_vec_lane
   localparam int unsigned M = FP32_MUL_LATENCY;
   localparam int unsigned A = FP32_ADD_LATENCY;
 
+  // Each lane registers its own copy of the settings, which keeps the function decode and its
+  // fan-out off the operand muxes. The settings change only while the lanes are empty.
+  lane_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
   // First multipliers
   logic mul_a_valid, mul_b_valid;
   fp32_t mul_a, mul_b;
@@ -53,7 +65,7 @@ module fn_vec_lane
   fn_fp32_mul u_mul_b (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(valid_i && cfg_i.add_uses_mul_b),
+      .valid_i(valid_i && cfg_q.add_uses_mul_b),
       .a_i(a2_i),
       .b_i(b2_i),
       .valid_o(mul_b_valid),
@@ -64,7 +76,7 @@ module fn_vec_lane
   logic add_valid;
   fp32_t add, add_b;
 
-  assign add_b = cfg_i.add_uses_mul_b ? mul_b : FpNegZero;
+  assign add_b = cfg_q.add_uses_mul_b ? mul_b : FpNegZero;
 
   fn_fp32_add u_add (
       .clk_i(clk_i),
@@ -72,7 +84,7 @@ module fn_vec_lane
       .valid_i(mul_a_valid),
       .a_i(mul_a),
       .b_i(add_b),
-      .subtract_i(cfg_i.add_subtract),
+      .subtract_i(cfg_q.add_subtract),
       .valid_o(add_valid),
       .result_o(add)
   );
@@ -95,7 +107,7 @@ module fn_vec_lane
   fn_vec_exp u_exp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(add_valid && cfg_i.tap inside {TapExp, TapMulE}),
+      .valid_i(add_valid && cfg_q.tap inside {TapExp, TapMulE}),
       .value_i(exp_in),
       .valid_o(exp_valid),
       .result_o(exp_out)
@@ -108,7 +120,7 @@ module fn_vec_lane
   fn_fp32_add u_one_plus (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(exp_valid && cfg_i.tap == TapMulE),
+      .valid_i(exp_valid && cfg_q.tap == TapMulE),
       .a_i(FpOne),
       .b_i(exp_out),
       .subtract_i(1'b0),
@@ -140,14 +152,14 @@ module fn_vec_lane
       .data_o(side_delayed)
   );
 
-  assign mul_d_a = cfg_i.mul_d_after_rcp ? rcp_o : mul_a;
-  assign mul_d_b = cfg_i.mul_d_after_rcp ? late_g_i : side_delayed;
+  assign mul_d_a = cfg_q.mul_d_after_rcp ? rcp_o : mul_a;
+  assign mul_d_b = cfg_q.mul_d_after_rcp ? late_g_i : side_delayed;
 
   fn_fp32_mul u_mul_d (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(cfg_i.mul_d_after_rcp ? (rcp_valid_o && cfg_i.tap == TapMulE) :
-                                       (mul_a_valid && cfg_i.tap == TapMulD)),
+      .valid_i(cfg_q.mul_d_after_rcp ? (rcp_valid_o && cfg_q.tap == TapMulE) :
+                                       (mul_a_valid && cfg_q.tap == TapMulD)),
       .a_i(mul_d_a),
       .b_i(mul_d_b),
       .valid_o(mul_d_valid),
@@ -166,7 +178,7 @@ module fn_vec_lane
   fn_fp32_mul u_mul_e (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(mul_d_valid && cfg_i.tap == TapMulE),
+      .valid_i(mul_d_valid && cfg_q.tap == TapMulE),
       .a_i(mul_d),
       .b_i(u_delayed),
       .valid_o(mul_e_valid),
@@ -175,7 +187,7 @@ module fn_vec_lane
 
   // Result tap
   always_comb begin
-    case (cfg_i.tap)
+    case (cfg_q.tap)
       TapAdd: begin
         tap_valid_o = add_valid;
         tap_o = add;
@@ -230,6 +242,7 @@ module fn_vec_lane
   );
 
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
+  `FN_ASSERT(settings_settled_a, (valid_i || token_rcp_valid_i) |-> cfg_i == cfg_q)
   `FN_ASSERT(token_rcp_idle_a, token_rcp_valid_i |-> !one_plus_valid)
   `FN_ASSERT(mul_pair_a, mul_b_valid |-> mul_a_valid)
 
