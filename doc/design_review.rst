@@ -62,7 +62,9 @@ suite exercises the case yet.
      - Draft valid length is the smaller of the committed length and the end
        of the last retired draft input. Catch-up steps replay committed
        tokens. A model switch sets the window floor to Lt - W.
-     - not yet covered
+     - ``tb_fn_spec`` (catch-up steps), ``tb_fn_spec_mode_change`` (clamp at a
+       rejection, return from target-only mode). The draft model switch and
+       its window floor are not built yet, so that case is not covered.
    * - R6
      - A K append returns SLVERR after the controller committed, a stale
        burst's SLVERR aborts the healthy restarted step, and a squash and a
@@ -100,7 +102,8 @@ suite exercises the case yet.
      - high
      - DMA writes have priority with a skid buffer, 16 banks per WB half, and
        the tensor reads ahead into a weight FIFO at up to 128 B per cycle.
-     - not yet covered
+     - ``tb_fn_dma`` (2 MB stream at 57.6 B per cycle while it flows),
+       ``tb_fn_npu_perf_verify_layer`` (85.7% MAC busy)
    * - R10
      - For a 768-channel block, 1/sqrt(768) in FP16 has a relative error of
        3.5e-4 (-69.1 dB), and overlapped channels are scaled twice (-63 dB).
@@ -108,7 +111,8 @@ suite exercises the case yet.
      - Normalization is an exact power-of-two shift times an FP32 residual
        factor, with block floating-point mantissas of at least 18 bits plus
        growth bits.
-     - not yet covered
+     - ``dv/model/tests`` (the specified rotation stays above 70 dB with an
+       uneven overlap, in the model only). The rotation unit is not built yet.
    * - R11
      - One matmul per tile starts its NMS index fetch only at issue, so each
        tile pays a full NMS latency and the 1,024 x 1,024 draft layer reaches
@@ -117,7 +121,7 @@ suite exercises the case yet.
      - One DLOAD per matrix prefetches codebooks and indices into a FIFO sized
        for 256 cycles of latency, and the next matrix's first codebooks load
        into the idle slot.
-     - not yet covered
+     - not yet covered, the decompressor is not built yet
    * - R12
      - For an 8B model the FP32 gate and up outputs of 14,336 channels take
        896 KB, and one head's scores at C = 65,536 take 2 MB.
@@ -125,14 +129,15 @@ suite exercises the case yet.
      - C is at most 8,192, KV windows stream through the KVB, the FFN runs in
        slices of up to 3,584 channels, and the microarchitecture carries an
        allocation table.
-     - not yet covered
+     - not yet covered by a run. The allocation is in the microarchitecture
+       and no 8B-sized run exists.
    * - R13
      - Per-lane codebooks of 4,096 bits for blocks of 4 rows by 1,024 columns
        cost one extra bit per weight and saturate the NMS port.
      - high
      - A block spans G lanes (1 to 32). Its codebook is read once and written
        into all G lane RAMs, 0.03 bits per weight at G = 32.
-     - not yet covered
+     - not yet covered, the decompressor is not built yet
    * - S1
      - The draft's Q.K^T holds the tensor engine waiting for its KV stream,
        which sits in the DMA behind an 8 MB target weight stream that stopped
