@@ -49,7 +49,7 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
-.PHONY: all ci lint test test-one test-long elab elab-all synth pnr model format-check mutants mutants-ci clean help
+.PHONY: all ci lint model-test test test-one test-long elab elab-all synth pnr model format-check mutants mutants-ci clean help
 
 all: lint test elab
 
@@ -59,7 +59,7 @@ help:
 	@echo "builds: $(BUILDS)"
 
 # Continuous integration: every step runs, also after a failure
-CI_STEPS := lint test elab mutants-ci
+CI_STEPS := lint model-test test elab mutants-ci
 ci:
 	@rm -f $(BUILD)/test/summary.txt; \
 	status=0; report=""; \
@@ -91,6 +91,10 @@ lint-%:
 	$(FLIST) $(LIB_ARGS) $(PREFIX_ARGS) rtl/$*.f -o $(BUILD)/lint/$*.f
 	$(VERILATOR_LINT) --top-module $* -f $(BUILD)/lint/$*.f
 	$(SLANG_LINT) --top $* -f $(BUILD)/lint/$*.f
+
+# Reference model checks
+model-test:
+	$(PYTHON) -m pytest -q dv/model/tests
 
 # Simulation
 test:
