@@ -739,7 +739,12 @@ module tb_fn_sched;
   end
 
   // Launch port, shared by both contexts
+  // Each context drives its own request bit. When one launch is taken and the other context's
+  // launch is presented in the same time step, Verilator may apply the two nonblocking writes of
+  // a shared valid out of order and drop the second launch.
   semaphore launch_lock = new(1);
+  logic [NumCtx-1:0] launch_request;
+  assign launch_valid = |launch_request;
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -779,11 +784,11 @@ module tb_fn_sched;
     if (switch_expected[c]) running_program[c] = loaded_program[c];
     model.run(running_program[c], pending_cfg[c], s, stop_index);
     for (int q = 0; q < NumQueues; q++) expected[c][q] = model.commands[q];
-    launch_valid <= 1'b1;
-    launch.ctx   <= ctx_t'(c);
-    launch.step  <= s;
+    launch_request[c] <= 1'b1;
+    launch.ctx <= ctx_t'(c);
+    launch.step <= s;
     do @(posedge clk); while (!launch_ready);
-    launch_valid <= 1'b0;
+    launch_request[c] <= 1'b0;
     running[c] = 1'b1;
     tail_armed[c] = 1'b1;
     first_pending[c] = 1'b1;
@@ -1049,7 +1054,7 @@ module tb_fn_sched;
     prog_rd_ready = 1'b0;
     prog_data_valid = 1'b0;
     prog_data = '0;
-    launch_valid = 1'b0;
+    launch_request = '0;
     launch = '0;
     squash_req = '0;
     host_abort = '0;
