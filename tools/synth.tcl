@@ -73,7 +73,12 @@ if {$units ne ""} {
     }
   }
   set report $out_dir/units.rpt
+  set summary $out_dir/units_summary.rpt
+  set failing $out_dir/units_failing.tmp
   close [open $report w]
+  set handle [open $summary w]
+  puts $handle [format "%-18s %10s %10s %14s" instance cells failing "negative sum"]
+  close $handle
   foreach instance [lsort [dict keys $instances]] {
     set handle [open $report a]
     puts $handle "== $instance"
@@ -81,5 +86,22 @@ if {$units ne ""} {
     set ends [get_cells $instance/*]
     report_checks -to $ends -path_count 10 -format end >> $report
     report_checks -to $ends >> $report
+
+    # Failing endpoints and their summed slack
+    report_checks -to $ends -slack_max 0 -path_count 1000000 -format end > $failing
+    set count 0
+    set sum 0.0
+    set handle [open $failing]
+    foreach line [split [read $handle] \n] {
+      if {[regexp {^Endpoint .*, slack (-?[0-9.]+)} $line -> slack]} {
+        incr count
+        set sum [expr {$sum + $slack}]
+      }
+    }
+    close $handle
+    set handle [open $summary a]
+    puts $handle [format "%-18s %10d %10d %14.1f" $instance [llength $ends] $count $sum]
+    close $handle
   }
+  file delete $failing
 }
