@@ -284,7 +284,8 @@ module tb_fn_dma;
       logic [NumSpadLanes-1:0] asking[NumSpadBanks];
       foreach (asking[bank]) asking[bank] = '0;
       for (int lane = 0; lane < NumSpadLanes; lane++) begin
-        int bank = lane_valid[lane] ? spad_bank(lane_req[lane].addr) : -1;
+        int bank;
+        bank = lane_valid[lane] ? spad_bank(lane_req[lane].addr) : -1;
         if (bank >= 0) asking[bank][lane] = 1'b1;
       end
 
@@ -301,7 +302,8 @@ module tb_fn_dma;
           winner = asking[bank][LaneDmaWrite0] ? LaneDmaWrite0 : LaneDmaWrite1;
         end else if (last_served[bank] >= 0) begin
           for (int step = 1; step <= lanes && winner < 0; step++) begin
-            int lane = first + (last_served[bank] - first + step) % lanes;
+            int lane;
+            lane = first + (last_served[bank] - first + step) % lanes;
             if (asking[bank][lane]) winner = lane;
           end
         end
