@@ -25,6 +25,7 @@ PREFIX_ARGS := $(wildcard $(COMMON_LIST))
 
 # Open tools
 VERILATOR ?= verilator
+VERILATOR_JOBS ?= 4
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 RUMUR ?= rumur
@@ -35,8 +36,9 @@ SLANG_LINT = $(SLANG) -Wextra -Werror --error-limit 0 -f lint/slang.args
 # Simulator choice
 ifeq ($(SIM),verilator)
 TEST_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
-  --x-initial unique -Mdir {dir}/obj -o sim --top-module {top} -f {flist} {sources}
-TEST_RUN = {dir}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
+  --x-initial unique -j $(VERILATOR_JOBS) -Mdir {dir}/obj -o sim --top-module {top} \
+  -f {flist} {sources}
+TEST_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
 TEST_RANDOM_INIT =
 TEST_OUT = $(BUILD)/test-verilator
 else

@@ -90,9 +90,10 @@ def run(command, log_path, timeout, cwd, mode="w"):
 RANDOM_INIT = "random-init="
 
 
-def fill(template, test, folder, seed="", random_init=""):
+def fill(template, test, folder, seed="", random_init="", build=""):
     """Fill a command template. A word random-init=MODULE starts MODULE from random state.
-    In a plusarg, {dir} names the test's build folder and {seed} the seed of the run."""
+    In a plusarg, {dir} names the test's build folder and {seed} the seed of the run.
+    {build} names the folder of the build that the test shares with others."""
     modules = [word[len(RANDOM_INIT):] for word in test.extra if word.startswith(RANDOM_INIT)]
     words = [word.replace("{dir}", folder).replace("{seed}", str(seed or 1))
              if word.startswith("+") else word
@@ -101,12 +102,13 @@ def fill(template, test, folder, seed="", random_init=""):
     plusargs = [word for word in words if word.startswith("+")]
     start = " ".join(random_init.format(module=module, seed=seed or 1) for module in modules)
     return template.format(flist=os.path.join(folder, "files.f"), top=test.top, seed=seed,
-                           dir=folder, extra=" ".join(words + [start]).strip(),
+                           dir=folder, build=build or folder,
+                           extra=" ".join(words + [start]).strip(),
                            sources=" ".join(sources), plusargs=" ".join(plusargs))
 
 
-def prepare(test, args):
-    """Flatten the file list and build; return None or the reason it failed."""
+def flatten(test, args):
+    """Write the test's flat file list; return None or the reason it failed."""
     folder = os.path.join(args.out, test.name)
     os.makedirs(folder, exist_ok=True)
     missing = [path for path in [test.filelist] + test.extra
@@ -127,6 +129,17 @@ def prepare(test, args):
         return str(error)
     with open(os.path.join(folder, "files.f"), "w") as handle:
         handle.write(flat.text("-v"))
+    return None
+
+
+def build_key(test, args):
+    """Tests with the same file list and the same build command share one build."""
+    return test.filelist, fill(args.build, test, "") if args.build else test.name
+
+
+def build(test, args):
+    """Build in the test's folder; return None or the reason it failed."""
+    folder = os.path.join(args.out, test.name)
     if args.build:
         code, _ = run(fill(args.build, test, folder), os.path.join(folder, "build.log"),
                       args.timeout, args.root)
@@ -137,11 +150,12 @@ def prepare(test, args):
     return None
 
 
-def judge(test, seed, args):
+def judge(test, seed, args, builder):
     folder = os.path.join(args.out, test.name)
     log_path = os.path.join(args.out, f"{test.name}.s{seed}.log")
-    code, seconds = run(fill(args.run, test, folder, seed, args.random_init), log_path,
-                        args.timeout, args.root)
+    command = fill(args.run, test, folder, seed, args.random_init,
+                   os.path.join(args.out, builder.name))
+    code, seconds = run(command, log_path, args.timeout, args.root)
     if code is None:
         return "timeout", f"time-out after {args.timeout} s", seconds, log_path
     with open(log_path, errors="replace") as log:
@@ -194,16 +208,26 @@ def main():
         tests = [t for t in tests if t.name in args.only]
 
     results = []
+    groups = {}
+    for test in tests:
+        reason = flatten(test, args)
+        if reason:
+            results += [(test, seed, "build", reason, 0.0, "") for seed in test.seeds]
+        else:
+            groups.setdefault(build_key(test, args), []).append(test)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        prepared = dict(zip([t.name for t in tests], pool.map(lambda t: prepare(t, args), tests)))
+        builds = {pool.submit(build, group[0], args): group for group in groups.values()}
         runs = []
-        for test in tests:
-            if prepared[test.name]:
-                for seed in test.seeds:
-                    results.append((test, seed, "build", prepared[test.name], 0.0, ""))
-            else:
-                for seed in test.seeds:
-                    runs.append((test, seed, pool.submit(judge, test, seed, args)))
+        for future in concurrent.futures.as_completed(builds):
+            group = builds[future]
+            for test in group:
+                if future.result():
+                    results += [(test, seed, "build", future.result(), 0.0, "")
+                                for seed in test.seeds]
+                else:
+                    runs += [(test, seed, pool.submit(judge, test, seed, args, group[0]))
+                             for seed in test.seeds]
         for test, seed, future in runs:
             results.append((test, seed) + future.result())
 
