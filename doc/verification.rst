@@ -470,6 +470,80 @@ Cover points
 * Out-of-order and interleaved read beats across IDs, refresh stalls and
   write responses out of order.
 
+Mutants
+-------
+
+Thirty deliberate one-line faults check that the unit tests can fail. They
+are kept in ``dv/mutants.tsv`` with the old and new text of each line and the
+test that has to catch the fault. ``scripts/mutants_draw`` picks the lines
+with ``shuf`` from a fixed random source, half of them in control logic, and
+takes each fault from a fixed list of operators. The table was committed
+before any run. A row leaves it only when its mutant does not build or its
+line is gone, and a replacement is drawn with a new seed and the same kind of
+line (``--seed`` and ``--kind``), so ids are never reused.
+
+``scripts/mutants_run`` applies each row to a copy of the tree under the
+build folder and runs the row's test one seed at a time, up to the first
+seed that fails. A failing seed, including the testbench's cycle watchdog,
+kills the mutant, while a build error or a wall-clock time-out does not. A mutant that survives needs a new
+check in its test, an equivalence proof under ``formal/mutants`` (the note
+``equivalent: <file>``, run with eqy between the clean and the mutated tree),
+or, for at most two rows, a waiver with a reason.
+
+.. list-table:: Mutants per unit
+   :header-rows: 1
+
+   * - Unit
+     - Test
+     - Rows
+   * - common
+     - ``tb_fn_fifo``, ``tb_fn_fp32``, ``tb_fn_arb_rr``
+     - 3
+   * - regs
+     - ``tb_fn_regs``
+     - 3
+   * - sched
+     - ``tb_fn_sched``
+     - 4
+   * - dma
+     - ``tb_fn_dma``
+     - 3
+   * - spad
+     - ``tb_fn_dma``
+     - 2
+   * - tensor
+     - ``tb_fn_tensor``
+     - 4
+   * - vec
+     - ``tb_fn_vec``
+     - 3
+   * - spec
+     - ``tb_fn_spec``
+     - 3
+   * - fault
+     - ``tb_fn_fault``
+     - 2
+   * - vqdec, rot
+     - not built yet
+     - 3
+
+Of the 27 rows drawn, 23 are killed by their tests, three are proved
+equivalent (M002, M018 and M026) and one is waived (M021, whose changed value
+is never read). The last three are drawn once the decompressor and the
+rotation unit are built. Four draws did not build and were replaced (M011,
+M016, M023 and M028).
+
+Some kills needed new checks. The scheduler testbench checks its work and
+progress flags, which feed the fault unit's watchdog, against the issues and
+completions it sees. The DMA testbench checks that the two read managers take
+turns after both were idle, and models the round-robin grant of every
+scratchpad bank.
+
+``make mutants UNITS="sched dma"`` runs the rows of the named units, and
+``make mutants-ci`` runs those of the units listed in
+``dv/mutants_units.list``, which CI calls. A unit is listed once all its rows
+are killed, proved or waived.
+
 Open points
 -----------
 
