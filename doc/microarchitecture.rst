@@ -133,6 +133,113 @@ The attention phase peaks at 832 KB and the FFN phase at 912 KB (residual,
 SwiGLU output, rotation work area and the INT8 result). Weight group scales
 travel in the weight stream and never occupy the TB.
 
+Timing and area
+---------------
+
+``make synth`` synthesizes the whole design at the ASAP7 slow corner against
+the 2.6 ns clock, with the RAM macros timed from their Liberty models and each
+unit kept as a module of its own. The table gives one such run. Area includes
+the macros: the 224 scratchpad macros take 616,422 um², the eight program bank
+macros 22,015 um² and the 45 register file macros 12,383 um².
+
+.. list-table:: Synthesis at the slow corner, 2.6 ns (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Worst slack (ps)
+     - Failing endpoints
+   * - ``fn_regs``
+     - 41,936
+     - 7,249
+     - -608
+     - 5,566
+   * - ``fn_sched``
+     - 77,232
+     - 33,730
+     - -112
+     - 63
+   * - ``fn_dma``
+     - 96,160
+     - 18,699
+     - -537
+     - 2,116
+   * - ``fn_spad``
+     - 275,790
+     - 656,108
+     - -73
+     - 47
+   * - ``fn_tensor``
+     - 509,132
+     - 78,139
+     - -358
+     - 162
+   * - ``fn_vec``
+     - 821,584
+     - 127,178
+     - -410
+     - 3,997
+   * - ``fn_spec``
+     - 18,964
+     - 2,768
+     - -235
+     - 492
+   * - ``fn_fault``
+     - 1,122
+     - 170
+     - 414
+     - 0
+   * - ``fn_npu`` (whole design)
+     - 1,842,224
+     - 924,082
+     - -608
+     - 12,443 (total negative slack -2,042,740 ps)
+
+The slacks are those of the netlist as synthesis writes it, with ideal clocks,
+wire loads by fan-out and no sizing or buffering by the layout flow. By its
+own estimate of the layout, which assumes that repair, synthesis meets the
+clock with 9 ps to spare, and it spends any further margin on area. The figures
+above are therefore a bound on what placement and routing have to repair, not a
+verdict, and they move by up to 150 ps between runs after unrelated changes
+elsewhere in the text.
+
+The failing paths fall into these groups:
+
+* The first stage of the FP32 multiplier forms two 24 x 12 partial products.
+  Synthesis builds them as arrays with a ripple-carry end, about 2.6 to 2.9 ns
+  from register to register. This is the worst path of the vector unit and of
+  the tensor drain.
+* The register port decodes an AXI4-Lite request in the cycle it arrives,
+  after the 0.3-period input delay, and the decoded write enables fan out to
+  thousands of shadow register bits. Registering the request in ``fn_regs``
+  would remove these, at one cycle more on every register access.
+* An add followed by a compare in one cycle, in the step planning of
+  ``fn_spec`` from the prompt length, and deep control logic from a queue
+  pointer to the fault record of ``fn_sched``.
+* Selects with a large fan-out that the netlist leaves unbuffered, such as the
+  alignment select of the DMA read data.
+* The scratchpad grant depends on the requests of all lanes in the same
+  cycle, so a DMA pointer reaches the macro enables of a bank through the
+  arbiter (-73 ps). Only a registered request stage in front of the banks
+  breaks this chain, and that changes the lane protocol and its write-to-read
+  ordering.
+
+The vector unit is the largest logic block. Synthesized alone, a lane takes
+42,254 cells (6,232 um²), which for sixteen lanes is about 676,000 cells. A
+lane holds 15 FP32 multipliers (about 1,610 cells each) and 13 adders (about
+1,140 cells each). Exp takes 46% of a lane (7 multiplies and 7 adds) and the
+reciprocal 32% (4 of each), and the rest is the lane's own 4 multipliers and
+2 adders and some 3,600 bits of delay lines. Softmax needs an exp per element
+and SWIGLU an exp and a reciprocal per element, at 16 elements per cycle, so a
+lane can shed operators only if exp and the reciprocal are evaluated with
+other steps than the numerics prescribe. The token unit, on the other hand,
+does work that runs once or twice per command. With a multiplier and a
+reciprocal square root per token it takes 189,364 cells alone, and with one of
+each shared by the eight tokens 67,099. The vector unit as a whole takes
+944,898 cells and 145,180 um² in the first form and 821,584 cells and
+127,178 um² in the second (which also registers the lane settings).
+
 Unit pages
 ----------
 

@@ -12,7 +12,11 @@ into read groups of up to four words, pushes each group through the lanes and
 either writes the results or folds them into per-token reductions. Between two
 passes the unit waits until the lanes and the output queue are empty, and the
 token unit turns the reductions into the per-token factor that the next pass
-multiplies by.
+multiplies by. The token unit has one multiplier and one reciprocal square
+root, which take the eight tokens one per cycle, and it borrows the reciprocal
+of the first eight lanes. Each step that uses them takes eight cycles longer
+than it would with a unit per token, which is small against a pass, and saves
+seven of each.
 
 .. list-table:: Passes of each function
    :header-rows: 1

@@ -61,7 +61,8 @@ It runs `make lint` (Verilator `-Wall` and slang on every build), `make test`
 (every test in `dv/tests.list` in the simulator, with fixed seeds), `make elab`
 (synthesis logic checks for latches, loops and driver faults) and the mutants of
 the units listed in `dv/mutants_units.list`. `make synth` synthesizes the whole
-design at the ASAP7 slow corner, and `make model` runs the Murphi models of the
+design at the ASAP7 slow corner with the RAM macros timed and each unit kept
+apart, so its reports give every unit's cells, area and worst paths, and `make model` runs the Murphi models of the
 squash protocol. `make test-long` runs the tests of `dv/tests_long.list`, which
 take too long for CI, such as decoding 40 tokens. The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
@@ -75,6 +76,7 @@ take too long for CI, such as decoding 40 tokens. The tools behind each step and
 | Draft decompression rate, 1,024 x 1,024 layer | 90% of 128 weights per cycle | not measured yet | |
 | Restart after a rejection | 100 cycles | not measured yet | |
 | Rotation error | 70 dB | not measured yet | |
+| Full-design synthesis, ASAP7 slow corner | 2.6 ns met | worst slack -608 ps and total negative slack -2,042,740 ps (12,443 endpoints) in the netlist before layout repair, where the layout estimate of synthesis leaves 9 ps to spare. 1,842,224 cells and 924,082 um² with the RAM macros | `make synth` |
 
 ## Known issues
 
@@ -85,3 +87,4 @@ Every failing test, missed target and feature not yet built, with its reason.
 | Draft decompressor (`fn_vqdec`) | not built yet |
 | Rotation unit (`fn_rot`) | not built yet |
 | Layout (`make pnr`) | the layout flow is not set up yet |
+| Synthesis timing (`make synth`) | the netlist misses 2.6 ns before layout repair, mostly in the first stage of the FP32 multiplier, the register port decode and unbuffered selects (see "Timing and area" in `doc/microarchitecture.rst`) |
