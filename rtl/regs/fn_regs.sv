@@ -61,8 +61,15 @@ module fn_regs
   localparam int unsigned HistSizeLog2Max = 24;
 
   // Handshake
+  logic accept_write;
+  logic accept_read;
   logic write_go;
   logic read_go;
+  logic access_q;
+  logic access_write_q;
+  reg_addr_t access_addr_q;
+  logic [31:0] access_wdata_q;
+  logic [3:0] access_strobe_q;
   logic b_valid_q;
   resp_e b_resp_q;
   logic r_valid_q;
@@ -71,12 +78,35 @@ module fn_regs
 
   // The synchronized reset gates the readies directly, so no transfer is taken in reset
   // and the first one is taken in the first cycle after it
-  assign busy = b_valid_q || r_valid_q || !rst_ni;
-  assign write_go = s_axil_req_i.aw_valid && s_axil_req_i.w_valid && !busy;
-  assign read_go = s_axil_req_i.ar_valid && !write_go && !busy;
+  assign busy = b_valid_q || r_valid_q || access_q || !rst_ni;
+  assign accept_write = s_axil_req_i.aw_valid && s_axil_req_i.w_valid && !busy;
+  assign accept_read = s_axil_req_i.ar_valid && !accept_write && !busy;
+
+  // Accepted requests are registered before decode, so the port's input delay and the decode
+  // into every register enable fall in different cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+      access_write_q <= 1'b0;
+    end else begin
+      access_q <= accept_write || accept_read;
+      access_write_q <= accept_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_write || accept_read) begin
+      access_addr_q   <= accept_write ? s_axil_req_i.aw.addr : s_axil_req_i.ar.addr;
+      access_wdata_q  <= s_axil_req_i.w.data;
+      access_strobe_q <= s_axil_req_i.w.strb;
+    end
+  end
+
+  assign write_go = access_q && access_write_q;
+  assign read_go  = access_q && !access_write_q;
 
   reg_addr_t addr;
-  assign addr = write_go ? s_axil_req_i.aw.addr : s_axil_req_i.ar.addr;
+  assign addr = access_addr_q;
 
   // Bank decode
   logic [NumCtx-1:0] bank_hit;
@@ -86,10 +116,10 @@ module fn_regs
   assign bank_offset = addr - (bank_hit[1] ? CtxBankBase1 : CtxBankBase0);
 
   logic strobe_ok;
-  assign strobe_ok = s_axil_req_i.w.strb == 4'hF;
+  assign strobe_ok = access_strobe_q == 4'hF;
 
   logic [31:0] wdata;
-  assign wdata = s_axil_req_i.w.data;
+  assign wdata = access_wdata_q;
 
   // Global registers
   run_cfg_reg_t run_cfg_q;
@@ -371,9 +401,9 @@ module fn_regs
 
   always_comb begin
     s_axil_rsp_o = '0;
-    s_axil_rsp_o.aw_ready = write_go;
-    s_axil_rsp_o.w_ready = write_go;
-    s_axil_rsp_o.ar_ready = read_go;
+    s_axil_rsp_o.aw_ready = accept_write;
+    s_axil_rsp_o.w_ready = accept_write;
+    s_axil_rsp_o.ar_ready = accept_read;
     s_axil_rsp_o.b_valid = b_valid_q;
     s_axil_rsp_o.b_resp = b_resp_q;
     s_axil_rsp_o.r_valid = r_valid_q;
