@@ -210,10 +210,12 @@ The failing paths fall into these groups:
   Synthesis builds them as arrays with a ripple-carry end, about 2.6 to 2.9 ns
   from register to register. This is the worst path of the vector unit and of
   the tensor drain.
-* The register port decodes an AXI4-Lite request in the cycle it arrives,
-  after the 0.3-period input delay, and the decoded write enables fan out to
-  thousands of shadow register bits. Registering the request in ``fn_regs``
-  would remove these, at one cycle more on every register access.
+* The register port decoded an AXI4-Lite request in the cycle it arrived,
+  after the 0.3-period input delay, and the decoded write enables fanned out
+  to thousands of shadow register bits. The accepted request is now
+  registered before decode, at one cycle more on every register access, and
+  ``fn_regs`` synthesized alone with the same constraints has 198 ps of slack
+  (``make synth MAIN_BUILD=fn_regs``). The table above predates this change.
 * An add followed by a compare in one cycle, in the step planning of
   ``fn_spec`` from the prompt length, and deep control logic from a queue
   pointer to the fault record of ``fn_sched``.
