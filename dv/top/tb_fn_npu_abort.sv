@@ -691,7 +691,6 @@ module tb_fn_npu_abort;
     lite.req.w.data   <= data;
     lite.req.w.strb   <= 4'hF;
     lite.req.w_valid  <= 1'b1;
-    lite.req.b_ready  <= 1'b1;
     while (!(aw_done && w_done) && waited < 1000) begin
       @(posedge clk);
       waited++;
@@ -705,6 +704,11 @@ module tb_fn_npu_abort;
       end
     end
     taken = cycle;
+
+    // B ready goes up only once the write is taken. The host model drops it in the time step
+    // this task can start in, and Verilator may keep the first of two nonblocking writes to one
+    // bit in one time step.
+    lite.req.b_ready <= 1'b1;
     while (!lite.rsp.b_valid && waited < 1000) begin
       @(posedge clk);
       waited++;
