@@ -1,5 +1,8 @@
 +incdir+rtl/common
+rtl/spec/fn_spec_pkg.sv
 rtl/spec/fn_spec_argmax.sv
 rtl/spec/fn_spec_hist.sv
 rtl/spec/fn_spec_commit.sv
+rtl/spec/fn_spec_plan.sv
+rtl/spec/fn_spec_ctx.sv
 rtl/spec/fn_spec.sv

@@ -20,8 +20,14 @@ has to be rolled back.
 
    * - File
      - Contents
+   * - ``fn_spec_pkg.sv``
+     - types shared by the parts below
    * - ``fn_spec.sv``
-     - run control, both planners, launch port, retirement, commit, faults
+     - run control, draft round, launch port, retirement, commit
+   * - ``fn_spec_plan.sv``
+     - next step of both contexts, without state of its own
+   * - ``fn_spec_ctx.sv``
+     - planned and running step of one context, fault abort and park
    * - ``fn_spec_argmax.sv``
      - streaming argmax of both contexts and the HANDOFF engine
    * - ``fn_spec_commit.sv``

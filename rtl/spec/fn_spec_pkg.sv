@@ -1,0 +1,97 @@
+// Types shared by the parts of the speculation controller
+
+package fn_spec_pkg;
+
+  import fn_pkg::*;
+
+  localparam int unsigned Target = 0;
+  localparam int unsigned Draft = 1;
+  localparam int unsigned DepthW = 3;
+
+  typedef enum logic [1:0] {
+    StepPrompt,
+    StepDecode,
+    StepCatchUp,
+    StepDraft
+  } step_kind_e;
+
+  typedef enum logic [1:0] {
+    PlanIdle,
+    PlanRead,
+    PlanLaunch
+  } plan_e;
+
+  typedef enum logic [1:0] {
+    CommitIdle,
+    CommitVerify,
+    CommitWrite,
+    CommitWait
+  } commit_e;
+
+  typedef enum logic [1:0] {
+    ClientCommit,
+    ClientTarget,
+    ClientDraft
+  } client_e;
+
+  // What the controller keeps about a planned or running step besides its launch parameters
+  typedef struct packed {
+    step_kind_e kind;
+    logic last_prompt;
+    logic [DepthW-1:0] depth;
+    pos_t finish;
+  } step_info_t;
+
+  typedef struct packed {
+    logic [3:0] accepted;
+    logic [DepthW-1:0] depth;
+    logic [3:0] count;
+    token_t [TokenLanes-1:0] tokens;
+    pos_t entry;
+    pos_t committed;
+    logic [31:0] generated;
+    token_t last;
+    logic stop;
+  } commit_rec_t;
+
+  // Committed state of the run, as the planners see it
+  typedef struct packed {
+    logic   active;
+    logic   stopping;
+    logic   prompt_done;
+    pos_t   committed;
+    token_t last_token;
+  } run_state_t;
+
+  // Draft round
+  typedef struct packed {
+    pos_t length;
+    logic [DepthW-1:0] count;
+    logic round_active;
+    logic [DepthW-1:0] round_depth;
+    token_t [MaxDraftDepth-1:0] tokens;
+    logic stale;
+  } draft_state_t;
+
+  // Plan and run state of one context
+  typedef struct packed {
+    plan_e plan;
+    logic  busy;
+    logic  aborted;
+    logic  parked;
+  } ctx_step_state_t;
+
+  // Next step of one context, offered by the planner
+  typedef struct packed {
+    logic read;
+    logic launch;
+    logic relaunch_allowed;
+    step_info_t info;
+    step_t step;
+  } plan_req_t;
+
+  function automatic client_e read_client(int unsigned ctx);
+    return ctx == Target ? ClientTarget : ClientDraft;
+  endfunction
+
+endpackage

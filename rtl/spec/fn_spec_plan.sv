@@ -1,0 +1,140 @@
+// Step planner of both contexts. From the committed state of the run, the draft round and the
+// state of each context it forms the step that each context would run next, and says whether
+// that step may be planned now, as a history read or directly as a launch. It holds no state,
+// so a relaunch after a fault is simply the next plan.
+
+`include "fn_assert.svh"
+
+module fn_spec_plan
+  import fn_pkg::*;
+  import fn_regs_pkg::*;
+  import fn_spec_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input spec_mode_e                   mode_i,
+    input logic            [      31:0] prompt_len_i,
+    input logic            [NumCtx-1:0] bank_valid_i,
+    input run_state_t                   run_i,
+    input draft_state_t                 draft_i,
+    input logic                         commit_idle_i,
+    input ctx_step_state_t [NumCtx-1:0] status_i,
+
+    output plan_req_t [NumCtx-1:0] plan_o,
+    output pos_t                   draft_limit_o
+);
+
+  logic sequential, draft_usable, draft_idle, drafts_ready;
+  logic [32:0] prompt_gap, draft_gap;
+  pos_t draft_limit;
+  logic draft_behind;
+  logic [3:0] prompt_count, catch_up_count;
+  logic prompt_last, catch_up_last;
+  logic target_free, draft_free;
+  logic verify;
+  step_t target_step, draft_step;
+  step_info_t target_info, draft_info;
+
+  // Planning inputs
+  assign sequential = mode_i == ModeSequential;
+  assign draft_usable = bank_valid_i[Draft] && !status_i[Draft].parked && !status_i[Draft].aborted;
+  assign draft_idle = status_i[Draft].plan == PlanIdle && !status_i[Draft].busy;
+  assign drafts_ready = draft_i.round_active && draft_i.count == draft_i.round_depth && draft_idle;
+
+  assign prompt_gap = {1'b0, prompt_len_i} - {1'b0, run_i.committed};
+  assign prompt_last = prompt_gap <= 33'(TokenLanes);
+  assign prompt_count = prompt_last ? prompt_gap[3:0] : 4'(TokenLanes);
+
+  assign draft_limit = run_i.prompt_done ? run_i.committed : prompt_len_i;
+  assign draft_gap = {1'b0, draft_limit} - {1'b0, draft_i.length};
+  assign draft_behind = !draft_gap[32] && draft_gap[31:0] != '0;
+  assign catch_up_last = draft_gap <= 33'(TokenLanes);
+  assign catch_up_count = catch_up_last ? draft_gap[3:0] : 4'(TokenLanes);
+
+  assign target_free = run_i.active && !run_i.stopping && status_i[Target].plan == PlanIdle
+      && !status_i[Target].busy && !status_i[Target].aborted && !status_i[Target].parked
+      && commit_idle_i;
+  assign draft_free = run_i.active && !run_i.stopping && status_i[Draft].plan == PlanIdle
+      && !status_i[Draft].busy && !status_i[Draft].aborted && !status_i[Draft].parked && sequential
+      && bank_valid_i[Draft] && commit_idle_i;
+
+  // A sequential target waits for the draft's k tokens unless the draft cannot run
+  assign verify = sequential && draft_usable;
+
+  // Step parameters
+  always_comb begin
+    target_step = '0;
+    target_info = '0;
+    if (!run_i.prompt_done) begin
+      target_step.tokens = prompt_count;
+      target_step.position = run_i.committed;
+      target_info.kind = StepPrompt;
+      target_info.last_prompt = prompt_last;
+      target_info.finish = prompt_last ? prompt_len_i : run_i.committed + pos_t'(TokenLanes);
+    end else begin
+      target_step.position = run_i.committed;
+      target_step.token_ids[0] = run_i.last_token;
+      target_info.kind = StepDecode;
+      if (verify) begin
+        target_step.tokens = 4'(draft_i.round_depth) + 4'd1;
+        target_info.depth  = draft_i.round_depth;
+        for (int lane = 1; lane < TokenLanes; lane++) begin
+          if (lane <= int'(draft_i.round_depth)) begin
+            target_step.token_ids[lane] = draft_i.tokens[lane-1];
+          end
+        end
+      end else begin
+        target_step.tokens = 4'd1;
+      end
+    end
+
+    draft_step = '0;
+    draft_info = '0;
+    if (draft_behind) begin
+      draft_step.tokens = catch_up_count;
+      draft_step.position = draft_i.length;
+      draft_info.kind = StepCatchUp;
+      draft_info.finish = catch_up_last ? draft_limit : draft_i.length + pos_t'(TokenLanes);
+    end else begin
+      draft_step.tokens = 4'd1;
+      draft_step.position = run_i.committed + pos_t'(draft_i.count);
+      draft_step.token_ids[0] = draft_i.count == '0 || !draft_i.round_active ? run_i.last_token
+          : draft_i.tokens[draft_i.count-DepthW'(1)];
+      draft_info.kind = StepDraft;
+      draft_info.finish = run_i.committed + pos_t'(draft_i.count) + pos_t'(1);
+    end
+  end
+
+  // Target plans
+  assign plan_o[Target].read = target_free && !run_i.prompt_done;
+  assign plan_o[Target].launch = target_free && run_i.prompt_done && (!verify || drafts_ready);
+  assign plan_o[Target].relaunch_allowed = run_i.active && !run_i.stopping && commit_idle_i;
+  assign plan_o[Target].info = target_info;
+  assign plan_o[Target].step = target_step;
+
+  // A new draft round waits for the target to go idle, so it drafts from a settled commit
+  assign plan_o[Draft].read = draft_free && draft_behind;
+  assign plan_o[Draft].launch = draft_free && !draft_behind && run_i.prompt_done
+      && !status_i[Target].busy && (!draft_i.round_active || draft_i.count < draft_i.round_depth);
+  assign plan_o[Draft].relaunch_allowed = run_i.active && !run_i.stopping && sequential
+      && bank_valid_i[Draft] && !draft_i.stale && commit_idle_i;
+  assign plan_o[Draft].info = draft_info;
+  assign plan_o[Draft].step = draft_step;
+
+  assign draft_limit_o = draft_limit;
+
+  // Checks
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_check
+    `FN_ASSERT(read_or_launch_a, !(plan_o[ctx].read && plan_o[ctx].launch))
+    `FN_ASSERT(plan_only_idle_a,
+               plan_o[ctx].read || plan_o[ctx].launch |->
+                   status_i[ctx].plan == PlanIdle && !status_i[ctx].busy)
+    `FN_ASSERT(plan_tokens_a,
+               plan_o[ctx].read || plan_o[ctx].launch |->
+                   plan_o[ctx].step.tokens >= 4'd1 && plan_o[ctx].step.tokens <= 4'(TokenLanes))
+  end
+  `FN_ASSERT(draft_only_sequential_a,
+             plan_o[Draft].read || plan_o[Draft].launch |-> mode_i == ModeSequential)
+
+endmodule
