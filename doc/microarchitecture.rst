@@ -206,10 +206,12 @@ elsewhere in the text.
 
 The failing paths fall into these groups:
 
-* The first stage of the FP32 multiplier forms two 24 x 12 partial products.
-  Synthesis builds them as arrays with a ripple-carry end, about 2.6 to 2.9 ns
-  from register to register. This is the worst path of the vector unit and of
-  the tensor drain.
+* In this run the first stage of the FP32 multiplier formed two 24 x 12
+  partial products, which synthesis built as arrays with a ripple-carry end,
+  about 2.6 to 2.9 ns from register to register. This was the worst path of
+  the vector unit and of the tensor drain. The stage now forms four 12 x 12
+  products and reduces them to a sum and a carry word, and the second stage
+  adds the two, so the latency stays at three cycles.
 * The register port decoded an AXI4-Lite request in the cycle it arrived,
   after the 0.3-period input delay, and the decoded write enables fanned out
   to thousands of shadow register bits. The accepted request is now

@@ -1,7 +1,8 @@
 // Pipelined FP32 multiplier with round to nearest even.
-// Stage one forms two 24 x 12 partial products of the significands, stage two adds them, and
-// stage three normalizes, rounds and packs. Subnormal inputs count as zero, products below
-// 2^-126 flush to a signed zero, and every NaN result is the canonical NaN.
+// Stage one forms four 12 x 12 partial products of the significands and reduces them to a sum
+// and a carry word, stage two adds the two words, and stage three normalizes, rounds and packs.
+// Subnormal inputs count as zero, products below 2^-126 flush to a signed zero, and every NaN
+// result is the canonical NaN.
 
 `include "fn_assert.svh"
 
@@ -19,11 +20,14 @@ module fn_fp32_mul
 
   localparam int unsigned LATENCY = FP32_MUL_LATENCY;
   localparam int unsigned HALF_WIDTH = FP32_SIGNIFICAND_WIDTH / 2;
-  localparam int unsigned PARTIAL_WIDTH = FP32_SIGNIFICAND_WIDTH + HALF_WIDTH;
+  localparam int unsigned PARTIAL_WIDTH = 2 * HALF_WIDTH;
   localparam int unsigned PRODUCT_WIDTH = 2 * FP32_SIGNIFICAND_WIDTH;
   localparam int unsigned EXPONENT_WORK_WIDTH = FP32_EXPONENT_WIDTH + 2;
 
   typedef logic signed [EXPONENT_WORK_WIDTH-1:0] exponent_work_t;
+  typedef logic [HALF_WIDTH-1:0] half_t;
+  typedef logic [PARTIAL_WIDTH-1:0] partial_t;
+  typedef logic [PRODUCT_WIDTH-1:0] product_bits_t;
 
   typedef struct packed {
     logic nan;
@@ -32,53 +36,66 @@ module fn_fp32_mul
   } special_t;
 
   typedef struct packed {
-    special_t                 special;
-    logic                     sign;
-    exponent_work_t           exponent;
-    logic [PARTIAL_WIDTH-1:0] partial_low;
-    logic [PARTIAL_WIDTH-1:0] partial_high;
-  } partial_t;
+    special_t       special;
+    logic           sign;
+    exponent_work_t exponent;
+    product_bits_t  sum;
+    product_bits_t  carry;
+  } carry_save_t;
 
   typedef struct packed {
-    special_t                 special;
-    logic                     sign;
-    exponent_work_t           exponent;
-    logic [PRODUCT_WIDTH-1:0] significand_product;
+    special_t       special;
+    logic           sign;
+    exponent_work_t exponent;
+    product_bits_t  significand_product;
   } product_t;
 
-  partial_t partial_d, partial_q;
+  carry_save_t carry_save_d, carry_save_q;
   product_t product_d, product_q;
   fp32_t result_d, result_q;
   logic [LATENCY-1:0] valid_q;
 
-  // Stage 1: classify and form partial products
-  fp32_significand_t a_significand, b_significand;
+  // Stage 1: classify, multiply the halves and compress
+  half_t a_high, a_low, b_high, b_low;
+  partial_t low_low, low_high, high_low, high_high;
+  product_bits_t outer, middle_first, middle_second;
 
   always_comb begin
-    a_significand = fp32_significand(a_i);
-    b_significand = fp32_significand(b_i);
-
-    partial_d.special.nan = fp32_is_nan(a_i) || fp32_is_nan(b_i) ||
+    carry_save_d.special.nan = fp32_is_nan(a_i) || fp32_is_nan(b_i) ||
         (fp32_is_inf(a_i) && fp32_is_zero(b_i)) || (fp32_is_zero(a_i) && fp32_is_inf(b_i));
-    partial_d.special.infinity = fp32_is_inf(a_i) || fp32_is_inf(b_i);
-    partial_d.special.zero = fp32_is_zero(a_i) || fp32_is_zero(b_i);
-    partial_d.sign = a_i.sign ^ b_i.sign;
+    carry_save_d.special.infinity = fp32_is_inf(a_i) || fp32_is_inf(b_i);
+    carry_save_d.special.zero = fp32_is_zero(a_i) || fp32_is_zero(b_i);
+    carry_save_d.sign = a_i.sign ^ b_i.sign;
 
     // Exponent of the product when its significand lies in [1, 2)
-    partial_d.exponent = exponent_work_t'(a_i.exponent) + exponent_work_t'(b_i.exponent) -
+    carry_save_d.exponent = exponent_work_t'(a_i.exponent) + exponent_work_t'(b_i.exponent) -
         exponent_work_t'(FP32_BIAS);
 
-    partial_d.partial_low = a_significand * b_significand[HALF_WIDTH-1:0];
-    partial_d.partial_high = a_significand * b_significand[FP32_SIGNIFICAND_WIDTH-1:HALF_WIDTH];
+    // The hidden bit is set even for a zero operand. Stage three ignores the product whenever an
+    // operand is zero, infinite or NaN, and this keeps the exponent test off the multiplier inputs.
+    {a_high, a_low} = {1'b1, a_i.mantissa};
+    {b_high, b_low} = {1'b1, b_i.mantissa};
+
+    low_low = a_low * b_low;
+    low_high = a_low * b_high;
+    high_low = a_high * b_low;
+    high_high = a_high * b_high;
+
+    // Carry-save sum of the partial products
+    outer = {high_high, low_low};
+    middle_first = product_bits_t'(low_high) << HALF_WIDTH;
+    middle_second = product_bits_t'(high_low) << HALF_WIDTH;
+    carry_save_d.sum = outer ^ middle_first ^ middle_second;
+    carry_save_d.carry = ((outer & middle_first) | (outer & middle_second) |
+        (middle_first & middle_second)) << 1;
   end
 
-  // Stage 2: sum the partial products
+  // Stage 2: add the sum and carry words
   always_comb begin
-    product_d.special = partial_q.special;
-    product_d.sign = partial_q.sign;
-    product_d.exponent = partial_q.exponent;
-    product_d.significand_product = (PRODUCT_WIDTH'(partial_q.partial_high) << HALF_WIDTH) +
-        PRODUCT_WIDTH'(partial_q.partial_low);
+    product_d.special = carry_save_q.special;
+    product_d.sign = carry_save_q.sign;
+    product_d.exponent = carry_save_q.exponent;
+    product_d.significand_product = carry_save_q.sum + carry_save_q.carry;
   end
 
   // Stage 3: normalize, round and pack
@@ -121,9 +138,9 @@ module fn_fp32_mul
 
   // Pipeline registers
   always_ff @(posedge clk_i) begin
-    partial_q <= partial_d;
+    carry_save_q <= carry_save_d;
     product_q <= product_d;
-    result_q  <= result_d;
+    result_q <= result_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
