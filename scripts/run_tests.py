@@ -217,7 +217,9 @@ def main():
             groups.setdefault(build_key(test, args), []).append(test)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = {pool.submit(build, group[0], args): group for group in groups.values()}
+        # Builds with the most runs behind them start first
+        order = sorted(groups.values(), key=lambda group: -sum(len(t.seeds) for t in group))
+        builds = {pool.submit(build, group[0], args): group for group in order}
         runs = []
         for future in concurrent.futures.as_completed(builds):
             group = builds[future]
