@@ -10,4 +10,7 @@ rtl/vec/fn_vec_token.sv
 rtl/vec/fn_vec_reader.sv
 rtl/vec/fn_vec_writer.sv
 rtl/vec/fn_vec_transpose.sv
+rtl/vec/fn_vec_ctrl.sv
+rtl/vec/fn_vec_feed.sv
+rtl/vec/fn_vec_output.sv
 rtl/vec/fn_vec.sv

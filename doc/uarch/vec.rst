@@ -163,7 +163,13 @@ square root it evaluates against double precision with the 2^-22 bound.
    * - File
      - Contents
    * - ``fn_vec.sv``
-     - commands, passes, read groups, operands, packing, output queue feed
+     - lanes, lane occupancy and reductions, connecting the parts below
+   * - ``fn_vec_ctrl.sv``
+     - command intake, setup, pass order, abort and completion
+   * - ``fn_vec_feed.sv``
+     - read groups, output queue reservation, operand stage and the SWIGLU delay RAM
+   * - ``fn_vec_output.sv``
+     - packing of lane results, direct entries and the output queue feed
    * - ``fn_vec_lane.sv``
      - one FP32 lane
    * - ``fn_vec_exp.sv``, ``fn_vec_rcp.sv``, ``fn_vec_rsqrt.sv``
@@ -177,4 +183,4 @@ square root it evaluates against double precision with the 2^-22 bound.
    * - ``fn_vec_delay.sv``
      - side data delay lines
    * - ``fn_vec_pkg.sv``, ``fn_vec_table_pkg.sv``
-     - constants, types and the generated tables
+     - constants, the types passed between the parts, and the generated tables

@@ -10,5 +10,8 @@ rtl/vec/fn_vec_token.sv
 rtl/vec/fn_vec_reader.sv
 rtl/vec/fn_vec_writer.sv
 rtl/vec/fn_vec_transpose.sv
+rtl/vec/fn_vec_ctrl.sv
+rtl/vec/fn_vec_feed.sv
+rtl/vec/fn_vec_output.sv
 rtl/vec/fn_vec.sv
 dv/vec/tb_fn_vec.sv

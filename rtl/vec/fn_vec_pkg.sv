@@ -138,4 +138,50 @@ package fn_vec_pkg;
     logic gamma;
   } desc_t;
 
+  // Output queue
+  localparam int unsigned QueueDepth = 128;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+
+  // Token positions, wide enough for the window span below the first kept row
+  localparam int unsigned PosCalcW = fn_pkg::PosW + 2;
+  typedef logic signed [PosCalcW-1:0] pos_calc_t;
+
+  // Command settings, fixed from setup to completion
+  typedef struct packed {
+    fn_pkg::vector_ops_t ops;
+    logic [RowW-1:0] count;
+    logic [RowW-1:0] channel_words;
+    logic [RowW-1:0] token_words;
+    fn_pkg::tb_addr_t [Tokens-1:0] row_offset;
+    pos_calc_t window_start;
+    pos_calc_t [Tokens-1:0] keep_low;
+    pos_calc_t [Tokens-1:0] keep_high;
+  } command_t;
+
+  // Settings of the running pass
+  typedef struct packed {
+    pass_e pass;
+    out_e out;
+    lane_cfg_t [1:0] lane;
+  } pass_cfg_t;
+
+  // Read group leaving the reader
+  typedef struct packed {
+    logic [ReadLanes-1:0] lanes;
+    desc_t desc;
+    fn_pkg::word_t [ReadLanes-1:0] data;
+  } read_group_t;
+
+  // Operands of one lane
+  typedef struct packed {
+    fp32_t a1;
+    fp32_t b1;
+    fp32_t a2;
+    fp32_t b2;
+    fp32_t side;
+    fp32_t late_g;
+    fp32_t late_u;
+    logic  mask;
+  } operand_t;
+
 endpackage
