@@ -57,9 +57,10 @@ module tb_fn_npu;
   localparam int unsigned DefaultWatchdog = 2_000_000;
 
   logic clk = 1'b0;
-  // Reset is driven from time zero, so the asynchronous reset sees its edge before the first clock
-  logic rst_n;
-  initial rst_n = 1'b0;
+  // Reset starts high and falls before the first clock edge, so the asynchronous resets see an
+  // edge also when the simulator starts every variable at 0 or 1
+  logic rst_n = 1'b1;
+  initial #0.1 rst_n = 1'b0;
   longint unsigned cycle = 0;
   longint unsigned watchdog_limit = DefaultWatchdog;
   int errors = 0;

@@ -78,8 +78,10 @@ module tb_fn_npu_abort;
   localparam int unsigned RestartBudget = 100;
 
   logic clk = 1'b0;
-  logic rst_n;
-  initial rst_n = 1'b0;
+  // Reset starts high and falls before the first clock edge, so the asynchronous resets see an
+  // edge also when the simulator starts every variable at 0 or 1
+  logic rst_n = 1'b1;
+  initial #0.1 rst_n = 1'b0;
   longint unsigned cycle = 0;
   longint unsigned watchdog_limit = DefaultWatchdog;
   int errors = 0;
