@@ -527,9 +527,8 @@ or, for at most two rows, a waiver with a reason.
      - not built yet
      - 3
 
-Of the 27 rows drawn, 23 are killed by their tests, three are proved
-equivalent (M002, M018 and M026) and one is waived (M021, whose changed value
-is never read). The last three are drawn once the decompressor and the
+Of the 27 rows drawn, 23 are killed by their tests and four are proved
+equivalent (M002, M018, M021 and M026), so none is waived. The last three are drawn once the decompressor and the
 rotation unit are built. Four draws did not build and were replaced (M011,
 M016, M023 and M028).
 
