@@ -528,9 +528,9 @@ or, for at most two rows, a waiver with a reason.
      - 3
 
 Of the 27 rows drawn, 23 are killed by their tests and four are proved
-equivalent (M002, M018, M021 and M026), so none is waived. The last three are drawn once the decompressor and the
-rotation unit are built. Four draws did not build and were replaced (M011,
-M016, M023 and M028).
+equivalent (M002, M018, M021 and M026), so none is waived. The last three are
+drawn once the decompressor and the rotation unit are built. Four draws did
+not build and were replaced (M011, M016, M023 and M028).
 
 Some kills needed new checks. The scheduler testbench checks its work and
 progress flags, which feed the fault unit's watchdog, against the issues and
