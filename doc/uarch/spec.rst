@@ -25,7 +25,7 @@ has to be rolled back.
    * - ``fn_spec.sv``
      - run control, draft round, launch port, retirement, commit
    * - ``fn_spec_plan.sv``
-     - next step of both contexts, without state of its own
+     - next step of both contexts, with its registered gaps
    * - ``fn_spec_ctx.sv``
      - planned and running step of one context, fault abort and park
    * - ``fn_spec_argmax.sv``
@@ -194,12 +194,31 @@ Timing
 ------
 
 The argmax update is the tightest loop, with one compare per stage as above.
-Planning uses one 33-bit subtraction per context (the gap to the prompt end
-or to the draft's limit) followed by a small compare against eight, and the
-step end is chosen between the limit and the start plus eight rather than
-added after the subtraction. The commit path spends three stages on the
-match, the cut and the new lengths. The history address is one 40-bit add in
-a stage of its own.
+Planning needs a 33-bit subtraction (the gap to the prompt end or to the
+draft's limit) followed by a compare against eight, which together with the
+plan select takes more than a cycle. The planner therefore registers the gaps
+to the prompt end, to Lt and to PROMPT_LEN, the step ends at the start plus
+eight and the position of the next draft step, together with the lengths they
+were formed from (PROMPT_LEN, Lt, V and the draft count). A plan that needs
+them waits while any of those lengths differs from its registered copy, so a
+context plans one cycle later after every commit, prompt step, draft
+retirement and START. A decode step of the target needs none of them and is
+planned at once.
+
+PROMPT_LEN, HIST_BASE and HIST_SIZE_LOG2 are registered at the input, which is
+safe because the register port lets them change only while no run is active,
+and START itself reads the port. MAX_TOKENS is registered as well, so a write
+of it reaches the commit path one cycle later. The commit path spends three
+stages on the match, the cut and the new lengths. The history address is one
+40-bit add in a stage of its own, and the split at the ring end is worked out
+in the same stage from the registered offset. The address of a failed commit
+write is summed from a ring offset registered the cycle before.
+
+The clamps of V at a commit and at a draft abort compare the committed length
+and the limit with both the old V and the finish of a retiring draft step.
+These compares are kept as separate nets (the ``keep`` attribute), because
+synthesis would otherwise share one compare behind the select by END and the
+fault abort, which arrive late.
 
 Not built
 ---------

@@ -130,6 +130,21 @@ module fn_spec
       .result_tokens_o(result_tokens)
   );
 
+  // The ring's base and size and the prompt length may change only while no run is active, so
+  // registered copies serve the run from the cycle after START. START itself reads the port.
+  // MAX_TOKENS is registered too, so a write of it reaches the commit path one cycle later.
+  ext_addr_t hist_base_q;
+  logic [4:0] hist_size_log2_q;
+  pos_t prompt_len_q;
+  logic [31:0] max_tokens_q;
+
+  always_ff @(posedge clk_i) begin
+    hist_base_q <= run_cfg_i.hist_base;
+    hist_size_log2_q <= run_cfg_i.hist_size_log2;
+    prompt_len_q <= run_cfg_i.prompt_len;
+    max_tokens_q <= run_cfg_i.max_tokens;
+  end
+
   // History client
   logic hist_op_valid, hist_op_ready, hist_op_write;
   logic [31:0] hist_op_index;
@@ -143,8 +158,8 @@ module fn_spec
   fn_spec_hist u_hist (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .base_i          (run_cfg_i.hist_base),
-      .size_log2_i     (run_cfg_i.hist_size_log2),
+      .base_i          (hist_base_q),
+      .size_log2_i     (hist_size_log2_q),
       .op_valid_i      (hist_op_valid),
       .op_ready_o      (hist_op_ready),
       .op_write_i      (hist_op_write),
@@ -189,7 +204,7 @@ module fn_spec
       .depth_i     (run_info[Target].depth),
       .step_ids_i  (run_step[Target].token_ids),
       .results_i   (results[Target]),
-      .max_tokens_i(run_cfg_i.max_tokens),
+      .max_tokens_i(max_tokens_q),
       .generated_i (generated_q),
       .eos_enable_i(run_cfg_i.eos_enable),
       .eos_id_i    (run_cfg_i.eos_id),
@@ -230,7 +245,7 @@ module fn_spec
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .mode_i       (run_cfg_i.mode),
-      .prompt_len_i (run_cfg_i.prompt_len),
+      .prompt_len_i (prompt_len_q),
       .bank_valid_i (bank_valid_i),
       .run_i        (run_state),
       .draft_i      (draft_state),
@@ -325,6 +340,29 @@ module fn_spec
     end
   end
 
+  // Clamps of the draft's valid length. Each compare is formed from registers for every length
+  // the clamp could see, so END and the fault abort only select among the results. The results
+  // are kept as nets, because synthesis would otherwise share one compare behind the END select.
+  logic draft_retire, clamp_commit, clamp_abort;
+  (* keep *) logic commit_below_finish, commit_below_length;
+  (* keep *) logic limit_below_commit, limit_below_finish, limit_below_length;
+
+  assign commit_below_finish = record_q.committed < run_info[Draft].finish;
+  assign commit_below_length = record_q.committed < draft_length_q;
+  assign limit_below_commit  = draft_limit < record_q.committed;
+  assign limit_below_finish  = draft_limit < run_info[Draft].finish;
+  assign limit_below_length  = draft_limit < draft_length_q;
+
+  always_comb begin
+    draft_retire = retire[Draft] && !draft_stale_q;
+    clamp_commit = (draft_retire && commit_below_finish) || (!draft_retire && commit_below_length);
+    if (commit_q == CommitWait && hist_done && !hist_error && clamp_commit) begin
+      clamp_abort = limit_below_commit;
+    end else begin
+      clamp_abort = (draft_retire && limit_below_finish) || (!draft_retire && limit_below_length);
+    end
+  end
+
   // Next state
   always_comb begin
     run_active_d = run_active_q;
@@ -378,7 +416,7 @@ module fn_spec
     end
 
     // Draft retirement
-    if (retire[Draft] && !draft_stale_q) begin
+    if (draft_retire) begin
       draft_length_d = run_info[Draft].finish;
       if (run_info[Draft].kind == StepDraft) begin
         draft_tokens_d[draft_count_q] = results[Draft][0];
@@ -421,7 +459,7 @@ module fn_spec
         end
 
         // Draft tokens past the new commit are no longer trusted
-        if (record_q.committed < draft_length_d) begin
+        if (clamp_commit) begin
           draft_length_d = record_q.committed;
         end
         draft_count_d  = '0;
@@ -436,7 +474,7 @@ module fn_spec
     if (fault_abort_i[Draft]) begin
       draft_count_d  = '0;
       round_active_d = 1'b0;
-      if (draft_limit < draft_length_d) begin
+      if (clamp_abort) begin
         draft_length_d = draft_limit;
       end
     end
@@ -530,14 +568,21 @@ module fn_spec
   // A failed token-history write is a fault of the target, reported once
   logic hist_fault_q;
   ext_addr_t hist_fault_addr_q;
+  logic [31:0] fault_offset_q;
+
+  // The record is written at least two cycles before its write can fail, so the ring offset of
+  // its entry is registered a cycle ahead of the address sum.
+  always_ff @(posedge clk_i) begin
+    fault_offset_q <= record_q.entry & ~(32'hFFFF_FFFF << hist_size_log2_q);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_fault_q <= 1'b0;
       hist_fault_addr_q <= '0;
     end else begin
       hist_fault_q <= commit_q == CommitWait && hist_done && hist_error;
-      hist_fault_addr_q <= run_cfg_i.hist_base
-          + ExtAddrW'({record_q.entry & ~(32'hFFFF_FFFF << run_cfg_i.hist_size_log2), 2'b00});
+      hist_fault_addr_q <= hist_base_q + ExtAddrW'({fault_offset_q, 2'b00});
     end
   end
   assign hist_fault_valid_o = hist_fault_q;

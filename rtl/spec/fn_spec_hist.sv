@@ -46,8 +46,9 @@ module fn_spec_hist
   logic second_d, second_q;
   logic write_q;
   logic [31:0] offset_q;
-  logic [3:0] first_count_q;
-  logic [3:0] second_count_q;
+  logic [3:0] count_q;
+  logic [3:0] first_count_d, first_count_q;
+  logic [3:0] second_count_d, second_count_q;
   entries_t data_q;
   entries_t merged_d, merged_q;
   logic error_d, error_q;
@@ -56,15 +57,17 @@ module fn_spec_hist
   logic done_valid_d, done_valid_q;
   logic active_q;
 
-  // Ring geometry
-  logic [31:0] ring_entries, ring_mask, offset, room;
+  // Ring geometry. The split at the ring end is worked out in the address cycle, from the
+  // registered offset, to keep the subtraction off the requesters' select.
+  logic [31:0] ring_entries, ring_mask, room;
   logic wraps;
 
   assign ring_entries = 32'd1 << size_log2_i;
   assign ring_mask = ring_entries - 32'd1;
-  assign offset = op_index_i & ring_mask;
-  assign room = ring_entries - offset;
-  assign wraps = room < 32'(op_count_i);
+  assign room = ring_entries - offset_q;
+  assign wraps = room < 32'(count_q);
+  assign first_count_d = wraps ? room[3:0] : count_q;
+  assign second_count_d = wraps ? count_q - room[3:0] : '0;
 
   assign op_ready_o = active_q && state_q == StateIdle;
 
@@ -78,11 +81,14 @@ module fn_spec_hist
 
   always_ff @(posedge clk_i) begin
     if (op_valid_i && op_ready_o) begin
-      write_q <= op_write_i;
-      offset_q <= offset;
-      first_count_q <= wraps ? room[3:0] : op_count_i;
-      second_count_q <= wraps ? op_count_i - room[3:0] : '0;
-      data_q <= op_data_i;
+      write_q  <= op_write_i;
+      offset_q <= op_index_i & ring_mask;
+      count_q  <= op_count_i;
+      data_q   <= op_data_i;
+    end
+    if (state_q == StateAddress) begin
+      first_count_q  <= first_count_d;
+      second_count_q <= second_count_d;
     end
   end
 
@@ -109,7 +115,7 @@ module fn_spec_hist
         request_valid_d = 1'b1;
         request_d.write = write_q;
         request_d.addr = base_i + ext_addr_t'({offset_q, EntryBytesLog2'(0)});
-        request_d.count = first_count_q;
+        request_d.count = first_count_d;
         request_d.data = data_q;
         state_d = StateRequest;
       end

@@ -1,7 +1,8 @@
 // Step planner of both contexts. From the committed state of the run, the draft round and the
 // state of each context it forms the step that each context would run next, and says whether
-// that step may be planned now, as a history read or directly as a launch. It holds no state,
-// so a relaunch after a fault is simply the next plan.
+// that step may be planned now, as a history read or directly as a launch. The gaps to the
+// prompt end and to the draft's limit are registered together with the lengths they were formed
+// from, and a plan that needs them waits until those lengths are the current ones.
 
 `include "fn_assert.svh"
 
@@ -25,12 +26,33 @@ module fn_spec_plan
     output pos_t                   draft_limit_o
 );
 
+  // Distance from a start to a limit, in steps of up to eight tokens
+  typedef struct packed {
+    logic ahead;
+    logic last;
+    logic [3:0] count;
+  } gap_t;
+
+  function automatic gap_t gap_of(pos_t limit, pos_t start);
+    logic [32:0] difference;
+    gap_t gap;
+    difference = {1'b0, limit} - {1'b0, start};
+    gap.ahead  = !difference[32] && difference[31:0] != '0;
+    gap.last   = difference <= 33'(TokenLanes);
+    gap.count  = gap.last ? difference[3:0] : 4'(TokenLanes);
+    return gap;
+  endfunction
+
   logic sequential, draft_usable, draft_idle, drafts_ready;
-  logic [32:0] prompt_gap, draft_gap;
   pos_t draft_limit;
-  logic draft_behind;
-  logic [3:0] prompt_count, catch_up_count;
-  logic prompt_last, catch_up_last;
+  gap_t prompt_gap_d, prompt_gap_q;
+  gap_t to_committed_d, to_committed_q;
+  gap_t to_prompt_end_d, to_prompt_end_q;
+  gap_t draft_gap;
+  pos_t prompt_full_end_q, catch_up_full_end_q, draft_position_q, draft_finish_q;
+  pos_t seen_prompt_len_q, seen_committed_q, seen_length_q;
+  logic [DepthW-1:0] seen_count_q;
+  logic gaps_valid;
   logic target_free, draft_free;
   logic verify;
   step_t target_step, draft_step;
@@ -41,16 +63,33 @@ module fn_spec_plan
   assign draft_usable = bank_valid_i[Draft] && !status_i[Draft].parked && !status_i[Draft].aborted;
   assign draft_idle = status_i[Draft].plan == PlanIdle && !status_i[Draft].busy;
   assign drafts_ready = draft_i.round_active && draft_i.count == draft_i.round_depth && draft_idle;
-
-  assign prompt_gap = {1'b0, prompt_len_i} - {1'b0, run_i.committed};
-  assign prompt_last = prompt_gap <= 33'(TokenLanes);
-  assign prompt_count = prompt_last ? prompt_gap[3:0] : 4'(TokenLanes);
-
   assign draft_limit = run_i.prompt_done ? run_i.committed : prompt_len_i;
-  assign draft_gap = {1'b0, draft_limit} - {1'b0, draft_i.length};
-  assign draft_behind = !draft_gap[32] && draft_gap[31:0] != '0;
-  assign catch_up_last = draft_gap <= 33'(TokenLanes);
-  assign catch_up_count = catch_up_last ? draft_gap[3:0] : 4'(TokenLanes);
+
+  // Gaps to the prompt end and to both limits of the draft
+  assign prompt_gap_d = gap_of(prompt_len_i, run_i.committed);
+  assign to_committed_d = gap_of(run_i.committed, draft_i.length);
+  assign to_prompt_end_d = gap_of(prompt_len_i, draft_i.length);
+
+  // A subtraction and a compare take most of a cycle, so the gaps and the step ends are
+  // registered. They hold for a plan only while the lengths they came from are unchanged, which
+  // costs a plan one cycle after every commit, prompt step, draft retirement and START.
+  always_ff @(posedge clk_i) begin
+    prompt_gap_q <= prompt_gap_d;
+    to_committed_q <= to_committed_d;
+    to_prompt_end_q <= to_prompt_end_d;
+    prompt_full_end_q <= run_i.committed + pos_t'(TokenLanes);
+    catch_up_full_end_q <= draft_i.length + pos_t'(TokenLanes);
+    draft_position_q <= run_i.committed + pos_t'(draft_i.count);
+    draft_finish_q <= run_i.committed + pos_t'(draft_i.count) + pos_t'(1);
+    seen_prompt_len_q <= prompt_len_i;
+    seen_committed_q <= run_i.committed;
+    seen_length_q <= draft_i.length;
+    seen_count_q <= draft_i.count;
+  end
+
+  assign gaps_valid = seen_prompt_len_q == prompt_len_i && seen_committed_q == run_i.committed
+      && seen_length_q == draft_i.length && seen_count_q == draft_i.count;
+  assign draft_gap = run_i.prompt_done ? to_committed_q : to_prompt_end_q;
 
   assign target_free = run_i.active && !run_i.stopping && status_i[Target].plan == PlanIdle
       && !status_i[Target].busy && !status_i[Target].aborted && !status_i[Target].parked
@@ -67,11 +106,11 @@ module fn_spec_plan
     target_step = '0;
     target_info = '0;
     if (!run_i.prompt_done) begin
-      target_step.tokens = prompt_count;
+      target_step.tokens = prompt_gap_q.count;
       target_step.position = run_i.committed;
       target_info.kind = StepPrompt;
-      target_info.last_prompt = prompt_last;
-      target_info.finish = prompt_last ? prompt_len_i : run_i.committed + pos_t'(TokenLanes);
+      target_info.last_prompt = prompt_gap_q.last;
+      target_info.finish = prompt_gap_q.last ? prompt_len_i : prompt_full_end_q;
     end else begin
       target_step.position = run_i.committed;
       target_step.token_ids[0] = run_i.last_token;
@@ -91,34 +130,35 @@ module fn_spec_plan
 
     draft_step = '0;
     draft_info = '0;
-    if (draft_behind) begin
-      draft_step.tokens = catch_up_count;
+    if (draft_gap.ahead) begin
+      draft_step.tokens = draft_gap.count;
       draft_step.position = draft_i.length;
       draft_info.kind = StepCatchUp;
-      draft_info.finish = catch_up_last ? draft_limit : draft_i.length + pos_t'(TokenLanes);
+      draft_info.finish = draft_gap.last ? draft_limit : catch_up_full_end_q;
     end else begin
       draft_step.tokens = 4'd1;
-      draft_step.position = run_i.committed + pos_t'(draft_i.count);
+      draft_step.position = draft_position_q;
       draft_step.token_ids[0] = draft_i.count == '0 || !draft_i.round_active ? run_i.last_token
           : draft_i.tokens[draft_i.count-DepthW'(1)];
       draft_info.kind = StepDraft;
-      draft_info.finish = run_i.committed + pos_t'(draft_i.count) + pos_t'(1);
+      draft_info.finish = draft_finish_q;
     end
   end
 
-  // Target plans
-  assign plan_o[Target].read = target_free && !run_i.prompt_done;
+  // Target plans, where a decode step needs no gap
+  assign plan_o[Target].read = target_free && !run_i.prompt_done && gaps_valid;
   assign plan_o[Target].launch = target_free && run_i.prompt_done && (!verify || drafts_ready);
-  assign plan_o[Target].relaunch_allowed = run_i.active && !run_i.stopping && commit_idle_i;
+  assign plan_o[Target].relaunch_allowed = run_i.active && !run_i.stopping && commit_idle_i
+      && gaps_valid;
   assign plan_o[Target].info = target_info;
   assign plan_o[Target].step = target_step;
 
   // A new draft round waits for the target to go idle, so it drafts from a settled commit
-  assign plan_o[Draft].read = draft_free && draft_behind;
-  assign plan_o[Draft].launch = draft_free && !draft_behind && run_i.prompt_done
+  assign plan_o[Draft].read = draft_free && gaps_valid && draft_gap.ahead;
+  assign plan_o[Draft].launch = draft_free && gaps_valid && !draft_gap.ahead && run_i.prompt_done
       && !status_i[Target].busy && (!draft_i.round_active || draft_i.count < draft_i.round_depth);
   assign plan_o[Draft].relaunch_allowed = run_i.active && !run_i.stopping && sequential
-      && bank_valid_i[Draft] && !draft_i.stale && commit_idle_i;
+      && bank_valid_i[Draft] && !draft_i.stale && commit_idle_i && gaps_valid;
   assign plan_o[Draft].info = draft_info;
   assign plan_o[Draft].step = draft_step;
 
@@ -134,6 +174,11 @@ module fn_spec_plan
                plan_o[ctx].read || plan_o[ctx].launch |->
                    plan_o[ctx].step.tokens >= 4'd1 && plan_o[ctx].step.tokens <= 4'(TokenLanes))
   end
+  `FN_ASSERT(prompt_gap_current_a, gaps_valid |-> prompt_gap_q == prompt_gap_d)
+  `FN_ASSERT(to_committed_current_a, gaps_valid |-> to_committed_q == to_committed_d)
+  `FN_ASSERT(to_prompt_end_current_a, gaps_valid |-> to_prompt_end_q == to_prompt_end_d)
+  `FN_ASSERT(draft_position_current_a,
+             gaps_valid |-> draft_position_q == run_i.committed + pos_t'(draft_i.count))
   `FN_ASSERT(draft_only_sequential_a,
              plan_o[Draft].read || plan_o[Draft].launch |-> mode_i == ModeSequential)
 
