@@ -149,6 +149,12 @@ Counters take at most one decrement and one increment per cycle and apply both. 
 would take a counter past 15 faults the context with cause 7 and the index of the completing
 instruction.
 
+Whether a counter overflows depends on the issue of the same cycle, which runs from the queue heads
+through the engine arbitration. So the faults found by the counters and by decode are registered
+before they enter the context's fault record, and the context turns faulted one cycle after the
+fault is found. A fault registered this way still goes out if an abort starts in that cycle,
+because it belongs to work of the old epoch that ran before the abort.
+
 Stalls and bypasses
 -------------------
 

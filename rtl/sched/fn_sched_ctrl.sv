@@ -86,6 +86,13 @@ module fn_sched_ctrl
   logic [NumCtx-1:0] with_fault_d, with_fault_q;
   logic [NumCtx-1:0] squash_fault_d, squash_fault_q;
 
+  // Faults found by decode and the counters, a cycle late
+  logic [NumCtx-1:0] found_fault_q;
+  fault_cause_e [NumCtx-1:0] found_cause_q;
+  prog_addr_t [NumCtx-1:0] found_index_q;
+  logic [NumCtx-1:0] fault_seen;
+  fault_t [NumCtx-1:0] fault_found;
+
   logic launch_fire;
   logic [NumCtx-1:0] abort_start, end_ready, step_running;
   logic [NumCtx-1:0] squash_take, abort_take, request;
@@ -112,6 +119,34 @@ module fn_sched_ctrl
   end
 
   assign kill_o = abort_start;
+
+  // An overflow depends on the issue of the same cycle, which runs from the queue heads through
+  // the engine arbitration, so the faults are registered before they reach the record. A fault
+  // seen this way was found before any abort of this cycle and is kept by it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      found_fault_q <= '0;
+    end else begin
+      found_fault_q <= overflow_i | decode_fault_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumCtx; c++) begin
+      found_cause_q[c] <= overflow_i[c] ? FaultCounterOverflow : decode_cause_i[c];
+      found_index_q[c] <= overflow_i[c] ? overflow_index_i[c] : decode_index_i[c];
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_found
+    assign fault_seen[c] = found_fault_q[c] && phase_q[c] == PhaseRun;
+    assign fault_found[c] = '{
+            ctx: ctx_t'(c),
+            epoch: epoch_q[c],
+            cause: found_cause_q[c],
+            addr: ExtAddrW'(found_index_q[c])
+        };
+  end
 
   // Context phases
   always_comb begin
@@ -157,14 +192,10 @@ module fn_sched_ctrl
           end
         end
         PhaseRun: begin
-          if (overflow_i[c] || decode_fault_i[c]) begin
+          if (fault_seen[c]) begin
             phase_d[c] = PhaseFaulted;
             fault_pending_d[c] = 1'b1;
-            fault_record_d[c].ctx = ctx_t'(c);
-            fault_record_d[c].epoch = epoch_q[c];
-            fault_record_d[c].cause = overflow_i[c] ? FaultCounterOverflow : decode_cause_i[c];
-            fault_record_d[c].addr = ExtAddrW'(overflow_i[c] ? overflow_index_i[c] :
-                                                               decode_index_i[c]);
+            fault_record_d[c] = fault_found[c];
           end else if (end_ready[c]) begin
             if (counters_zero_i[c]) begin
               phase_d[c] = PhaseIdle;
@@ -212,8 +243,8 @@ module fn_sched_ctrl
         with_fault_d[c] = pending_abort_q[c] || abort_take[c];
         pending_squash_d[c] = 1'b0;
         pending_abort_d[c] = 1'b0;
-        fault_pending_d[c] = fault_pending_q[c];
-        fault_record_d[c] = fault_record_q[c];
+        fault_pending_d[c] = fault_pending_q[c] || fault_seen[c];
+        fault_record_d[c] = fault_seen[c] ? fault_found[c] : fault_record_q[c];
         end_pending_d[c] = end_pending_q[c];
       end
     end
