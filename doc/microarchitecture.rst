@@ -218,9 +218,21 @@ The failing paths fall into these groups:
   registered before decode, at one cycle more on every register access, and
   ``fn_regs`` synthesized alone with the same constraints has 198 ps of slack
   (``make synth MAIN_BUILD=fn_regs``). The table above predates this change.
-* An add followed by a compare in one cycle, in the step planning of
-  ``fn_spec`` from the prompt length, and deep control logic from a queue
-  pointer to the fault record of ``fn_sched``.
+* In this run the step planning of ``fn_spec`` formed the gap from the prompt
+  length and Lt with an add followed by a compare in one cycle. The planner
+  now registers the gaps together with the lengths they came from, and a
+  context plans one cycle later after those lengths change. Synthesized alone
+  with the same constraints, ``fn_spec`` had -210 ps of slack before this
+  change and has 147 ps after it (``make synth MAIN_BUILD=fn_spec
+  SYN_UNITS=``).
+* A queue pointer of ``fn_sched`` reached the fault record through the issue
+  arbitration and the counter overflow of the same cycle. The faults of decode
+  and the counters are now registered before the record, so a context turns
+  faulted one cycle later. Synthesized alone (``make synth MAIN_BUILD=fn_sched
+  SYN_UNITS=``), the fault record has 592 ps of slack where it had 63 ps, but
+  the unit's worst slack went from 12 ps to -88 ps, on a path from
+  ``ctx_cfg_i`` through the operand check in D2 to the fetch address that
+  synthesis built more slowly in this run.
 * Selects with a large fan-out that the netlist leaves unbuffered, such as the
   alignment select of the DMA read data.
 * The scratchpad grant depends on the requests of all lanes in the same
