@@ -11,7 +11,7 @@ package fn_host_pkg;
     int accesses = 0;
 
     function new(virtual fn_lite_if vif, string name = "host");
-      this.vif = vif;
+      this.vif  = vif;
       this.name = name;
     endfunction
 
@@ -35,12 +35,12 @@ package fn_host_pkg;
       bit w_done = 1'b0;
       int waited = 0;
       accesses++;
-      vif.req.aw.addr <= addr;
-      vif.req.aw.prot <= '0;
+      vif.req.aw.addr  <= addr;
+      vif.req.aw.prot  <= '0;
       vif.req.aw_valid <= 1'b1;
-      vif.req.w.data <= data;
-      vif.req.w.strb <= strb;
-      vif.req.w_valid <= 1'b1;
+      vif.req.w.data   <= data;
+      vif.req.w.strb   <= strb;
+      vif.req.w_valid  <= 1'b1;
       while (!(aw_done && w_done)) begin
         @(posedge vif.clk);
         if (vif.req.aw_valid && vif.rsp.aw_ready) begin
@@ -77,8 +77,8 @@ package fn_host_pkg;
     task read(logic [LiteAddrW-1:0] addr, output logic [31:0] data, output resp_e resp);
       int waited = 0;
       accesses++;
-      vif.req.ar.addr <= addr;
-      vif.req.ar.prot <= '0;
+      vif.req.ar.addr  <= addr;
+      vif.req.ar.prot  <= '0;
       vif.req.ar_valid <= 1'b1;
       do begin
         @(posedge vif.clk);
@@ -116,8 +116,15 @@ package fn_host_pkg;
       resp_e resp;
       write(addr, data, resp, strb);
       if (resp != expected) begin
-        fail($sformatf("write 0x%08h to 0x%03h (strobe %b) %s: response %s, expected %s", data,
-                       addr, strb, what, resp.name(), expected.name()));
+        fail($sformatf(
+             "write 0x%08h to 0x%03h (strobe %b) %s: response %s, expected %s",
+             data,
+             addr,
+             strb,
+             what,
+             resp.name(),
+             expected.name()
+             ));
       end
     endtask
 
@@ -128,11 +135,22 @@ package fn_host_pkg;
       resp_e resp;
       read(addr, data, resp);
       if (resp != expected_resp) begin
-        fail($sformatf("read 0x%03h %s: response %s, expected %s", addr, what, resp.name(),
-                       expected_resp.name()));
+        fail($sformatf(
+             "read 0x%03h %s: response %s, expected %s",
+             addr,
+             what,
+             resp.name(),
+             expected_resp.name()
+             ));
       end else if (expected_resp == RespOkay && ((data ^ expected) & mask) != 0) begin
-        fail($sformatf("read 0x%03h %s: 0x%08h, expected 0x%08h under mask 0x%08h", addr, what,
-                       data, expected, mask));
+        fail($sformatf(
+             "read 0x%03h %s: 0x%08h, expected 0x%08h under mask 0x%08h",
+             addr,
+             what,
+             data,
+             expected,
+             mask
+             ));
       end
     endtask
 
@@ -147,8 +165,8 @@ package fn_host_pkg;
     endtask
 
     // Polls until (value & mask) == expected; returns 0 on time-out
-    task poll(logic [LiteAddrW-1:0] addr, logic [31:0] mask, logic [31:0] expected,
-              int max_cycles, output bit met);
+    task poll(logic [LiteAddrW-1:0] addr, logic [31:0] mask, logic [31:0] expected, int max_cycles,
+              output bit met);
       logic [31:0] data;
       int start = 0;
       met = 1'b0;
@@ -168,7 +186,7 @@ package fn_host_pkg;
                      output bit raised);
       int waited = 0;
       raised = 1'b0;
-      seen = '0;
+      seen   = '0;
       while (vif.irq !== 1'b1) begin
         @(posedge vif.clk);
         if (++waited > max_cycles) return;

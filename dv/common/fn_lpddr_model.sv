@@ -54,7 +54,7 @@ module fn_lpddr_model
   typedef struct {
     word_t data;
     strb_t strb;
-    logic last;
+    logic  last;
   } w_beat_t;
 
   typedef struct {
@@ -147,7 +147,7 @@ module fn_lpddr_model
 
   assign rd0_rsp_o = rd_rsp_q[0];
   assign rd1_rsp_o = rd_rsp_q[1];
-  assign wr_rsp_o = wr_rsp_q;
+  assign wr_rsp_o  = wr_rsp_q;
 
   // Plusarg overrides
   initial begin
@@ -165,25 +165,25 @@ module fn_lpddr_model
     if ($test$plusargs("lpddr_trace")) trace = 1'b1;
     for (int p = 0; p < NumRdPorts; p++) begin
       rd_rsp_now[p] = '0;
-      rd_rsp_q[p] = '0;
+      rd_rsp_q[p]   = '0;
     end
     wr_rsp_now = '0;
-    wr_rsp_q = '0;
+    wr_rsp_q   = '0;
   end
 
   // Run-time knobs
 
   task automatic set_latency(int unsigned mean, int unsigned spread);
-    latency_mean = mean;
+    latency_mean   = mean;
     latency_spread = spread;
   endtask
 
   task automatic set_backpressure(int unsigned percent);
     bp_ar_pct = percent;
-    bp_r_pct = percent;
+    bp_r_pct  = percent;
     bp_aw_pct = percent;
-    bp_w_pct = percent;
-    bp_b_pct = percent;
+    bp_w_pct  = percent;
+    bp_b_pct  = percent;
   endtask
 
   task automatic set_refresh(int unsigned period, int unsigned cycles);
@@ -288,7 +288,9 @@ module fn_lpddr_model
       $error("%s: cannot open image %s", Name, path);
       return -1;
     end
-    while ($fscanf(fd, "%s", token) == 1) begin
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
       if (token.substr(0, 0) == "@") begin
         void'($sscanf(token.substr(1, token.len() - 1), "%h", addr));
       end else begin
@@ -315,7 +317,9 @@ module fn_lpddr_model
       $error("%s: cannot open image %s", Name, path);
       return 1;
     end
-    while ($fscanf(fd, "%s", token) == 1) begin
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
       if (token.substr(0, 0) == "@") begin
         void'($sscanf(token.substr(1, token.len() - 1), "%h", addr));
       end else begin
@@ -395,8 +399,8 @@ module fn_lpddr_model
       protocol_error($sformatf("%s address 0x%010h not 32-byte aligned", channel, ax.addr));
     end
     if (int'(ax.addr[11:0]) + beats * BeatBytes > PageBytes) begin
-      protocol_error($sformatf("%s burst at 0x%010h of %0d beats crosses 4 KB", channel, ax.addr,
-                               beats));
+      protocol_error($sformatf(
+                     "%s burst at 0x%010h of %0d beats crosses 4 KB", channel, ax.addr, beats));
     end
     if (ax.cache != ExpectedCache) protocol_error($sformatf("%s cache 0x%0h", channel, ax.cache));
     if (ax.prot != '0) protocol_error($sformatf("%s prot 0x%0h", channel, ax.prot));
@@ -412,7 +416,7 @@ module fn_lpddr_model
   // Read port
 
   task automatic step_read_port(int p, lp_rd_req_t req);
-    int candidates[$];
+    int candidates [$];
     int pick;
     bit continuing;
 
@@ -500,7 +504,7 @@ module fn_lpddr_model
       end
       if (candidates.size() != 0) begin
         addr_t beat_addr;
-        pick = candidates[$urandom_range(candidates.size() - 1)];
+        pick = candidates[$urandom_range(candidates.size()-1)];
         beat_addr = rd_q[p][pick].addr + rd_q[p][pick].sent * BeatBytes;
         if (!word_written(beat_addr)) unwritten_reads++;
         rd_shown[p] = rd_q[p][pick].serial;
@@ -607,8 +611,13 @@ module fn_lpddr_model
       for (int beat = 0; beat < aw_q[0].beats; beat++) begin
         bit last_expected = (beat == aw_q[0].beats - 1);
         if (w_q[0].last !== last_expected) begin
-          protocol_error($sformatf("write: WLAST %0b on beat %0d of %0d at 0x%010h", w_q[0].last,
-                                   beat, aw_q[0].beats, aw_q[0].addr));
+          protocol_error($sformatf(
+                         "write: WLAST %0b on beat %0d of %0d at 0x%010h",
+                         w_q[0].last,
+                         beat,
+                         aw_q[0].beats,
+                         aw_q[0].addr
+                         ));
         end
         entry.data.push_back(w_q[0].data);
         entry.strb.push_back(w_q[0].strb);
@@ -634,7 +643,7 @@ module fn_lpddr_model
         if (!reorder) break;
       end
       if (candidates.size() != 0) begin
-        pick = candidates[$urandom_range(candidates.size() - 1)];
+        pick = candidates[$urandom_range(candidates.size()-1)];
         b_shown = b_q[pick].serial;
         wr_rsp_now.b_valid = 1'b1;
         wr_rsp_now.b.id = b_q[pick].id;
@@ -644,7 +653,7 @@ module fn_lpddr_model
     if (!wr_rsp_now.b_valid) wr_rsp_now.b = '0;
 
     wr_rsp_now.aw_ready = aw_q.size() < accept_limit && !chance(bp_aw_pct);
-    wr_rsp_now.w_ready = w_q.size() < accept_limit * LpBurstBeats && !chance(bp_w_pct);
+    wr_rsp_now.w_ready  = w_q.size() < accept_limit * LpBurstBeats && !chance(bp_w_pct);
   endtask
 
   // Reset drops bursts in flight. Write data that was complete stays applied.
@@ -704,9 +713,10 @@ module fn_lpddr_model
   endfunction
 
   function automatic void report();
-    $display("%s: %0d read bursts (%0d beats), %0d write bursts (%0d beats), %0d errors injected, %0d reads of unwritten words, %0d protocol errors",
-             Name, rd_bursts, rd_beats, wr_bursts, wr_beats, errors_injected, unwritten_reads,
-             protocol_errors);
+    $display(
+        "%s: %0d read bursts (%0d beats), %0d write bursts (%0d beats), %0d errors injected, %0d reads of unwritten words, %0d protocol errors",
+        Name, rd_bursts, rd_beats, wr_bursts, wr_beats, errors_injected, unwritten_reads,
+        protocol_errors);
   endfunction
 
 endmodule

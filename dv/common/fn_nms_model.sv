@@ -91,7 +91,7 @@ module fn_nms_model
     if ($test$plusargs("nms_in_order")) reorder = 1'b0;
     if ($test$plusargs("nms_trace")) trace = 1'b1;
     rsp_now = '0;
-    rsp_q = '0;
+    rsp_q   = '0;
   end
 
   task automatic set_latency(int unsigned minimum, int unsigned maximum);
@@ -101,7 +101,7 @@ module fn_nms_model
 
   task automatic set_backpressure(int unsigned percent);
     bp_ar_pct = percent;
-    bp_r_pct = percent;
+    bp_r_pct  = percent;
   endtask
 
   task automatic add_error_range(addr_t lo, addr_t hi, resp_e resp, int count);
@@ -162,7 +162,9 @@ module fn_nms_model
       $error("%s: cannot open image %s", Name, path);
       return -1;
     end
-    while ($fscanf(fd, "%s", token) == 1) begin
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
       if (token.substr(0, 0) == "@") begin
         void'($sscanf(token.substr(1, token.len() - 1), "%h", addr));
       end else begin
@@ -307,7 +309,7 @@ module fn_nms_model
       if (candidates.size() != 0) begin
         addr_t beat_addr;
         addr_t key;
-        pick = candidates[$urandom_range(candidates.size() - 1)];
+        pick = candidates[$urandom_range(candidates.size()-1)];
         beat_addr = rd_q[pick].addr + rd_q[pick].sent * BeatBytes;
         key = beat_addr >> BeatShift;
         if (!mem.exists(key)) unwritten_reads++;
@@ -335,7 +337,7 @@ module fn_nms_model
     end else begin
       cycle++;
       step(rd_req_i);
-      req_prev = rd_req_i;
+      req_prev   = rd_req_i;
       prev_valid = 1'b1;
     end
     rsp_q <= rsp_now;
@@ -349,8 +351,9 @@ module fn_nms_model
   end
 
   function automatic void report();
-    $display("%s: %0d bursts (%0d beats), %0d errors injected, %0d reads of unwritten words, %0d protocol errors",
-             Name, bursts, beats_sent, errors_injected, unwritten_reads, protocol_errors);
+    $display(
+        "%s: %0d bursts (%0d beats), %0d errors injected, %0d reads of unwritten words, %0d protocol errors",
+        Name, bursts, beats_sent, errors_injected, unwritten_reads, protocol_errors);
   endfunction
 
 endmodule

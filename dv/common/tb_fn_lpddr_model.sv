@@ -15,19 +15,19 @@ module tb_fn_lpddr_model;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int errors = 0;
+  int   errors = 0;
 
   always #1.3 clk = ~clk;
 
-  lp_rd_req_t rd_req[2];
-  lp_rd_rsp_t rd_rsp[2];
+  lp_rd_req_t rd_req [2];
+  lp_rd_rsp_t rd_rsp [2];
   lp_wr_req_t wr_req;
   lp_wr_rsp_t wr_rsp;
   nm_rd_req_t nm_req;
   nm_rd_rsp_t nm_rsp;
 
   fn_lpddr_model #(
-      .MeanLatency(60),
+      .MeanLatency  (60),
       .LatencySpread(30),
       .RefreshPeriod(700),
       .RefreshCycles(40)
@@ -81,7 +81,7 @@ module tb_fn_lpddr_model;
   // Write manager: AW then W, B collected apart
   task automatic write_burst(addr_t addr, int beats, lp_id_t id, bit expect_error);
     logic [255:0] data;
-    logic [31:0] strb;
+    logic [ 31:0] strb;
     wr_req.aw = '0;
     wr_req.aw.id = id;
     wr_req.aw.addr = addr;
@@ -271,7 +271,7 @@ module tb_fn_lpddr_model;
 
     // Write applied only at B when asked
     u_lpddr.write_at_b = 1'b1;
-    u_lpddr.bp_b_pct = 100;
+    u_lpddr.bp_b_pct   = 100;
     write_burst(Region, 1, lp_id_t'(1), 1'b0);
     repeat (200) @(negedge clk);
     if (u_lpddr.read_word(Region) === shadow_word(Region)) begin

@@ -976,7 +976,8 @@ module tb_fn_dma;
     whole = real'(StreamWords * WordBytes) / real'(cycles);
     $display("MEASURE wb_stream_bytes_per_cycle %0.2f", rate);
     $display("MEASURE wb_stream_command_bytes_per_cycle %0.2f", whole);
-    $display("MEASURE wb_stream_fill_and_drain_cycles %0d", cycles - (flow_last_cycle - flow_first_cycle));
+    $display("MEASURE wb_stream_fill_and_drain_cycles %0d",
+             cycles - (flow_last_cycle - flow_first_cycle));
     if (rate < MinBytesPerCycle) fail($sformatf("weight stream at %0.2f B per cycle", rate));
   endtask
 

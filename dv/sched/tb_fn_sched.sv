@@ -681,10 +681,10 @@ module tb_fn_sched;
   localparam int unsigned WorkSlack = 3;
   localparam int unsigned ProgressSlack = 2;
   localparam int unsigned ActivitySlack = 3;
-  int quiet_cycles[NumCtx];
+  int quiet_cycles [NumCtx];
   int loaded_cycles[NumCtx];
   int last_activity[NumCtx];
-  int progress_due[NumCtx];
+  int progress_due [NumCtx];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -80,7 +80,7 @@ module tb_fn_npu;
   nm_rd_rsp_t nm_rsp;
   logic irq;
 
-  assign lite.irq = irq;
+  assign lite.irq   = irq;
   assign lite.rst_n = rst_n;
 
   fn_npu u_dut (
@@ -149,12 +149,27 @@ module tb_fn_npu;
       if (!rst_n) begin
         reset_outputs_checked = 1'b1;
         if (!outputs_quiet()) begin
-          fail($sformatf({"output high during reset: lite aw_ready %b w_ready %b b_valid %b ",
-                          "ar_ready %b r_valid %b, lpr0 %b%b lpr1 %b%b lpw %b%b%b nm %b%b irq %b"},
-                         lite.rsp.aw_ready, lite.rsp.w_ready, lite.rsp.b_valid, lite.rsp.ar_ready,
-                         lite.rsp.r_valid, lpr0_req.ar_valid, lpr0_req.r_ready,
-                         lpr1_req.ar_valid, lpr1_req.r_ready, lpw_req.aw_valid, lpw_req.w_valid,
-                         lpw_req.b_ready, nm_req.ar_valid, nm_req.r_ready, irq));
+          fail($sformatf(
+               {
+                 "output high during reset: lite aw_ready %b w_ready %b b_valid %b ",
+                 "ar_ready %b r_valid %b, lpr0 %b%b lpr1 %b%b lpw %b%b%b nm %b%b irq %b"
+               },
+               lite.rsp.aw_ready,
+               lite.rsp.w_ready,
+               lite.rsp.b_valid,
+               lite.rsp.ar_ready,
+               lite.rsp.r_valid,
+               lpr0_req.ar_valid,
+               lpr0_req.r_ready,
+               lpr1_req.ar_valid,
+               lpr1_req.r_ready,
+               lpw_req.aw_valid,
+               lpw_req.w_valid,
+               lpw_req.b_ready,
+               nm_req.ar_valid,
+               nm_req.r_ready,
+               irq
+               ));
         end
       end
     end
@@ -163,9 +178,19 @@ module tb_fn_npu;
   // Register port handshakes stay put until taken
   always @(posedge clk) begin
     if (rst_n) begin
-      if ($isunknown(lite.rsp.aw_ready) || $isunknown(lite.rsp.w_ready) ||
-          $isunknown(lite.rsp.b_valid) || $isunknown(lite.rsp.ar_ready) ||
-          $isunknown(lite.rsp.r_valid) || $isunknown(irq)) begin
+      if ($isunknown(
+              lite.rsp.aw_ready
+          ) || $isunknown(
+              lite.rsp.w_ready
+          ) || $isunknown(
+              lite.rsp.b_valid
+          ) || $isunknown(
+              lite.rsp.ar_ready
+          ) || $isunknown(
+              lite.rsp.r_valid
+          ) || $isunknown(
+              irq
+          )) begin
         fail("register port output or interrupt unknown out of reset");
       end
     end
@@ -173,11 +198,15 @@ module tb_fn_npu;
 
   property p_hold_b;
     @(posedge clk) disable iff (!rst_n) lite.rsp.b_valid && !lite.req.b_ready |=>
-        lite.rsp.b_valid && $stable(lite.rsp.b_resp);
+        lite.rsp.b_valid && $stable(
+        lite.rsp.b_resp
+    );
   endproperty
   property p_hold_r;
     @(posedge clk) disable iff (!rst_n) lite.rsp.r_valid && !lite.req.r_ready |=>
-        lite.rsp.r_valid && $stable(lite.rsp.r);
+        lite.rsp.r_valid && $stable(
+        lite.rsp.r
+    );
   endproperty
   a_hold_b :
   assert property (p_hold_b)
@@ -189,28 +218,129 @@ module tb_fn_npu;
   // Register checks
 
   task automatic check_header();
-    string names[$] = '{"ID", "VERSION", "RUN_CTRL", "RUN_CFG", "MAX_TOKENS", "EOS_ID",
-                        "HIST_BASE_LO", "HIST_BASE_HI", "HIST_SIZE_LOG2", "PROMPT_LEN",
-                        "COMMITTED", "GENERATED", "STATUS", "IRQ_STATUS", "IRQ_ENABLE",
-                        "CTX_ABORT", "PERF_CTRL", "LAST_RESTART", "CYCLES_LO", "CYCLES_HI",
-                        "MAC_BUSY_LO", "WEIGHTS_LO", "CB_READS_LO", "ACCEPTED", "REJECTED",
-                        "SQUASHES", "STEPS", "CTX0", "CTX1", "PROG_BASE_LO", "PROG_BASE_HI",
-                        "PROG_LEN", "ARM", "LSIZE0", "LSIZE3", "KV_BASE_LO", "KV_BASE_HI",
-                        "KV_CAP_LOG2", "KV_SEED_LEN", "KV_LEN", "TB_WIN_BASE", "TB_WIN_LIMIT",
-                        "BASE2_LO", "BASE7_HI", "WDOG_LIMIT", "RETRY_BUDGET", "FAULT_INFO",
-                        "FAULT_ADDR_LO", "FAULT_ADDR_HI", "CTX_STATUS", "ROT_N", "ROT_UPPER",
-                        "ROT_LOWER", "HMAT_UPPER", "HMAT_LOWER", "ID_VALUE", "VERSION_VALUE"};
-    longint spec[$] = '{'h000, 'h004, 'h008, 'h00C, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h024,
-                        'h028, 'h02C, 'h030, 'h034, 'h038, 'h03C, 'h040, 'h044, 'h050, 'h054,
-                        'h058, 'h060, 'h068, 'h070, 'h074, 'h078, 'h07C, 'h200, 'h400, 'h000,
-                        'h004, 'h008, 'h00C, 'h010, 'h01C, 'h020, 'h024, 'h028, 'h02C, 'h030,
-                        'h034, 'h038, 'h040, 'h06C, 'h070, 'h074, 'h078, 'h07C, 'h080, 'h084,
-                        'h090, 'h094, 'h098, 'h100, 'h180, 'h464E5055, 'h00010000};
+    string names[$] = '{
+        "ID",
+        "VERSION",
+        "RUN_CTRL",
+        "RUN_CFG",
+        "MAX_TOKENS",
+        "EOS_ID",
+        "HIST_BASE_LO",
+        "HIST_BASE_HI",
+        "HIST_SIZE_LOG2",
+        "PROMPT_LEN",
+        "COMMITTED",
+        "GENERATED",
+        "STATUS",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "CTX_ABORT",
+        "PERF_CTRL",
+        "LAST_RESTART",
+        "CYCLES_LO",
+        "CYCLES_HI",
+        "MAC_BUSY_LO",
+        "WEIGHTS_LO",
+        "CB_READS_LO",
+        "ACCEPTED",
+        "REJECTED",
+        "SQUASHES",
+        "STEPS",
+        "CTX0",
+        "CTX1",
+        "PROG_BASE_LO",
+        "PROG_BASE_HI",
+        "PROG_LEN",
+        "ARM",
+        "LSIZE0",
+        "LSIZE3",
+        "KV_BASE_LO",
+        "KV_BASE_HI",
+        "KV_CAP_LOG2",
+        "KV_SEED_LEN",
+        "KV_LEN",
+        "TB_WIN_BASE",
+        "TB_WIN_LIMIT",
+        "BASE2_LO",
+        "BASE7_HI",
+        "WDOG_LIMIT",
+        "RETRY_BUDGET",
+        "FAULT_INFO",
+        "FAULT_ADDR_LO",
+        "FAULT_ADDR_HI",
+        "CTX_STATUS",
+        "ROT_N",
+        "ROT_UPPER",
+        "ROT_LOWER",
+        "HMAT_UPPER",
+        "HMAT_LOWER",
+        "ID_VALUE",
+        "VERSION_VALUE"
+    };
+    longint spec[$] = '{
+        'h000,
+        'h004,
+        'h008,
+        'h00C,
+        'h010,
+        'h014,
+        'h018,
+        'h01C,
+        'h020,
+        'h024,
+        'h028,
+        'h02C,
+        'h030,
+        'h034,
+        'h038,
+        'h03C,
+        'h040,
+        'h044,
+        'h050,
+        'h054,
+        'h058,
+        'h060,
+        'h068,
+        'h070,
+        'h074,
+        'h078,
+        'h07C,
+        'h200,
+        'h400,
+        'h000,
+        'h004,
+        'h008,
+        'h00C,
+        'h010,
+        'h01C,
+        'h020,
+        'h024,
+        'h028,
+        'h02C,
+        'h030,
+        'h034,
+        'h038,
+        'h040,
+        'h06C,
+        'h070,
+        'h074,
+        'h078,
+        'h07C,
+        'h080,
+        'h084,
+        'h090,
+        'h094,
+        'h098,
+        'h100,
+        'h180,
+        'h464E5055,
+        'h00010000
+    };
     foreach (names[i]) begin
       longint header = fn_regs_header_offset(names[i]);
       if (header != spec[i]) begin
-        fail($sformatf("register header gives %s = 0x%0h, specification 0x%0h", names[i],
-                       header, spec[i]));
+        fail($sformatf(
+             "register header gives %s = 0x%0h, specification 0x%0h", names[i], header, spec[i]));
       end
     end
   endtask
@@ -234,15 +364,29 @@ module tb_fn_npu;
     for (int c = 0; c < 2; c++) begin
       host.read_expect(CtxBank[c] + CtxArm, 32'h0, 32'hF, RespOkay, {"ARM ", when});
       host.read_expect(CtxBank[c] + CtxKvLen, 32'h0, '1, RespOkay, {"KV_LEN ", when});
-      host.read_expect(CtxBank[c] + CtxFaultInfo, 32'h0, 32'h8000_0000, RespOkay,
-                       {"FAULT_INFO valid ", when});
-      host.read_expect(CtxBank[c] + CtxStatus, 32'h0, 32'h0003_FFFF, RespOkay,
-                       {"CTX_STATUS ", when});
+      host.read_expect(CtxBank[c] + CtxFaultInfo, 32'h0, 32'h8000_0000, RespOkay, {
+                       "FAULT_INFO valid ", when});
+      host.read_expect(CtxBank[c] + CtxStatus, 32'h0, 32'h0003_FFFF, RespOkay, {"CTX_STATUS ", when
+                       });
     end
   endtask
 
-  logic [11:0] unmapped[$] = '{12'h048, 12'h04C, 12'h080, 12'h100, 12'h1FC, 12'h600, 12'hFFC,
-                               12'h23C, 12'h288, 12'h28C, 12'h29C, 12'h2FC, 12'h43C, 12'h488};
+  logic [11:0] unmapped[$] = '{
+      12'h048,
+      12'h04C,
+      12'h080,
+      12'h100,
+      12'h1FC,
+      12'h600,
+      12'hFFC,
+      12'h23C,
+      12'h288,
+      12'h28C,
+      12'h29C,
+      12'h2FC,
+      12'h43C,
+      12'h488
+  };
 
   task automatic test_regs();
     logic [31:0] value;
@@ -355,7 +499,8 @@ module tb_fn_npu;
     host.read_expect(CtxBank[1] + CtxArm, 32'h1, 32'h1, RespOkay, "pending after arm");
     host.write_expect(CtxBank[1] + CtxLsize0, 32'h7, RespSlverr, '1, "layer write while pending");
     host.write_expect(CtxBank[1] + CtxKvBaseLo, 32'h0, RespSlverr, '1, "step write while pending");
-    host.write_expect(CtxBank[1] + CtxProgLen, 32'd8, RespSlverr, '1, "program write while pending");
+    host.write_expect(CtxBank[1] + CtxProgLen, 32'd8, RespSlverr, '1,
+                      "program write while pending");
     host.write_expect(CtxBank[1] + CtxArm, 32'h1, RespSlverr, '1, "ARM while pending");
     host.write_expect(CtxBank[1] + CtxWdogLimit, 32'd5000, RespOkay, '1, "direct while pending");
     host.read_expect(CtxBank[1] + CtxWdogLimit, 32'd5000);
@@ -372,15 +517,15 @@ module tb_fn_npu;
     bit r_done = 1'b0;
     int waited = 0;
     @(posedge clk);
-    lite.req.aw.addr <= addr;
+    lite.req.aw.addr  <= addr;
     lite.req.aw_valid <= 1'b1;
-    lite.req.w.data <= data;
-    lite.req.w.strb <= 4'hF;
-    lite.req.w_valid <= 1'b1;
-    lite.req.ar.addr <= addr;
+    lite.req.w.data   <= data;
+    lite.req.w.strb   <= 4'hF;
+    lite.req.w_valid  <= 1'b1;
+    lite.req.ar.addr  <= addr;
     lite.req.ar_valid <= 1'b1;
-    lite.req.b_ready <= 1'b1;
-    lite.req.r_ready <= 1'b1;
+    lite.req.b_ready  <= 1'b1;
+    lite.req.r_ready  <= 1'b1;
     while (!(aw_done && w_done && ar_done && b_done && r_done) && waited < 1000) begin
       @(posedge clk);
       waited++;
@@ -444,8 +589,8 @@ module tb_fn_npu;
       // Release between edges with a read already presented
       #0.4;
       rst_n = 1'b1;
-      lite.req.ar.addr <= RegId;
-      lite.req.ar.prot <= '0;
+      lite.req.ar.addr  <= RegId;
+      lite.req.ar.prot  <= '0;
       lite.req.ar_valid <= 1'b1;
       edges = 0;
       accepted = 1'b0;
@@ -457,8 +602,8 @@ module tb_fn_npu;
       lite.req.ar_valid <= 1'b0;
       if (!accepted) fail("register read after reset never accepted");
       else if (edges != 3) begin
-        fail($sformatf("first register read after reset taken on edge %0d, expected edge 3",
-                       edges));
+        fail($sformatf("first register read after reset taken on edge %0d, expected edge 3", edges
+             ));
       end
       lite.req.r_ready <= 1'b1;
       edges = 0;
@@ -469,8 +614,11 @@ module tb_fn_npu;
       lite.req.r_ready <= 1'b0;
       if (!lite.rsp.r_valid) fail("first register read after reset has no response");
       else if (lite.rsp.r.data !== IdValue || lite.rsp.r.resp != RespOkay) begin
-        fail($sformatf("first register read after reset gave 0x%08h, %s", lite.rsp.r.data,
-                       lite.rsp.r.resp.name()));
+        fail($sformatf(
+             "first register read after reset gave 0x%08h, %s",
+             lite.rsp.r.data,
+             lite.rsp.r.resp.name()
+             ));
       end
       check_reset_values($sformatf("after reset %0d", round));
     end
@@ -515,7 +663,9 @@ module tb_fn_npu;
       fail({"cannot open ", case_dir, "/expect.txt"});
       return;
     end
-    while ($fscanf(fd, "%s", key) == 1) begin
+    while ($fscanf(
+        fd, "%s", key
+    ) == 1) begin
       case (key)
         "committed": void'($fscanf(fd, "%d", expected_committed));
         "generated": void'($fscanf(fd, "%d", expected_generated));
@@ -551,7 +701,9 @@ module tb_fn_npu;
       fail({"cannot open ", case_dir, "/", file});
       return;
     end
-    while ($fscanf(fd, "%s %h %h", kind, addr, data) == 3) begin
+    while ($fscanf(
+        fd, "%s %h %h", kind, addr, data
+    ) == 3) begin
       if (kind == "W") begin
         host.write_ok(addr, data);
       end else if (kind == "P") begin
@@ -637,8 +789,11 @@ module tb_fn_npu;
           fail($sformatf("commit of %0d before the target's END", u_dut.committed));
         end
         if (history_acked < u_dut.committed + 1) begin
-          fail($sformatf("commit of %0d while only %0d history entries have had OKAY",
-                         u_dut.committed, history_acked));
+          fail($sformatf(
+               "commit of %0d while only %0d history entries have had OKAY",
+               u_dut.committed,
+               history_acked
+               ));
         end
         target_end_seen = 1'b0;
       end
@@ -653,12 +808,17 @@ module tb_fn_npu;
       tokens_seen++;
       if (value !== expected_tokens[index]) begin
         token_errors++;
-        fail($sformatf("history entry %0d is token %0d, target-only decoding gives %0d", index,
-                       value, expected_tokens[index]));
+        fail($sformatf(
+             "history entry %0d is token %0d, target-only decoding gives %0d",
+             index,
+             value,
+             expected_tokens[index]
+             ));
       end
     end else begin
-      fail($sformatf("history entry %0d written past the expected %0d tokens", index,
-                     expected_tokens.size()));
+      fail($sformatf(
+           "history entry %0d written past the expected %0d tokens", index, expected_tokens.size()
+           ));
     end
     if (index > committed_seen) begin
       poison_rejected(int'(index));
@@ -698,8 +858,8 @@ module tb_fn_npu;
           if (a < vrings[r].base) continue;
           slot = int'((a - vrings[r].base) / vrings[r].head_dim);
           if (slot_poisoned.exists(r) && slot_poisoned[r].exists(slot)) begin
-            fail($sformatf("read of rejected value entry, ring %0d slot %0d at 0x%010h", r, slot,
-                           a));
+            fail($sformatf("read of rejected value entry, ring %0d slot %0d at 0x%010h", r, slot, a
+                 ));
           end
         end
       end
@@ -745,8 +905,9 @@ module tb_fn_npu;
     entry.name = "kv";
     forever begin
       if (with_step) begin
-        if ($fscanf(fd, "%d %s %h %h %h", entry.step, entry.name, entry.addr, entry.data,
-                    entry.mask) != 5)
+        if ($fscanf(
+                fd, "%d %s %h %h %h", entry.step, entry.name, entry.addr, entry.data, entry.mask
+            ) != 5)
           break;
       end else if ($fscanf(fd, "%h %h %h", entry.addr, entry.data, entry.mask) != 3) begin
         break;
@@ -776,8 +937,15 @@ module tb_fn_npu;
       if (word_differs(check, seen)) begin
         tensor_errors++;
         if (step_errors++ < 8) begin
-          fail($sformatf("step %0d tensor %s TB word 0x%04h is %h, model %h (byte mask %h)",
-                         target_steps, check.name, check.addr, seen, check.data, check.mask));
+          fail($sformatf(
+               "step %0d tensor %s TB word 0x%04h is %h, model %h (byte mask %h)",
+               target_steps,
+               check.name,
+               check.addr,
+               seen,
+               check.data,
+               check.mask
+               ));
         end
       end
     end
@@ -804,8 +972,13 @@ module tb_fn_npu;
       logic [255:0] seen = u_lpddr.read_word(kv_checks[i].addr);
       if (word_differs(kv_checks[i], seen)) begin
         if (differ++ < 8) begin
-          fail($sformatf("KV word at 0x%010h is %h, model %h (byte mask %h)", kv_checks[i].addr,
-                         seen, kv_checks[i].data, kv_checks[i].mask));
+          fail($sformatf(
+               "KV word at 0x%010h is %h, model %h (byte mask %h)",
+               kv_checks[i].addr,
+               seen,
+               kv_checks[i].data,
+               kv_checks[i].mask
+               ));
         end
       end
     end
@@ -875,12 +1048,12 @@ module tb_fn_npu;
     if (tokens_seen == 0) fail("no history write seen");
     check_kv_rings();
     if (commits_checked == 0 || commits_checked > expected_generated) begin
-      fail($sformatf("%0d commits seen for %0d generated tokens", commits_checked,
-                     expected_generated));
+      fail($sformatf(
+           "%0d commits seen for %0d generated tokens", commits_checked, expected_generated));
     end
     if (tensor_checks.size() != 0) begin
-      fail($sformatf("%0d tensor words of steps past %0d never checked", tensor_checks.size(),
-                     target_steps));
+      fail($sformatf(
+           "%0d tensor words of steps past %0d never checked", tensor_checks.size(), target_steps));
     end
     $display("decode: %0d target steps, %0d tensor words checked, %0d differ, %0d cycles",
              target_steps, tensor_words, tensor_errors, cycle - start);
@@ -899,10 +1072,10 @@ module tb_fn_npu;
     #0.5 rst_n = 1'b1;
     repeat (4) @(posedge clk);
     case (test_name)
-      "regs": test_regs();
-      "reset": test_reset();
+      "regs":   test_regs();
+      "reset":  test_reset();
       "decode": test_decode();
-      default: fail({"unknown test ", test_name});
+      default:  fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
     errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors;
