@@ -70,21 +70,34 @@ take too long for CI, such as decoding 40 tokens. The tools behind each step and
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
+Each figure names the make target and test that measured it. Targets are those
+of the requirements.
+
+| Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| MAC busy, 8-token verify of a 1,024 x 4,096 W4 layer | 85% | 85.7% over the layer, 81.7% over the whole run (`doc/verification.rst`) | `make test` |
-| Draft decompression rate, 1,024 x 1,024 layer | 90% of 128 weights per cycle | not measured yet | |
-| Restart after a rejection | 100 cycles | not measured yet | |
-| Rotation error | 70 dB | not measured yet | |
-| Full-design synthesis, ASAP7 slow corner | 2.6 ns met | worst slack -608 ps and total negative slack -2,042,740 ps (12,443 endpoints) in the netlist before layout repair, where the layout estimate of synthesis leaves 9 ps to spare. 1,842,224 cells and 924,082 um² with the RAM macros | `make synth` |
+| MAC busy, 8-token verify of a 1,024 x 4,096 W4 layer, 400 ns latency, 10% backpressure | at least 85% | 85.7% over the layer (85.4% to 85.9% over three seeds), 81.7% over the whole run | `make test` (`tb_fn_npu_perf_verify_layer`) |
+| 2 MB weight stream into the WB, same memory model | at least 57 B per cycle | 57.6 to 57.8 B per cycle while it flows, 57.0 to 57.2 over the whole command | `make test` (`tb_fn_dma`) |
+| Target-only decoding of the test target, 40 generated tokens, tokens and tensors against the reference model | bit-exact | bit-exact, also with a 64-slot KV ring that wraps | `make test-long` (`tb_fn_npu_decode_long`, `tb_fn_npu_decode_long_kv64`) |
+| Relaunch after an abort, from squash done to first issue | within 100 cycles | 10 to 11 cycles | `make test` (`tb_fn_npu_abort_*`) |
+| Restart after a rejection | within 100 cycles | not measured, adaptive parallel mode is not built | |
+| Draft decompression rate, 1,024 x 1,024 layer | 90% of 128 weights per cycle | not measured, the decompressor is not built | |
+| Rotation error against float64 | at least 70 dB | above 70 dB in the reference model with an uneven overlap, the rotation unit is not built | `make model-test` |
+| Full-design synthesis, ASAP7 slow corner, 2.6 ns | no negative slack | -608 ps worst and -2,042,740 ps total before layout repair, met by the synthesis estimate of the layout (9 ps). 1,842,224 cells, 924,082 um² with the RAM macros | `make synth` |
 
 ## Known issues
 
 Every failing test, missed target and feature not yet built, with its reason.
+No test in `dv/tests.list` fails, so `dv/known_issues.list` is empty.
 
 | Item | Reason |
 |---|---|
-| Draft decompressor (`fn_vqdec`) | not built yet |
-| Rotation unit (`fn_rot`) | not built yet |
-| Layout (`make pnr`) | the layout flow is not set up yet |
-| Synthesis timing (`make synth`) | the netlist misses 2.6 ns before layout repair, mostly in the first stage of the FP32 multiplier, the register port decode and unbuffered selects (see "Timing and area" in `doc/microarchitecture.rst`) |
+| Draft decompressor (`fn_vqdec`) | not built yet. The top level holds the DWL queue and the NMS port idle, so a DLOAD or NMSCOPY never issues and the watchdog faults the context |
+| Rotation unit (`fn_rot`) | not built yet, so a ROTATE never issues. The decode tests use a target without rotation (`gen_case.py --no-rotate`) |
+| Adaptive parallel mode, squash requests and the draft window floor | not built in `fn_spec`. A run in that mode runs target-only, and a draft program switch does not move the window floor |
+| Speculative decoding at the top level | waits for the decompressor: sequential mode is tested in the speculation controller's own testbench and in the reference model only |
+| Synthesis timing | the netlist misses 2.6 ns before layout repair, mostly in the FP32 multiplier's first stage inside the vector unit and the tensor drain, the DMA read alignment select and the scheduler's operand check ("Timing and area" in `doc/microarchitecture.rst`). The full design was not synthesized again after the last timing fixes |
+| Layout and equivalence (`make pnr`) | the layout flow and the equivalence check of the netlist are not set up yet |
+| Coverage and formal targets | not set up yet. They join CI once every unit runs at the top level |
+| Vector unit area | 821,584 cells, most of it one exp and one reciprocal datapath per lane, which the numerics need at 16 elements per cycle |
+| Mutants | 27 of the 30 are drawn. Three wait for the decompressor and the rotation unit |
+| CI time | about 13 minutes on a loaded 8-core machine, against the aim of ten; the decode tests and the mutant equivalence proofs take most of it |
