@@ -91,7 +91,7 @@ No test in `dv/tests.list` fails, so `dv/known_issues.list` is empty.
 
 | Item | Reason |
 |---|---|
-| Draft decompressor (`fn_vqdec`) | not built yet. The top level holds the DWL queue and the NMS port idle, so a DLOAD or NMSCOPY never issues and the watchdog faults the context |
+| Draft decompressor (`fn_vqdec`) | not built yet. The top level holds the DWL queue and the NMS port idle, so a DLOAD or NMSCOPY never issues and its context waits until the watchdog, when enabled, faults it |
 | Rotation unit (`fn_rot`) | not built yet, so a ROTATE never issues. The decode tests use a target without rotation (`gen_case.py --no-rotate`) |
 | Adaptive parallel mode, squash requests and the draft window floor | not built in `fn_spec`. A run in that mode runs target-only, and a draft program switch does not move the window floor |
 | Speculative decoding at the top level | waits for the decompressor: sequential mode is tested in the speculation controller's own testbench and in the reference model only |
