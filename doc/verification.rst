@@ -470,6 +470,44 @@ Cover points
 * Out-of-order and interleaved read beats across IDs, refresh stalls and
   write responses out of order.
 
+Verilator runs
+--------------
+
+Every testbench also builds and runs in Verilator, which is the tool that
+measures line and branch coverage. ``make test SIM=verilator`` builds each
+test of ``dv/tests.list`` with ``--binary --timing --assert``, runs its seeds
+and writes the logs to ``build/test-verilator``. Each run gets
+``+verilator+seed+N`` and ``+verilator+rand+reset+2``, so every variable that
+no reset sets starts from a value drawn from the seed. Every Verilator run is
+therefore a random start of the whole design, and the ``_random_init`` tests
+are one more seed each. Every test of the list passes in Verilator, and none
+is skipped.
+
+Tests with the same file list and build command share one build, so each
+top-level testbench is compiled once. ``VERILATOR_JOBS`` (4 by default) sets
+the compile jobs of a build and ``NPROC`` the builds and runs at a time. On
+the 8-core machine, with other work running, the whole list took 12.5
+minutes. The builds of the three top-level testbenches and of the DMA
+testbench take 4.5 to 8.5 minutes each, the decoding run with the 64-slot KV
+ring 6.5 minutes, and every other run less than a minute. The target does not fit the ten minutes of CI and is run by hand.
+
+Verilator has no X and orders some events differently from the simulator. We
+keep to three rules so that a testbench checks the same thing in both:
+
+* Two nonblocking writes to one bit in one time step can leave the first
+  value in Verilator, also when they come from two processes. A valid shared
+  by two processes is driven from one bit per process, as the scheduler
+  testbench does for its launch port, and a ready that another task drops at
+  the end of its transfer is raised again only in a later time step.
+* A variable declared with an initial value inside a procedural block is
+  static, and its initial value is taken once (Verilator warns with
+  IMPLICITSTATIC). It is declared first and assigned in its own statement.
+* A reset that starts low has no falling edge without X, so asynchronous
+  resets and the reset synchronizer keep their random start value up to the
+  first clock edge, where the assertions already sample. The top-level
+  testbenches start reset high and drop it before that edge. Checks of X
+  (``$isunknown``) never fire in Verilator and count only in the simulator.
+
 Mutants
 -------
 

@@ -64,7 +64,9 @@ the units listed in `dv/mutants_units.list`. `make synth` synthesizes the whole
 design at the ASAP7 slow corner with the RAM macros timed and each unit kept
 apart, so its reports give every unit's cells, area and worst paths, and `make model` runs the Murphi models of the
 squash protocol. `make test-long` runs the tests of `dv/tests_long.list`, which
-take too long for CI, such as decoding 40 tokens. The tools behind each step and their versions are listed in
+take too long for CI, such as decoding 40 tokens. `make test SIM=verilator` runs
+the list of `make test` in Verilator (see "Verilator runs" in
+`doc/verification.rst`). The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
 `.ci/run` installs into `build/venv`.
 
