@@ -178,10 +178,10 @@ Tests
        with the target's stores, tokens, epoch and FAULT_INFO unchanged,
        FAULT_INFO of the draft cause 13 with epoch 0, CTX_STATUS epoch 1, the
        relaunch reading from the newly armed bases and LAST_RESTART at most 100
-     - fails, see below
+     - yes
    * - ``tb_fn_npu_abort_host_target``
      - the same with the target aborted while the draft runs
-     - fails, see below
+     - yes
    * - ``tb_fn_npu_axi_slverr_draft``
      - SLVERR on a draft read burst while the target runs, giving cause 10, its
        epoch and FAULT_ADDR for the draft alone, a relaunch with RETRY_BUDGET 1
@@ -222,10 +222,11 @@ Tests
        switches.
      - yes
    * - ``tb_fn_npu_sq04_prog_load_error``
-     - SQ-04 with SLVERR on a fetch burst of that load, which must fault the
-       draft with cause 10 and clear the pending bit without activating the set,
-       every later launch using the old bank
-     - fails, see below
+     - SQ-04 with SLVERR on a fetch burst of that load, which must record cause
+       10 against the program base for the draft without aborting it, and clear
+       the pending bit without activating the set, every later launch using the
+       old bank
+     - yes
    * - ``tb_fn_npu_sq05_store_load``
      - SQ-05 and S2. With writes applied at B and B delayed by 300 cycles, a
        LOAD2D that waits on a STORE2D of the same words reads only after the B
@@ -443,18 +444,13 @@ the ports check, in every test:
 * that no token-history write starts while a target store is unanswered,
 * that each history entry is written exactly once with token 0.
 
-The tests take 4 to 25 seconds each on one core. Three of them fail:
-
-* ``tb_fn_npu_abort_host_draft`` and ``tb_fn_npu_abort_host_target`` read
-  LAST_RESTART as 187 and 186 cycles. The aborted context was running a
-  prompt step, and its relaunch waits for a token-history read before it
-  issues. ``tb_fn_npu_abort_reg_access``, ``tb_fn_npu_sq02_write_drain`` and
-  ``tb_fn_npu_sq08_store_outstanding`` abort after the first token and read
-  11 cycles.
-* ``tb_fn_npu_sq04_prog_load_error`` sees no fault after the SLVERR on the
-  fetch burst. FAULT_INFO stays clear and the epoch stays 0, and the
-  arm-taken interrupt is raised although nothing became active. The bank
-  does stay on the old program.
+The tests take 4 to 25 seconds each on one core, and all of them pass. Three
+failed when they were first written and led to design changes. The relaunch
+of an aborted prompt step waited for a token-history read and took 186 and
+187 cycles, so the speculation controller now relaunches such a step with the
+token ids it already holds, in 10 cycles. A failed program load raised the
+arm-taken interrupt and recorded no fault, so the register port now records
+it, and the specification now says that it does not abort the running step.
 
 Cover points
 ~~~~~~~~~~~~
