@@ -376,6 +376,7 @@ module tb_fn_npu_abort;
   read_record_t read_log[$];
   write_record_t write_log[$];
   int write_order[$];
+  lp_w_t w_waiting[$];
   int w_beat = 0;
   int max_gen[2] = '{-1, -1};
   int hist_writes[int];
@@ -537,10 +538,6 @@ module tb_fn_npu_abort;
     int g;
     bit is_store;
     addr_t source;
-    if (write_order.size() == 0) begin
-      fail("W beat before its AW");
-      return;
-    end
     record = write_log[write_order[0]];
     beat_addr = record.addr + w_beat * 32;
     if (record.id.client == ClientHistory) begin
@@ -595,7 +592,9 @@ module tb_fn_npu_abort;
         if (lpr_rsp[p].r_valid && lpr_req[p].r_ready) on_read_beat(p, lpr_rsp[p].r);
       end
       if (lpw_req.aw_valid && lpw_rsp.aw_ready) on_write_issue(lpw_req.aw);
-      if (lpw_req.w_valid && lpw_rsp.w_ready) on_write_beat(lpw_req.w);
+      // Write data may lead its address, so beats wait here for their AW
+      if (lpw_req.w_valid && lpw_rsp.w_ready) w_waiting.push_back(lpw_req.w);
+      while (write_order.size() != 0 && w_waiting.size() != 0) on_write_beat(w_waiting.pop_front());
       if (lpw_rsp.b_valid && lpw_req.b_ready) on_write_response(lpw_rsp.b);
     end
   end
@@ -1737,6 +1736,7 @@ module tb_fn_npu_abort;
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
+    if (w_waiting.size() != 0) fail($sformatf("%0d W beats without an AW", w_waiting.size()));
     $display("%s: %0d cycles", test_name, cycle - start);
     errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors;
     u_lpddr.report();
