@@ -8,6 +8,15 @@ built from fixed-latency pipelines joined by valid/ready handshakes and FIFOs.
 Each unit's own page below gives its pipeline and its budget. This page gives
 the budgets that cross units and the scratchpad allocation for an 8B model.
 
+The method comes from "A 14.08-to-135.69Token/s ReRAM-on-Logic Stacked
+Outlier-Free Large-Language-Model Accelerator with Block-Clustered
+Weight-Compression and Adaptive Parallel-Speculative-Decoding" (paper 31.1):
+the local rotation with overlapped upper and lower passes (its Figure
+31.1.3), the blockwise vector-quantized draft weights with one codebook read
+per block (Figure 31.1.4), and adaptive parallel draft-and-verify run by
+instruction queues joined by a counter matrix (Figure 31.1.5). Its stacked
+memory, multi-chip system and clocks are not part of this design.
+
 Units
 -----
 

@@ -38,7 +38,10 @@ exactly to FP32). The rotated FP32 vector is then quantized exactly as the
 vector unit's per-token absmax quantization does (VecQuantize), which writes
 the INT8 rows to dest followed by the word of FP16 scales.
 
-The normalization is a power-of-two shift times an FP32 factor because an
+This is the local rotation of paper 31.1 cited in the microarchitecture
+(Figure 31.1.3), with the order-m stage applied from a loaded ±1 matrix and the
+normalization fixed so the result is exact. The normalization is a
+power-of-two shift times an FP32 factor because an
 FP16 constant alone would cost more than the error budget: 1/sqrt(768) in FP16
 is off by 3.5e-4. With 20 fraction bits in step 3 the output before
 quantization stays more than 70 dB above the error of a float64 rotation of
