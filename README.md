@@ -102,4 +102,4 @@ No test in `dv/tests.list` fails, so `dv/known_issues.list` is empty.
 | Coverage and formal targets | not set up yet. They join CI once every unit runs at the top level |
 | Vector unit area | 821,584 cells, most of it one exp and one reciprocal datapath per lane, which the numerics need at 16 elements per cycle |
 | Mutants | 27 of the 30 are drawn. Three wait for the decompressor and the rotation unit |
-| CI time | about 11 minutes on a shared 8-core machine, against the aim of ten. The decode tests and the mutant equivalence proofs take most of it |
+| CI time | 9 to 11 minutes on a shared 8-core machine, against the aim of ten. The decode tests and the mutant equivalence proofs take most of it |
