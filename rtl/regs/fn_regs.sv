@@ -239,10 +239,13 @@ module fn_regs
     endcase
   end
 
+  logic global_commit;
+  assign global_commit = global_write && strobe_ok;
+
   // Interrupt status
   always_comb begin
     irq_status_d = irq_status_q;
-    if (global_write && addr == RegIrqStatus && strobe_ok) begin
+    if (global_commit && addr == RegIrqStatus) begin
       irq_status_d = irq_status_q & ~wdata[NumIrqs-1:0];
     end
     if (run_done_i) irq_status_d[IrqDone] = 1'b1;
@@ -254,9 +257,6 @@ module fn_regs
     if (arm_taken[0]) irq_status_d[IrqArmTaken0] = 1'b1;
     if (arm_taken[1]) irq_status_d[IrqArmTaken1] = 1'b1;
   end
-
-  logic global_commit;
-  assign global_commit = global_write && strobe_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
