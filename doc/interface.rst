@@ -538,8 +538,9 @@ FAULT_ADDR.
        is 64 or 128; pitch_log2 is 5 or more; ext addresses and strides are
        32-byte aligned (64-byte for NMS); WLOAD is in context 0 and DLOAD in
        context 1; MATMUL weight sources: WB only in context 0, draft only in
-       context 1; block lanes a power of two from 1 to 32; for ROTATE, n a
-       multiple of 64 and the active passes within n and covering it
+       context 1; block lanes a power of two from 1 to 32; NMSCOPY words at
+       least 1; for ROTATE, length equal to n (ROT_N), n a multiple of 64 and
+       the active passes within n and covering it
      - 3 illegal operand
    * - every TB word that the instruction reads or writes lies in
        [TB_WIN_BASE, TB_WIN_LIMIT)
@@ -569,8 +570,10 @@ What completion means for each queue:
      - Completes when
    * - LOAD2D, GATHER, NMSCOPY
      - every word has been written to the TB
-   * - WLOAD, KVLOAD, DLOAD
+   * - WLOAD, KVLOAD
      - every word of the stream has been written into its ring
+   * - DLOAD
+     - every index and codebook of the matrix has arrived in the decompressor
    * - MATMUL
      - every output has been written to the TB or folded into the argmax
    * - VECTOR, ROTATE
@@ -590,6 +593,9 @@ Issue rules:
   order. The DMA read side holds one active LD instruction per context and
   interleaves the two contexts burst by burst. A burst is only issued when its
   destination has room, so a full ring of one context never blocks the other.
+* The decompressor likewise holds one active DWL instruction per context and
+  interleaves their NMS bursts, so an NMSCOPY of one context never waits for
+  the other context's draft stream to be consumed.
 * A CMP instruction issues only after the previous CMP instruction of its
   context has completed, except that a MATMUL may issue while the previous
   MATMUL drains. The two contexts' CMP queues share the engines, and each
@@ -737,7 +743,8 @@ DLOAD
   immediate). Each codebook is read from the NMS once per DLOAD.
 
 NMSCOPY
-  Copies ``words`` words from the NMS to the TB.
+  Copies ``words`` words (1 to 65,535) from the NMS to the TB. Either context
+  may use it.
 
 MATMUL
   Computes ``out[j][t] = sum over k of w[j][k] x a[k][t]`` for output
@@ -759,8 +766,9 @@ VECTOR
 ROTATE
   Rotates ``length`` FP16 channel rows at src with the context's active
   rotation settings (``length`` must equal ROT_N, or decode faults with cause
-  3), using ``work`` as scratch, and writes INT8 rows to dest
-  followed by one word of per-token FP16 scales.
+  3), using the ``length`` words from ``work`` as scratch (room for one FP32
+  row per channel), and writes INT8 rows to dest followed by one word of
+  per-token FP16 scales. What the scratch holds afterwards is unspecified.
 
 HANDOFF
   Passes the eight argmax results of the context to the speculation
