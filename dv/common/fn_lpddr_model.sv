@@ -3,6 +3,7 @@
 
 module fn_lpddr_model
   import fn_axi_pkg::*;
+  import fn_mem_pkg::*;
 #(
     parameter int unsigned MeanLatency = 154,
     parameter int unsigned LatencySpread = 40,
@@ -35,16 +36,6 @@ module fn_lpddr_model
   typedef logic [BeatBytes-1:0] strb_t;
 
   typedef struct {
-    longint unsigned serial;
-    lp_id_t id;
-    addr_t addr;
-    int unsigned beats;
-    int unsigned sent;
-    longint unsigned ready_at;
-    resp_e resp;
-  } rd_burst_t;
-
-  typedef struct {
     lp_id_t id;
     addr_t addr;
     int unsigned beats;
@@ -68,22 +59,6 @@ module fn_lpddr_model
     bit applied;
   } b_entry_t;
 
-  typedef struct {
-    addr_t lo;
-    addr_t hi;
-    resp_e resp;
-    bit on_read;
-    bit on_write;
-    int remaining;
-  } error_range_t;
-
-  typedef struct {
-    addr_t lo;
-    addr_t hi;
-    bit on_read;
-    bit on_write;
-  } hold_range_t;
-
   // Knobs
   int unsigned latency_mean = MeanLatency;
   int unsigned latency_spread = LatencySpread;
@@ -96,8 +71,6 @@ module fn_lpddr_model
   int unsigned refresh_period = RefreshPeriod;
   int unsigned refresh_cycles = RefreshCycles;
   int unsigned accept_limit = AcceptLimit;
-  int unsigned error_permille = 0;
-  resp_e random_error_resp = RespSlverr;
   bit interleave = 1'b1;
   bit reorder = 1'b1;
   bit write_at_b = 1'b0;
@@ -105,8 +78,11 @@ module fn_lpddr_model
   bit ids_unique_across_ports = 1'b0;
   bit check_reset_outputs = 1'b1;
   bit trace = 1'b0;
-  error_range_t error_ranges[$];
-  hold_range_t hold_ranges[$];
+
+  // Error and hold rules, and the read bursts of each port
+  fn_mem_rules rules = new();
+  fn_rd_queue rd_q0 = new(BeatBytes, rules);
+  fn_rd_queue rd_q1 = new(BeatBytes, rules);
 
   // Memory
   word_t mem[addr_t];
@@ -114,9 +90,6 @@ module fn_lpddr_model
   // State
   longint unsigned cycle = 0;
   longint unsigned serial = 0;
-  rd_burst_t rd_q[NumRdPorts][$];
-  longint unsigned rd_shown[NumRdPorts];
-  bit rd_id_busy[NumRdPorts][IdCount];
   aw_entry_t aw_q[$];
   w_beat_t w_q[$];
   b_entry_t b_q[$];
@@ -129,7 +102,6 @@ module fn_lpddr_model
   longint unsigned rd_beats = 0;
   longint unsigned wr_bursts = 0;
   longint unsigned wr_beats = 0;
-  longint unsigned errors_injected = 0;
   longint unsigned unwritten_reads = 0;
   int unsigned protocol_errors = 0;
 
@@ -158,7 +130,7 @@ module fn_lpddr_model
     if ($value$plusargs("lpddr_bp=%d", value)) set_backpressure(value);
     if ($value$plusargs("lpddr_refresh_period=%d", value)) refresh_period = value;
     if ($value$plusargs("lpddr_refresh_cycles=%d", value)) refresh_cycles = value;
-    if ($value$plusargs("lpddr_error_permille=%d", value)) error_permille = value;
+    if ($value$plusargs("lpddr_error_permille=%d", value)) rules.error_permille = value;
     if ($test$plusargs("lpddr_write_at_b")) write_at_b = 1'b1;
     if ($test$plusargs("lpddr_no_interleave")) interleave = 1'b0;
     if ($test$plusargs("lpddr_in_order")) reorder = 1'b0;
@@ -192,41 +164,27 @@ module fn_lpddr_model
   endtask
 
   task automatic set_random_errors(int unsigned permille, resp_e resp);
-    error_permille = permille;
-    random_error_resp = resp;
+    rules.error_permille = permille;
+    rules.random_resp = resp;
   endtask
 
   // Bursts touching [lo, hi) answer resp, count times (0 for ever)
   task automatic add_error_range(addr_t lo, addr_t hi, resp_e resp, bit on_read, bit on_write,
                                  int count);
-    error_range_t range;
-    range.lo = lo;
-    range.hi = hi;
-    range.resp = resp;
-    range.on_read = on_read;
-    range.on_write = on_write;
-    range.remaining = (count == 0) ? -1 : count;
-    error_ranges.push_back(range);
+    rules.add_error_range(lo, hi, resp, on_read, on_write, count);
   endtask
 
   task automatic clear_error_ranges();
-    error_ranges.delete();
+    rules.clear_error_ranges();
   endtask
 
   // Bursts touching [lo, hi) get no read data or write response until the range is released
   task automatic add_hold_range(addr_t lo, addr_t hi, bit on_read, bit on_write);
-    hold_range_t range;
-    range.lo = lo;
-    range.hi = hi;
-    range.on_read = on_read;
-    range.on_write = on_write;
-    hold_ranges.push_back(range);
+    rules.add_hold_range(lo, hi, on_read, on_write);
   endtask
 
   task automatic release_hold_range(addr_t lo, addr_t hi);
-    for (int i = hold_ranges.size() - 1; i >= 0; i--) begin
-      if (hold_ranges[i].lo == lo && hold_ranges[i].hi == hi) hold_ranges.delete(i);
-    end
+    rules.release_hold_range(lo, hi);
   endtask
 
   // Memory access
@@ -354,35 +312,6 @@ module fn_lpddr_model
     return refresh_period != 0 && (cycle % refresh_period) < refresh_cycles;
   endfunction
 
-  function automatic resp_e pick_resp(addr_t addr, int unsigned beats, bit is_read);
-    addr_t last = addr + beats * BeatBytes;
-    foreach (error_ranges[i]) begin
-      if ((is_read ? error_ranges[i].on_read : error_ranges[i].on_write) &&
-          error_ranges[i].remaining != 0 && addr < error_ranges[i].hi && last > error_ranges[i].lo)
-          begin
-        if (error_ranges[i].remaining > 0) error_ranges[i].remaining--;
-        errors_injected++;
-        return error_ranges[i].resp;
-      end
-    end
-    if (error_permille != 0 && $urandom_range(999) < error_permille) begin
-      errors_injected++;
-      return random_error_resp;
-    end
-    return RespOkay;
-  endfunction
-
-  function automatic bit held(addr_t addr, int unsigned beats, bit is_read);
-    addr_t last = addr + beats * BeatBytes;
-    foreach (hold_ranges[i]) begin
-      if ((is_read ? hold_ranges[i].on_read : hold_ranges[i].on_write) &&
-          addr < hold_ranges[i].hi && last > hold_ranges[i].lo) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
   function automatic void protocol_error(string what);
     protocol_errors++;
     $error("%s: %s", Name, what);
@@ -406,9 +335,13 @@ module fn_lpddr_model
     if (ax.prot != '0) protocol_error($sformatf("%s prot 0x%0h", channel, ax.prot));
   endfunction
 
+  function automatic fn_rd_queue rd_q(int p);
+    return p == 0 ? rd_q0 : rd_q1;
+  endfunction
+
   function automatic bit id_busy_any(lp_id_t id);
     for (int p = 0; p < NumRdPorts; p++) begin
-      if (rd_id_busy[p][id]) return 1'b1;
+      if (rd_q(p).busy(mem_id_t'(id))) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -416,9 +349,8 @@ module fn_lpddr_model
   // Read port
 
   task automatic step_read_port(int p, lp_rd_req_t req);
-    int candidates [$];
+    fn_rd_queue queue = rd_q(p);
     int pick;
-    bit continuing;
 
     // Stable request while waiting
     if (prev_valid && ar_waiting[p]) begin
@@ -433,17 +365,8 @@ module fn_lpddr_model
 
     // R handshake
     if (rd_rsp_now[p].r_valid && req.r_ready) begin
-      for (int i = 0; i < rd_q[p].size(); i++) begin
-        if (rd_q[p][i].serial == rd_shown[p]) begin
-          rd_q[p][i].sent++;
-          rd_beats++;
-          if (rd_q[p][i].sent == rd_q[p][i].beats) begin
-            rd_id_busy[p][rd_q[p][i].id] = 1'b0;
-            rd_q[p].delete(i);
-          end
-          break;
-        end
-      end
+      queue.taken();
+      rd_beats++;
       rd_rsp_now[p].r_valid = 1'b0;
     end
 
@@ -452,23 +375,21 @@ module fn_lpddr_model
     if (req.ar_valid && rd_rsp_now[p].ar_ready) begin
       rd_burst_t burst;
       check_ax($sformatf("read %0d AR", p), req.ar);
-      if (rd_id_busy[p][req.ar.id]) begin
+      if (queue.busy(mem_id_t'(req.ar.id))) begin
         protocol_error($sformatf("read %0d: ID 0x%0h already outstanding", p, req.ar.id));
       end else if (ids_unique_across_ports && id_busy_any(req.ar.id)) begin
         protocol_error($sformatf("read %0d: ID 0x%0h outstanding on the other port", p, req.ar.id));
       end
-      if (rd_q[p].size() >= MaxOutstanding) begin
+      if (queue.size() >= MaxOutstanding) begin
         protocol_error($sformatf("read %0d: more than %0d bursts outstanding", p, MaxOutstanding));
       end
-      burst.serial = ++serial;
-      burst.id = req.ar.id;
-      burst.addr = req.ar.addr;
-      burst.beats = int'(req.ar.len) + 1;
-      burst.sent = 0;
-      burst.ready_at = cycle + sample_latency(latency_mean, latency_spread);
-      burst.resp = pick_resp(req.ar.addr, burst.beats, 1'b1);
-      rd_q[p].push_back(burst);
-      rd_id_busy[p][req.ar.id] = 1'b1;
+      burst = queue.accept(
+          mem_id_t'(req.ar.id),
+          req.ar.addr,
+          int'(req.ar.len) + 1,
+          cycle + sample_latency(
+              latency_mean, latency_spread)
+      );
       rd_bursts++;
       if (trace) begin
         $display("%t %s: read %0d AR id 0x%0h addr 0x%010h len %0d ready at %0d resp %s", $time,
@@ -478,46 +399,22 @@ module fn_lpddr_model
 
     // Next R beat
     if (!rd_rsp_now[p].r_valid && !in_refresh() && !chance(bp_r_pct)) begin
-      continuing = 1'b0;
-      if (!interleave) begin
-        for (int i = 0; i < rd_q[p].size(); i++) begin
-          if (rd_q[p][i].sent != 0) begin
-            if (!held(rd_q[p][i].addr, rd_q[p][i].beats, 1'b1)) candidates.push_back(i);
-            continuing = 1'b1;
-            break;
-          end
-        end
-      end
-      if (!continuing) begin
-        for (int i = 0; i < rd_q[p].size(); i++) begin
-          bit older_same_id = 1'b0;
-          if (held(rd_q[p][i].addr, rd_q[p][i].beats, 1'b1) || rd_q[p][i].ready_at > cycle) begin
-            if (!reorder) break;
-            continue;
-          end
-          for (int j = 0; j < i; j++) begin
-            if (rd_q[p][j].id == rd_q[p][i].id) older_same_id = 1'b1;
-          end
-          if (!older_same_id) candidates.push_back(i);
-          if (!reorder) break;
-        end
-      end
-      if (candidates.size() != 0) begin
-        addr_t beat_addr;
-        pick = candidates[$urandom_range(candidates.size()-1)];
-        beat_addr = rd_q[p][pick].addr + rd_q[p][pick].sent * BeatBytes;
+      queue.interleave = interleave;
+      queue.reorder = reorder;
+      pick = queue.pick(cycle);
+      if (pick >= 0) begin
+        addr_t beat_addr = queue.show(pick);
         if (!word_written(beat_addr)) unwritten_reads++;
-        rd_shown[p] = rd_q[p][pick].serial;
         rd_rsp_now[p].r_valid = 1'b1;
-        rd_rsp_now[p].r.id = rd_q[p][pick].id;
+        rd_rsp_now[p].r.id = lp_id_t'(queue.bursts[pick].id);
         rd_rsp_now[p].r.data = read_word(beat_addr);
-        rd_rsp_now[p].r.resp = rd_q[p][pick].resp;
-        rd_rsp_now[p].r.last = (rd_q[p][pick].sent + 1 == rd_q[p][pick].beats);
+        rd_rsp_now[p].r.resp = queue.bursts[pick].resp;
+        rd_rsp_now[p].r.last = queue.last_beat(pick);
       end
     end
     if (!rd_rsp_now[p].r_valid) rd_rsp_now[p].r = '0;
 
-    rd_rsp_now[p].ar_ready = rd_q[p].size() < accept_limit && !chance(bp_ar_pct);
+    rd_rsp_now[p].ar_ready = queue.size() < accept_limit && !chance(bp_ar_pct);
   endtask
 
   // Write port
@@ -577,7 +474,8 @@ module fn_lpddr_model
       entry.id = req.aw.id;
       entry.addr = req.aw.addr;
       entry.beats = int'(req.aw.len) + 1;
-      entry.resp = pick_resp(req.aw.addr, entry.beats, 1'b0);
+      entry.resp =
+          rules.burst_resp(mem_id_t'(req.aw.id), req.aw.addr, entry.beats, BeatBytes, 1'b0);
       aw_q.push_back(entry);
       wr_id_busy[req.aw.id] = 1'b1;
       wr_outstanding++;
@@ -632,7 +530,9 @@ module fn_lpddr_model
     if (!wr_rsp_now.b_valid && !in_refresh() && !chance(bp_b_pct)) begin
       foreach (b_q[i]) begin
         bit older_same_id = 1'b0;
-        if (held(b_q[i].addr, b_q[i].data.size(), 1'b0) || b_q[i].ready_at > cycle) begin
+        if (rules.held(
+                b_q[i].addr, b_q[i].data.size() * BeatBytes, 1'b0
+            ) || b_q[i].ready_at > cycle) begin
           if (!reorder) break;
           continue;
         end
@@ -660,9 +560,8 @@ module fn_lpddr_model
   task automatic reset_state();
     foreach (b_q[i]) apply_write(i);
     for (int p = 0; p < NumRdPorts; p++) begin
-      rd_q[p].delete();
+      rd_q(p).clear();
       rd_rsp_now[p] = '0;
-      for (int id = 0; id < IdCount; id++) rd_id_busy[p][id] = 1'b0;
     end
     aw_q.delete();
     w_q.delete();
@@ -705,7 +604,7 @@ module fn_lpddr_model
   end
 
   function automatic int unsigned outstanding_reads();
-    return rd_q[0].size() + rd_q[1].size();
+    return rd_q0.size() + rd_q1.size();
   endfunction
 
   function automatic int unsigned outstanding_writes();
@@ -715,7 +614,7 @@ module fn_lpddr_model
   function automatic void report();
     $display(
         "%s: %0d read bursts (%0d beats), %0d write bursts (%0d beats), %0d errors injected, %0d reads of unwritten words, %0d protocol errors",
-        Name, rd_bursts, rd_beats, wr_bursts, wr_beats, errors_injected, unwritten_reads,
+        Name, rd_bursts, rd_beats, wr_bursts, wr_beats, rules.errors_injected, unwritten_reads,
         protocol_errors);
   endfunction
 

@@ -10,6 +10,7 @@
 
 module fn_nms_model
   import fn_axi_pkg::*;
+  import fn_mem_pkg::*;
 #(
     parameter int unsigned MinLatency = 32,
     parameter int unsigned MaxLatency = 256,
@@ -26,28 +27,10 @@ module fn_nms_model
   localparam int unsigned BeatBytes = NmDataW / 8;
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned PageBytes = 4096;
-  localparam int unsigned IdCount = 2 ** NmIdW;
   localparam logic [2:0] BeatSize = 3'(BeatShift);
   localparam logic [3:0] ExpectedCache = 4'b0011;
 
   typedef logic [NmDataW-1:0] word_t;
-
-  typedef struct {
-    longint unsigned serial;
-    logic [NmIdW-1:0] id;
-    addr_t addr;
-    int unsigned beats;
-    int unsigned sent;
-    longint unsigned ready_at;
-    resp_e resp;
-  } burst_t;
-
-  typedef struct {
-    addr_t lo;
-    addr_t hi;
-    resp_e resp;
-    int remaining;
-  } error_range_t;
 
   // Knobs
   int unsigned latency_min = MinLatency;
@@ -55,19 +38,15 @@ module fn_nms_model
   int unsigned bp_ar_pct = BackpressurePct;
   int unsigned bp_r_pct = BackpressurePct;
   int unsigned accept_limit = AcceptLimit;
-  bit interleave = 1'b1;
-  bit reorder = 1'b1;
   bit trace = 1'b0;
-  error_range_t error_ranges[$];
+
+  fn_mem_rules rules = new();
+  fn_rd_queue queue = new(BeatBytes, rules);
 
   word_t mem[addr_t];
   int unsigned read_count[addr_t];
 
   longint unsigned cycle = 0;
-  longint unsigned serial = 0;
-  burst_t rd_q[$];
-  longint unsigned shown;
-  bit id_busy[IdCount];
   nm_rd_rsp_t rsp_now;
   nm_rd_rsp_t rsp_q;
   nm_rd_req_t req_prev;
@@ -76,7 +55,6 @@ module fn_nms_model
 
   longint unsigned bursts = 0;
   longint unsigned beats_sent = 0;
-  longint unsigned errors_injected = 0;
   longint unsigned unwritten_reads = 0;
   int unsigned protocol_errors = 0;
 
@@ -88,12 +66,16 @@ module fn_nms_model
     if ($value$plusargs("nms_latency_min=%d", value)) latency_min = value;
     if ($value$plusargs("nms_latency_max=%d", value)) latency_max = value;
     if ($value$plusargs("nms_bp=%d", value)) set_backpressure(value);
-    if ($test$plusargs("nms_in_order")) reorder = 1'b0;
+    if ($test$plusargs("nms_in_order")) queue.reorder = 1'b0;
+    if ($test$plusargs("nms_no_interleave")) queue.interleave = 1'b0;
     if ($test$plusargs("nms_trace")) trace = 1'b1;
     rsp_now = '0;
     rsp_q   = '0;
   end
 
+  // Run-time knobs
+
+  // Latency of each burst, drawn evenly from [minimum, maximum]
   task automatic set_latency(int unsigned minimum, int unsigned maximum);
     latency_min = minimum;
     latency_max = maximum;
@@ -104,18 +86,45 @@ module fn_nms_model
     bp_r_pct  = percent;
   endtask
 
+  // Bursts touching [lo, hi) answer resp, count times (0 for ever)
   task automatic add_error_range(addr_t lo, addr_t hi, resp_e resp, int count);
-    error_range_t range;
-    range.lo = lo;
-    range.hi = hi;
-    range.resp = resp;
-    range.remaining = (count == 0) ? -1 : count;
-    error_ranges.push_back(range);
+    rules.add_error_range(lo, hi, resp, 1'b1, 1'b0, count);
   endtask
 
   task automatic clear_error_ranges();
-    error_ranges.delete();
+    rules.clear_error_ranges();
   endtask
+
+  // After skip more bursts, the next count bursts accepted answer resp
+  task automatic fail_next_bursts(resp_e resp, int unsigned count = 1, int unsigned skip = 0);
+    rules.fail_next_reads(resp, count, skip);
+  endtask
+
+  // Bursts touching [lo, hi) get no read data until the range is released
+  task automatic add_hold_range(addr_t lo, addr_t hi);
+    rules.add_hold_range(lo, hi, 1'b1, 1'b0);
+  endtask
+
+  task automatic release_hold_range(addr_t lo, addr_t hi);
+    rules.release_hold_range(lo, hi);
+  endtask
+
+  // The next count bursts accepted get no read data until release_held
+  task automatic hold_next_bursts(int unsigned count);
+    queue.hold_next(count);
+  endtask
+
+  task automatic release_held();
+    queue.release_held();
+  endtask
+
+  function automatic int unsigned outstanding();
+    return queue.size();
+  endfunction
+
+  function automatic longint unsigned errors_injected();
+    return rules.errors_injected;
+  endfunction
 
   // Memory access
 
@@ -193,19 +202,6 @@ module fn_nms_model
     return percent != 0 && $urandom_range(99) < percent;
   endfunction
 
-  function automatic resp_e pick_resp(addr_t addr, int unsigned beats);
-    addr_t last = addr + beats * BeatBytes;
-    foreach (error_ranges[i]) begin
-      if (error_ranges[i].remaining != 0 && addr < error_ranges[i].hi &&
-          last > error_ranges[i].lo) begin
-        if (error_ranges[i].remaining > 0) error_ranges[i].remaining--;
-        errors_injected++;
-        return error_ranges[i].resp;
-      end
-    end
-    return RespOkay;
-  endfunction
-
   function automatic void protocol_error(string what);
     protocol_errors++;
     $error("%s: %s", Name, what);
@@ -228,9 +224,7 @@ module fn_nms_model
   endfunction
 
   task automatic step(nm_rd_req_t req);
-    int candidates[$];
     int pick;
-    bit continuing = 1'b0;
 
     if (prev_valid && ar_waiting) begin
       if (!req.ar_valid) protocol_error("ar_valid dropped before ready");
@@ -242,96 +236,61 @@ module fn_nms_model
 
     // R handshake
     if (rsp_now.r_valid && req.r_ready) begin
-      foreach (rd_q[i]) begin
-        if (rd_q[i].serial == shown) begin
-          rd_q[i].sent++;
-          beats_sent++;
-          if (rd_q[i].sent == rd_q[i].beats) begin
-            id_busy[rd_q[i].id] = 1'b0;
-            rd_q.delete(i);
-          end
-          break;
-        end
-      end
+      queue.taken();
+      beats_sent++;
       rsp_now.r_valid = 1'b0;
     end
 
     // AR handshake
     ar_waiting = req.ar_valid && !rsp_now.ar_ready;
     if (req.ar_valid && rsp_now.ar_ready) begin
-      burst_t burst;
+      rd_burst_t burst;
       check_ar(req.ar);
-      if (id_busy[req.ar.id]) protocol_error($sformatf("ID 0x%0h already outstanding", req.ar.id));
-      if (rd_q.size() >= MaxOutstanding) begin
+      if (queue.busy(mem_id_t'(req.ar.id))) begin
+        protocol_error($sformatf("ID 0x%0h already outstanding", req.ar.id));
+      end
+      if (queue.size() >= MaxOutstanding) begin
         protocol_error($sformatf("more than %0d bursts outstanding", MaxOutstanding));
       end
-      burst.serial = ++serial;
-      burst.id = req.ar.id;
-      burst.addr = req.ar.addr;
-      burst.beats = int'(req.ar.len) + 1;
-      burst.sent = 0;
-      burst.ready_at = cycle + $urandom_range(latency_max, latency_min);
-      burst.resp = pick_resp(req.ar.addr, burst.beats);
-      rd_q.push_back(burst);
-      id_busy[req.ar.id] = 1'b1;
+      burst = queue.accept(
+          mem_id_t'(req.ar.id),
+          req.ar.addr,
+          int'(req.ar.len) + 1,
+          cycle + $urandom_range(
+              latency_max, latency_min)
+      );
       bursts++;
       if (trace) begin
-        $display("%t %s: AR id 0x%0h addr 0x%010h len %0d", $time, Name, req.ar.id, req.ar.addr,
-                 req.ar.len);
+        $display("%t %s: AR id 0x%0h addr 0x%010h len %0d ready at %0d resp %s%s", $time, Name,
+                 req.ar.id, req.ar.addr, req.ar.len, burst.ready_at, burst.resp.name(),
+                 burst.held ? ", held" : "");
       end
     end
 
     // Next R beat
     if (!rsp_now.r_valid && !chance(bp_r_pct)) begin
-      if (!interleave) begin
-        foreach (rd_q[i]) begin
-          if (rd_q[i].sent != 0) begin
-            candidates.push_back(i);
-            continuing = 1'b1;
-            break;
-          end
-        end
-      end
-      if (!continuing) begin
-        foreach (rd_q[i]) begin
-          bit older_same_id = 1'b0;
-          if (rd_q[i].ready_at > cycle) begin
-            if (!reorder) break;
-            continue;
-          end
-          for (int j = 0; j < i; j++) begin
-            if (rd_q[j].id == rd_q[i].id) older_same_id = 1'b1;
-          end
-          if (!older_same_id) candidates.push_back(i);
-          if (!reorder) break;
-        end
-      end
-      if (candidates.size() != 0) begin
-        addr_t beat_addr;
-        addr_t key;
-        pick = candidates[$urandom_range(candidates.size()-1)];
-        beat_addr = rd_q[pick].addr + rd_q[pick].sent * BeatBytes;
-        key = beat_addr >> BeatShift;
+      pick = queue.pick(cycle);
+      if (pick >= 0) begin
+        addr_t beat_addr = queue.show(pick);
+        addr_t key = beat_addr >> BeatShift;
         if (!mem.exists(key)) unwritten_reads++;
         if (read_count.exists(key)) read_count[key]++;
         else read_count[key] = 1;
-        shown = rd_q[pick].serial;
         rsp_now.r_valid = 1'b1;
-        rsp_now.r.id = rd_q[pick].id;
+        rsp_now.r.id = NmIdW'(queue.bursts[pick].id);
         rsp_now.r.data = read_word(beat_addr);
-        rsp_now.r.resp = rd_q[pick].resp;
-        rsp_now.r.last = (rd_q[pick].sent + 1 == rd_q[pick].beats);
+        rsp_now.r.resp = queue.bursts[pick].resp;
+        rsp_now.r.last = queue.last_beat(pick);
       end
     end
     if (!rsp_now.r_valid) rsp_now.r = '0;
 
-    rsp_now.ar_ready = rd_q.size() < accept_limit && !chance(bp_ar_pct);
+    rsp_now.ar_ready = queue.size() < accept_limit && !chance(bp_ar_pct);
   endtask
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_q.delete();
-      for (int id = 0; id < IdCount; id++) id_busy[id] = 1'b0;
+      queue.clear();
       rsp_now = '0;
       prev_valid = 1'b0;
     end else begin
@@ -353,7 +312,7 @@ module fn_nms_model
   function automatic void report();
     $display(
         "%s: %0d bursts (%0d beats), %0d errors injected, %0d reads of unwritten words, %0d protocol errors",
-        Name, bursts, beats_sent, errors_injected, unwritten_reads, protocol_errors);
+        Name, bursts, beats_sent, rules.errors_injected, unwritten_reads, protocol_errors);
   endfunction
 
 endmodule

@@ -177,6 +177,8 @@ module tb_fn_lpddr_model;
 
   // NMS reader
   logic [511:0] nms_expected[logic [4:0]][$];
+  resp_e nms_resp[logic [4:0]];
+  longint nms_last_beat[logic [4:0]];
   int nms_done = 0;
   always @(negedge clk) nm_req.r_ready <= rst_n && ($urandom_range(7) != 0);
   always @(posedge clk) begin
@@ -186,15 +188,85 @@ module tb_fn_lpddr_model;
         $error("NMS: beat for idle ID 0x%0h", id);
         errors++;
       end else begin
-        if (nm_rsp.r.data !== nms_expected[id][0] || nm_rsp.r.resp != RespOkay) begin
-          $error("NMS ID 0x%0h: data or resp wrong", id);
+        if (nm_rsp.r.data !== nms_expected[id][0] || nm_rsp.r.resp != (nms_resp.exists(
+                id
+            ) ? nms_resp[id] : RespOkay)) begin
+          $error("NMS ID 0x%0h: data or resp %s wrong", id, nm_rsp.r.resp.name());
           errors++;
         end
+        nms_last_beat[id] = cycle;
         void'(nms_expected[id].pop_front());
         if (nms_expected[id].size() == 0) nms_done++;
       end
     end
   end
+
+  task automatic nms_burst(logic [4:0] id, addr_t addr, int beats, resp_e resp);
+    wait (!nms_expected.exists(id) || nms_expected[id].size() == 0);
+    for (int beat = 0; beat < beats; beat++) begin
+      nms_expected[id].push_back(u_nms.read_word(addr + beat * 64));
+    end
+    nms_resp[id] = resp;
+    nm_req.ar = '0;
+    nm_req.ar.id = id;
+    nm_req.ar.addr = addr;
+    nm_req.ar.len = 8'(beats - 1);
+    nm_req.ar.size = 3'd6;
+    nm_req.ar.burst = BurstIncr;
+    nm_req.ar.cache = 4'b0011;
+    nm_req.ar_valid = 1'b1;
+    do @(posedge clk); while (!nm_rsp.ar_ready);
+    @(negedge clk);
+    nm_req.ar_valid = 1'b0;
+  endtask
+
+  // Per-burst errors, held bursts and held ranges of the NMS model
+  task automatic nms_directed();
+    longint unsigned released;
+    int done_before;
+
+    // The second and third of four bursts fail
+    u_nms.fail_next_bursts(RespDecerr, 2, 1);
+    for (int i = 0; i < 4; i++) begin
+      nms_burst(5'(i), NmsBase + i * 1024, 4, (i == 1 || i == 2) ? RespDecerr : RespOkay);
+    end
+    wait (nms_done == NmsReads + 4);
+    if (u_nms.rules.error_log.size() != 2 || u_nms.rules.error_log[0].addr != NmsBase + 1024) begin
+      $error("NMS error log holds %0d bursts", u_nms.rules.error_log.size());
+      errors++;
+    end
+
+    // A held burst returns nothing until it is released, while others pass it
+    u_nms.hold_next_bursts(1);
+    nms_burst(5'd7, NmsBase + 'h2000, 2, RespOkay);
+    nms_burst(5'd8, NmsBase + 'h2400, 2, RespOkay);
+    repeat (3 * u_nms.latency_max) @(negedge clk);
+    if (nms_expected[5'd7].size() != 2 || nms_expected[5'd8].size() != 0) begin
+      $error("NMS hold: %0d beats of the held burst left, %0d of the other",
+             nms_expected[5'd7].size(), nms_expected[5'd8].size());
+      errors++;
+    end
+    released = cycle;
+    u_nms.release_held();
+    wait (nms_expected[5'd7].size() == 0);
+    if (nms_last_beat[5'd7] <= released) begin
+      $error("NMS hold: burst returned before its release");
+      errors++;
+    end
+
+    // A held range
+    done_before = nms_done;
+    u_nms.add_hold_range(NmsBase + 'h3000, NmsBase + 'h3040);
+    nms_burst(5'd9, NmsBase + 'h3000, 1, RespOkay);
+    nms_burst(5'd10, NmsBase + 'h3040, 1, RespOkay);
+    repeat (3 * u_nms.latency_max) @(negedge clk);
+    if (nms_done != done_before + 1 || nms_expected[5'd9].size() != 1) begin
+      $error("NMS hold range: %0d bursts done, expected 1", nms_done - done_before);
+      errors++;
+    end
+    u_nms.release_hold_range(NmsBase + 'h3000, NmsBase + 'h3040);
+    wait (nms_done == done_before + 2);
+  endtask
 
   initial begin
     int issued[2];
@@ -268,6 +340,7 @@ module tb_fn_lpddr_model;
       end
     join
     wait (reads_done[0] + reads_done[1] == Reads && nms_done == NmsReads);
+    nms_directed();
 
     // Write applied only at B when asked
     u_lpddr.write_at_b = 1'b1;

@@ -1,4 +1,5 @@
 -f rtl/fn_npu.f
+dv/common/fn_mem_pkg.sv
 dv/common/fn_lpddr_model.sv
 dv/common/fn_nms_model.sv
 dv/common/fn_lite_if.sv
