@@ -232,9 +232,10 @@ Global registers
 The performance counters count while the run is active and not frozen:
 CYCLES every cycle, MAC_BUSY every cycle in which the tensor engine adds
 products of a valid input channel, WEIGHTS the weights produced by the
-decompressor, CB_READS the codebook reads from the NMS, ACCEPTED and REJECTED
-the draft tokens accepted and rejected by verification, SQUASHES every squash
-and STEPS every retired step.
+decompressor, CB_READS the codebooks read from the NMS (one for each
+512-byte codebook fetched, so one per block and DLOAD), ACCEPTED and
+REJECTED the draft tokens accepted and rejected by verification, SQUASHES
+every squash and STEPS every retired step.
 
 Context registers
 ~~~~~~~~~~~~~~~~~
