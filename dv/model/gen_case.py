@@ -194,6 +194,9 @@ def main():
     print(f"speculative stream equals target-only: {streamed == expected}")
     print(f"accepted {speculative.accepted}, rejected {speculative.rejected}, "
           f"draft steps {len(speculative.steps[1])}, target steps {len(speculative.steps[0])}")
+    drafted = speculative.accepted + speculative.rejected
+    if drafted:
+        print(f"acceptance rate {speculative.accepted / drafted:.3f}")
 
     with open(os.path.join(args.out, "host.txt"), "w") as handle:
         for write in host_writes((target_layout, draft_layout), args.mode, args.depth,
@@ -204,6 +207,11 @@ def main():
         handle.write(f"depth {args.depth}\nhist {HIST_BASE:x} {HIST_SIZE_LOG2}\n")
         steps = len(speculative.steps[0]) + len(speculative.steps[1])
         handle.write(f"cycles {CYCLES_PER_STEP * (steps + 1)}\n")
+        handle.write(f"mode {args.mode}\n")
+        # Counts of adaptive parallel runs depend on timing
+        if args.mode != 2:
+            handle.write(f"accepted {speculative.accepted}\nrejected {speculative.rejected}\n"
+                         f"squashes {speculative.squashes}\nsteps {steps}\n")
         for token in expected:
             handle.write(f"token {token}\n")
         s = target_layout.model.shape

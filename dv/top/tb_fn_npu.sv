@@ -44,6 +44,8 @@ module tb_fn_npu;
   localparam logic [11:0] CtxWdogLimit = 12'h070;
   localparam logic [11:0] CtxRetryBudget = 12'h074;
   localparam logic [11:0] CtxFaultInfo = 12'h078;
+  localparam logic [11:0] CtxFaultAddrLo = 12'h07C;
+  localparam logic [11:0] CtxFaultAddrHi = 12'h080;
   localparam logic [11:0] CtxStatus = 12'h084;
   localparam logic [11:0] CtxRotN = 12'h090;
   localparam logic [31:0] IdValue = 32'h464E_5055;
@@ -51,6 +53,12 @@ module tb_fn_npu;
   localparam int unsigned IrqDone = 0;
   localparam int unsigned IrqFault0 = 1;
   localparam int unsigned IrqArmTaken0 = 6;
+  localparam int unsigned IrqFault1 = 2;
+  localparam int unsigned IrqParked0 = 3;
+  localparam int unsigned IrqParked1 = 4;
+  localparam int unsigned StateParked = 4;
+  localparam int unsigned CauseSlverr = 10;
+  localparam int unsigned CauseDecerr = 11;
 
   import "DPI-C" function longint fn_regs_header_offset(input string name);
 
@@ -637,6 +645,11 @@ module tb_fn_npu;
   int unsigned expected_tokens[$];
   int unsigned token_errors = 0;
   int unsigned tokens_seen = 0;
+  int unsigned run_mode = 0;
+  int expected_accepted = -1;
+  int expected_rejected = -1;
+  int expected_squashes = -1;
+  int expected_steps = -1;
 
   // Value rings watched for reads of rejected entries: ctx, base, capacity, head_dim
   typedef struct {
@@ -670,6 +683,11 @@ module tb_fn_npu;
         "committed": void'($fscanf(fd, "%d", expected_committed));
         "generated": void'($fscanf(fd, "%d", expected_generated));
         "cycles": void'($fscanf(fd, "%d", run_cycles));
+        "mode": void'($fscanf(fd, "%d", run_mode));
+        "accepted": void'($fscanf(fd, "%d", expected_accepted));
+        "rejected": void'($fscanf(fd, "%d", expected_rejected));
+        "squashes": void'($fscanf(fd, "%d", expected_squashes));
+        "steps": void'($fscanf(fd, "%d", expected_steps));
         "depth": void'($fscanf(fd, "%d", spec_depth));
         "hist": void'($fscanf(fd, "%h %d", hist_base, hist_size_log2));
         "token": begin
@@ -725,11 +743,15 @@ module tb_fn_npu;
     int beats;
     bit history;
     lp_id_t id;
+    longint unsigned cycle;
+    int entries;
   } aw_seen_t;
   aw_seen_t aw_seen[$];
   lp_w_t w_pending[$];
   int w_beat = 0;
   int unsigned committed_seen = 0;
+  longint unsigned parked_at = 0;
+  int unsigned history_after_park = 0;
 
   always @(posedge clk) begin
     if (rst_n && lpw_req.aw_valid && lpw_rsp.aw_ready) begin
@@ -738,6 +760,8 @@ module tb_fn_npu;
       entry.beats = int'(lpw_req.aw.len) + 1;
       entry.history = lpw_req.aw.id.client == ClientHistory;
       entry.id = lpw_req.aw.id;
+      entry.cycle = cycle;
+      entry.entries = 0;
       aw_seen.push_back(entry);
     end
     // Write data may come ahead of its address, so beats wait here for their AW
@@ -749,6 +773,7 @@ module tb_fn_npu;
         if (beat.strb[lane*4+:4] != 4'h0) begin
           automatic logic [39:0] entry_addr = beat_addr + lane * 4;
           if (aw_seen[0].history) begin
+            aw_seen[0].entries++;
             check_history_entry(entry_addr, beat.data[lane*32+:32]);
             history_written[aw_seen[0].id] = int'((entry_addr - hist_base) >> 2) + 1;
           end else begin
@@ -758,6 +783,14 @@ module tb_fn_npu;
       end
       w_beat++;
       if (w_beat == aw_seen[0].beats) begin
+        // With the draft parked every target step is target-only and commits one token
+        if (aw_seen[0].history && parked_at != 0 && aw_seen[0].cycle > parked_at) begin
+          history_after_park++;
+          if (aw_seen[0].entries != 1) begin
+            fail($sformatf(
+                 "history write of %0d entries after the draft was parked", aw_seen[0].entries));
+          end
+        end
         w_beat = 0;
         void'(aw_seen.pop_front());
       end
@@ -775,7 +808,7 @@ module tb_fn_npu;
   int unsigned commits_checked = 0;
 
   always @(posedge clk) begin
-    if (rst_n && test_name == "decode") begin
+    if (rst_n && (test_name == "decode" || test_name == "nms_error")) begin
       if (lpw_rsp.b_valid && lpw_req.b_ready && history_written.exists(lpw_rsp.b.id)) begin
         if (lpw_rsp.b.resp == RespOkay && history_written[lpw_rsp.b.id] > history_acked) begin
           history_acked = history_written[lpw_rsp.b.id];
@@ -998,13 +1031,9 @@ module tb_fn_npu;
     if (status != 0) fail($sformatf("case generator exited with %0d", status));
   endtask
 
-  task automatic test_decode();
+  task automatic prepare_case(output bit ok);
     string case_args;
-    logic [31:0] seen;
-    logic [31:0] status;
-    bit raised;
-    bit done = 1'b0;
-    longint unsigned start;
+    ok = 1'b0;
     if (!$value$plusargs("case=%s", case_dir)) begin
       fail("decoding test without +case=DIR");
       return;
@@ -1014,6 +1043,49 @@ module tb_fn_npu;
       if (errors != 0) return;
     end
     load_case();
+    ok = errors == 0;
+  endtask
+
+  // ACCEPTED, REJECTED, SQUASHES and STEPS against the run model, where it gives them
+  task automatic check_run_counters();
+    logic [31:0] accepted;
+    logic [31:0] rejected;
+    logic [31:0] squashes;
+    logic [31:0] steps;
+    host.read_value(RegAccepted, accepted);
+    host.read_value(RegRejected, rejected);
+    host.read_value(RegSquashes, squashes);
+    host.read_value(RegSteps, steps);
+    $display("MEASURE accepted %0d", accepted);
+    $display("MEASURE rejected %0d", rejected);
+    $display("MEASURE squashes %0d", squashes);
+    $display("MEASURE steps %0d", steps);
+    if (accepted + rejected != 0) begin
+      $display("MEASURE acceptance_rate %0.3f", real'(accepted) / real'(accepted + rejected));
+    end
+    if (expected_accepted >= 0 && accepted != expected_accepted) begin
+      fail($sformatf("ACCEPTED %0d, the run model gives %0d", accepted, expected_accepted));
+    end
+    if (expected_rejected >= 0 && rejected != expected_rejected) begin
+      fail($sformatf("REJECTED %0d, the run model gives %0d", rejected, expected_rejected));
+    end
+    if (expected_squashes >= 0 && squashes != expected_squashes) begin
+      fail($sformatf("SQUASHES %0d, the run model gives %0d", squashes, expected_squashes));
+    end
+    if (expected_steps >= 0 && steps != expected_steps) begin
+      fail($sformatf("STEPS %0d, the run model gives %0d", steps, expected_steps));
+    end
+  endtask
+
+  task automatic test_decode();
+    logic [31:0] seen;
+    logic [31:0] status;
+    bit raised;
+    bit done = 1'b0;
+    bit ok;
+    longint unsigned start;
+    prepare_case(ok);
+    if (!ok) return;
     load_checks("tensors.txt", 1'b1, tensor_checks);
     load_checks("kv.txt", 1'b0, kv_checks);
     if (tensor_checks.size() == 0 || kv_checks.size() == 0) fail("no tensor or KV checks in case");
@@ -1055,8 +1127,241 @@ module tb_fn_npu;
       fail($sformatf(
            "%0d tensor words of steps past %0d never checked", tensor_checks.size(), target_steps));
     end
+    check_run_counters();
     $display("decode: %0d target steps, %0d tensor words checked, %0d differ, %0d cycles",
              target_steps, tensor_words, tensor_errors, cycle - start);
+  endtask
+
+
+  // A draft read error on the NMS port while the target runs. The error is put on the next
+  // NMS burst once error_after bursts have been accepted in the chosen phase (before the first
+  // commit for "prompt", after it for "verify") while a target data read is open.
+
+  string error_phase = "prompt";
+  resp_e error_resp = RespSlverr;
+  int unsigned error_after = 200;
+  int unsigned retry_budget = 1;
+  bit error_armed = 1'b0;
+  int unsigned eligible_bursts = 0;
+  int target_reads_open = 0;
+  longint unsigned fault_seen_at = 0;
+  int unsigned tokens_at_park = 0;
+  int unsigned nms_after_park = 0;
+  int unsigned nms_after_fault = 0;
+  int unsigned draft_reads_after_park = 0;
+
+  typedef struct {
+    longint unsigned cycle;
+    logic [39:0] addr;
+    bit target_busy;
+    int unsigned tokens;
+  } nms_burst_t;
+  nms_burst_t nms_log[$];
+
+  function automatic bit in_error_phase();
+    return error_phase == "prompt" ? tokens_seen == 0 : tokens_seen != 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "nms_error") begin
+      if (lpr0_req.ar_valid && lpr0_rsp.ar_ready && lpr0_req.ar.id.client == ClientData) begin
+        if (lpr0_req.ar.id.ctx == 1'b0) target_reads_open++;
+        else if (parked_at != 0) draft_reads_after_park++;
+      end
+      if (lpr1_req.ar_valid && lpr1_rsp.ar_ready && lpr1_req.ar.id.client == ClientData) begin
+        if (lpr1_req.ar.id.ctx == 1'b0) target_reads_open++;
+        else if (parked_at != 0) draft_reads_after_park++;
+      end
+      if (lpr0_rsp.r_valid && lpr0_req.r_ready && lpr0_rsp.r.last &&
+          lpr0_rsp.r.id.client == ClientData && lpr0_rsp.r.id.ctx == 1'b0) begin
+        target_reads_open--;
+      end
+      if (lpr1_rsp.r_valid && lpr1_req.r_ready && lpr1_rsp.r.last &&
+          lpr1_rsp.r.id.client == ClientData && lpr1_rsp.r.id.ctx == 1'b0) begin
+        target_reads_open--;
+      end
+      if (nm_req.ar_valid && nm_rsp.ar_ready) begin
+        nms_burst_t entry;
+        entry.cycle = cycle;
+        entry.addr = nm_req.ar.addr;
+        entry.target_busy = target_reads_open > 0;
+        entry.tokens = tokens_seen;
+        nms_log.push_back(entry);
+        if (fault_seen_at != 0) nms_after_fault++;
+        if (parked_at != 0) nms_after_park++;
+        if (!error_armed && entry.target_busy && in_error_phase()) begin
+          eligible_bursts++;
+          if (eligible_bursts >= error_after) begin
+            error_armed = 1'b1;
+            u_nms.fail_next_bursts(error_resp, 1);
+          end
+        end
+      end
+    end
+  end
+
+  task automatic check_draft_fault();
+    fn_mem_pkg::error_record_t failed;
+    logic [31:0] info;
+    logic [31:0] status;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    int cause = error_resp == RespSlverr ? CauseSlverr : CauseDecerr;
+    int fault_epoch;
+    int epoch;
+    bit met;
+    if (u_nms.rules.error_log.size() == 0) begin
+      fail("draft fault without an injected NMS error");
+      return;
+    end
+    failed = u_nms.rules.error_log[0];
+    $display("MEASURE nms_error_burst 0x%010h", failed.addr);
+    $display("MEASURE nms_error_cycle %0d", nms_log[failed.number].cycle);
+    $display("MEASURE fault_interrupt_cycle %0d", fault_seen_at);
+    if (!nms_log[failed.number].target_busy)
+      fail("the failing NMS burst came while the target was idle");
+    if ((error_phase == "prompt") != (nms_log[failed.number].tokens == 0)) begin
+      fail($sformatf(
+           "the failing NMS burst came after %0d tokens, outside the %s phase",
+           nms_log[failed.number].tokens,
+           error_phase
+           ));
+    end
+    host.read_value(CtxBank[1] + CtxFaultInfo, info);
+    host.read_value(CtxBank[1] + CtxFaultAddrLo, addr_lo);
+    host.read_value(CtxBank[1] + CtxFaultAddrHi, addr_hi);
+    host.read_value(CtxBank[1] + CtxStatus, status);
+    fault_epoch = int'(info[15:8]);
+    epoch = int'(status[15:8]);
+    $display("draft fault: FAULT_INFO 0x%08h, FAULT_ADDR 0x%02h_%08h, CTX_STATUS 0x%08h", info,
+             addr_hi[7:0], addr_lo, status);
+    if (!info[31] || int'(info[3:0]) != cause) begin
+      fail($sformatf("draft FAULT_INFO 0x%08h, expected valid with cause %0d", info, cause));
+    end
+    if ({addr_hi[7:0], addr_lo} != failed.addr) begin
+      fail($sformatf(
+           "draft FAULT_ADDR 0x%02h_%08h, the failing burst was at 0x%010h",
+           addr_hi[7:0],
+           addr_lo,
+           failed.addr
+           ));
+    end
+    if (run_mode == 1 && (fault_epoch != 0 || epoch != 1)) begin
+      fail($sformatf(
+           "fault recorded in epoch %0d with the context at %0d, expected 0 and 1",
+           fault_epoch,
+           epoch
+           ));
+    end else if (((epoch - fault_epoch) & 8'hFF) == 0) begin
+      fail($sformatf("context epoch %0d not past the fault's epoch %0d", epoch, fault_epoch));
+    end
+    host.read_expect(CtxBank[0] + CtxFaultInfo, 32'h0, 32'h8000_0000, RespOkay,
+                     "target FAULT_INFO after the draft's fault");
+    if (retry_budget == 0) begin
+      host.poll(RegStatus, 32'h700, StateParked << 8, 5000, met);
+      if (!met) fail("draft not parked with RETRY_BUDGET 0");
+      parked_at = cycle;
+      tokens_at_park = tokens_seen;
+      host.read_expect(CtxBank[1] + CtxStatus, StateParked, 32'h7, RespOkay, "CTX_STATUS parked");
+    end
+  endtask
+
+  task automatic test_nms_error();
+    string text;
+    logic [31:0] seen;
+    logic [31:0] seen_all = '0;
+    bit raised;
+    bit done = 1'b0;
+    bit ok;
+    longint unsigned start;
+    longint unsigned limit;
+    void'($value$plusargs("error_phase=%s", error_phase));
+    if ($value$plusargs("error_resp=%s", text))
+      error_resp = text == "decerr" ? RespDecerr : RespSlverr;
+    void'($value$plusargs("error_after=%d", error_after));
+    void'($value$plusargs("retry_budget=%d", retry_budget));
+    prepare_case(ok);
+    if (!ok) return;
+    load_checks("kv.txt", 1'b0, kv_checks);
+
+    // Counts of the run model hold while the relaunched draft repeats its prompt, and a draft
+    // parked in the prompt never drafts
+    if (run_mode != 1) begin
+      expected_accepted = -1;
+      expected_rejected = -1;
+      expected_squashes = -1;
+      expected_steps = -1;
+    end else if (retry_budget == 0) begin
+      expected_accepted = error_phase == "prompt" ? 0 : -1;
+      expected_rejected = error_phase == "prompt" ? 0 : -1;
+      expected_squashes = -1;
+      expected_steps = -1;
+    end
+    limit = 2 * run_cycles;
+    watchdog_limit = cycle + limit + 100_000;
+    u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+    apply_host_writes("host.txt");
+    host.write_ok(CtxBank[1] + CtxRetryBudget, retry_budget);
+    host.write_ok(RegIrqStatus, 32'hFF);
+    host.write_ok(RegIrqEnable, 32'hFF);
+    host.write_ok(RegRunCtrl, 32'h1 << 0);
+    start = cycle;
+    while (!done && cycle - start < limit) begin
+      host.service_irq(RegIrqStatus, int'(limit), seen, raised);
+      if (!raised) break;
+      seen_all |= seen;
+      if (seen[IrqFault1] && fault_seen_at == 0) begin
+        fault_seen_at = cycle;
+        check_draft_fault();
+      end
+      if (seen[IrqDone]) done = 1'b1;
+    end
+    if (!error_armed)
+      fail($sformatf("no draft NMS burst in the %s phase while the target ran", error_phase));
+    if (!done) begin
+      fail("run did not finish");
+      return;
+    end
+    $display("MEASURE irq_seen 0x%02h", seen_all[7:0]);
+    if (fault_seen_at == 0) fail("no draft fault interrupt (IRQ bit 2)");
+    if (seen_all[IrqFault0] || seen_all[IrqParked0]) begin
+      fail($sformatf("target fault or park interrupt, IRQ bits seen 0x%02h", seen_all[7:0]));
+    end
+    if (seen_all[IrqParked1] != (retry_budget == 0)) begin
+      fail($sformatf(
+           "draft park interrupt %0b with RETRY_BUDGET %0d", seen_all[IrqParked1], retry_budget));
+    end
+    host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
+    host.read_expect(RegGenerated, expected_generated, '1, RespOkay, "GENERATED at done");
+    host.read_expect(RegStatus, 32'h2, 32'h73, RespOkay, "STATUS at done");
+    host.read_expect(CtxBank[0] + CtxFaultInfo, 32'h0, 32'h8000_0000, RespOkay,
+                     "target FAULT_INFO at done");
+    host.read_expect(CtxBank[0] + CtxStatus, 32'h0, 32'h0000_FF00, RespOkay,
+                     "target epoch at done");
+    if (u_lpddr.compare_image({case_dir, "/history.img"}) != 0) begin
+      fail("token history differs from target-only decoding");
+    end
+    if (tokens_seen == 0) fail("no history write seen");
+    if (kv_checks.size() != 0) check_kv_rings();
+    if (retry_budget == 0) begin
+      $display("MEASURE history_writes_after_park %0d", history_after_park);
+      if (nms_after_park != 0 || draft_reads_after_park != 0) begin
+        fail($sformatf(
+             "parked draft issued %0d NMS and %0d LPDDR data reads",
+             nms_after_park,
+             draft_reads_after_park
+             ));
+      end
+      if (history_after_park == 0 && expected_generated > tokens_at_park) begin
+        fail("no token committed after the park");
+      end
+    end else begin
+      $display("MEASURE nms_bursts_after_fault %0d", nms_after_fault);
+      if (nms_after_fault == 0) fail("the draft never read the NMS again after its relaunch");
+    end
+    check_run_counters();
+    $display("nms_error: %s in the %s phase, RETRY_BUDGET %0d, %0d cycles", error_resp.name(),
+             error_phase, retry_budget, cycle - start);
   endtask
 
   // Main
@@ -1072,10 +1377,11 @@ module tb_fn_npu;
     #0.5 rst_n = 1'b1;
     repeat (4) @(posedge clk);
     case (test_name)
-      "regs":   test_regs();
-      "reset":  test_reset();
+      "regs": test_regs();
+      "reset": test_reset();
       "decode": test_decode();
-      default:  fail({"unknown test ", test_name});
+      "nms_error": test_nms_error();
+      default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
     errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors;
