@@ -56,6 +56,68 @@ package fn_sched_tb_pkg;
     return tb_addr_t'($urandom % unsigned'(limit));
   endfunction
 
+  // Rotated channels of each context in the random programs, whose ROTATE length is this
+  // immediate. Context 1 uses the largest n, which ROT_N may also give as 0.
+  function automatic int rotate_channels(int ctx);
+    return ctx == 0 ? 1792 : 16384;
+  endfunction
+
+  // Rotation settings as decode must judge them, with n, U and L as plain integers
+  function automatic int rotation_n(rot_cfg_t rot);
+    return rot.n == '0 ? 16384 : int'(rot.n);
+  endfunction
+
+  function automatic int pass_channels(rot_pass_t pass);
+    return int'(pass.blocks) * int'(pass.m) * (1 << pass.k);
+  endfunction
+
+  function automatic logic rotation_legal(rot_cfg_t rot, int length);
+    int n, upper, lower;
+    n = rotation_n(rot);
+    upper = pass_channels(rot.upper);
+    lower = pass_channels(rot.lower);
+    return length == n && n % 64 == 0 && n <= 16384 && upper <= n && lower <= n &&
+        upper + lower >= n;
+  endfunction
+
+  function automatic rot_pass_t make_pass(int k, int m, int blocks);
+    rot_pass_t pass;
+    pass.k = 3'(k);
+    pass.m = 6'(m);
+    pass.blocks = 8'(blocks);
+    return pass;
+  endfunction
+
+  // Random passes of order m x 2^k that lie within n and cover it
+  function automatic rot_cfg_t random_rotation(int n);
+    rot_cfg_t rot;
+    rot   = '0;
+    rot.n = (n == 16384 && $urandom % 2) ? '0 : 15'(n);
+    for (int attempt = 0; attempt < 100; attempt++) begin
+      int k_upper, m_upper, k_lower, m_lower, unit_upper, unit_lower, most, least, upper;
+      k_upper = random_range(1, 6);
+      m_upper = random_range(1, 32);
+      k_lower = random_range(1, 6);
+      m_lower = random_range(1, 32);
+      unit_upper = m_upper << k_upper;
+      unit_lower = m_lower << k_lower;
+      if (unit_upper > n || unit_lower > n) continue;
+      most = n / unit_upper;
+      if (most > 255) most = 255;
+      rot.upper = make_pass(k_upper, m_upper, random_range(0, most));
+      upper = pass_channels(rot.upper);
+      least = (n - upper + unit_lower - 1) / unit_lower;
+      most = n / unit_lower;
+      if (most > 255) most = 255;
+      if (least > most) continue;
+      rot.lower = make_pass(k_lower, m_lower, random_range(least, most));
+      return rot;
+    end
+    rot.upper = make_pass(6, 1, n / 64 > 255 ? 255 : n / 64);
+    rot.lower = make_pass(6, 1, n / 64 - int'(rot.upper.blocks));
+    return rot;
+  endfunction
+
   // Operands of one queue instruction, legal for the context
   function automatic logic [OperandW-1:0] random_operands(opcode_e op, int ctx,
                                                           weight_src_e source);
@@ -120,7 +182,7 @@ package fn_sched_tb_pkg;
         d.codebook_offset = 24'(random_range(0, 1000)) << 6;
         d.k = random_size(4096);
         d.n = random_size(4096);
-        d.block_lanes = 6'(random_range(1, 32));
+        d.block_lanes = 6'(1 << random_range(0, 5));
         d.block_span_log2 = 5'(random_range(0, 10));
         operands = d;
       end
@@ -130,7 +192,7 @@ package fn_sched_tb_pkg;
         n.base = random_base();
         n.offset = random_offset();
         n.tb_addr = random_tb(8192);
-        n.words = 16'(random_range(0, 512));
+        n.words = 16'(random_range(1, 512));
         operands = n;
       end
       OpMatmul: begin
@@ -167,7 +229,7 @@ package fn_sched_tb_pkg;
         r.src = random_tb(8192);
         r.dest = random_tb(8192);
         r.work = random_tb(8192);
-        r.length = random_size(4096);
+        r.length = '{indirect: 1'b0, value: SizeW'(rotate_channels(ctx))};
         operands = r;
       end
       default: operands = '0;

@@ -770,6 +770,7 @@ module tb_fn_sched;
     for (int i = 0; i < NumBaseRegsFromHost; i++) begin
       next.base[i] = ExtAddrW'({$urandom % 32'h0100_0000, 6'b0});
     end
+    next.rot = random_rotation(rotate_channels(c));
     pending_cfg[c] = next;
   endfunction
 
@@ -1039,6 +1040,156 @@ module tb_fn_sched;
     pending_cfg[c].tb_win_limit = 16'(TbWords);
   endtask
 
+  // Directed operand cases: the instruction at index 0 and END, with cause 0 for a legal one
+  int directed_cases = 0;
+  int directed_faults = 0;
+
+  task automatic directed_step(int c, logic [InstrW-1:0] words[$], int cause);
+    words.push_back(encode(OpEnd, '0, '0, '0));
+    load_program(c, words, 40'h20_0000 + ExtAddrW'(c * 40'h1_0000), words.size(), 1'b0);
+    directed_cases++;
+    if (cause != 0) begin
+      directed_faults++;
+      fault_expected[c] = 1'b1;
+      expected_cause[c] = fault_cause_e'(cause);
+      expected_index[c] = 0;
+      launch_step(c, 0);
+    end else begin
+      launch_step(c, -1);
+    end
+    wait_idle(c);
+    if (fault_expected[c]) fail($sformatf("ctx %0d directed fault %0d not reported", c, cause));
+  endtask
+
+  // NMSCOPY of at least one word
+  task automatic nms_copy_cases(int c);
+    int sizes[3] = '{0, 1, 700};
+    foreach (sizes[i]) begin
+      nms_copy_ops_t n;
+      logic [InstrW-1:0] words[$];
+      n = random_operands(OpNmsCopy, c, WeightFromWb);
+      n.tb_addr = 15'd100;
+      n.words = 16'(sizes[i]);
+      words.push_back(encode(OpNmsCopy, '0, '0, n));
+      directed_step(c, words, sizes[i] >= 1 ? 0 : FaultIllegalOperand);
+    end
+  endtask
+
+  // DLOAD block lanes, every 6-bit value, each legal one paired with its MATMUL
+  task automatic block_lane_cases();
+    for (int lanes = 0; lanes < 64; lanes++) begin
+      draft_load_ops_t d;
+      logic [InstrW-1:0] words[$];
+      logic legal;
+      legal = lanes inside {1, 2, 4, 8, 16, 32};
+      d = random_operands(OpDraftLoad, 1, WeightFromDraft);
+      d.block_lanes = 6'(lanes);
+      d.k = '{indirect: 1'b0, value: SizeW'(256)};
+      d.n = '{indirect: 1'b0, value: SizeW'(128)};
+      words.push_back(encode(OpDraftLoad, '0, '0, d));
+      words.push_back(encode(OpMatmul, '0, '0, random_operands(OpMatmul, 1, WeightFromDraft)));
+      directed_step(1, words, legal ? 0 : FaultIllegalOperand);
+    end
+  endtask
+
+  // One ROTATE under the given settings. The verdict comes from the reference rules, and the
+  // intended one is checked against it so that a slip in the case table shows.
+  task automatic rotate_case(int c, rot_cfg_t rot, size_op_t length, int layer_size, tb_addr_t work,
+                             int intended);
+    rotate_ops_t r;
+    logic [InstrW-1:0] words[$];
+    int resolved, cause;
+    pending_cfg[c].rot = rot;
+    pending_cfg[c].layer_size[0] = SizeW'(layer_size);
+    resolved = length.indirect ? layer_size : int'(length.value);
+    if (!rotation_legal(rot, resolved)) cause = FaultIllegalOperand;
+    else if (int'(work) + resolved > int'(pending_cfg[c].tb_win_limit)) cause = FaultTbWindow;
+    else cause = 0;
+    if (cause != intended) begin
+      fail(
+          $sformatf(
+          "rotate case n %0d length %0d: reference %0d, table %0d", rot.n, resolved, cause, intended
+          ));
+    end
+    r = '0;
+    r.src = 15'd0;
+    r.dest = 15'd8192;
+    r.work = work;
+    r.length = length;
+    words.push_back(encode(OpRotate, '0, '0, r));
+    directed_step(c, words, cause);
+  endtask
+
+  function automatic rot_cfg_t rotation(int n, rot_pass_t upper, rot_pass_t lower);
+    rot_cfg_t rot;
+    rot = '0;
+    rot.n = 15'(n);
+    rot.upper = upper;
+    rot.lower = lower;
+    return rot;
+  endfunction
+
+  function automatic size_op_t immediate(int value);
+    return '{indirect: 1'b0, value: SizeW'(value)};
+  endfunction
+
+  task automatic rotate_cases(int c);
+    rot_cfg_t rot;
+    size_op_t layer;
+    int n;
+    layer = '{indirect: 1'b1, value: SizeW'(0)};
+    n = rotate_channels(c);
+
+    // Length against n, as an immediate and as a layer size
+    rot = random_rotation(n);
+    rotate_case(c, rot, immediate(n), 1, 15'd16384, 0);
+    rotate_case(c, rot, immediate(n + 64), 1, 15'd16384, FaultIllegalOperand);
+    rotate_case(c, rot, immediate(n - 64), 1, 15'd16384, FaultIllegalOperand);
+    rotate_case(c, rot, immediate(n - 1), 1, 15'd16384, FaultIllegalOperand);
+    rotate_case(c, rot, layer, n, 15'd16384, 0);
+    rotate_case(c, rot, layer, n + 32, 15'd16384, FaultIllegalOperand);
+
+    // ROT_N 0 stands for 16,384, and n must be a multiple of 64 and at most 16,384
+    rotate_case(c, rotation(0, make_pass(6, 32, 8), make_pass(1, 1, 0)), immediate(16384), 1,
+                15'd16384, 0);
+    rotate_case(c, rotation(16384, make_pass(6, 32, 8), make_pass(1, 1, 0)), immediate(16384), 1,
+                15'd16384, 0);
+    rotate_case(c, rotation(1000, make_pass(3, 1, 125), make_pass(1, 1, 0)), immediate(1000), 1,
+                15'd16384, FaultIllegalOperand);
+    rotate_case(c, rotation(1920, make_pass(5, 15, 4), make_pass(1, 1, 0)), immediate(1920), 1,
+                15'd16384, 0);
+    rotate_case(c, rotation(1736, make_pass(3, 31, 7), make_pass(1, 1, 0)), immediate(1736), 1,
+                15'd16384, FaultIllegalOperand);
+    rotate_case(c, rotation(16448, make_pass(6, 1, 255), make_pass(6, 1, 2)), immediate(16448), 1,
+                15'd16384, FaultIllegalOperand);
+
+    // Passes within n and covering it, a pass of no blocks skipped
+    rotate_case(c, rotation(1792, make_pass(6, 28, 1), make_pass(6, 1, 0)), immediate(1792), 1,
+                15'd16384, 0);
+    rotate_case(c, rotation(1792, make_pass(6, 29, 1), make_pass(6, 1, 0)), immediate(1792), 1,
+                15'd16384, FaultIllegalOperand);
+    rotate_case(c, rotation(1792, make_pass(6, 28, 1), make_pass(6, 29, 1)), immediate(1792), 1,
+                15'd16384, FaultIllegalOperand);
+    rotate_case(c, rotation(1792, make_pass(6, 16, 1), make_pass(6, 11, 1)), immediate(1792), 1,
+                15'd16384, FaultIllegalOperand);
+    rotate_case(c, rotation(1792, make_pass(6, 16, 1), make_pass(6, 12, 1)), immediate(1792), 1,
+                15'd16384, 0);
+    rotate_case(c, rotation(1792, make_pass(6, 16, 1), make_pass(6, 16, 1)), immediate(1792), 1,
+                15'd16384, 0);
+    rotate_case(c, rotation(1792, make_pass(6, 16, 0), make_pass(1, 28, 32)), immediate(1792), 1,
+                15'd16384, 0);
+    rotate_case(c, rotation(1792, make_pass(6, 16, 0), make_pass(6, 28, 0)), immediate(1792), 1,
+                15'd16384, FaultIllegalOperand);
+    rotate_case(c, rotation(1792, make_pass(4, 7, 16), make_pass(1, 1, 0)), immediate(1792), 1,
+                15'd16384, 0);
+
+    // The work area holds length words
+    rot = rotation(1792, make_pass(6, 28, 1), make_pass(6, 1, 0));
+    rotate_case(c, rot, immediate(1792), 1, 15'(TbWords - 1792), 0);
+    rotate_case(c, rot, immediate(1792), 1, 15'(TbWords - 1791), FaultTbWindow);
+    rotate_case(c, rot, immediate(1792), 1, 15'(TbWords - 2), FaultTbWindow);
+  endtask
+
   // Test sequence
   initial begin
     logic [InstrW-1:0] words[$];
@@ -1188,6 +1339,14 @@ module tb_fn_sched;
     for (int cause = 1; cause <= 8; cause++) begin
       fault_step(cause % 2, cause);
     end
+
+    // Directed operand rules, then the random settings again
+    for (int c = 0; c < NumCtx; c++) begin
+      nms_copy_cases(c);
+      rotate_cases(c);
+    end
+    block_lane_cases();
+    for (int c = 0; c < NumCtx; c++) random_config(c);
     for (int c = 0; c < NumCtx; c++) begin
       random_program(c, 40, words);
       load_program(c, words, 40'h7_0000 + ExtAddrW'(c * 40'h8000), words.size(), 1'b0);
@@ -1198,6 +1357,9 @@ module tb_fn_sched;
     $display("tb_fn_sched: %0d cycles, %0d issues, %0d faults, %0d old completions", cycle, issues,
              faults_seen, stray_completions);
     $display("tb_fn_sched: %0d restarts, worst restart %0d cycles", restarts, worst_restart);
+    $display("tb_fn_sched: %0d directed operand cases, %0d of them faulting", directed_cases,
+             directed_faults);
+    if (directed_cases == 0) fail("no directed operand cases ran");
     if (issues == 0) fail("nothing issued");
     if (errors == 0) begin
       $display("PASS tb_fn_sched");

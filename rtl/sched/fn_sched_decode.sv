@@ -1,8 +1,9 @@
 // Operand resolution and checks of one context (decode stages D2 and D3).
 // D2 adds the base register to the offset, resolves the size operands, checks the operands and
 // works out which TB words the instruction touches. D3 compares those words with the context's
-// TB window and then either writes the command into its queue or reports the fault. A fault
-// found here kills every younger instruction still in fetch.
+// TB window and a ROTATE length with the rotation settings, and then either writes the command
+// into its queue or reports the fault. A fault found here kills every younger instruction still
+// in fetch.
 
 `include "fn_assert.svh"
 
@@ -94,6 +95,52 @@ module fn_sched_decode
     end
   end
 
+  // Rotation settings, checked from the active set alone in three stages. The passes are
+  // blocks x m x 2^k channels, at most 255 x 32 x 128.
+  localparam int unsigned RotNW = 15;
+  localparam int unsigned RotProductW = 14;
+  localparam int unsigned RotSizeW = RotProductW + 7;
+  localparam int unsigned RotMaxN = 16384;
+
+  logic [RotNW-1:0] rot_n_q, rot_n1_q, rot_length_q;
+  logic [RotProductW-1:0] upper_product_q, lower_product_q;
+  logic [2:0] upper_k_q, lower_k_q;
+  logic [RotSizeW-1:0] upper_size_q, lower_size_q;
+  logic rot_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rot_n_q <= '0;
+      rot_n1_q <= '0;
+      rot_length_q <= '0;
+      upper_product_q <= '0;
+      lower_product_q <= '0;
+      upper_k_q <= '0;
+      lower_k_q <= '0;
+      upper_size_q <= '0;
+      lower_size_q <= '0;
+      rot_ok_q <= 1'b0;
+    end else begin
+      // Stage 0: n and blocks x m
+      rot_n_q <= (cfg_i.rot.n == '0) ? RotNW'(RotMaxN) : cfg_i.rot.n;
+      upper_product_q <= RotProductW'(cfg_i.rot.upper.blocks) * RotProductW'(cfg_i.rot.upper.m);
+      lower_product_q <= RotProductW'(cfg_i.rot.lower.blocks) * RotProductW'(cfg_i.rot.lower.m);
+      upper_k_q <= cfg_i.rot.upper.k;
+      lower_k_q <= cfg_i.rot.lower.k;
+
+      // Stage 1: pass sizes
+      upper_size_q <= RotSizeW'(upper_product_q) << upper_k_q;
+      lower_size_q <= RotSizeW'(lower_product_q) << lower_k_q;
+      rot_n1_q <= rot_n_q;
+
+      // Stage 2: n a multiple of 64, passes within n and covering it
+      rot_ok_q <= rot_n1_q[5:0] == '0 && rot_n1_q <= RotNW'(RotMaxN) &&
+          upper_size_q <= RotSizeW'(rot_n1_q) && lower_size_q <= RotSizeW'(rot_n1_q) &&
+          (RotSizeW + 1)'(upper_size_q) + (RotSizeW + 1)'(lower_size_q) >= (RotSizeW + 1)'(rot_n1_q);
+      rot_length_q <= rot_n1_q;
+    end
+  end
+
   // D2 and D3 registers
   typedef struct packed {
     logic enable;
@@ -104,6 +151,7 @@ module fn_sched_decode
 
   typedef struct packed {
     entry_t entry;
+    logic rotate;
     queue_e target_queue;
     logic enqueue;
     logic fault;
@@ -177,10 +225,13 @@ module fn_sched_decode
   assign size_b_bad = size_reserved(d2_q.size_b) || size_b == '0;
 
   // Operand checks
-  logic aligned32, aligned64, bad_operand;
+  logic aligned32, aligned64, lanes_ok, bad_operand;
 
   assign aligned32 = address[4:0] == '0;
   assign aligned64 = address[5:0] == '0;
+  assign lanes_ok = draft_load_ops.block_lanes != '0 &&
+      (draft_load_ops.block_lanes & (draft_load_ops.block_lanes - 1'b1)) == '0 &&
+      draft_load_ops.block_lanes <= 6'd32;
 
   always_comb begin
     bad_operand = 1'b0;
@@ -197,9 +248,9 @@ module fn_sched_decode
           !(kv_append_ops.head_dim == 8'd64 || kv_append_ops.head_dim == 8'd128);
       OpDraftLoad:
       bad_operand = draft_load_ops.reserved != '0 || CTX != 1 || !aligned64 ||
-          draft_load_ops.codebook_offset[5:0] != '0 || draft_load_ops.block_lanes == '0 ||
-          draft_load_ops.block_lanes > 6'd32 || size_a_bad || size_b_bad;
-      OpNmsCopy: bad_operand = nms_copy_ops.reserved != '0 || !aligned64;
+          draft_load_ops.codebook_offset[5:0] != '0 || !lanes_ok || size_a_bad || size_b_bad;
+      OpNmsCopy:
+      bad_operand = nms_copy_ops.reserved != '0 || !aligned64 || nms_copy_ops.words == '0;
       OpMatmul:
       bad_operand = matmul_ops.reserved != '0 || matmul_ops.scale_mode == 2'd3 ||
           matmul_ops.out_mode > OutToArgmax || size_a_bad || size_b_bad ||
@@ -235,6 +286,7 @@ module fn_sched_decode
     d3_d.entry.stream_ring = stream_ring(opcode);
     d3_d.entry.matmul_ring = opcode == OpMatmul ? source_ring(matmul_ops.weight_src) : RingNone;
     d3_d.entry.engine = opcode_engine(opcode);
+    d3_d.rotate = opcode == OpRotate;
     case (opcode)
       OpMatmul, OpDraftLoad: begin
         d3_d.entry.size_a = size_a;
@@ -262,14 +314,15 @@ module fn_sched_decode
         CountSizeB: d3_d.ranges[r].words = (SizeW + 1)'(size_b);
         CountHalfA: d3_d.ranges[r].words = (SizeW + 1)'(half_a);
         CountQuarterAOne: d3_d.ranges[r].words = (SizeW + 1)'(quarter_a + 1'b1);
+        CountSizeA: d3_d.ranges[r].words = (SizeW + 1)'(size_a);
         default: d3_d.ranges[r].words = d2_q.ranges[r].words;
       endcase
     end
   end
 
-  // D3 window check
+  // D3 window and rotation checks
   logic [NumTbRanges-1:0] range_bad;
-  logic window_fault, d3_fault;
+  logic window_fault, rotate_bad, d3_fault;
 
   always_comb begin
     for (int r = 0; r < NumTbRanges; r++) begin
@@ -281,7 +334,8 @@ module fn_sched_decode
   end
 
   assign window_fault = range_bad != '0;
-  assign d3_fault = d3_q.fault || window_fault;
+  assign rotate_bad = d3_q.rotate && (!rot_ok_q || d3_q.entry.size_a != SizeW'(rot_length_q));
+  assign d3_fault = d3_q.fault || rotate_bad || window_fault;
 
   assign enq_valid_o = d3_valid_q && d3_q.enqueue && !d3_fault;
   assign enq_queue_o = d3_q.target_queue;
@@ -290,7 +344,7 @@ module fn_sched_decode
   assign d3_leave = d3_valid_q && !d3_stall;
 
   assign fault_valid_o = d3_valid_q && d3_fault;
-  assign fault_cause_o = d3_q.fault ? d3_q.cause : FaultTbWindow;
+  assign fault_cause_o = d3_q.fault ? d3_q.cause : rotate_bad ? FaultIllegalOperand : FaultTbWindow;
   assign fault_index_o = d3_q.entry.index;
 
   // D2 moves on when D3 is free
@@ -337,6 +391,8 @@ module fn_sched_decode
   // Checks
   `FN_ASSERT(d3_fault_not_queued_a, fault_valid_o |-> !enq_valid_o)
   `FN_ASSERT(window_stable_a, d2_valid_q |-> $stable(cfg_i.kv_cap_log2))
+  `FN_ASSERT(rotation_stable_a, (d2_valid_q || d3_valid_q) |-> $stable(cfg_i.rot.n) && $stable
+                                (cfg_i.rot.upper) && $stable(cfg_i.rot.lower))
   `FN_ASSERT_KNOWN(enq_valid_known_a, enq_valid_o)
   `FN_ASSERT(enq_held_a, enq_valid_o && !enq_ready_i[enq_queue_o] && !kill_i |=> enq_valid_o)
 

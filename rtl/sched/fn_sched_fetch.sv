@@ -448,8 +448,7 @@ module fn_sched_fetch
         out_o.ranges[1].kind = CountQuarterAOne;
         out_o.ranges[2].enable = 1'b1;
         out_o.ranges[2].start = rotate_ops.work;
-        out_o.ranges[2].kind = CountFixed;
-        out_o.ranges[2].words = 'd1;
+        out_o.ranges[2].kind = CountSizeA;
       end
       default: ;
     endcase

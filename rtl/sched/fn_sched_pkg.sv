@@ -54,7 +54,8 @@ package fn_sched_pkg;
     CountQuarterA    = 3'd1,
     CountSizeB       = 3'd2,
     CountHalfA       = 3'd3,
-    CountQuarterAOne = 3'd4
+    CountQuarterAOne = 3'd4,
+    CountSizeA       = 3'd5
   } count_kind_e;
 
   typedef struct packed {
