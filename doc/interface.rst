@@ -540,7 +540,9 @@ FAULT_ADDR.
        context 1; MATMUL weight sources: WB only in context 0, draft only in
        context 1; block lanes a power of two from 1 to 32; NMSCOPY words at
        least 1; for ROTATE, length equal to n (ROT_N), n a multiple of 64 and
-       the active passes within n and covering it
+       at most 16,384, and the active passes within n and covering it (a pass
+       spans blocks x m x 2^k channels and one of no blocks is skipped, so
+       U <= n, L <= n and U + L >= n)
      - 3 illegal operand
    * - every TB word that the instruction reads or writes lies in
        [TB_WIN_BASE, TB_WIN_LIMIT)
