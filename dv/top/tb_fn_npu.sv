@@ -783,10 +783,11 @@ module tb_fn_npu;
       end
       w_beat++;
       if (w_beat == aw_seen[0].beats) begin
-        // With the draft parked every target step is target-only and commits one token
+        // With the draft parked every target step is target-only and commits one token. The
+        // first commit after the park may still come from a verify that was in flight.
         if (aw_seen[0].history && parked_at != 0 && aw_seen[0].cycle > parked_at) begin
           history_after_park++;
-          if (aw_seen[0].entries != 1) begin
+          if (history_after_park > 1 && aw_seen[0].entries != 1) begin
             fail($sformatf(
                  "history write of %0d entries after the draft was parked", aw_seen[0].entries));
           end
@@ -1046,6 +1047,17 @@ module tb_fn_npu;
     ok = errors == 0;
   endtask
 
+  task automatic show_fault(int c);
+    logic [31:0] info;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    host.read_value(CtxBank[c] + CtxFaultInfo, info);
+    host.read_value(CtxBank[c] + CtxFaultAddrLo, addr_lo);
+    host.read_value(CtxBank[c] + CtxFaultAddrHi, addr_hi);
+    $display("context %0d fault: cause %0d, epoch %0d, address 0x%02h_%08h", c, info[3:0],
+             info[15:8], addr_hi[7:0], addr_lo);
+  endtask
+
   // ACCEPTED, REJECTED, SQUASHES and STEPS against the run model, where it gives them
   task automatic check_run_counters();
     logic [31:0] accepted;
@@ -1100,6 +1112,7 @@ module tb_fn_npu;
       if (!raised) break;
       if (seen[IrqFault0] || seen[IrqFault0+1]) begin
         fail($sformatf("fault interrupt 0x%02h in a clean run", seen));
+        for (int c = 0; c < 2; c++) if (seen[IrqFault0+c]) show_fault(c);
       end
       if (seen[IrqDone]) done = 1'b1;
     end
@@ -1284,19 +1297,13 @@ module tb_fn_npu;
     if (!ok) return;
     load_checks("kv.txt", 1'b0, kv_checks);
 
-    // Counts of the run model hold while the relaunched draft repeats its prompt, and a draft
-    // parked in the prompt never drafts
-    if (run_mode != 1) begin
-      expected_accepted = -1;
-      expected_rejected = -1;
-      expected_squashes = -1;
-      expected_steps = -1;
-    end else if (retry_budget == 0) begin
-      expected_accepted = error_phase == "prompt" ? 0 : -1;
-      expected_rejected = error_phase == "prompt" ? 0 : -1;
-      expected_squashes = -1;
-      expected_steps = -1;
-    end
+    // A faulted draft leaves the run target-only until its relaunch, so the counts depend on
+    // timing. The exact copy of the target has no token rejected, and a draft parked in the
+    // prompt never drafts.
+    expected_accepted = retry_budget == 0 && error_phase == "prompt" ? 0 : -1;
+    expected_rejected = 0;
+    expected_squashes = -1;
+    expected_steps = -1;
     limit = 2 * run_cycles;
     watchdog_limit = cycle + limit + 100_000;
     u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
