@@ -1,0 +1,409 @@
+// NMS read manager of the decompressor: burst issue, 16 trackers, read beats and copy writes.
+// The two contexts' generators offer bursts, and one is issued per cycle, round robin, when a
+// tracker is free and, for index and codebook bursts, when the FIFO has room for every beat,
+// which is reserved at issue. Each beat is routed by its tracker: index and codebook beats go
+// to their reserved FIFO place, and copy beats become two TB words on the two write lanes.
+
+`include "fn_assert.svh"
+
+module fn_vqdec_rd
+  import fn_pkg::*;
+  import fn_axi_pkg::*;
+  import fn_vqdec_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    output nm_rd_req_t m_axi_nm_req_o,
+    input  nm_rd_rsp_t m_axi_nm_rsp_i,
+
+    input epoch_t [NumCtx-1:0] epoch_i,
+    input logic   [NumCtx-1:0] abort_i,
+
+    // Bursts of the generators
+    input  logic   [NumCtx-1:0] burst_valid_i,
+    output logic   [NumCtx-1:0] burst_take_o,
+    input  burst_t [NumCtx-1:0] burst_i,
+
+    // Draft FIFOs
+    input  logic                  draft_flush_i,
+    input  logic  [IndexPtrW-1:0] index_read_i,
+    input  logic  [ BookPtrW-1:0] book_read_i,
+    output logic                  fifo_write_o,
+    output kind_e                 fifo_kind_o,
+    output logic  [IndexPtrW-2:0] fifo_position_o,
+    output logic  [  NmDataW-1:0] fifo_data_o,
+    output logic                  book_end_o,
+    output logic  [ BookPtrW-2:0] book_end_position_o,
+
+    // Command state per context
+    output logic [NumCtx-1:0] pending_zero_o,
+    output logic [NumCtx-1:0] error_o,
+    output logic [NumCtx-1:0] lane_busy_o,
+
+    // TB writes of NMSCOPY
+    output logic      [1:0] spad_wr_valid_o,
+    input  logic      [1:0] spad_wr_ready_i,
+    output spad_req_t [1:0] spad_wr_o,
+
+    output logic   fault_valid_o,
+    output fault_t fault_o,
+    output logic   stale_error_o
+);
+
+  // Ready outputs stay low in reset
+  logic enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
+
+  // Trackers
+  tracker_t [NumTrackers-1:0] trackers_q;
+  logic [NumTrackers-1:0] tracker_free;
+  logic [TrackerW-1:0] free_slot;
+  logic any_free;
+
+  always_comb begin
+    free_slot = '0;
+    for (int index = NumTrackers - 1; index >= 0; index--) begin
+      tracker_free[index] = !trackers_q[index].valid;
+      if (!trackers_q[index].valid) free_slot = TrackerW'(index);
+    end
+  end
+  assign any_free = |tracker_free;
+
+  // FIFO room, reserved at issue
+  logic [IndexPtrW-1:0] index_reserve_q;
+  logic [ BookPtrW-1:0] book_reserve_q;
+  logic [IndexPtrW-1:0] index_free;
+  logic [ BookPtrW-1:0] book_free;
+
+  assign index_free = IndexPtrW'(IndexDepth) - (index_reserve_q - index_read_i);
+  assign book_free  = BookPtrW'(BookDepth) - (book_reserve_q - book_read_i);
+
+  // Issue
+  logic [NumCtx-1:0] can_issue;
+  logic ar_free, issue;
+  ctx_t pick, priority_q;
+  burst_t burst;
+  nm_ar_t ar_q;
+  logic   ar_valid_q;
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_can_issue
+    logic room;
+    always_comb begin
+      case (burst_i[ctx].kind)
+        KindIndex: room = index_free >= IndexPtrW'(burst_i[ctx].beats);
+        KindBook:  room = book_free >= BookPtrW'(burst_i[ctx].beats);
+        default:   room = 1'b1;
+      endcase
+    end
+    assign can_issue[ctx] = burst_valid_i[ctx] && !abort_i[ctx] && room;
+  end
+
+  assign ar_free = !ar_valid_q || m_axi_nm_rsp_i.ar_ready;
+  assign pick = (can_issue[0] && can_issue[1]) ? priority_q : ctx_t'(can_issue[1]);
+  assign issue = |can_issue && any_free && ar_free;
+  assign burst = burst_i[pick];
+
+  always_comb begin
+    burst_take_o = '0;
+    burst_take_o[pick] = issue;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+      priority_q <= '0;
+    end else begin
+      if (issue) begin
+        ar_valid_q <= 1'b1;
+        ar_q.id <= NmIdW'(free_slot);
+        ar_q.addr <= burst.addr;
+        ar_q.len <= 8'(burst.beats - BeatCountW'(1));
+        ar_q.size <= NmBeatSize;
+        ar_q.burst <= BurstIncr;
+        ar_q.cache <= NmCache;
+        ar_q.prot <= '0;
+        priority_q <= ~pick;
+      end else if (m_axi_nm_rsp_i.ar_ready) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign m_axi_nm_req_o.ar = ar_q;
+  assign m_axi_nm_req_o.ar_valid = ar_valid_q;
+
+  // Codebook walk ends are marked at issue
+  assign book_end_o = issue && burst.kind == KindBook && burst.matrix_end;
+  assign book_end_position_o = (BookPtrW - 1)'(book_reserve_q + BookPtrW'(burst.beats) - BookPtrW'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_reserve_q <= '0;
+      book_reserve_q  <= '0;
+    end else if (draft_flush_i) begin
+      index_reserve_q <= '0;
+      book_reserve_q  <= '0;
+    end else if (issue) begin
+      if (burst.kind == KindIndex) index_reserve_q <= index_reserve_q + IndexPtrW'(burst.beats);
+      if (burst.kind == KindBook) book_reserve_q <= book_reserve_q + BookPtrW'(burst.beats);
+    end
+  end
+
+  // Read beats
+  logic r_valid, r_pop;
+  nm_r_t r;
+  logic  r_in_ready;
+
+  fn_skid #(
+      .WIDTH($bits(nm_r_t))
+  ) u_r_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi_nm_rsp_i.r_valid && enable_q),
+      .in_ready_o (r_in_ready),
+      .in_data_i  (m_axi_nm_rsp_i.r),
+      .out_valid_o(r_valid),
+      .out_ready_i(r_pop),
+      .out_data_o (r)
+  );
+
+  assign m_axi_nm_req_o.r_ready = r_in_ready && enable_q;
+
+  tracker_t entry;
+  logic [TrackerW-1:0] slot;
+  logic stale, failed, is_copy, second_word;
+  logic [1:0] lane_push;
+  logic [1:0] lane_room;
+  copy_word_t [1:0] lane_word;
+  logic [$clog2(CopyQueueDepth+1)-1:0] lane_count[2];
+  tb_addr_t beat_tb;
+
+  assign slot = r.id[TrackerW-1:0];
+  assign entry = trackers_q[slot];
+  assign stale = entry.stale || entry.epoch != epoch_i[entry.ctx] || abort_i[entry.ctx];
+  assign failed = r.resp inside {RespSlverr, RespDecerr};
+  assign is_copy = entry.kind == KindCopy;
+  assign lane_room[0] = 32'(lane_count[0]) < CopyQueueDepth;
+  assign lane_room[1] = 32'(lane_count[1]) < CopyQueueDepth;
+  assign r_pop = r_valid && (!is_copy || stale || &lane_room);
+  assign second_word = !(r.last && entry.half_last);
+  assign beat_tb = entry.tb_addr + (tb_addr_t'(entry.beat) << 1);
+
+  // FIFO writes
+  assign fifo_write_o = r_pop && !is_copy && !stale;
+  assign fifo_kind_o = entry.kind;
+  assign fifo_position_o = entry.position + (IndexPtrW - 1)'(entry.beat);
+  assign fifo_data_o = r.data;
+
+  // Tracker updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trackers_q <= '0;
+    end else begin
+      for (int index = 0; index < NumTrackers; index++) begin
+        if (abort_i[trackers_q[index].ctx]) begin
+          trackers_q[index].stale <= 1'b1;
+        end
+      end
+      if (r_pop) begin
+        trackers_q[slot].beat <= entry.beat + TrackerW'(1);
+        if (failed) trackers_q[slot].error <= 1'b1;
+        if (r.last) trackers_q[slot].valid <= 1'b0;
+      end
+      if (issue) begin
+        trackers_q[free_slot] <= '{
+            valid: 1'b1,
+            stale: 1'b0,
+            error: 1'b0,
+            ctx: pick,
+            epoch: epoch_i[pick],
+            kind: burst.kind,
+            addr: burst.addr,
+            position:
+            burst.kind
+            ==
+            KindBook
+            ?
+            (IndexPtrW - 1)'(book_reserve_q[BookPtrW-2:0])
+            :
+            index_reserve_q[IndexPtrW-2:0],
+            tb_addr: burst.tb_addr,
+            half_last: burst.half_last,
+            beat: '0,
+            last_beat: TrackerW'(burst.beats - BeatCountW'(1))
+        };
+      end
+    end
+  end
+
+  // Errors: the first of each context and epoch faults it, errors of old bursts are counted
+  logic [NumCtx-1:0] error_q;
+  logic fault_valid_q, stale_error_q;
+  fault_t fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+      fault_valid_q <= 1'b0;
+      fault_q <= '0;
+      stale_error_q <= 1'b0;
+    end else begin
+      fault_valid_q <= 1'b0;
+      stale_error_q <= r_pop && failed && stale;
+      if (r_pop && failed && !stale && !error_q[entry.ctx]) begin
+        fault_valid_q <= 1'b1;
+        fault_q <= '{
+            ctx: entry.ctx,
+            epoch: entry.epoch,
+            cause: r.resp == RespSlverr ? FaultAxiSlverr : FaultAxiDecerr,
+            addr: entry.addr
+        };
+      end
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        if (abort_i[ctx]) begin
+          error_q[ctx] <= 1'b0;
+        end else if (r_pop && failed && !stale && entry.ctx == ctx_t'(ctx)) begin
+          error_q[ctx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fault_valid_o = fault_valid_q;
+  assign fault_o = fault_q;
+  assign stale_error_o = stale_error_q;
+  assign error_o = error_q;
+
+  // Copy words, one queue per write lane
+  logic [1:0] lane_out_valid, lane_out_pop, lane_load, lane_drop;
+  copy_word_t [1:0] lane_head;
+  logic [1:0] out_valid_q, out_stale_q;
+  copy_word_t [1:0] out_q;
+  logic [1:0] lane_taken;
+
+  assign lane_push[0] = r_pop && is_copy && !stale;
+  assign lane_push[1] = r_pop && is_copy && !stale && second_word;
+  assign lane_word[0] = '{
+          ctx: entry.ctx,
+          epoch: entry.epoch,
+          addr: SpadTbBase + spad_addr_t'(beat_tb),
+          data: r.data[WordW-1:0]
+      };
+  assign lane_word[1] = '{
+          ctx: entry.ctx,
+          epoch: entry.epoch,
+          addr: SpadTbBase + spad_addr_t'(tb_addr_t'(beat_tb + tb_addr_t'(1))),
+          data: r.data[NmDataW-1:WordW]
+      };
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    fn_vqdec_queue #(
+        .WIDTH($bits(copy_word_t)),
+        .DEPTH(CopyQueueDepth)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (lane_push[lane]),
+        .in_ready_o (),
+        .in_data_i  (lane_word[lane]),
+        .out_valid_o(lane_out_valid[lane]),
+        .out_ready_i(lane_out_pop[lane]),
+        .out_data_o (lane_head[lane]),
+        .count_o    (lane_count[lane])
+    );
+
+    // Words of an aborted epoch leave the queue unwritten
+    assign lane_drop[lane] = lane_out_valid[lane] &&
+        lane_head[lane].epoch != epoch_i[lane_head[lane].ctx];
+    assign lane_taken[lane] = out_valid_q[lane] && spad_wr_ready_i[lane];
+    assign lane_load[lane] = lane_out_valid[lane] && !lane_drop[lane] &&
+        (!out_valid_q[lane] || spad_wr_ready_i[lane]);
+    assign lane_out_pop[lane] = lane_drop[lane] || lane_load[lane];
+
+    // A word shown on the lane stays until taken, also after an abort
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_valid_q[lane] <= 1'b0;
+        out_stale_q[lane] <= 1'b0;
+        out_q[lane] <= '0;
+      end else begin
+        if (lane_load[lane]) begin
+          out_valid_q[lane] <= 1'b1;
+          out_stale_q[lane] <= abort_i[lane_head[lane].ctx];
+          out_q[lane] <= lane_head[lane];
+        end else begin
+          if (lane_taken[lane]) out_valid_q[lane] <= 1'b0;
+          if (abort_i[out_q[lane].ctx]) out_stale_q[lane] <= 1'b1;
+        end
+      end
+    end
+
+    assign spad_wr_valid_o[lane] = out_valid_q[lane];
+    assign spad_wr_o[lane] = '{write: 1'b1, addr: out_q[lane].addr, wdata: out_q[lane].data};
+  end
+
+  // Words of each context's command not yet in place
+  logic [NumCtx-1:0][PendingW-1:0] pending_q;
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_pending
+    localparam ctx_t Ctx = ctx_t'(ctx);
+    logic [PendingW-1:0] added, removed;
+
+    always_comb begin
+      added = '0;
+      if (issue && pick == Ctx) begin
+        added = PendingW'(burst.beats) << 1;
+        if (burst.half_last) added = added - PendingW'(1);
+      end
+      removed = '0;
+      if (fifo_write_o && entry.ctx == Ctx) removed = PendingW'(2);
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_taken[lane] && !out_stale_q[lane] && out_q[lane].ctx == Ctx) begin
+          removed = removed + PendingW'(1);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q[ctx] <= '0;
+      end else if (abort_i[ctx]) begin
+        pending_q[ctx] <= '0;
+      end else begin
+        pending_q[ctx] <= pending_q[ctx] + added - removed;
+      end
+    end
+
+    assign pending_zero_o[ctx] = pending_q[ctx] == '0;
+    `FN_ASSERT(pending_no_underflow_a, !abort_i[ctx] |-> pending_q[ctx] + added >= removed)
+    assign lane_busy_o[ctx] = (out_valid_q[0] && out_q[0].ctx == Ctx) ||
+        (out_valid_q[1] && out_q[1].ctx == Ctx);
+  end
+
+  // Checks
+  `FN_ASSERT(beat_has_tracker_a, r_valid |-> entry.valid)
+  `FN_ASSERT(issue_to_free_tracker_a, issue |-> !trackers_q[free_slot].valid)
+  `FN_ASSERT(last_beat_count_a, r_valid |-> r.last == (entry.beat == entry.last_beat))
+  `FN_ASSERT(index_room_a, index_reserve_q - index_read_i <= IndexPtrW'(IndexDepth))
+  `FN_ASSERT(book_room_a, book_reserve_q - book_read_i <= BookPtrW'(BookDepth))
+  `FN_ASSERT_HANDSHAKE(ar_handshake_a, m_axi_nm_req_o.ar_valid, m_axi_nm_rsp_i.ar_ready,
+                       m_axi_nm_req_o.ar)
+  `FN_ASSERT_HANDSHAKE(lane0_handshake_a, spad_wr_valid_o[0], spad_wr_ready_i[0], spad_wr_o[0])
+  `FN_ASSERT_HANDSHAKE(lane1_handshake_a, spad_wr_valid_o[1], spad_wr_ready_i[1], spad_wr_o[1])
+  `FN_ASSERT(lane_room_kept_a, lane_push[0] |-> 32'(lane_count[0]) < CopyQueueDepth)
+  `FN_ASSERT_KNOWN(r_valid_known_a, m_axi_nm_rsp_i.r_valid)
+  `FN_ASSERT_KNOWN(ar_ready_known_a, m_axi_nm_rsp_i.ar_ready)
+  `FN_COVER(both_contexts_offer_c, &can_issue)
+  `FN_COVER(stale_beat_c, r_pop && stale)
+
+endmodule
