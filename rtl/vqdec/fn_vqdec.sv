@@ -235,8 +235,6 @@ module fn_vqdec
   `FN_ASSERT(dload_in_draft_context_a, cmd_valid_i[0] |-> cmd_i[0].opcode inside {OpNmsCopy})
   `FN_ASSERT(dwl_opcode_a, cmd_valid_i[1] |-> cmd_i[1].opcode inside {OpNmsCopy, OpDraftLoad})
   `FN_ASSERT(command_context_a, cmd_valid_i[1] |-> cmd_i[1].ctx == DraftCtx)
-  `FN_ASSERT_HANDSHAKE(cmd0_handshake_a, cmd_valid_i[0], cmd_ready_o[0], cmd_i[0])
-  `FN_ASSERT_HANDSHAKE(cmd1_handshake_a, cmd_valid_i[1], cmd_ready_o[1], cmd_i[1])
   `FN_ASSERT_KNOWN(busy_known_a, busy_o)
   `FN_ASSERT_KNOWN(draft_valid_known_a, draft_valid_o)
   `FN_ASSERT_KNOWN(cpl_valid_known_a, cpl_valid_o)

@@ -258,7 +258,7 @@ module fn_vqdec_rd
       stale_error_q <= 1'b0;
     end else begin
       fault_valid_q <= 1'b0;
-      stale_error_q <= r_pop && failed && stale;
+      stale_error_q <= r_pop && failed && stale && !entry.error;
       if (r_pop && failed && !stale && !error_q[entry.ctx]) begin
         fault_valid_q <= 1'b1;
         fault_q <= '{
