@@ -9,7 +9,7 @@ module tb_fn_fault;
   localparam int unsigned WatchdogCycles = 70000;
   localparam int unsigned MaxSquashCycles = 12;
   localparam int unsigned MaxErrors = 10;
-  localparam int unsigned MaxEvents = 5;
+  localparam int unsigned MaxEvents = 6;
   localparam int unsigned NumPhaseKinds = 6;
 
   logic clk_i = 1'b0;
@@ -29,6 +29,9 @@ module tb_fn_fault;
   logic dma_valid;
   fault_t dma_fault;
   logic stale_error;
+  logic nms_valid;
+  fault_t nms_fault;
+  logic nms_stale_error;
   logic hist_valid;
   ext_addr_t hist_addr;
   logic [NumCtx-1:0] host_abort;
@@ -56,6 +59,9 @@ module tb_fn_fault;
       .dma_fault_valid_i  (dma_valid),
       .dma_fault_i        (dma_fault),
       .dma_stale_error_i  (stale_error),
+      .nms_fault_valid_i  (nms_valid),
+      .nms_fault_i        (nms_fault),
+      .nms_stale_error_i  (nms_stale_error),
       .hist_fault_valid_i (hist_valid),
       .hist_fault_addr_i  (hist_addr),
       .host_abort_i       (host_abort),
@@ -94,6 +100,7 @@ module tb_fn_fault;
   int unsigned phase_kind;
   int unsigned p_sched;
   int unsigned p_dma;
+  int unsigned p_nms;
   int unsigned p_stale;
   int unsigned p_hist;
   int unsigned p_host;
@@ -107,6 +114,7 @@ module tb_fn_fault;
     phase_kind = $urandom_range(NumPhaseKinds - 1);
     p_sched = 0;
     p_dma = 0;
+    p_nms = 0;
     p_stale = 0;
     p_hist = 0;
     p_host = 0;
@@ -124,6 +132,7 @@ module tb_fn_fault;
       1: begin
         p_sched = $urandom_range(300, 20);
         p_dma = $urandom_range(300, 20);
+        p_nms = $urandom_range(300, 20);
         p_stale = $urandom_range(200);
         p_hist = $urandom_range(50);
         p_host = $urandom_range(100, 5);
@@ -134,6 +143,7 @@ module tb_fn_fault;
       2: begin
         p_sched = $urandom_range(20);
         p_dma = $urandom_range(20);
+        p_nms = $urandom_range(20);
         p_stale = $urandom_range(20);
         p_hist = $urandom_range(5);
         p_host = $urandom_range(10);
@@ -211,6 +221,9 @@ module tb_fn_fault;
     dma_valid = 1'($urandom);
     dma_fault = fault_t'({$urandom, $urandom});
     stale_error = 1'($urandom);
+    nms_valid = 1'($urandom);
+    nms_fault = fault_t'({$urandom, $urandom});
+    nms_stale_error = 1'($urandom);
     hist_valid = 1'($urandom);
     hist_addr = random_addr();
     host_abort = NumCtx'($urandom);
@@ -232,11 +245,20 @@ module tb_fn_fault;
     end
     sched_valid = chance(p_sched);
     sched_fault = make_fault(1'b0);
-    dma_valid   = chance(p_dma);
-    dma_fault   = make_fault(1'b1);
+    dma_valid = chance(p_dma);
+    dma_fault = make_fault(1'b1);
     stale_error = chance(p_stale);
-    hist_valid  = chance(p_hist);
-    hist_addr   = random_addr();
+    nms_valid = chance(p_nms);
+    nms_fault = make_fault(1'b1);
+    nms_stale_error = chance(p_stale);
+    // Faults of both managers in one cycle, for one context or for both
+    if (dma_valid && chance(300)) begin
+      nms_valid = 1'b1;
+      if (chance(500)) nms_fault.ctx = dma_fault.ctx;
+      nms_fault.epoch = epoch[nms_fault.ctx];
+    end
+    hist_valid = chance(p_hist);
+    hist_addr  = random_addr();
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (squash_done[ctx] && chance(p_at_done)) begin
         sched_valid = 1'b1;
@@ -303,6 +325,8 @@ module tb_fn_fault;
     SeenFaultAtHostDone,
     SeenRunStartClear,
     SeenRecordWait,
+    SeenDmaNmsOneContext,
+    SeenDmaNmsTwoContexts,
     NumSeen
   } seen_e;
   int unsigned seen[NumSeen];
@@ -391,7 +415,20 @@ module tb_fn_fault;
         stale_now++;
       end
     end
+    if (nms_valid) begin
+      if (nms_fault.epoch == epoch[nms_fault.ctx]) begin
+        events[nms_fault.ctx][count[nms_fault.ctx]++] = nms_fault;
+      end else begin
+        stale_now++;
+      end
+    end
+    if (dma_valid && nms_valid && dma_fault.epoch == epoch[dma_fault.ctx] &&
+        nms_fault.epoch == epoch[nms_fault.ctx]) begin
+      if (dma_fault.ctx == nms_fault.ctx) seen[SeenDmaNmsOneContext]++;
+      else seen[SeenDmaNmsTwoContexts]++;
+    end
     if (stale_error) stale_now++;
+    if (nms_stale_error) stale_now++;
     if (hist_valid) begin
       events[0][
       count[0]++
@@ -501,6 +538,7 @@ module tb_fn_fault;
     must_abort = host_abort;
     if (sched_valid && sched_fault.epoch == epoch[sched_fault.ctx]) must_abort[sched_fault.ctx] = 1;
     if (dma_valid && dma_fault.epoch == epoch[dma_fault.ctx]) must_abort[dma_fault.ctx] = 1;
+    if (nms_valid && nms_fault.epoch == epoch[nms_fault.ctx]) must_abort[nms_fault.ctx] = 1;
     if (hist_valid) must_abort[0] = 1;
     must_abort = must_abort & ~aborting;
   endtask

@@ -1,5 +1,5 @@
-// Fault unit: collects faults from the scheduler, the DMA, the speculation controller, the host and
-// its own watchdogs, drops those of old epochs and turns the rest into one abort per context.
+// Fault unit: collects faults from the scheduler, the DMA, the decompressor, the speculation
+// controller, the host and its own watchdogs, drops those of old epochs and turns the rest into one abort per context.
 // The first event of an abort is recorded in FAULT_INFO and FAULT_ADDR, and events that arrive
 // while it is in progress merge into it. The unit also keeps the retry count behind RETRY_BUDGET
 // and counts the errors it dropped for their epoch.
@@ -30,6 +30,9 @@ module fn_fault
     input logic                   dma_fault_valid_i,
     input fault_t                 dma_fault_i,
     input logic                   dma_stale_error_i,
+    input logic                   nms_fault_valid_i,
+    input fault_t                 nms_fault_i,
+    input logic                   nms_stale_error_i,
     input logic                   hist_fault_valid_i,
     input ext_addr_t              hist_fault_addr_i,
     input logic      [NumCtx-1:0] host_abort_i,
@@ -53,11 +56,15 @@ module fn_fault
   logic sched_stale;
   logic dma_current;
   logic dma_stale;
+  logic nms_current;
+  logic nms_stale;
 
   assign sched_current = sched_fault_valid_i && sched_fault_i.epoch == epoch_i[sched_fault_i.ctx];
   assign sched_stale = sched_fault_valid_i && !sched_current;
   assign dma_current = dma_fault_valid_i && dma_fault_i.epoch == epoch_i[dma_fault_i.ctx];
   assign dma_stale = dma_fault_valid_i && !dma_current;
+  assign nms_current = nms_fault_valid_i && nms_fault_i.epoch == epoch_i[nms_fault_i.ctx];
+  assign nms_stale = nms_fault_valid_i && !nms_current;
 
   // Per-context events
   logic   [NumCtx-1:0]                 expire;
@@ -74,6 +81,7 @@ module fn_fault
       event_valid[ctx] = '0;
       event_valid[ctx][SourceSched] = sched_current && sched_fault_i.ctx == Ctx;
       event_valid[ctx][SourceDma] = dma_current && dma_fault_i.ctx == Ctx;
+      event_valid[ctx][SourceNms] = nms_current && nms_fault_i.ctx == Ctx;
       event_valid[ctx][SourceHist] = hist_fault_valid_i && HistCtx == Ctx;
       event_valid[ctx][SourceWdog] = expire[ctx];
       event_valid[ctx][SourceHost] = host_abort_i[ctx];
@@ -81,6 +89,7 @@ module fn_fault
       events[ctx] = '0;
       events[ctx][SourceSched] = sched_fault_i;
       events[ctx][SourceDma] = dma_fault_i;
+      events[ctx][SourceNms] = nms_fault_i;
       events[ctx][SourceHist] = '{
           ctx: Ctx,
           epoch: epoch_i[ctx],
@@ -157,7 +166,8 @@ module fn_fault
       stale_inc_q   <= '0;
       stale_count_q <= '0;
     end else begin
-      stale_inc_q <= StaleIncW'(sched_stale) + StaleIncW'(dma_stale) + StaleIncW'(dma_stale_error_i);
+      stale_inc_q <= StaleIncW'(sched_stale) + StaleIncW'(dma_stale) +
+          StaleIncW'(dma_stale_error_i) + StaleIncW'(nms_stale) + StaleIncW'(nms_stale_error_i);
       stale_count_q <= stale_count_q + StaleW'(stale_inc_q);
     end
   end
@@ -170,12 +180,15 @@ module fn_fault
       sched_fault_valid_i |-> sched_fault_i.cause inside {[FaultIllegalOpcode : FaultCounterAtEnd]})
   `FN_ASSERT(a_dma_cause,
              dma_fault_valid_i |-> dma_fault_i.cause inside {FaultAxiSlverr, FaultAxiDecerr})
+  `FN_ASSERT(a_nms_cause,
+             nms_fault_valid_i |-> nms_fault_i.cause inside {FaultAxiSlverr, FaultAxiDecerr})
   `FN_ASSERT(a_record_cause, fault_valid_o |-> fault_o.cause != FaultNone)
   `FN_ASSERT(a_abort_only_with_record, |abort_req_o |-> |record_valid)
   `FN_ASSERT_KNOWN(a_fault_valid_known, fault_valid_o)
   `FN_ASSERT_KNOWN(a_abort_req_known, abort_req_o)
   `FN_ASSERT_KNOWN(a_retry_allowed_known, retry_allowed_o)
   `FN_COVER(c_record_waits, &record_valid)
-  `FN_COVER(c_stale, sched_stale || dma_stale)
+  `FN_COVER(c_stale, sched_stale || dma_stale || nms_stale)
+  `FN_COVER(c_dma_and_nms, dma_current && nms_current)
 
 endmodule

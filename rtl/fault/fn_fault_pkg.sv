@@ -5,16 +5,17 @@ package fn_fault_pkg;
   typedef enum int unsigned {
     SourceSched = 0,
     SourceDma   = 1,
-    SourceHist  = 2,
-    SourceWdog  = 3,
-    SourceHost  = 4
+    SourceNms   = 2,
+    SourceHist  = 3,
+    SourceWdog  = 4,
+    SourceHost  = 5
   } fault_source_e;
-  localparam int unsigned NumSources = 5;
+  localparam int unsigned NumSources = 6;
 
   localparam int unsigned WdogW = 32;
   localparam int unsigned RetryW = 8;
   localparam int unsigned StaleW = 32;
-  localparam int unsigned StaleIncW = 2;
+  localparam int unsigned StaleIncW = 3;
 
   // The token history belongs to the target
   localparam fn_pkg::ctx_t HistCtx = 1'b0;
