@@ -8,5 +8,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*.rst_ni'"
 // Packages serve every unit, so a build of one unit uses only part of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 
-// The top level holds units that are not yet built idle, so some of its nets have no reader
+// The top level holds the rotation unit idle, and leaves unread the responses of write-only
+// scratchpad lanes and status outputs that no unit uses (read busy, squash fault, stale count)
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fn_npu.sv"

@@ -6,5 +6,6 @@
 -f rtl/fn_vec.f
 -f rtl/fn_spec.f
 -f rtl/fn_fault.f
+-f rtl/fn_vqdec.f
 rtl/regs/fn_restart_meter.sv
 rtl/fn_npu.sv

@@ -1,8 +1,8 @@
 // Felting-NPU top level.
 // The register port, scheduler, DMA, scratchpad, engines, speculation controller and fault unit
 // are connected here and nowhere else. The external reset is synchronized once and every unit
-// sees the synchronized reset. The decompressor and the rotation unit are not built yet, so
-// their queue and engine ports are held idle and never accept a command.
+// sees the synchronized reset. The rotation unit is not built yet, so its engine port is held
+// idle and never accepts a command.
 
 `include "fn_assert.svh"
 
@@ -141,6 +141,10 @@ module fn_npu
   logic draft_valid;
   logic draft_ready;
   draft_beat_t draft_beat;
+  logic [NumCtx-1:0] vqdec_busy;
+  logic nms_fault_valid;
+  fault_t nms_fault;
+  logic nms_stale_error;
 
   // Speculation controller and fault unit
   logic [NumCtx-1:0] fault_abort;
@@ -207,7 +211,7 @@ module fn_npu
     assign ctx_status[ctx].epoch = epoch[ctx];
     assign ctx_status[ctx].kv_len = kv_len[ctx];
     assign ring_reset[ctx] = step_start[ctx] || abort[ctx];
-    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx];
+    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || vqdec_busy[ctx];
   end
 
   // Command scheduler
@@ -401,6 +405,33 @@ module fn_npu
       .spad_wr_o          (spad_req[LaneVecWrite1:LaneVecWrite0])
   );
 
+  // Draft decompressor
+  fn_vqdec u_vqdec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .m_axi_nm_req_o (m_axi_nm_req_o),
+      .m_axi_nm_rsp_i (m_axi_nm_rsp_i),
+      .epoch_i        (epoch),
+      .abort_i        (abort),
+      .busy_o         (vqdec_busy),
+      .cmd_valid_i    (dwl_cmd_valid),
+      .cmd_ready_o    (dwl_cmd_ready),
+      .cmd_i          (dwl_cmd),
+      .cpl_valid_o    (dwl_cpl_valid),
+      .cpl_o          (dwl_cpl),
+      .draft_valid_o  (draft_valid),
+      .draft_ready_i  (draft_ready),
+      .draft_o        (draft_beat),
+      .spad_wr_valid_o(spad_req_valid[LaneDraftWrite1:LaneDraftWrite0]),
+      .spad_wr_ready_i(spad_req_ready[LaneDraftWrite1:LaneDraftWrite0]),
+      .spad_wr_o      (spad_req[LaneDraftWrite1:LaneDraftWrite0]),
+      .fault_valid_o  (nms_fault_valid),
+      .fault_o        (nms_fault),
+      .stale_error_o  (nms_stale_error),
+      .cb_read_o      (perf_events.cb_read),
+      .weights_o      (perf_events.weights)
+  );
+
   // Speculation controller
   fn_spec u_spec (
       .clk_i             (clk_i),
@@ -463,6 +494,9 @@ module fn_npu
       .dma_fault_valid_i  (dma_fault_valid),
       .dma_fault_i        (dma_fault),
       .dma_stale_error_i  (dma_stale_error),
+      .nms_fault_valid_i  (nms_fault_valid),
+      .nms_fault_i        (nms_fault),
+      .nms_stale_error_i  (nms_stale_error),
       .hist_fault_valid_i (hist_fault_valid),
       .hist_fault_addr_i  (hist_fault_addr),
       .host_abort_i       (ctx_abort),
@@ -487,22 +521,10 @@ module fn_npu
   );
 
   assign perf_events.mac_busy = mac_busy;
-  assign perf_events.weights = '0;
-  assign perf_events.cb_read = 1'b0;
   assign perf_events.accepted = accepted;
   assign perf_events.rejected = rejected;
   assign perf_events.squash = squash_event;
   assign perf_events.step = end_valid;
-
-  // Draft decompressor, not built: no DWL command is taken and no weight is sent
-  assign dwl_cmd_ready = '0;
-  assign dwl_cpl_valid = '0;
-  assign dwl_cpl = '0;
-  assign draft_valid = 1'b0;
-  assign draft_beat = '0;
-  assign m_axi_nm_req_o = '0;
-  assign spad_req_valid[LaneDraftWrite1:LaneDraftWrite0] = '0;
-  assign spad_req[LaneDraftWrite1:LaneDraftWrite0] = '0;
 
   // Rotation unit, not built: no ROTATE is taken
   assign cmp_cmd_ready[EngineRotate] = 1'b0;

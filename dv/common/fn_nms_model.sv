@@ -343,9 +343,13 @@ module fn_nms_model
     rsp_q <= rsp_now;
   end
 
-  // Manager outputs during reset
+  // Manager outputs during reset, checked from the second edge of each reset as in the LPDDR
+  // model, because a start state taken at random is cleared only by the first edge
+  bit reset_seen = 1'b0;
+  always @(posedge clk_i) reset_seen <= !rst_ni;
+
   always @(posedge clk_i) begin
-    if (!rst_ni && (rd_req_i.ar_valid === 1'b1 || rd_req_i.r_ready === 1'b1)) begin
+    if (!rst_ni && reset_seen && (rd_req_i.ar_valid === 1'b1 || rd_req_i.r_ready === 1'b1)) begin
       protocol_error("valid or ready high during reset");
     end
   end
