@@ -2,7 +2,8 @@ Fault unit
 ==========
 
 The fault unit (``fn_fault``) turns every fault of a context into exactly one abort of that context.
-It takes faults from the scheduler, the DMA and the speculation controller, host aborts from the
+It takes faults from the scheduler, the DMA, the decompressor and the speculation controller, host
+aborts from the
 register port and the expiry of its own per-context watchdogs. Faults of an old epoch are dropped and
 counted. The first event of an abort is sent to the register port, which sets FAULT_INFO, FAULT_ADDR
 and the context's fault interrupt, and events that arrive while the abort is in progress merge into
@@ -46,6 +47,12 @@ Ports
    * - ``dma_stale_error_i``
      - in, logic
      - the DMA dropped an error of an old epoch
+   * - ``nms_fault_valid_i``, ``nms_fault_i``
+     - in, logic and ``fault_t``
+     - SLVERR and DECERR of an NMS burst, from the decompressor (causes 10 and 11)
+   * - ``nms_stale_error_i``
+     - in, logic
+     - the decompressor dropped an error of an old epoch
    * - ``hist_fault_valid_i``, ``hist_fault_addr_i``
      - in, logic and ``ext_addr_t``
      - a token-history write failed, from the speculation controller
@@ -81,7 +88,7 @@ the record.
 Operation
 ---------
 
-In each cycle the unit collects the events of each context. A scheduler or DMA fault is an event of
+In each cycle the unit collects the events of each context. A scheduler, DMA or NMS fault is an event of
 the context named in its ``ctx`` field when its epoch equals ``epoch_i`` of that context, and it is
 dropped and counted otherwise. A history write fault always belongs to the target (context 0) and a
 host abort to the context of its bit. Neither is checked for its epoch, because the token history is
@@ -97,9 +104,13 @@ same cycle, we record the first of this list and merge the others into the abort
 
 1. scheduler fault
 2. DMA fault
-3. history write fault
-4. watchdog
-5. host abort
+3. NMS fault
+4. history write fault
+5. watchdog
+6. host abort
+
+A DMA and an NMS fault can arrive in the same cycle. For one context the DMA fault is recorded and the
+NMS fault merges into the abort, and for two contexts each starts its own abort.
 
 The record goes out in cycle t+1. If both contexts start an abort in the same cycle, context 0 goes
 out in cycle t+1 and context 1 in cycle t+2. A context cannot start aborts closer than three cycles
@@ -140,8 +151,8 @@ starts again from zero after it.
 Stale errors
 ------------
 
-``stale_count_o`` counts the scheduler and DMA faults dropped for their epoch and the pulses of
-``dma_stale_error_i``. Up to three can arrive in one cycle. Those of cycle t are added to the count in
+``stale_count_o`` counts the scheduler, DMA and NMS faults dropped for their epoch and the pulses of
+``dma_stale_error_i`` and ``nms_stale_error_i``. Up to five can arrive in one cycle. Those of cycle t are added to the count in
 cycle t+2, and the count wraps at 2^32. The register map has no field for it yet.
 
 Connections at the top level
@@ -149,7 +160,8 @@ Connections at the top level
 
 The scheduler's ``fault_valid_o``, ``fault_o``, ``ctx_has_work_o``, ``ctx_progress_o``, ``epoch_o``
 and ``squash_done_o`` drive the inputs of the same name, and ``abort_req_o`` and ``abort_epoch_o`` drive the scheduler's
-``abort_req_i`` and ``abort_epoch_i``. The DMA's ``fault_valid_o``, ``fault_o`` and ``stale_error_o`` drive the DMA inputs.
+``abort_req_i`` and ``abort_epoch_i``. The DMA's ``fault_valid_o``, ``fault_o`` and ``stale_error_o`` drive the DMA inputs, and
+the decompressor's drive the NMS inputs.
 The register port's ``ctx_abort_o``, ``wdog_limit_o``, ``retry_budget_o`` and ``run_start_o`` drive
 ``host_abort_i``, ``wdog_limit_i``, ``retry_budget_i`` and ``run_start_i``, and ``fault_valid_o`` and
 ``fault_o`` go to its ``fault_valid_i`` and ``fault_i``. ``fault_abort_o`` and ``retry_allowed_o``
@@ -186,6 +198,8 @@ cases was seen at least once:
      - a host abort merges into a fault abort, and a fault into a host abort
    * - stale, watchdog, DMA, history
      - an epoch drop, and an abort started by each of these sources
+   * - DMA and NMS, one or two contexts
+     - current-epoch DMA and NMS faults in one cycle, for the same context or for both
    * - retry, parked, host only
      - an abort ends with a retry used, with the budget used up, or with no retry needed
    * - done with request
@@ -202,14 +216,15 @@ Each simulation runs 60,000 cycles. The results:
 
    * - Run
      - Result
-   * - simulator, seeds 1 to 3
+   * - simulator, seeds 1 to 3, with the NMS source
      - pass
-   * - Verilator, seeds 1 to 3
+   * - Verilator, seeds 1 to 3, with the NMS source
      - pass
-   * - simulator, seed 4 with a random start state of ``fn_fault``
+   * - simulator, seed 4 with a random start state of ``fn_fault``, with the NMS source
      - pass
    * - 12 hand-made faults in the RTL (priority, record order, epoch filter, watchdog bound and hold,
-       done in the request cycle, retry counting, START clear, stale count)
+       done in the request cycle, retry counting, START clear, stale count), before the NMS source
      - each one fails the test
-   * - synthesis of ``fn_fault`` alone at the slow corner with the top-level constraints
+   * - synthesis of ``fn_fault`` alone at the slow corner with the top-level constraints, before the
+       NMS source
      - 1,107 cells, 228 registers, worst slack +704 ps at 2,604 ps

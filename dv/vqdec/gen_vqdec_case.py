@@ -39,12 +39,17 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--matrices", type=int, default=14)
     parser.add_argument("--rate", action="store_true", help="1,024 x 1,024 at G = 32, spans 128 and 1,024")
+    parser.add_argument("--sweep", action="store_true", help="256 x 1,024 at several G and spans")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     nms = fm.Memory()
 
     if args.rate:
         shapes = [(1024, 1024, 32, 7), (1024, 1024, 32, 10)]
+    elif args.sweep:
+        shapes = [(256, 1024, lanes, span_log2) for lanes, span_log2 in
+                  [(32, 4), (32, 5), (32, 6), (16, 6), (16, 7), (8, 7), (8, 8), (4, 8), (4, 9),
+                   (1, 10)]]
     else:
         shapes = [random_matrix(rng) for _ in range(args.matrices)]
 

@@ -122,7 +122,7 @@ module tb_fn_vqdec;
         "python3 dv/vqdec/gen_vqdec_case.py %s --seed %0d%s",
         case_dir,
         seed,
-        test_name == "rate" ? " --rate" : ""
+        test_name == "random" ? "" : {" --", test_name}
     );
     status = $system(command);
     if (status != 0) $fatal(1, "case generator exited with %0d", status);
@@ -618,9 +618,12 @@ module tb_fn_vqdec;
       target = consumed + matrices[matrix].beats;
       while (consumed < target) @(posedge clk_i);
       rate = real'(matrices[matrix].beats) / real'(cycle - start);
-      $display("MEASURE vqdec_rate_span%0d %0.4f (%0d beats in %0d cycles)",
-               1 << matrices[matrix].span_log2, rate, matrices[matrix].beats, cycle - start);
-      if (rate < RateTarget) fail($sformatf("rate %0.4f below %0.2f", rate, RateTarget));
+      $display("MEASURE vqdec_rate_g%0d_span%0d %0.4f (%0d beats in %0d cycles)",
+               matrices[matrix].lanes, 1 << matrices[matrix].span_log2, rate,
+               matrices[matrix].beats, cycle - start);
+      if (test_name == "rate" && rate < RateTarget) begin
+        fail($sformatf("rate %0.4f below %0.2f", rate, RateTarget));
+      end
       drain();
       if (cb_reads - reads_before != matrices[matrix].books) begin
         fail($sformatf(
@@ -653,7 +656,7 @@ module tb_fn_vqdec;
       end
     join_none
 
-    if (test_name == "rate") begin
+    if (test_name inside {"rate", "sweep"}) begin
       measure_rate();
     end else begin
       fork
