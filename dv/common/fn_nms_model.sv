@@ -56,6 +56,7 @@ module fn_nms_model
   longint unsigned bursts = 0;
   longint unsigned beats_sent = 0;
   longint unsigned unwritten_reads = 0;
+  longint unsigned errors_injected = 0;
   int unsigned protocol_errors = 0;
 
   assign rd_rsp_o = rsp_q;
@@ -120,10 +121,6 @@ module fn_nms_model
 
   function automatic int unsigned outstanding();
     return queue.size();
-  endfunction
-
-  function automatic longint unsigned errors_injected();
-    return rules.errors_injected;
   endfunction
 
   // Memory access
@@ -260,6 +257,7 @@ module fn_nms_model
               latency_max, latency_min)
       );
       bursts++;
+      errors_injected = rules.errors_injected;
       if (trace) begin
         $display("%t %s: AR id 0x%0h addr 0x%010h len %0d ready at %0d resp %s%s", $time, Name,
                  req.ar.id, req.ar.addr, req.ar.len, burst.ready_at, burst.resp.name(),
@@ -316,7 +314,7 @@ module fn_nms_model
   function automatic void report();
     $display(
         "%s: %0d bursts (%0d beats), %0d errors injected, %0d reads of unwritten words, %0d protocol errors",
-        Name, bursts, beats_sent, rules.errors_injected, unwritten_reads, protocol_errors);
+        Name, bursts, beats_sent, errors_injected, unwritten_reads, protocol_errors);
   endfunction
 
 endmodule
