@@ -102,8 +102,14 @@ cycle watchdog and ends with ``PASS tb_fn_npu`` or ``FAIL tb_fn_npu``.
        read data or write response until the range is released, and protocol
        checks
    * - ``fn_nms_model``
-     - the same for the 512-bit read-only store, latency 32 to 256 cycles, and
-       a per-word count of beats read
+     - the same for the 512-bit read-only store, with latency drawn evenly
+       from 32 to 256 cycles, errors on the next bursts accepted as well as by
+       address range, the next bursts or an address range held without read
+       data until released, and a per-word count of beats read
+   * - ``fn_mem_pkg``
+     - the read-response queue (latency, holds, reordering and interleaving)
+       and the error and hold rules, shared by both memory models, with a log
+       of every burst that got an error response
    * - ``fn_host_pkg``
      - register reads and writes with response checks, random response
        backpressure, polling and interrupt service
@@ -151,7 +157,9 @@ Tests
    * - ``tb_fn_lpddr_model``
      - the memory models themselves: random bursts on every port with
        backpressure, refresh and reordering against a shadow memory, SLVERR
-       ranges, the minimum latency and write application at B
+       ranges, the minimum latency and write application at B, and on the
+       NMS port errors on chosen bursts, a held burst passed by a later one
+       and returned only after its release, and a held address range
      - yes
    * - ``tb_fn_npu_regs``
      - header offsets against the specification, reset values, read and
@@ -288,9 +296,25 @@ Tests
      - 40 generated tokens after a 30-token prompt at KV_CAP_LOG2 6, so the
        windows slide from position 48 on and the ring wraps at 64
      - ``make test-long``
-   * - decode, sequential
-     - the same with the VQ draft at depth 3, plus the rejected-entry monitor
-     - waits for the datapath
+   * - ``tb_fn_npu_perf_draft_layer``
+     - a 1,024 x 1,024 draft layer (G = 32, span 2^7) decompressed in a step
+       of eight tokens and in one of one token, at 90% or more of 128 weights
+       per cycle, with every codebook and index word read exactly once per
+       step and the outputs against the model (see `Decompression rate`_)
+     - yes
+   * - ``tb_fn_npu_perf_draft_layer_span1024``
+     - the same with a span of 2^10 and another data seed
+     - yes
+   * - ``tb_fn_npu_decode_seq_vq``
+     - sequential decoding at depth 3 with the exact VQ copy of the target, a
+       five-token prompt and six generated tokens: the token stream against
+       target-only decoding, the target's tensors and KV rings, the
+       rejected-entry monitor, and ACCEPTED, REJECTED, SQUASHES and STEPS
+       against the run model
+     - yes
+   * - ``tb_fn_npu_decode_seq_random``
+     - the same with the random draft and three generated tokens
+     - yes
    * - decode, parallel
      - adaptive parallel mode with the random draft (low acceptance) and the
        exact VQ copy (long all-accept runs that wrap a 128-slot KV ring)
@@ -299,12 +323,28 @@ Tests
      - CTX_ABORT of the draft while the target verifies, then a launch right
        after, with the token stream unchanged and FAULT_INFO cause 13
      - waits for the datapath
-   * - AXI error
-     - SLVERR on a draft burst while the target verifies, fault of the draft
-       alone, tokens continuing
-     - waits for the datapath
+   * - ``tb_fn_npu_nms_slverr_verify``
+     - adaptive parallel decoding with the exact VQ copy, SLVERR on an NMS
+       burst of the draft while a target verify reads its weights, RETRY_BUDGET
+       1: the token stream against target-only decoding, FAULT_INFO cause 10
+       and FAULT_ADDR of the failing burst for the draft alone, IRQ bit 2 and
+       never bits 1, 3 or 4, the draft's later NMS reads, no fault of the
+       target and its epoch unchanged
+     - yes
+   * - ``tb_fn_npu_nms_decerr_verify_park``
+     - the same with DECERR (cause 11) and RETRY_BUDGET 0: the draft is parked
+       (STATUS, CTX_STATUS, IRQ bit 4), reads nothing afterwards, and every
+       later commit holds one token
+     - yes
+   * - ``tb_fn_npu_nms_slverr_prompt``
+     - sequential decoding with SLVERR during the prompt, where the draft's
+       prompt step overlaps the target's, and a relaunch
+     - yes
+   * - ``tb_fn_npu_nms_decerr_prompt_park``
+     - the same with DECERR and a park, after which the run is target-only and
+       ACCEPTED and REJECTED stay zero
+     - yes
 
-Decoding tests are added to the test list once their path runs end to end.
 Their inputs are generated at test time from fixed seeds by ``gen_case.py``
 into the build folder. The testbench calls it at the start of the run with the
 options of the ``+case_args`` plusarg, commas standing for spaces. Runs too
@@ -334,7 +374,37 @@ trip their known-value assertions.
 The memory model runs at its defaults in these tests: 154 cycles of latency
 spread by 40, refresh windows of 30 cycles every 1,498, and 10% backpressure
 on every channel. A step streams about 10 MB of weights, so every step takes
-about 200,000 cycles whatever its token count.
+about 200,000 cycles whatever its token count. The NMS model draws latencies
+from 32 to 256 cycles with 10% backpressure, and a draft step, which
+decompresses about 15.7 million weights, takes at least 123,000 cycles.
+
+At done the testbench also reads ACCEPTED, REJECTED, SQUASHES and STEPS and
+compares them with the run model where it gives them, which is in
+target-only and sequential runs. In adaptive parallel mode they depend on
+timing and are only printed, with the acceptance rate.
+
+Draft read errors
+~~~~~~~~~~~~~~~~~
+
+``+test=nms_error`` runs a decoding case with the exact VQ copy and puts
+SLVERR or DECERR (``+error_resp``) on one NMS burst of the draft. The
+testbench counts the NMS bursts accepted while a target step is in flight,
+from its first data read to its END, either before the first commit
+(``+error_phase=prompt``, where the draft's prompt step overlaps the
+target's) or after it (``verify``), and asks the NMS model to fail the next
+burst once 300 have passed. The two contexts take the tensor engine in turns,
+whole MATMULs at a time, so within such a step the target's reads and the
+draft's NMS reads mostly alternate. RETRY_BUDGET of
+context 1 is set by ``+retry_budget`` before START. The checks are the token
+stream against target-only decoding, the draft's FAULT_INFO, FAULT_ADDR and
+epoch against the failing burst, the target's FAULT_INFO and epoch unchanged,
+the interrupts, and either the draft's NMS reads after its relaunch or, when
+it is parked, STATUS and CTX_STATUS, no draft read at all afterwards, and one
+token in every commit after the verify in flight. The exact copy never has a
+token rejected, so REJECTED must be zero. The other counts depend on how long
+the run stays target-only while the draft is faulted, and are only printed,
+except that a draft parked in the prompt never drafts, so ACCEPTED must be
+zero.
 
 .. list-table::
    :header-rows: 1
@@ -416,6 +486,70 @@ with 10% R backpressure, keeps 15.8 of its 16 bursts outstanding on average
 and never holds R ready low. The layer is therefore limited by read bandwidth,
 as the budget in :doc:`microarchitecture` expects. The test prints these port
 figures as ``MEASURE`` lines.
+
+Decompression rate
+~~~~~~~~~~~~~~~~~~
+
+The same testbench runs a draft layer when ``gen_layer_case.py`` gets
+``--draft``. It draws a 1,024 x 1,024 matrix as 256-entry codebooks of four
+INT4 weights, G = 32 lanes to a block and a span of 2^7 (or 2^10 with
+``--span-log2``), with random one-byte indices, and checks that the model's
+decompression gives the weights it drew. Context 1 runs LOAD2D of the
+activations and their scale word, DLOAD, MATMUL from the draft stream with an
+immediate scale into the TB, STORE2D of the 1,024 FP32 rows, HANDOFF and END.
+Context 0 runs only HANDOFF and END. In sequential mode at depth 1 with
+PROMPT_LEN 8 and MAX_TOKENS 2 the draft runs its prompt step of eight tokens
+and then one draft step of one token, so one run measures both token counts.
+The NMS model draws each burst's latency evenly from 32 to 256 cycles and
+refuses 10% of AR and R cycles, and the LPDDR model runs as in the MAC busy
+run.
+
+A step's window runs from the first NMS burst accepted to the first burst of
+its output store, which waits for the MATMUL to complete. The rate is the
+1,048,576 weights of the layer divided by the window's cycles, and the test
+fails below 115.2 (90% of 128). At the end of each window every codebook and
+index word must have been read exactly once per step so far, counted per
+address on the port, and no NMS burst may fall outside the matrix. Each
+output row is compared with the model in the step's token lanes as its store
+beat passes. At done WEIGHTS must be 2,097,152, CB_READS one per block and
+step, MAC_BUSY 16,384 and ACCEPTED 1, besides the history and run state of
+the MAC busy run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Step
+     - Window cycles
+     - Weights per cycle
+     - Codebooks read
+   * - span 2^7, seed 1
+     - eight tokens
+     - 8,649
+     - 121.2 (94.7%)
+     - 64
+   * - 
+     - one token
+     - 8,652
+     - 121.2 (94.7%)
+     - 64
+   * - span 2^10, seed 2
+     - eight tokens
+     - 8,645
+     - 121.3 (94.8%)
+     - 8
+   * - 
+     - one token
+     - 8,662
+     - 121.1 (94.6%)
+     - 8
+
+The 8,192 cycles of lookups take all but about 450 cycles of each window,
+which hold the NMS latency ahead of the first lookup, the drain of the last
+group and the store's issue. The NMS carries 34 B per cycle at span 2^7 and
+31 B at 2^10, with 6 to 7 bursts outstanding on average and 16 at most, so the
+port is far from its limit. Over the whole run, CYCLES gives 104 weights per
+cycle, because it also counts the target's steps and the commits.
 
 Squash and abort
 ~~~~~~~~~~~~~~~~
@@ -600,3 +734,6 @@ follow these readings:
   that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
   accepts a park after its 256th abort with RETRY_BUDGET 255.
 * HANDOFF with no MATMUL in the step hands over channel 0 in every lane.
+* An operand that the instruction does not use, such as ``src_b`` of a
+  one-input vector function or ``dest_addr`` of a MATMUL into the argmax, is
+  not checked against the TB window, so the test programs leave it zero.

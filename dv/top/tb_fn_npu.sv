@@ -803,6 +803,7 @@ module tb_fn_npu;
   // commits are taken from GENERATED.
   int unsigned history_written[lp_id_t];
   int unsigned history_acked = 0;
+  int commit_previous = -1;
   bit target_end_seen = 1'b0;
   bit active_before = 1'b0;
   logic [31:0] generated_before = '0;
@@ -819,6 +820,10 @@ module tb_fn_npu;
       if (u_dut.end_valid && u_dut.end_ctx == 0) target_end_seen = 1'b1;
       if (active_before && u_dut.generated != generated_before) begin
         commits_checked++;
+        // The history entries of a commit have had their OKAY, so the last one is the new
+        // committed length. The commit of the prompt rejects nothing.
+        if (commit_previous >= 0) poison_rejected(int'(committed_seen), commit_previous);
+        commit_previous = int'(committed_seen);
         if (!target_end_seen) begin
           fail($sformatf("commit of %0d before the target's END", u_dut.committed));
         end
@@ -854,16 +859,13 @@ module tb_fn_npu;
            "history entry %0d written past the expected %0d tokens", index, expected_tokens.size()
            ));
     end
-    if (index > committed_seen) begin
-      poison_rejected(int'(index));
-      committed_seen = int'(index);
-    end
+    if (index > committed_seen) committed_seen = int'(index);
   endfunction
 
-  // After a verify of depth k that commits up to entry L, positions L to
-  // Lprev + k of the target's value rings hold rejected entries.
-  function automatic void poison_rejected(int committed);
-    int verify_end = committed_seen + spec_depth;
+  // A verify of depth k from the committed length Lprev that commits up to entry L leaves
+  // rejected entries at positions L to Lprev + k of the target's value rings.
+  function automatic void poison_rejected(int committed, int previous);
+    int verify_end = previous + spec_depth;
     foreach (vrings[r]) begin
       if (vrings[r].ctx != 0) continue;
       for (int p = committed; p <= verify_end; p++) slot_poisoned[r][p%vrings[r].capacity] = 1'b1;
@@ -1146,9 +1148,11 @@ module tb_fn_npu;
   endtask
 
 
-  // A draft read error on the NMS port while the target runs. The error is put on the next
-  // NMS burst once error_after bursts have been accepted in the chosen phase (before the first
-  // commit for "prompt", after it for "verify") while a target data read is open.
+  // A draft read error on the NMS port while the target runs a step. The two contexts take
+  // the tensor engine in turns, so their reads alternate, and a target step counts from its
+  // first data read to its END. Once error_after NMS bursts have been accepted in such a step
+  // and in the chosen phase (before the first commit for "prompt", after it for "verify"), the
+  // next NMS burst gets the error.
 
   string error_phase = "prompt";
   resp_e error_resp = RespSlverr;
@@ -1156,7 +1160,7 @@ module tb_fn_npu;
   int unsigned retry_budget = 1;
   bit error_armed = 1'b0;
   int unsigned eligible_bursts = 0;
-  int target_reads_open = 0;
+  bit target_in_step = 1'b0;
   longint unsigned fault_seen_at = 0;
   int unsigned tokens_at_park = 0;
   int unsigned nms_after_park = 0;
@@ -1178,26 +1182,19 @@ module tb_fn_npu;
   always @(posedge clk) begin
     if (rst_n && test_name == "nms_error") begin
       if (lpr0_req.ar_valid && lpr0_rsp.ar_ready && lpr0_req.ar.id.client == ClientData) begin
-        if (lpr0_req.ar.id.ctx == 1'b0) target_reads_open++;
+        if (lpr0_req.ar.id.ctx == 1'b0) target_in_step = 1'b1;
         else if (parked_at != 0) draft_reads_after_park++;
       end
       if (lpr1_req.ar_valid && lpr1_rsp.ar_ready && lpr1_req.ar.id.client == ClientData) begin
-        if (lpr1_req.ar.id.ctx == 1'b0) target_reads_open++;
+        if (lpr1_req.ar.id.ctx == 1'b0) target_in_step = 1'b1;
         else if (parked_at != 0) draft_reads_after_park++;
       end
-      if (lpr0_rsp.r_valid && lpr0_req.r_ready && lpr0_rsp.r.last &&
-          lpr0_rsp.r.id.client == ClientData && lpr0_rsp.r.id.ctx == 1'b0) begin
-        target_reads_open--;
-      end
-      if (lpr1_rsp.r_valid && lpr1_req.r_ready && lpr1_rsp.r.last &&
-          lpr1_rsp.r.id.client == ClientData && lpr1_rsp.r.id.ctx == 1'b0) begin
-        target_reads_open--;
-      end
+      if (u_dut.end_valid && u_dut.end_ctx == 0) target_in_step = 1'b0;
       if (nm_req.ar_valid && nm_rsp.ar_ready) begin
         nms_burst_t entry;
         entry.cycle = cycle;
         entry.addr = nm_req.ar.addr;
-        entry.target_busy = target_reads_open > 0;
+        entry.target_busy = target_in_step;
         entry.tokens = tokens_seen;
         nms_log.push_back(entry);
         if (fault_seen_at != 0) nms_after_fault++;
@@ -1232,7 +1229,7 @@ module tb_fn_npu;
     $display("MEASURE nms_error_cycle %0d", nms_log[failed.number].cycle);
     $display("MEASURE fault_interrupt_cycle %0d", fault_seen_at);
     if (!nms_log[failed.number].target_busy)
-      fail("the failing NMS burst came while the target was idle");
+      fail("the failing NMS burst came outside a target step");
     if ((error_phase == "prompt") != (nms_log[failed.number].tokens == 0)) begin
       fail($sformatf(
            "the failing NMS burst came after %0d tokens, outside the %s phase",
