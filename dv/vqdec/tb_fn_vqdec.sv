@@ -230,6 +230,7 @@ module tb_fn_vqdec;
   logic [255:0] tb_mem[int];
   int unsigned consumed = 0;
   int unsigned flushed = 0;
+  bit handshake_before = 1'b0;
   int unsigned cb_reads = 0;
   longint unsigned weight_count = 0;
   int unsigned stale_errors = 0;
@@ -420,7 +421,8 @@ module tb_fn_vqdec;
           consumed++;
         end
       end
-      if (weights != ((draft_valid && draft_ready) ? 8'd128 : 8'd0)) fail("weights count");
+      if (weights != (handshake_before ? 8'd128 : 8'd0)) fail("weights count");
+      handshake_before = draft_valid && draft_ready;
       weight_count += weights;
       if (cb_read) cb_reads++;
       if (stale_error) stale_errors++;

@@ -213,7 +213,17 @@ module fn_vqdec_books
   assign slot_set_index_o = handover_slot_q;
 
   // Codebooks are counted as their last word is written
-  assign cb_read_o = book_done && !flush_i;
+  logic cb_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cb_read_q <= 1'b0;
+    end else begin
+      cb_read_q <= book_done && !flush_i;
+    end
+  end
+
+  assign cb_read_o = cb_read_q;
 
   // Checks
   `FN_ASSERT(landed_once_a, beat_valid_i |-> !landed_q[beat_position_i])

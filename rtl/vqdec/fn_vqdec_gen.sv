@@ -73,6 +73,16 @@ module fn_vqdec_gen
   logic [RowSumW-1:0] row_sum;
   logic [HalfW-1:0] row_end_beat;
 
+  // Pointer sums, formed from flops alone so that the state only selects them
+  addr_t book_start, book_next, index_next, copy_next;
+  tb_addr_t tb_next;
+
+  assign book_start = index_addr_q + addr_t'(book_offset_q);
+  assign book_next = book_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
+  assign index_next = index_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
+  assign copy_next = copy_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
+  assign tb_next = tb_q + (tb_addr_t'(burst_q.beats) << 1);
+
   assign draft_ops = draft_load_ops_t'(cmd_i.operands);
   assign copy_ops = nms_copy_ops_t'(cmd_i.operands);
   assign row_sum = RowSumW'(k_start_q) + span_q;
@@ -170,11 +180,11 @@ module fn_vqdec_gen
     end else if (state_q == StateOffer && burst_take_i) begin
       case (burst_q.kind)
         KindCopy: begin
-          copy_addr_q <= copy_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
+          copy_addr_q <= copy_next;
           copy_left_q <= copy_left_q - 17'(burst_q.beats);
-          tb_q <= tb_q + (tb_addr_t'(burst_q.beats) << 1);
+          tb_q <= tb_next;
         end
-        KindIndex: index_addr_q <= index_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
+        KindIndex: index_addr_q <= index_next;
         default:   ;
       endcase
     end
@@ -198,7 +208,7 @@ module fn_vqdec_gen
     end else begin
       case (state_q)
         StateSetup: begin
-          book_addr_q <= index_addr_q + addr_t'(book_offset_q);
+          book_addr_q <= book_start;
           tile_last_q <= 11'((n_size_q - SizeW'(1)) >> 7);
           tile_q <= '0;
           k_start_q <= '0;
@@ -220,7 +230,7 @@ module fn_vqdec_gen
           if (burst_take_i) begin
             case (burst_q.kind)
               KindBook: begin
-                book_addr_q <= book_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
+                book_addr_q <= book_next;
                 book_left_q <= book_left_q - 9'(burst_q.beats);
               end
               KindIndex: index_left_q <= index_left_q - HalfW'(burst_q.beats);

@@ -198,11 +198,34 @@ module fn_vqdec_rd
   assign second_word = !(r.last && entry.half_last);
   assign beat_tb = entry.tb_addr + (tb_addr_t'(entry.beat) << 1);
 
-  // FIFO writes
-  assign fifo_write_o = r_pop && !is_copy && !stale;
-  assign fifo_kind_o = entry.kind;
-  assign fifo_position_o = entry.position + (IndexPtrW - 1)'(entry.beat);
-  assign fifo_data_o = r.data;
+  // FIFO writes, registered to keep the place decode apart from the tracker lookup
+  logic fifo_write, fifo_write_q;
+  kind_e fifo_kind_q;
+  logic [IndexPtrW-2:0] fifo_position_q;
+  logic [NmDataW-1:0] fifo_data_q;
+
+  assign fifo_write = r_pop && !is_copy && !stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_write_q <= 1'b0;
+      fifo_kind_q <= KindIndex;
+      fifo_position_q <= '0;
+    end else begin
+      fifo_write_q <= fifo_write;
+      fifo_kind_q <= entry.kind;
+      fifo_position_q <= entry.position + (IndexPtrW - 1)'(entry.beat);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fifo_write) fifo_data_q <= r.data;
+  end
+
+  assign fifo_write_o = fifo_write_q;
+  assign fifo_kind_o = fifo_kind_q;
+  assign fifo_position_o = fifo_position_q;
+  assign fifo_data_o = fifo_data_q;
 
   // Tracker updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,7 +389,7 @@ module fn_vqdec_rd
         if (burst.half_last) added = added - PendingW'(1);
       end
       removed = '0;
-      if (fifo_write_o && entry.ctx == Ctx) removed = PendingW'(2);
+      if (fifo_write && entry.ctx == Ctx) removed = PendingW'(2);
       for (int lane = 0; lane < 2; lane++) begin
         if (lane_taken[lane] && !out_stale_q[lane] && out_q[lane].ctx == Ctx) begin
           removed = removed + PendingW'(1);

@@ -261,7 +261,18 @@ module fn_vqdec_stream
   );
 
   assign draft_valid_o = out_valid;
-  assign weights_o = (out_valid && draft_ready_i) ? 8'(WeightLanes) : '0;
+  // Weights handed over, counted one cycle later
+  logic [7:0] weights_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weights_q <= '0;
+    end else begin
+      weights_q <= (out_valid && draft_ready_i) ? 8'(WeightLanes) : '0;
+    end
+  end
+
+  assign weights_o = weights_q;
   assign busy_o = retire_q != write_q || out_valid || s2_valid_q;
 
   // Checks
