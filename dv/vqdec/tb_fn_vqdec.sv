@@ -685,8 +685,20 @@ module tb_fn_vqdec;
       cb_reads = 0;
       matrix_cpl = 0;
       books_started = 0;
+      // The tensor engine stops taking weights while the copies of context 0 must still finish
+      draft_ready_pct = 0;
       fork
-        run_context0(10, 1'b0);
+        begin
+          int unsigned waited = 0;
+          run_context0(10, 1'b0);
+          while (expect_cpl[0].size() != 0 && waited < 20000) begin
+            @(posedge clk_i);
+            waited++;
+          end
+          if (expect_cpl[0].size() != 0) fail("copies of context 0 wait for the draft stream");
+          if (draft_valid !== 1'b1) fail("the draft stream was not held up");
+          draft_ready_pct = 80;
+        end
         foreach (matrices[matrix]) begin
           automatic job_t job = draft_job(matrix);
           run_job(1, job);
