@@ -27,6 +27,7 @@ module fn_vqdec_gen
   typedef enum logic [3:0] {
     StateIdle,
     StateSetup,
+    StateBookStart,
     StateCopyPlan,
     StateRowLimit,
     StateRowHalf,
@@ -74,10 +75,9 @@ module fn_vqdec_gen
   logic [HalfW-1:0] row_end_beat;
 
   // Pointer sums, formed from flops alone so that the state only selects them
-  addr_t book_start, book_next, index_next, copy_next;
+  addr_t book_start_q, book_next, index_next, copy_next;
   tb_addr_t tb_next;
 
-  assign book_start = index_addr_q + addr_t'(book_offset_q);
   assign book_next = book_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
   assign index_next = index_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
   assign copy_next = copy_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
@@ -115,7 +115,8 @@ module fn_vqdec_gen
   always_comb begin
     state_d = state_q;
     case (state_q)
-      StateSetup: state_d = is_draft_q ? StateRowLimit : StateCopyPlan;
+      StateSetup: state_d = is_draft_q ? StateBookStart : StateCopyPlan;
+      StateBookStart: state_d = StateRowLimit;
       StateCopyPlan: state_d = copy_left_q == '0 ? StateDone : StateOffer;
       StateRowLimit: state_d = StateRowHalf;
       StateRowHalf: state_d = StateRowBeats;
@@ -190,6 +191,15 @@ module fn_vqdec_gen
     end
   end
 
+  // The first codebook address, summed while the generator sets up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      book_start_q <= '0;
+    end else begin
+      book_start_q <= index_addr_q + addr_t'(book_offset_q);
+    end
+  end
+
   // Matrix walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,8 +217,8 @@ module fn_vqdec_gen
       book_left_q <= '0;
     end else begin
       case (state_q)
+        StateBookStart: book_addr_q <= book_start_q;
         StateSetup: begin
-          book_addr_q <= book_start;
           tile_last_q <= 11'((n_size_q - SizeW'(1)) >> 7);
           tile_q <= '0;
           k_start_q <= '0;

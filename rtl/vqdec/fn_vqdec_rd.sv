@@ -141,9 +141,23 @@ module fn_vqdec_rd
   assign m_axi_nm_req_o.ar = ar_q;
   assign m_axi_nm_req_o.ar_valid = ar_valid_q;
 
-  // Codebook walk ends are marked at issue
-  assign book_end_o = issue && burst.kind == KindBook && burst.matrix_end;
-  assign book_end_position_o = (BookPtrW - 1)'(book_reserve_q + BookPtrW'(burst.beats) - BookPtrW'(1));
+  // Codebook walk ends are marked one cycle after issue, long before the beat can land
+  logic book_end_q;
+  logic [BookPtrW-2:0] book_end_position_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      book_end_q <= 1'b0;
+      book_end_position_q <= '0;
+    end else begin
+      book_end_q <= issue && burst.kind == KindBook && burst.matrix_end && !draft_flush_i;
+      book_end_position_q <=
+          (BookPtrW - 1)'(book_reserve_q + BookPtrW'(burst.beats) - BookPtrW'(1));
+    end
+  end
+
+  assign book_end_o = book_end_q;
+  assign book_end_position_o = book_end_position_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -378,16 +392,26 @@ module fn_vqdec_rd
   // Words of each context's command not yet in place
   logic [NumCtx-1:0][PendingW-1:0] pending_q;
 
+  // Words of an issued burst are added one cycle later, to keep the issue decision and the adder
+  // in separate cycles
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_pending
     localparam ctx_t Ctx = ctx_t'(ctx);
     logic [PendingW-1:0] added, removed;
+    logic added_valid_q;
+    logic [BeatCountW:0] added_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        added_valid_q <= 1'b0;
+        added_q <= '0;
+      end else begin
+        added_valid_q <= issue && pick == Ctx && !abort_i[ctx];
+        added_q <= (BeatCountW + 1)'({burst.beats, 1'b0} - (BeatCountW + 1)'(burst.half_last));
+      end
+    end
 
     always_comb begin
-      added = '0;
-      if (issue && pick == Ctx) begin
-        added = PendingW'(burst.beats) << 1;
-        if (burst.half_last) added = added - PendingW'(1);
-      end
+      added   = added_valid_q ? PendingW'(added_q) : '0;
       removed = '0;
       if (fifo_write && entry.ctx == Ctx) removed = PendingW'(2);
       for (int lane = 0; lane < 2; lane++) begin
@@ -407,7 +431,7 @@ module fn_vqdec_rd
       end
     end
 
-    assign pending_zero_o[ctx] = pending_q[ctx] == '0;
+    assign pending_zero_o[ctx] = pending_q[ctx] == '0 && !added_valid_q;
     `FN_ASSERT(pending_no_underflow_a, !abort_i[ctx] |-> pending_q[ctx] + added >= removed)
     assign lane_busy_o[ctx] = (out_valid_q[0] && out_q[0].ctx == Ctx) ||
         (out_valid_q[1] && out_q[1].ctx == Ctx);
