@@ -31,6 +31,7 @@ module fn_vqdec_gen
     StateCopyPlan,
     StateRowLimit,
     StateRowHalf,
+    StateRowLeft,
     StateRowBeats,
     StateBookPlan,
     StateIndexPlan,
@@ -77,16 +78,18 @@ module fn_vqdec_gen
   // Pointer sums, formed from flops alone so that the state only selects them
   addr_t book_start_q, book_next, index_next, copy_next;
   tb_addr_t tb_next;
+  logic [HalfW-1:0] row_left_q, index_left_next;
 
   assign book_next = book_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
   assign index_next = index_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
   assign copy_next = copy_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
   assign tb_next = tb_q + (tb_addr_t'(burst_q.beats) << 1);
+  assign index_left_next = index_left_q - HalfW'(burst_q.beats);
 
   assign draft_ops = draft_load_ops_t'(cmd_i.operands);
   assign copy_ops = nms_copy_ops_t'(cmd_i.operands);
   assign row_sum = RowSumW'(k_start_q) + span_q;
-  assign row_end_beat = (row_half_q + HalfW'(1)) >> 1;
+  assign row_end_beat = row_half_q >> 1;
 
   function automatic logic [2:0] lanes_log2(logic [5:0] lanes);
     case (lanes)
@@ -119,7 +122,8 @@ module fn_vqdec_gen
       StateBookStart: state_d = StateRowLimit;
       StateCopyPlan: state_d = copy_left_q == '0 ? StateDone : StateOffer;
       StateRowLimit: state_d = StateRowHalf;
-      StateRowHalf: state_d = StateRowBeats;
+      StateRowHalf: state_d = StateRowLeft;
+      StateRowLeft: state_d = StateRowBeats;
       StateRowBeats: state_d = StateBookPlan;
       StateBookPlan: state_d = StateOffer;
       StateIndexPlan: state_d = index_left_q == '0 ? StateRowNext : StateOffer;
@@ -191,12 +195,15 @@ module fn_vqdec_gen
     end
   end
 
-  // The first codebook address, summed while the generator sets up
+  // The first codebook address and the index beats of a row, summed a cycle ahead of their use
+  // with adders of their own
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       book_start_q <= '0;
+      row_left_q   <= '0;
     end else begin
       book_start_q <= index_addr_q + addr_t'(book_offset_q);
+      row_left_q   <= row_end_beat - index_beat_q;
     end
   end
 
@@ -230,9 +237,10 @@ module fn_vqdec_gen
           row_end_q <= row_sum >= RowSumW'(k_size_q) ? k_size_q : SizeW'(row_sum);
           last_row_q <= row_sum >= RowSumW'(k_size_q) && tile_q == tile_last_q;
         end
-        StateRowHalf: row_half_q <= tile_half_q + HalfW'(row_end_q);
+        // Indices up to the row end, plus one so that the halving rounds up to whole beats
+        StateRowHalf: row_half_q <= tile_half_q + HalfW'(row_end_q) + HalfW'(1);
         StateRowBeats: begin
-          index_left_q <= row_end_beat - index_beat_q;
+          index_left_q <= row_left_q;
           index_beat_q <= row_end_beat;
           book_left_q  <= row_books_q;
         end
@@ -243,7 +251,7 @@ module fn_vqdec_gen
                 book_addr_q <= book_next;
                 book_left_q <= book_left_q - 9'(burst_q.beats);
               end
-              KindIndex: index_left_q <= index_left_q - HalfW'(burst_q.beats);
+              KindIndex: index_left_q <= index_left_next;
               default:   ;
             endcase
           end

@@ -91,8 +91,7 @@ module fn_vqdec_rd
   logic ar_free, issue;
   ctx_t pick, priority_q;
   burst_t burst;
-  nm_ar_t ar_q;
-  logic   ar_valid_q;
+  nm_ar_t ar;
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_can_issue
     logic room;
@@ -106,8 +105,7 @@ module fn_vqdec_rd
     assign can_issue[ctx] = burst_valid_i[ctx] && !abort_i[ctx] && room;
   end
 
-  assign ar_free = !ar_valid_q || m_axi_nm_rsp_i.ar_ready;
-  assign pick = (can_issue[0] && can_issue[1]) ? priority_q : ctx_t'(can_issue[1]);
+  assign pick  = (can_issue[0] && can_issue[1]) ? priority_q : ctx_t'(can_issue[1]);
   assign issue = |can_issue && any_free && ar_free;
   assign burst = burst_i[pick];
 
@@ -116,30 +114,39 @@ module fn_vqdec_rd
     burst_take_o[pick] = issue;
   end
 
+  // Round robin between the contexts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_q <= '0;
       priority_q <= '0;
-    end else begin
-      if (issue) begin
-        ar_valid_q <= 1'b1;
-        ar_q.id <= NmIdW'(free_slot);
-        ar_q.addr <= burst.addr;
-        ar_q.len <= 8'(burst.beats - BeatCountW'(1));
-        ar_q.size <= NmBeatSize;
-        ar_q.burst <= BurstIncr;
-        ar_q.cache <= NmCache;
-        ar_q.prot <= '0;
-        priority_q <= ~pick;
-      end else if (m_axi_nm_rsp_i.ar_ready) begin
-        ar_valid_q <= 1'b0;
-      end
+    end else if (issue) begin
+      priority_q <= ~pick;
     end
   end
 
-  assign m_axi_nm_req_o.ar = ar_q;
-  assign m_axi_nm_req_o.ar_valid = ar_valid_q;
+  // The AR channel leaves through a skid register, so the issue never waits for ar_ready
+  always_comb begin
+    ar = '0;
+    ar.id = NmIdW'(free_slot);
+    ar.addr = burst.addr;
+    ar.len = 8'(burst.beats - BeatCountW'(1));
+    ar.size = NmBeatSize;
+    ar.burst = BurstIncr;
+    ar.cache = NmCache;
+    ar.prot = '0;
+  end
+
+  fn_skid #(
+      .WIDTH($bits(nm_ar_t))
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue),
+      .in_ready_o (ar_free),
+      .in_data_i  (ar),
+      .out_valid_o(m_axi_nm_req_o.ar_valid),
+      .out_ready_i(m_axi_nm_rsp_i.ar_ready),
+      .out_data_o (m_axi_nm_req_o.ar)
+  );
 
   // Codebook walk ends are marked one cycle after issue, long before the beat can land
   logic book_end_q;
