@@ -121,7 +121,8 @@ suite exercises the case yet.
      - One DLOAD per matrix prefetches codebooks and indices into a FIFO sized
        for 256 cycles of latency, and the next matrix's first codebooks load
        into the idle slot.
-     - not yet covered, the decompressor is not built yet
+     - covered by ``tb_fn_vqdec_rate``: 0.958 and 0.972 of full rate at spans
+       128 and 1,024 with NMS latencies of 32 to 256 cycles
    * - R12
      - For an 8B model the FP32 gate and up outputs of 14,336 channels take
        896 KB, and one head's scores at C = 65,536 take 2 MB.
@@ -137,7 +138,9 @@ suite exercises the case yet.
      - high
      - A block spans G lanes (1 to 32). Its codebook is read once and written
        into all G lane RAMs, 0.03 bits per weight at G = 32.
-     - not yet covered, the decompressor is not built yet
+     - covered by ``tb_fn_vqdec``, which checks that a DLOAD reads each
+       codebook beat exactly once and that CB_READS equals the codebooks, for
+       G from 1 to 32
    * - S1
      - The draft's Q.K^T holds the tensor engine waiting for its KV stream,
        which sits in the DMA behind an 8 MB target weight stream that stopped

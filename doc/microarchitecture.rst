@@ -44,11 +44,11 @@ Units
      - argmax per context, step launch, verification, commit, squash and
        relaunch
    * - ``fn_vqdec``
-     - NMS read manager and the 32-lane codebook lookup (not built yet)
+     - NMS read manager, NMSCOPY, codebook slots and the 32-lane lookup
    * - ``fn_rot``
      - block floating-point FWHT and order-m rotation (not built yet)
    * - ``fn_fault``
-     - fault collection, watchdogs and retry budget (not built yet)
+     - fault collection, watchdogs and retry budget
 
 Budgets
 -------
@@ -276,6 +276,7 @@ Unit pages
    uarch/dma
    uarch/spad
    uarch/tensor
+   uarch/vqdec
    uarch/vec
    uarch/spec
    uarch/fault

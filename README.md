@@ -82,7 +82,7 @@ of the requirements.
 | Target-only decoding of the test target, 40 generated tokens, tokens and tensors against the reference model | bit-exact | bit-exact, also with a 64-slot KV ring that wraps | `make test-long` (`tb_fn_npu_decode_long`, `tb_fn_npu_decode_long_kv64`) |
 | Relaunch after an abort, from squash done to first issue | within 100 cycles | 10 to 11 cycles | `make test` (`tb_fn_npu_abort_*`) |
 | Restart after a rejection | within 100 cycles | not measured, adaptive parallel mode is not built | |
-| Draft decompression rate, 1,024 x 1,024 layer | 90% of 128 weights per cycle | not measured, the decompressor is not built | |
+| Draft decompression rate, 1,024 x 1,024 layer | 90% of 128 weights per cycle | 95.8% at span 128 and 97.2% at span 1,024 (G = 32), NMS latency 32 to 256 cycles | `make test` (`tb_fn_vqdec_rate`) |
 | Rotation error against float64 | at least 70 dB | above 70 dB in the reference model with an uneven overlap, the rotation unit is not built | `make model-test` |
 | Full-design synthesis, ASAP7 slow corner, 2.6 ns | no negative slack | -608 ps worst and -2,042,740 ps total before layout repair, met by the synthesis estimate of the layout (9 ps). 1,842,224 cells, 924,082 um² with the RAM macros | `make synth` |
 
@@ -93,10 +93,10 @@ No test in `dv/tests.list` fails, so `dv/known_issues.list` is empty.
 
 | Item | Reason |
 |---|---|
-| Draft decompressor (`fn_vqdec`) | not built yet. The top level holds the DWL queue and the NMS port idle, so a DLOAD or NMSCOPY never issues and its context waits until the watchdog, when enabled, faults it |
+| Draft decompressor (`fn_vqdec`) | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
 | Rotation unit (`fn_rot`) | not built yet, so a ROTATE never issues. The decode tests use a target without rotation (`gen_case.py --no-rotate`) |
 | Adaptive parallel mode, squash requests and the draft window floor | not built in `fn_spec`. A run in that mode runs target-only, and a draft program switch does not move the window floor |
-| Speculative decoding at the top level | waits for the decompressor: sequential mode is tested in the speculation controller's own testbench and in the reference model only |
+| Speculative decoding at the top level | a decode case in sequential mode (`gen_case.py --mode=1`) faults the draft at decode with cause 4 (TB window) on its fifth instruction, a VECTOR transpose whose unused `src_b` is 0, below the draft's TB window, so no DLOAD is reached. Sequential mode is tested in the speculation controller's own testbench and in the reference model only |
 | Synthesis timing | the netlist misses 2.6 ns before layout repair, mostly in the FP32 multiplier's first stage inside the vector unit and the tensor drain, the DMA read alignment select and the scheduler's operand check ("Timing and area" in `doc/microarchitecture.rst`). The full design was not synthesized again after the last timing fixes |
 | Layout and equivalence (`make pnr`) | the layout flow and the equivalence check of the netlist are not set up yet |
 | Coverage and formal targets | not set up yet. They join CI once every unit runs at the top level |
