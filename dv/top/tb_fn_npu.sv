@@ -1301,7 +1301,8 @@ module tb_fn_npu;
     expected_rejected = 0;
     expected_squashes = -1;
     expected_steps = -1;
-    limit = 2 * run_cycles;
+    // Two steps more than the run model's for the faulted step and its rerun
+    limit = run_cycles + 800_000;
     watchdog_limit = cycle + limit + 100_000;
     u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
     apply_host_writes("host.txt");
