@@ -378,10 +378,64 @@ about 200,000 cycles whatever its token count. The NMS model draws latencies
 from 32 to 256 cycles with 10% backpressure, and a draft step, which
 decompresses about 15.7 million weights, takes at least 123,000 cycles.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Target steps
+     - Cycles
+     - Run time
+   * - ``tb_fn_npu_decode``
+     - 3
+     - 598,673
+     - 112 s
+   * - ``tb_fn_npu_decode_kv64``
+     - 9
+     - 1,845,286
+     - 231 s
+   * - ``tb_fn_npu_decode_long``
+     - 40
+     - 8,050,663
+     - 781 s
+   * - ``tb_fn_npu_decode_long_kv64``
+     - 43
+     - 8,837,743
+     - 866 s
+   * - ``tb_fn_npu_decode_seq_vq``
+     - 3 (and 8 of the draft)
+     - 2,151,562
+     - 370 s
+   * - ``tb_fn_npu_decode_seq_random``
+     - 3 (and 7 of the draft)
+     - 1,951,723
+     - 480 s
+
+The run times include about 45 s of case generation for the CI tests and about
+four minutes for the long ones, where the model takes some 6 s per target step.
+The simulator itself runs ``fn_npu`` at about 17,000 cycles per second on one
+thread while the machine is quiet, and at half that when it is busy, as it was
+for part of these runs. ``make test-long`` took 14.5 minutes for both long
+tests in parallel.
+
+The unrotated target agrees with the float64 decoder on the first 4 of the 40
+tokens of ``tb_fn_npu_decode_long`` and on the first 21 of
+``tb_fn_npu_decode_long_kv64``. After the first difference the two decoders
+continue from different histories, so later tokens are not compared.
+
 At done the testbench also reads ACCEPTED, REJECTED, SQUASHES and STEPS and
 compares them with the run model where it gives them, which is in
 target-only and sequential runs. In adaptive parallel mode they depend on
 timing and are only printed, with the acceptance rate.
+
+The sequential tests fail at present, and are listed as known issues. Decode
+checks the unused ``src_b`` of the draft's first TRANSPOSE (zero) against the
+draft's TB window, which starts at word 16,384, faults the draft with cause 4
+and parks it, and the run goes on target-only. With the unused operands moved
+into the draft's window in a copy of the generator, both runs pass. The exact
+VQ copy had all 6 drafts accepted and the random draft all 6 rejected, and
+ACCEPTED, REJECTED, SQUASHES (0) and STEPS (11 and 10) agreed with the run
+model. The table gives the cycles and times of those runs, made while the
+machine ran about five times as many jobs as it has cores.
 
 Draft read errors
 ~~~~~~~~~~~~~~~~~
@@ -406,41 +460,17 @@ the run stays target-only while the draft is faulted, and are only printed,
 except that a draft parked in the prompt never drafts, so ACCEPTED must be
 zero.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Target steps
-     - Cycles
-     - Run time
-   * - ``tb_fn_npu_decode``
-     - 3
-     - 598,673
-     - 112 s
-   * - ``tb_fn_npu_decode_kv64``
-     - 9
-     - 1,845,286
-     - 231 s
-   * - ``tb_fn_npu_decode_long``
-     - 40
-     - 8,050,663
-     - 781 s
-   * - ``tb_fn_npu_decode_long_kv64``
-     - 43
-     - 8,837,743
-     - 866 s
-
-The run times include about 45 s of case generation for the CI tests and about
-four minutes for the long ones, where the model takes some 6 s per target step.
-The simulator itself runs ``fn_npu`` at about 17,000 cycles per second on one
-thread while the machine is quiet, and at half that when it is busy, as it was
-for part of these runs. ``make test-long`` took 14.5 minutes for both long
-tests in parallel.
-
-The unrotated target agrees with the float64 decoder on the first 4 of the 40
-tokens of ``tb_fn_npu_decode_long`` and on the first 21 of
-``tb_fn_npu_decode_long_kv64``. After the first difference the two decoders
-continue from different histories, so later tokens are not compared.
+The prompt-phase tests meet the same decode fault first, and pass with the
+copy of the generator. In both, the 300th burst came at cycle 59,978 at NMS
+address 0x01041C00 and the fault interrupt 249 cycles later. FAULT_INFO held
+cause 10 (SLVERR) or 11 (DECERR) with epoch 0, FAULT_ADDR the burst's
+address, and CTX_STATUS epoch 1. With RETRY_BUDGET 1 the draft ran again and
+read 19,200 more NMS bursts, and the run accepted 3 drafts. With RETRY_BUDGET
+0 the draft was parked (IRQ bits 0, 2, 4 and 5 seen), read nothing more, and
+the four commits after the park held one token each. The verify-phase tests
+fail because adaptive parallel mode is not built: with mode 2 the run is
+target-only and retires no draft step, so the draft never reads the NMS while
+the target verifies.
 
 MAC busy
 ~~~~~~~~
@@ -525,31 +555,31 @@ the MAC busy run.
      - Codebooks read
    * - span 2^7, seed 1
      - eight tokens
-     - 8,649
-     - 121.2 (94.7%)
+     - 8,757
+     - 119.7 (93.5%)
      - 64
    * - 
      - one token
-     - 8,652
-     - 121.2 (94.7%)
+     - 8,639
+     - 121.4 (94.8%)
      - 64
    * - span 2^10, seed 2
      - eight tokens
-     - 8,645
+     - 8,643
      - 121.3 (94.8%)
      - 8
    * - 
      - one token
-     - 8,662
-     - 121.1 (94.6%)
+     - 8,675
+     - 120.9 (94.4%)
      - 8
 
-The 8,192 cycles of lookups take all but about 450 cycles of each window,
+The 8,192 cycles of lookups take all but 450 to 570 cycles of each window,
 which hold the NMS latency ahead of the first lookup, the drain of the last
 group and the store's issue. The NMS carries 34 B per cycle at span 2^7 and
-31 B at 2^10, with 6 to 7 bursts outstanding on average and 16 at most, so the
-port is far from its limit. Over the whole run, CYCLES gives 104 weights per
-cycle, because it also counts the target's steps and the commits.
+31 B at 2^10, with 5 to 7 bursts outstanding on average and 16 at most, so the
+port is far from its limit. Over the whole run, CYCLES gives about 103
+weights per cycle, because it also counts the target's steps and the commits.
 
 Squash and abort
 ~~~~~~~~~~~~~~~~

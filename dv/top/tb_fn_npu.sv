@@ -1391,6 +1391,7 @@ module tb_fn_npu;
     repeat (20) @(posedge clk);
     errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors;
     u_lpddr.report();
+    u_nms.report();
     if (errors == 0) $display("PASS tb_fn_npu");
     else $display("FAIL tb_fn_npu: %0d errors in test %s", errors, test_name);
     $finish;
