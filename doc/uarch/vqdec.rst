@@ -220,15 +220,17 @@ Timing and area
 ---------------
 
 Synthesized alone at the slow corner with the top-level constraints (``make
-synth MAIN_BUILD=fn_vqdec SYN_UNITS=``), the unit has 53,571 cells, 14,394 of
-them registers, and 23,716 um² with its 56 register files (32 lane RAMs,
+synth MAIN_BUILD=fn_vqdec SYN_UNITS=``), the unit has 54,341 cells, 14,454 of
+them registers, and 23,733 um² with its 56 register files (32 lane RAMs,
 sixteen for the index FIFO and eight for the codebook FIFO). Before repair the
-worst slack is -454 ps, on the path from the index FIFO's read pointer
+worst slack is -368 ps, on the path from the index FIFO's read pointer
 through the room check and the issue decision to the pointers of a generator,
 where the issue decision fans out unbuffered. By its estimate of the layout,
-synthesis meets the 2.6 ns clock with 13 ps to spare. The latest path there
-is the 30-bit sum of a generator's row walk, which synthesis builds as a
-ripple-carry adder shared between the row's sums.
+synthesis meets the 2.6 ns clock with 122 ps to spare. The wide sums of the
+generator (the first codebook address, the index beats of a row and the tile
+offset) each have an adder of their own and are registered a cycle ahead of
+their use, because a shared adder behind the state decode was the slowest
+path.
 
 Abort and errors
 ----------------

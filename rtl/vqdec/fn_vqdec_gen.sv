@@ -78,7 +78,7 @@ module fn_vqdec_gen
   // Pointer sums, formed from flops alone so that the state only selects them
   addr_t book_start_q, book_next, index_next, copy_next;
   tb_addr_t tb_next;
-  logic [HalfW-1:0] row_left_q, index_left_next;
+  logic [HalfW-1:0] row_left_q, tile_next_q, index_left_next;
 
   assign book_next = book_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
   assign index_next = index_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
@@ -195,15 +195,20 @@ module fn_vqdec_gen
     end
   end
 
-  // The first codebook address and the index beats of a row, summed a cycle ahead of their use
-  // with adders of their own
+  // Wide sums of the walk, each in an adder of its own and registered a cycle ahead of its use.
+  // The row's sums settle in the cycles RowHalf and RowLeft, and the tile sum while the row runs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       book_start_q <= '0;
       row_left_q   <= '0;
+      row_half_q   <= '0;
+      tile_next_q  <= '0;
     end else begin
       book_start_q <= index_addr_q + addr_t'(book_offset_q);
       row_left_q   <= row_end_beat - index_beat_q;
+      // Indices up to the row end, plus one so that the halving rounds up to whole beats
+      row_half_q   <= tile_half_q + HalfW'(row_end_q) + HalfW'(1);
+      tile_next_q  <= tile_half_q + HalfW'(k_size_q);
     end
   end
 
@@ -215,7 +220,6 @@ module fn_vqdec_gen
       tile_q <= '0;
       k_start_q <= '0;
       tile_half_q <= '0;
-      row_half_q <= '0;
       index_beat_q <= '0;
       row_end_q <= '0;
       last_in_tile_q <= 1'b0;
@@ -237,8 +241,6 @@ module fn_vqdec_gen
           row_end_q <= row_sum >= RowSumW'(k_size_q) ? k_size_q : SizeW'(row_sum);
           last_row_q <= row_sum >= RowSumW'(k_size_q) && tile_q == tile_last_q;
         end
-        // Indices up to the row end, plus one so that the halving rounds up to whole beats
-        StateRowHalf: row_half_q <= tile_half_q + HalfW'(row_end_q) + HalfW'(1);
         StateRowBeats: begin
           index_left_q <= row_left_q;
           index_beat_q <= row_end_beat;
@@ -260,7 +262,7 @@ module fn_vqdec_gen
           if (last_in_tile_q) begin
             tile_q <= tile_q + 11'd1;
             k_start_q <= '0;
-            tile_half_q <= tile_half_q + HalfW'(k_size_q);
+            tile_half_q <= tile_next_q;
           end else begin
             k_start_q <= SizeW'(row_sum);
           end

@@ -210,7 +210,7 @@ module fn_vqdec_rd
 
   assign slot = r.id[TrackerW-1:0];
   assign entry = trackers_q[slot];
-  assign stale = entry.stale || entry.epoch != epoch_i[entry.ctx] || abort_i[entry.ctx];
+  assign stale = entry.stale || entry.epoch != epoch_i[entry.ctx];
   assign failed = r.resp inside {RespSlverr, RespDecerr};
   assign is_copy = entry.kind == KindCopy;
   assign lane_room[0] = 32'(lane_count[0]) < CopyQueueDepth;
@@ -233,7 +233,7 @@ module fn_vqdec_rd
       fifo_kind_q <= KindIndex;
       fifo_position_q <= '0;
     end else begin
-      fifo_write_q <= fifo_write;
+      fifo_write_q <= fifo_write && !abort_i[entry.ctx];
       fifo_kind_q <= entry.kind;
       fifo_position_q <= entry.position + (IndexPtrW - 1)'(entry.beat);
     end
@@ -334,8 +334,10 @@ module fn_vqdec_rd
   copy_word_t [1:0] out_q;
   logic [1:0] lane_taken;
 
-  assign lane_push[0] = r_pop && is_copy && !stale;
-  assign lane_push[1] = r_pop && is_copy && !stale && second_word;
+  // A beat that meets the abort of its context is dropped here too, so the drop does not rely on
+  // the epoch changing in the abort cycle
+  assign lane_push[0] = r_pop && is_copy && !stale && !abort_i[entry.ctx];
+  assign lane_push[1] = lane_push[0] && second_word;
   assign lane_word[0] = '{
           ctx: entry.ctx,
           epoch: entry.epoch,
