@@ -224,8 +224,8 @@ synth MAIN_BUILD=fn_vqdec SYN_UNITS=``), the unit has 54,341 cells, 14,454 of
 them registers, and 23,733 um² with its 56 register files (32 lane RAMs,
 sixteen for the index FIFO and eight for the codebook FIFO). Before repair the
 worst slack is -368 ps, on the path from the index FIFO's read pointer
-through the room check and the issue decision to the pointers of a generator,
-where the issue decision fans out unbuffered. By its estimate of the layout,
+through the room check and the issue decision to the trackers, where the
+issue decision fans out unbuffered. By its estimate of the layout,
 synthesis meets the 2.6 ns clock with 122 ps to spare. The wide sums of the
 generator (the first codebook address, the index beats of a row and the tile
 offset) each have an adder of their own and are registered a cycle ahead of
@@ -330,6 +330,8 @@ Known limits
 ------------
 
 * The writer handles one codebook beat at a time, so rows shorter than
-  2048 / G channels run below full rate, as the rate table shows.
+  2048 / G channels run below full rate, as the rate table shows. Writing the
+  beats of up to 32 / G codebooks of a row at once, which go to disjoint
+  lanes, would lift this bound to the NMS port.
 * A long stall of a scratchpad write lane holds the R channel once a copy
   queue is full, which also holds index beats of the other context.
