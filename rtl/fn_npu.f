@@ -4,6 +4,7 @@
 -f rtl/fn_spad.f
 -f rtl/fn_tensor.f
 -f rtl/fn_vec.f
+-f rtl/fn_rot.f
 -f rtl/fn_spec.f
 -f rtl/fn_fault.f
 rtl/regs/fn_restart_meter.sv

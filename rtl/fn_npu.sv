@@ -1,8 +1,8 @@
 // Felting-NPU top level.
 // The register port, scheduler, DMA, scratchpad, engines, speculation controller and fault unit
 // are connected here and nowhere else. The external reset is synchronized once and every unit
-// sees the synchronized reset. The decompressor and the rotation unit are not built yet, so
-// their queue and engine ports are held idle and never accept a command.
+// sees the synchronized reset. The decompressor is not built yet, so its queue and engine ports
+// are held idle and never accept a command.
 
 `include "fn_assert.svh"
 
@@ -135,6 +135,7 @@ module fn_npu
   logic dma_stale_error;
   logic [NumCtx-1:0] tensor_busy;
   logic [NumCtx-1:0] vec_busy;
+  logic [NumCtx-1:0] rot_busy;
   logic argmax_valid;
   argmax_upd_t argmax;
   logic mac_busy;
@@ -207,7 +208,7 @@ module fn_npu
     assign ctx_status[ctx].epoch = epoch[ctx];
     assign ctx_status[ctx].kv_len = kv_len[ctx];
     assign ring_reset[ctx] = step_start[ctx] || abort[ctx];
-    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx];
+    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || rot_busy[ctx];
   end
 
   // Command scheduler
@@ -504,12 +505,28 @@ module fn_npu
   assign spad_req_valid[LaneDraftWrite1:LaneDraftWrite0] = '0;
   assign spad_req[LaneDraftWrite1:LaneDraftWrite0] = '0;
 
-  // Rotation unit, not built: no ROTATE is taken
-  assign cmp_cmd_ready[EngineRotate] = 1'b0;
-  assign cmp_cpl_valid[EngineRotate] = 1'b0;
-  assign cmp_cpl[EngineRotate] = '0;
-  assign spad_req_valid[LaneRotWrite1:LaneRotRead0] = '0;
-  assign spad_req[LaneRotWrite1:LaneRotRead0] = '0;
+  // Rotation unit
+  fn_rot u_rot (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .cmd_valid_i        (cmp_cmd_valid[EngineRotate]),
+      .cmd_ready_o        (cmp_cmd_ready[EngineRotate]),
+      .cmd_i              (cmp_cmd[EngineRotate]),
+      .cpl_valid_o        (cmp_cpl_valid[EngineRotate]),
+      .cpl_o              (cmp_cpl[EngineRotate]),
+      .epoch_i            (epoch),
+      .abort_i            (abort),
+      .busy_o             (rot_busy),
+      .ctx_cfg_i          (ctx_cfg),
+      .spad_rd_valid_o    (spad_req_valid[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_ready_i    (spad_req_ready[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_o          (spad_req[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_rsp_valid_i(spad_rsp_valid[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_rsp_i      (spad_rsp[LaneRotRead1:LaneRotRead0]),
+      .spad_wr_valid_o    (spad_req_valid[LaneRotWrite1:LaneRotWrite0]),
+      .spad_wr_ready_i    (spad_req_ready[LaneRotWrite1:LaneRotWrite0]),
+      .spad_wr_o          (spad_req[LaneRotWrite1:LaneRotWrite0])
+  );
 
   // Assertions
   `FN_ASSERT_KNOWN(a_irq_known, irq_o)

@@ -1,0 +1,298 @@
+// Order-m stage of the rotation: y[r][i] = sum over a of Hm[r][a] x z[a][i] over one block.
+// The FWHT output of a block is collected into words of sixteen channel rows in a block buffer.
+// A group of sixteen output rows then accumulates one buffer word per run a, m cycles in all,
+// with 128 adders, and moves to an output buffer that leaves two rows a beat. Runs shorter than
+// sixteen rows (k < 4) are packed sixteen rows to a group, each row taking its own run's signs.
+
+`include "fn_assert.svh"
+
+module fn_rot_mix
+  import fn_rot_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    input logic [2:0] k_i,
+    input logic [5:0] m_i,
+    input logic [OrderMax-1:0][OrderMax-1:0] hmat_i,
+    input logic [BlockRowW-1:0] rows_i,
+
+    input  logic       load_valid_i,
+    input  fwht_step_t load_i,
+    output logic       loaded_o,
+
+    input  logic start_i,
+    output logic reads_done_o,
+    output logic idle_o,
+
+    output logic                      out_valid_o,
+    input  logic                      out_ready_i,
+    output acc_step_t                 out_o,
+    output logic      [BlockRowW-1:0] out_row_o
+);
+
+  localparam int unsigned GroupW = BlockWordW + 1;
+  localparam int unsigned BeatW = $clog2(WordSteps);
+
+  // Block buffer fill from the FWHT
+  block_word_t staging_q, staging_next, buffer_read;
+  logic [BlockRowW-1:0] load_step_q;
+  logic load_word_end, load_block_end, buffer_write;
+  logic loaded_q;
+
+  assign load_block_end = load_valid_i && (BlockRowW'(load_step_q + 1'b1) << 1) >= rows_i;
+  assign load_word_end  = load_valid_i && (load_step_q[BeatW-1:0] == BeatW'(WordSteps - 1));
+  assign buffer_write   = load_word_end || load_block_end;
+
+  always_comb begin
+    staging_next = staging_q;
+    for (int row = 0; row < StepRows; row++) begin
+      staging_next[StepRows*load_step_q[BeatW-1:0]+row] = load_i[row];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_valid_i) begin
+      staging_q <= staging_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_step_q <= '0;
+      loaded_q <= 1'b0;
+    end else if (clear_i || start_i) begin
+      load_step_q <= '0;
+      loaded_q <= 1'b0;
+    end else if (load_valid_i) begin
+      load_step_q <= load_block_end ? '0 : load_step_q + 1'b1;
+      loaded_q <= load_block_end;
+    end
+  end
+
+  assign loaded_o = loaded_q;
+
+  // Group walk: run r and chunk c for k >= 4, first run r0 of the group for k < 4
+  logic wide;
+  logic [2:0] chunk_log2, pack_log2;
+  logic [5:0] pack_runs;
+  logic running_q;
+  logic [5:0] run_q, term_q;
+  logic [GroupW-1:0] group_q, chunk_q;
+  logic issue, issue_last_term, group_end, walk_end;
+  logic out_full_q, last_in_flight;
+
+  assign wide = k_i >= 3'd4;
+  assign chunk_log2 = wide ? k_i - 3'd4 : 3'd0;
+  assign pack_log2 = wide ? 3'd0 : 3'd4 - k_i;
+  assign pack_runs = 6'd1 << pack_log2;
+
+  assign issue_last_term = term_q == m_i - 6'd1;
+  // A group's last term waits until the output buffer can take the sums
+  assign issue = running_q && (!issue_last_term || (!out_full_q && !last_in_flight));
+  assign group_end = issue && issue_last_term;
+  assign walk_end = wide ?
+      (run_q == m_i - 6'd1 && chunk_q == (GroupW'(1) << chunk_log2) - 1'b1) :
+      (run_q + pack_runs >= m_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      run_q <= '0;
+      term_q <= '0;
+      group_q <= '0;
+      chunk_q <= '0;
+    end else if (clear_i) begin
+      running_q <= 1'b0;
+      run_q <= '0;
+      term_q <= '0;
+      group_q <= '0;
+      chunk_q <= '0;
+    end else if (start_i) begin
+      running_q <= 1'b1;
+      run_q <= '0;
+      term_q <= '0;
+      group_q <= '0;
+      chunk_q <= '0;
+    end else if (issue) begin
+      term_q <= issue_last_term ? '0 : term_q + 1'b1;
+      if (group_end) begin
+        group_q <= group_q + 1'b1;
+        if (walk_end) begin
+          running_q <= 1'b0;
+        end else if (wide) begin
+          if (chunk_q == (GroupW'(1) << chunk_log2) - 1'b1) begin
+            chunk_q <= '0;
+            run_q   <= run_q + 1'b1;
+          end else begin
+            chunk_q <= chunk_q + 1'b1;
+          end
+        end else begin
+          run_q <= run_q + pack_runs;
+        end
+      end
+    end
+  end
+
+  // Buffer address and signs of the term being read
+  logic [BlockWordW-1:0] read_address;
+  logic [3:0] read_offset;
+  logic [WordRows-1:0] term_negate;
+  logic [5:0] group_rows;
+
+  always_comb begin
+    if (wide) begin
+      read_address = BlockWordW'((GroupW'(term_q) << chunk_log2) + chunk_q);
+      read_offset  = '0;
+    end else begin
+      read_address = BlockWordW'(term_q >> pack_log2);
+      read_offset  = 4'((term_q & (pack_runs - 1'b1)) << k_i);
+    end
+    for (int row = 0; row < WordRows; row++) begin
+      logic [5:0] row_run;
+      row_run = wide ? run_q : run_q + 6'(row >> k_i);
+      term_negate[row] = row_run < 6'(OrderMax) && hmat_i[row_run[4:0]][term_q[4:0]];
+    end
+    if (wide || run_q + pack_runs <= m_i) begin
+      group_rows = 6'(WordRows);
+    end else begin
+      group_rows = 6'((m_i - run_q) << k_i);
+    end
+  end
+
+  fn_ram_1r1w #(
+      .WIDTH($bits(block_word_t)),
+      .DEPTH(BlockWords)
+  ) u_buffer (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .write_enable_i(buffer_write),
+      .write_address_i(BlockWordW'(load_step_q >> 3)),
+      .write_data_i(staging_next),
+      .read_enable_i(issue),
+      .read_address_i(read_address),
+      .read_data_o(buffer_read)
+  );
+
+  // Read stage and select stage
+  logic read_valid_q, read_first_q, read_last_q;
+  logic [3:0] read_offset_q;
+  logic [WordRows-1:0] read_negate_q;
+  logic [5:0] read_rows_q;
+  logic [GroupW-1:0] read_group_q;
+  logic select_valid_q, select_first_q, select_last_q;
+  logic [WordRows-1:0] select_negate_q;
+  logic [5:0] select_rows_q;
+  logic [GroupW-1:0] select_group_q;
+  block_word_t select_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q   <= 1'b0;
+      select_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      read_valid_q   <= 1'b0;
+      select_valid_q <= 1'b0;
+    end else begin
+      read_valid_q   <= issue;
+      select_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      read_first_q  <= term_q == '0;
+      read_last_q   <= issue_last_term;
+      read_offset_q <= read_offset;
+      read_negate_q <= term_negate;
+      read_rows_q   <= group_rows;
+      read_group_q  <= group_q;
+    end
+    if (read_valid_q) begin
+      select_first_q  <= read_first_q;
+      select_last_q   <= read_last_q;
+      select_negate_q <= read_negate_q;
+      select_rows_q   <= read_rows_q;
+      select_group_q  <= read_group_q;
+      for (int row = 0; row < WordRows; row++) begin
+        logic [3:0] source;
+        source = wide ? 4'(row) : read_offset_q + (4'(row) & ((4'd1 << k_i) - 4'd1));
+        select_q[row] <= buffer_read[source];
+      end
+    end
+  end
+
+  assign last_in_flight = (read_valid_q && read_last_q) || (select_valid_q && select_last_q);
+
+  // Accumulate
+  acc_value_t [WordRows-1:0][Tokens-1:0] acc_q, acc_next, out_q;
+  logic [5:0] out_rows_q;
+  logic [GroupW-1:0] out_group_q;
+  logic [BeatW-1:0] out_beat_q;
+  logic out_take, out_beat_last;
+
+  always_comb begin
+    for (int row = 0; row < WordRows; row++) begin
+      for (int token = 0; token < Tokens; token++) begin
+        acc_value_t base, term;
+        base = select_first_q ? '0 : acc_q[row][token];
+        term = AccW'(select_q[row][token]);
+        acc_next[row][token] = select_negate_q[row] ? base - term : base + term;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select_valid_q) begin
+      acc_q <= acc_next;
+    end
+    if (select_valid_q && select_last_q) begin
+      out_q <= acc_next;
+      out_rows_q <= select_rows_q;
+      out_group_q <= select_group_q;
+    end
+  end
+
+  // Output buffer, two rows a beat
+  assign out_take = out_valid_o && out_ready_i;
+  assign out_beat_last = (6'({out_beat_q, 1'b0}) + 6'd2) >= out_rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_full_q <= 1'b0;
+      out_beat_q <= '0;
+    end else if (clear_i) begin
+      out_full_q <= 1'b0;
+      out_beat_q <= '0;
+    end else begin
+      if (select_valid_q && select_last_q) begin
+        out_full_q <= 1'b1;
+        out_beat_q <= '0;
+      end else if (out_take) begin
+        out_beat_q <= out_beat_q + 1'b1;
+        if (out_beat_last) begin
+          out_full_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign out_valid_o = out_full_q;
+  always_comb begin
+    for (int row = 0; row < StepRows; row++) begin
+      out_o[row] = out_q[StepRows*out_beat_q+row];
+    end
+  end
+  assign out_row_o = BlockRowW'({out_group_q, 4'd0}) + BlockRowW'({out_beat_q, 1'b0});
+
+  assign reads_done_o = !running_q && !read_valid_q && !select_valid_q;
+  assign idle_o = reads_done_o && !out_full_q;
+
+  // Checks
+  `FN_ASSERT(no_load_while_running_a, load_valid_i |-> !running_q)
+  `FN_ASSERT(output_free_on_fill_a, select_valid_q && select_last_q |-> !out_full_q)
+  `FN_ASSERT(order_in_range_a, running_q |-> m_i inside {[6'd1 : 6'd32]})
+  `FN_ASSERT_HANDSHAKE(out_hs_a, out_valid_o, out_ready_i, {out_o, out_row_o})
+
+endmodule
