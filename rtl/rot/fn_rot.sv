@@ -318,6 +318,15 @@ module fn_rot
 
   assign mix_start = state_q == StateMixStart && mix_idle;
 
+  // The output buffer drains while the next block loads, so its rows keep their own block start
+  logic [ChannelW-1:0] mix_block_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (mix_start) begin
+      mix_block_start_q <= block_start_q;
+    end
+  end
+
   fn_rot_mix u_mix (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -373,7 +382,7 @@ module fn_rot
   always_comb begin
     if (rotating) begin
       post_in_valid = mix_out_valid && mix_out_ready;
-      post_in_tag   = '{kind: KindRotate, channel: block_start_q + ChannelW'(mix_out_row)};
+      post_in_tag   = '{kind: KindRotate, channel: mix_block_start_q + ChannelW'(mix_out_row)};
     end else begin
       post_in_valid = read_post && credit && !dropping;
       post_in_tag   = '{kind: read_desc.kind, channel: read_desc.channel};

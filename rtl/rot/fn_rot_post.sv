@@ -86,7 +86,7 @@ module fn_rot_post
     fn_int32_to_fp32 u_convert (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .valid_i(valid_q[1]),
+        .valid_i(valid_q[1] && source_i == SourceInt),
         .value_i(narrow_q),
         .valid_o(converted_valid),
         .result_o(converted)
@@ -99,7 +99,7 @@ module fn_rot_post
     fn_fp16_to_fp32 u_half (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .valid_i(valid_i),
+        .valid_i(valid_i && source_i == SourceFp16),
         .value_i(fp16_i[lane]),
         .valid_o(half_valid),
         .result_o(half_value)
