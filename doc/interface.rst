@@ -768,7 +768,9 @@ ROTATE
   rotation settings (``length`` must equal ROT_N, or decode faults with cause
   3), using the ``length`` words from ``work`` as scratch (room for one FP32
   row per channel), and writes INT8 rows to dest followed by one word of
-  per-token FP16 scales. What the scratch holds afterwards is unspecified.
+  per-token FP16 scales. When the instruction completes, work holds the
+  rotated vector before quantization as FP32 rows (row c is channel c of the
+  eight tokens), exactly the values that were quantized.
 
 HANDOFF
   Passes the eight argmax results of the context to the speculation

@@ -6,9 +6,8 @@ vector of n channels and quantizes the result to INT8. The upper pass covers
 channels [0, U) and the lower pass channels [n - L, n), with U = blocks x b
 and b = m x 2^k taken from ROT_UPPER and ROT_LOWER. A pass with zero blocks is
 skipped. The passes must satisfy U <= n, L <= n and U + L >= n, and n must be a
-multiple of 64. The overlap U + L - n is free and need not be even or a
-multiple of anything, so channels in the overlap are rotated twice and the
-rest once. The upper pass runs first and the lower pass reads its output.
+multiple of 64. The overlap U + L - n is free apart from being even (every b
+is), so channels in the overlap are rotated twice and the rest once. The upper pass runs first and the lower pass reads its output.
 
 Within a pass, each block of b channels is multiplied by the order-b matrix
 ``(Hm (x) H2^k) / sqrt(b)``, where H2^k is the Sylvester Hadamard matrix and

@@ -387,6 +387,7 @@ class Machine:
         length = self.size(ctx, ins["length"], step)
         rows = fp.fp16_to_fp32(self.read_rows(ins["src"], length, isa.ELEM_FP16))
         rotated = rotate_int(rows.T, config).T
+        self.write_rows(ins["work"], rotated, isa.ELEM_FP32)
         fn_vector.quantize_to(self, ins["dest"], rotated)
 
 
