@@ -362,20 +362,37 @@ module fn_rot
                                     StateMixStart, StateMix, StatePassDrain};
   assign mix_out_ready = credit && !dropping;
 
+  // The lane settings are registered and change only while the lanes are empty, so an abort
+  // keeps them for the beats still on their way out
+  source_e source_d, source_q;
+
   always_comb begin
-    post_source = SourceFp32;
-    post_quant  = 1'b0;
+    source_d = SourceFp32;
+    if (state_q inside {StateCopy, StateCopyDrain}) begin
+      source_d = SourceFp16;
+    end else if (rotating) begin
+      source_d = SourceInt;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_q <= SourceFp16;
+    end else if (inflight_q == '0 && !post_in_valid && !dropping) begin
+      source_q <= source_d;
+    end
+  end
+
+  always_comb begin
+    post_source = source_q;
+    post_quant  = post_source == SourceFp32;
     post_factor = inverse;
     post_shift  = shift_q;
-    if (state_q inside {StateCopy, StateCopyDrain}) begin
-      post_source = SourceFp16;
+    if (post_source == SourceFp16) begin
       post_factor = {Tokens{FpOne}};
       post_shift  = '0;
-    end else if (rotating) begin
-      post_source = SourceInt;
+    end else if (post_source == SourceInt) begin
       post_factor = {Tokens{factor_q}};
-    end else begin
-      post_quant = 1'b1;
     end
   end
 
@@ -676,6 +693,7 @@ module fn_rot
   `FN_ASSERT(credit_bound_a, inflight_q <= WriterCountW'(WriterDepth))
   `FN_ASSERT(writer_room_a, writer_valid |-> writer_free != '0)
   `FN_ASSERT(load_only_in_pass_a, fwht_valid |-> rotating || dropping)
+  `FN_ASSERT(lane_source_settled_a, post_in_valid |-> source_q == source_d)
   `FN_ASSERT(length_even_a, state_q == StateCopy |-> count_q[5:0] == '0)
 
 endmodule

@@ -39,7 +39,8 @@ module fn_rot_mix
   block_word_t staging_q, staging_next, buffer_read;
   logic [BlockRowW-1:0] load_step_q;
   logic load_word_end, load_block_end, buffer_write;
-  logic loaded_q;
+  logic write_q, write_last_q, loaded_q;
+  logic [BlockWordW-1:0] write_address_q;
 
   assign load_block_end = load_valid_i && (BlockRowW'(load_step_q + 1'b1) << 1) >= rows_i;
   assign load_word_end  = load_valid_i && (load_step_q[BeatW-1:0] == BeatW'(WordSteps - 1));
@@ -56,6 +57,23 @@ module fn_rot_mix
     if (load_valid_i) begin
       staging_q <= staging_next;
     end
+    if (buffer_write) begin
+      write_address_q <= BlockWordW'(load_step_q >> 3);
+    end
+  end
+
+  // The buffer takes a word the cycle after its last rows, straight from the staging register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      write_last_q <= 1'b0;
+    end else if (clear_i) begin
+      write_q <= 1'b0;
+      write_last_q <= 1'b0;
+    end else begin
+      write_q <= buffer_write;
+      write_last_q <= load_block_end;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -65,9 +83,13 @@ module fn_rot_mix
     end else if (clear_i || start_i) begin
       load_step_q <= '0;
       loaded_q <= 1'b0;
-    end else if (load_valid_i) begin
-      load_step_q <= load_block_end ? '0 : load_step_q + 1'b1;
-      loaded_q <= load_block_end;
+    end else begin
+      if (load_valid_i) begin
+        load_step_q <= load_block_end ? '0 : load_step_q + 1'b1;
+      end
+      if (write_q && write_last_q) begin
+        loaded_q <= 1'b1;
+      end
     end
   end
 
@@ -167,21 +189,21 @@ module fn_rot_mix
   ) u_buffer (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .write_enable_i(buffer_write),
-      .write_address_i(BlockWordW'(load_step_q >> 3)),
-      .write_data_i(staging_next),
+      .write_enable_i(write_q),
+      .write_address_i(write_address_q),
+      .write_data_i(staging_q),
       .read_enable_i(issue),
       .read_address_i(read_address),
       .read_data_o(buffer_read)
   );
 
   // Read stage and select stage
-  logic read_valid_q, read_first_q, read_last_q;
+  logic read_valid_q, read_last_q;
   logic [3:0] read_offset_q;
   logic [WordRows-1:0] read_negate_q;
   logic [5:0] read_rows_q;
   logic [GroupW-1:0] read_group_q;
-  logic select_valid_q, select_first_q, select_last_q;
+  logic select_valid_q, select_last_q;
   logic [WordRows-1:0] select_negate_q;
   logic [5:0] select_rows_q;
   logic [GroupW-1:0] select_group_q;
@@ -202,7 +224,6 @@ module fn_rot_mix
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      read_first_q  <= term_q == '0;
       read_last_q   <= issue_last_term;
       read_offset_q <= read_offset;
       read_negate_q <= term_negate;
@@ -210,7 +231,6 @@ module fn_rot_mix
       read_group_q  <= group_q;
     end
     if (read_valid_q) begin
-      select_first_q  <= read_first_q;
       select_last_q   <= read_last_q;
       select_negate_q <= read_negate_q;
       select_rows_q   <= read_rows_q;
@@ -235,16 +255,19 @@ module fn_rot_mix
   always_comb begin
     for (int row = 0; row < WordRows; row++) begin
       for (int token = 0; token < Tokens; token++) begin
-        acc_value_t base, term;
-        base = select_first_q ? '0 : acc_q[row][token];
+        acc_value_t term;
         term = AccW'(select_q[row][token]);
-        acc_next[row][token] = select_negate_q[row] ? base - term : base + term;
+        acc_next[row][token] = select_negate_q[row] ? acc_q[row][token] - term :
+            acc_q[row][token] + term;
       end
     end
   end
 
+  // A group's last term leaves the sums zero for the next group
   always_ff @(posedge clk_i) begin
-    if (select_valid_q) begin
+    if (clear_i || start_i || (select_valid_q && select_last_q)) begin
+      acc_q <= '0;
+    end else if (select_valid_q) begin
       acc_q <= acc_next;
     end
     if (select_valid_q && select_last_q) begin
