@@ -183,6 +183,15 @@ module fn_rot_mix
     end
   end
 
+  // Term, read and select stages. The read address is registered because it drives every
+  // macro of the buffer.
+  logic term_valid_q, term_last_q;
+  logic [BlockWordW-1:0] term_address_q;
+  logic [3:0] term_offset_q;
+  logic [WordRows-1:0] term_negate_q;
+  logic [5:0] term_rows_q;
+  logic [GroupW-1:0] term_group_q;
+
   fn_ram_1r1w #(
       .WIDTH($bits(block_word_t)),
       .DEPTH(BlockWords)
@@ -192,12 +201,11 @@ module fn_rot_mix
       .write_enable_i(write_q),
       .write_address_i(write_address_q),
       .write_data_i(staging_q),
-      .read_enable_i(issue),
-      .read_address_i(read_address),
+      .read_enable_i(term_valid_q),
+      .read_address_i(term_address_q),
       .read_data_o(buffer_read)
   );
 
-  // Read stage and select stage
   logic read_valid_q, read_last_q;
   logic [3:0] read_offset_q;
   logic [WordRows-1:0] read_negate_q;
@@ -211,24 +219,35 @@ module fn_rot_mix
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      term_valid_q   <= 1'b0;
       read_valid_q   <= 1'b0;
       select_valid_q <= 1'b0;
     end else if (clear_i) begin
+      term_valid_q   <= 1'b0;
       read_valid_q   <= 1'b0;
       select_valid_q <= 1'b0;
     end else begin
-      read_valid_q   <= issue;
+      term_valid_q   <= issue;
+      read_valid_q   <= term_valid_q;
       select_valid_q <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      read_last_q   <= issue_last_term;
-      read_offset_q <= read_offset;
-      read_negate_q <= term_negate;
-      read_rows_q   <= group_rows;
-      read_group_q  <= group_q;
+      term_address_q <= read_address;
+      term_last_q    <= issue_last_term;
+      term_offset_q  <= read_offset;
+      term_negate_q  <= term_negate;
+      term_rows_q    <= group_rows;
+      term_group_q   <= group_q;
+    end
+    if (term_valid_q) begin
+      read_last_q   <= term_last_q;
+      read_offset_q <= term_offset_q;
+      read_negate_q <= term_negate_q;
+      read_rows_q   <= term_rows_q;
+      read_group_q  <= term_group_q;
     end
     if (read_valid_q) begin
       select_last_q   <= read_last_q;
@@ -243,7 +262,8 @@ module fn_rot_mix
     end
   end
 
-  assign last_in_flight = (read_valid_q && read_last_q) || (select_valid_q && select_last_q);
+  assign last_in_flight = (term_valid_q && term_last_q) || (read_valid_q && read_last_q) ||
+      (select_valid_q && select_last_q);
 
   // Accumulate
   acc_value_t [WordRows-1:0][Tokens-1:0] acc_q, acc_next, out_q;
@@ -309,7 +329,7 @@ module fn_rot_mix
   end
   assign out_row_o = BlockRowW'({out_group_q, 4'd0}) + BlockRowW'({out_beat_q, 1'b0});
 
-  assign reads_done_o = !running_q && !read_valid_q && !select_valid_q;
+  assign reads_done_o = !running_q && !term_valid_q && !read_valid_q && !select_valid_q;
   assign idle_o = reads_done_o && !out_full_q;
 
   // Checks
