@@ -57,9 +57,7 @@ module fn_rot_mix
     if (load_valid_i) begin
       staging_q <= staging_next;
     end
-    if (buffer_write) begin
-      write_address_q <= BlockWordW'(load_step_q >> 3);
-    end
+    write_address_q <= BlockWordW'(load_step_q >> 3);
   end
 
   // The buffer takes a word the cycle after its last rows, straight from the staging register
@@ -183,8 +181,8 @@ module fn_rot_mix
     end
   end
 
-  // Term, read and select stages. The read address is registered because it drives every
-  // macro of the buffer.
+  // Term, read and select stages. The buffer addresses drive every macro column, so they come
+  // straight from registers that load every cycle.
   logic term_valid_q, term_last_q;
   logic [BlockWordW-1:0] term_address_q;
   logic [3:0] term_offset_q;
@@ -234,13 +232,13 @@ module fn_rot_mix
   end
 
   always_ff @(posedge clk_i) begin
+    term_address_q <= read_address;
     if (issue) begin
-      term_address_q <= read_address;
-      term_last_q    <= issue_last_term;
-      term_offset_q  <= read_offset;
-      term_negate_q  <= term_negate;
-      term_rows_q    <= group_rows;
-      term_group_q   <= group_q;
+      term_last_q   <= issue_last_term;
+      term_offset_q <= read_offset;
+      term_negate_q <= term_negate;
+      term_rows_q   <= group_rows;
+      term_group_q  <= group_q;
     end
     if (term_valid_q) begin
       read_last_q   <= term_last_q;
