@@ -171,11 +171,11 @@ def suite_cases(rng, suite):
         upper, lower = make_passes(rng, 14336, 66)
         specs.append({"n": 14336, "upper": upper, "lower": lower})
     elif suite == "abort":
-        for _ in range(3):
-            n = int(rng.choice([512, 1792]))
-            upper, lower = make_passes(rng, n, int(rng.choice([0, 2, 62])))
-            specs.append({"n": n, "upper": upper, "lower": lower,
-                          "abort": int(rng.integers(5, 3000))})
+        # Abort points from the first reads to the quantize sweep
+        for low, high in ((5, 40), (40, 2000), (2000, 5000), (5000, 7000)):
+            upper, lower = make_passes(rng, 1792, int(rng.choice([0, 2, 62])))
+            specs.append({"n": 1792, "upper": upper, "lower": lower,
+                          "abort": int(rng.integers(low, high))})
     else:
         raise SystemExit(f"unknown suite {suite}")
     return specs

@@ -234,7 +234,8 @@ module tb_fn_rot;
     cmd.operands = ops;
     cmd.size_a = size_t'(c.n);
     run_ctx = ctx_t'(c.ctx);
-    expect_cpl = !do_abort;
+    expect_cpl = 1'b1;
+    cpl_count = 0;
     completed = 1'b0;
     @(negedge clk);
     cmd_valid = 1'b1;
@@ -243,7 +244,15 @@ module tb_fn_rot;
     @(negedge clk);
     cmd_valid = 1'b0;
     if (do_abort) begin
-      repeat (c.abort_at) @(negedge clk);
+      // A command that completes before the abort point is simply run again
+      for (int wait_cycle = 0; wait_cycle < c.abort_at; wait_cycle++) begin
+        @(negedge clk);
+        if (cpl_count != 0) begin
+          $display("abort at cycle %0d of the command: completed before it", c.abort_at);
+          return;
+        end
+      end
+      expect_cpl   = 1'b0;
       abort[c.ctx] = 1'b1;
       epoch[c.ctx] = epoch[c.ctx] + 1'b1;
       @(negedge clk);
@@ -255,6 +264,8 @@ module tb_fn_rot;
         end
         @(negedge clk);
       end
+      $display("abort at cycle %0d of the command: idle %0d cycles later", c.abort_at,
+               cycle - start - c.abort_at);
       repeat (20) @(negedge clk);
       if (busy != '0) fail("busy after the aborted command settled");
     end else begin
@@ -367,7 +378,6 @@ module tb_fn_rot;
       fill_memory(c);
       if (c.abort_at != 0) begin
         run_rotate(c, 1'b1, completed, cycles);
-        $display("case %0d: aborted after %0d cycles", index, c.abort_at);
       end
       run_rotate(c, 1'b0, completed, cycles);
       if (!completed) continue;

@@ -334,6 +334,8 @@ module fn_rot_mix
   `FN_ASSERT(no_load_while_running_a, load_valid_i |-> !running_q)
   `FN_ASSERT(output_free_on_fill_a, select_valid_q && select_last_q |-> !out_full_q)
   `FN_ASSERT(order_in_range_a, running_q |-> m_i inside {[6'd1 : 6'd32]})
-  `FN_ASSERT_HANDSHAKE(out_hs_a, out_valid_o, out_ready_i, {out_o, out_row_o})
+  // An abort clears a waiting output, so the handshake rules hold outside clears only
+  `FN_ASSERT(out_hold_a, out_valid_o && !out_ready_i && !clear_i |=> out_valid_o)
+  `FN_ASSERT(out_stable_a, out_valid_o && !out_ready_i && !clear_i |=> $stable({out_o, out_row_o}))
 
 endmodule
