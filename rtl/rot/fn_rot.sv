@@ -219,7 +219,7 @@ module fn_rot
 
   fn_vec_reader #(
       .DESC_W($bits(read_desc_t)),
-      .DEPTH (8)
+      .DEPTH (4)
   ) u_reader (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -256,28 +256,36 @@ module fn_rot
   assign read_post  = read_valid && read_desc.kind != KindLoad;
   assign read_ready = dropping || read_desc.kind == KindLoad || credit;
 
-  // Block floating point of the loaded rows, then the sign
-  logic convert_valid_q, convert_last_q, signed_valid_q, signed_last_q;
+  // Loaded rows, their block floating point, then the sign
+  logic load_valid_q, load_last_q, convert_valid_q, convert_last_q;
+  logic signed_valid_q, signed_last_q;
+  word_t [StepRows-1:0] load_rows_q;
   block_int_t [StepRows-1:0][Tokens-1:0] convert_q;
   int_step_t signed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      load_valid_q <= 1'b0;
       convert_valid_q <= 1'b0;
-      signed_valid_q  <= 1'b0;
+      signed_valid_q <= 1'b0;
     end else begin
-      convert_valid_q <= read_load && !dropping;
-      signed_valid_q  <= convert_valid_q && !dropping;
+      load_valid_q <= read_load && !dropping;
+      convert_valid_q <= load_valid_q && !dropping;
+      signed_valid_q <= convert_valid_q && !dropping;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read_load) begin
-      convert_last_q <= read_desc.last;
+      load_last_q <= read_desc.last;
+      load_rows_q <= read_data[StepRows-1:0];
+    end
+    if (load_valid_q) begin
+      convert_last_q <= load_last_q;
       for (int row = 0; row < StepRows; row++) begin
         for (int token = 0; token < Tokens; token++) begin
           convert_q[row][token] <=
-              to_block_int(read_data[row][32*token+:32], block_exponent_q[token]);
+              to_block_int(load_rows_q[row][32*token+:32], block_exponent_q[token]);
         end
       end
     end
@@ -618,7 +626,7 @@ module fn_rot
   assign abort_hit = !(state_q inside {StateIdle, StateAbort}) &&
       (abort_i[ctx_q] || epoch_i[ctx_q] != epoch_q);
   assign pass_drained = mix_idle && reader_empty && inflight_q == '0 && writer_empty &&
-      !convert_valid_q && !signed_valid_q && fwht_idle;
+      !load_valid_q && !convert_valid_q && !signed_valid_q && fwht_idle;
   assign settled = reader_empty && inflight_q == '0 && writer_empty && !scale_busy;
 
   always_comb begin

@@ -85,7 +85,7 @@ module fn_rot_mix
       if (load_valid_i) begin
         load_step_q <= load_block_end ? '0 : load_step_q + 1'b1;
       end
-      if (write_q && write_last_q) begin
+      if (write_last_q) begin
         loaded_q <= 1'b1;
       end
     end
