@@ -1,10 +1,9 @@
 // Rotation unit: ROTATE of n FP16 channel rows of eight tokens with up to two block-diagonal
-// Hadamard passes, then per-token absmax INT8 quantization. A copy sweep writes the input to the
-// work rows as FP32 and finds the first pass's block exponents. Each pass then runs block by
-// block: the rows are read back, turned into 20-fraction-bit integers, sent through the FWHT
-// into the block buffer, combined by the order-m stage and written back to work as FP32, while
-// the next pass's exponents and the quantization maxima are tracked on the way out. A final
-// sweep quantizes the work rows to dest and writes the scale word. One command runs at a time.
+// Hadamard passes, then per-token absmax INT8 quantization, one command at a time. A copy sweep
+// writes the input to the work rows as FP32 and finds the first pass's block exponents. Each pass
+// then reads its blocks back as 20-fraction-bit integers, runs them through the FWHT, the block
+// buffer and the order-m stage and writes FP32 rows to work, tracking the next pass's exponents
+// and the maxima on the way out, and a final sweep quantizes work into dest.
 
 `include "fn_assert.svh"
 
@@ -256,21 +255,24 @@ module fn_rot
   assign read_post  = read_valid && read_desc.kind != KindLoad;
   assign read_ready = dropping || read_desc.kind == KindLoad || credit;
 
-  // Loaded rows, their block floating point, then the sign
-  logic load_valid_q, load_last_q, convert_valid_q, convert_last_q;
+  // Loaded rows, the shift and rounding to block floating point, then the sign
+  logic load_valid_q, load_last_q, shift_valid_q, shift_last_q, convert_valid_q, convert_last_q;
   logic signed_valid_q, signed_last_q;
   word_t [StepRows-1:0] load_rows_q;
+  block_shift_t [StepRows-1:0][Tokens-1:0] shift_rows_q;
   block_int_t [StepRows-1:0][Tokens-1:0] convert_q;
   int_step_t signed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_valid_q <= 1'b0;
+      shift_valid_q <= 1'b0;
       convert_valid_q <= 1'b0;
       signed_valid_q <= 1'b0;
     end else begin
       load_valid_q <= read_load && !dropping;
-      convert_valid_q <= load_valid_q && !dropping;
+      shift_valid_q <= load_valid_q && !dropping;
+      convert_valid_q <= shift_valid_q && !dropping;
       signed_valid_q <= convert_valid_q && !dropping;
     end
   end
@@ -281,11 +283,19 @@ module fn_rot
       load_rows_q <= read_data[StepRows-1:0];
     end
     if (load_valid_q) begin
-      convert_last_q <= load_last_q;
+      shift_last_q <= load_last_q;
       for (int row = 0; row < StepRows; row++) begin
         for (int token = 0; token < Tokens; token++) begin
-          convert_q[row][token] <=
-              to_block_int(load_rows_q[row][32*token+:32], block_exponent_q[token]);
+          shift_rows_q[row][token] <=
+              block_shift(load_rows_q[row][32*token+:32], block_exponent_q[token]);
+        end
+      end
+    end
+    if (shift_valid_q) begin
+      convert_last_q <= shift_last_q;
+      for (int row = 0; row < StepRows; row++) begin
+        for (int token = 0; token < Tokens; token++) begin
+          convert_q[row][token] <= block_round(shift_rows_q[row][token]);
         end
       end
     end
@@ -626,7 +636,7 @@ module fn_rot
   assign abort_hit = !(state_q inside {StateIdle, StateAbort}) &&
       (abort_i[ctx_q] || epoch_i[ctx_q] != epoch_q);
   assign pass_drained = mix_idle && reader_empty && inflight_q == '0 && writer_empty &&
-      !load_valid_q && !convert_valid_q && !signed_valid_q && fwht_idle;
+      !load_valid_q && !shift_valid_q && !convert_valid_q && !signed_valid_q && fwht_idle;
   assign settled = reader_empty && inflight_q == '0 && writer_empty && !scale_busy;
 
   always_comb begin

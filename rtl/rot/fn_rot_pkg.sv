@@ -65,26 +65,41 @@ package fn_rot_pkg;
   localparam fp32_t FpOne = 32'h3F80_0000;
   localparam fp32_t InvInt8Max = 32'h3C01_0204;
 
-  // Block floating point: round_half_even(|v| x 2^(20 - e)) for a normal or zero v, and its sign
+  // Block floating point: round_half_even(|v| x 2^(20 - e)) for a normal or zero v, in two steps
+  typedef struct packed {
+    logic sign;
+    logic zero;
+    logic [4:0] amount;
+    logic [FP32_MANTISSA_WIDTH-1:0] mantissa;
+  } block_shift_t;
+
   typedef struct packed {
     logic sign;
     logic [IntW-2:0] magnitude;
   } block_int_t;
 
-  function automatic block_int_t to_block_int(fp32_t value, logic [7:0] block_exponent);
-    logic [ 8:0] shift;
-    logic [ 4:0] amount;
+  // Right shift of the significand, 31 and more giving zero
+  function automatic block_shift_t block_shift(fp32_t value, logic [7:0] block_exponent);
+    logic [8:0] shift;
+    block_shift_t result;
+    shift = {1'b0, block_exponent} - {1'b0, value.exponent} + 9'd3;
+    result.sign = value.sign;
+    result.zero = value.exponent == '0;
+    result.amount = shift > 9'd31 ? 5'd31 : shift[4:0];
+    result.mantissa = value.mantissa;
+    return result;
+  endfunction
+
+  function automatic block_int_t block_round(block_shift_t value);
     logic [54:0] shifted;
     logic round, sticky;
     block_int_t result;
-    shift = {1'b0, block_exponent} - {1'b0, value.exponent} + 9'd3;
-    amount = shift > 9'd31 ? 5'd31 : shift[4:0];
-    shifted = {1'b1, value.mantissa, 31'd0} >> amount;
+    shifted = {1'b1, value.mantissa, 31'd0} >> value.amount;
     round = shifted[30];
     sticky = |shifted[29:0];
     result.sign = value.sign;
     result.magnitude = (IntW - 1)'(shifted[54:31]) + (IntW - 1)'(round && (sticky || shifted[31]));
-    if (value.exponent == '0) begin
+    if (value.zero) begin
       result.magnitude = '0;
     end
     return result;
