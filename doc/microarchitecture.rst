@@ -46,7 +46,7 @@ Units
    * - ``fn_vqdec``
      - NMS read manager and the 32-lane codebook lookup (not built yet)
    * - ``fn_rot``
-     - block floating-point FWHT and order-m rotation (not built yet)
+     - block floating-point FWHT and order-m rotation
    * - ``fn_fault``
      - fault collection, watchdogs and retry budget (not built yet)
 
@@ -277,5 +277,6 @@ Unit pages
    uarch/spad
    uarch/tensor
    uarch/vec
+   uarch/rot
    uarch/spec
    uarch/fault
