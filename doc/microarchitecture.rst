@@ -46,7 +46,7 @@ Units
    * - ``fn_vqdec``
      - NMS read manager, NMSCOPY, codebook slots and the 32-lane lookup
    * - ``fn_rot``
-     - block floating-point FWHT and order-m rotation (not built yet)
+     - block floating-point FWHT and order-m rotation
    * - ``fn_fault``
      - fault collection, watchdogs and retry budget
 
@@ -278,5 +278,6 @@ Unit pages
    uarch/tensor
    uarch/vqdec
    uarch/vec
+   uarch/rot
    uarch/spec
    uarch/fault

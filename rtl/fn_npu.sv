@@ -1,8 +1,7 @@
 // Felting-NPU top level.
 // The register port, scheduler, DMA, scratchpad, engines, speculation controller and fault unit
 // are connected here and nowhere else. The external reset is synchronized once and every unit
-// sees the synchronized reset. The rotation unit is not built yet, so its engine port is held
-// idle and never accepts a command.
+// sees the synchronized reset.
 
 `include "fn_assert.svh"
 
@@ -135,6 +134,7 @@ module fn_npu
   logic dma_stale_error;
   logic [NumCtx-1:0] tensor_busy;
   logic [NumCtx-1:0] vec_busy;
+  logic [NumCtx-1:0] rot_busy;
   logic argmax_valid;
   argmax_upd_t argmax;
   logic mac_busy;
@@ -211,7 +211,7 @@ module fn_npu
     assign ctx_status[ctx].epoch = epoch[ctx];
     assign ctx_status[ctx].kv_len = kv_len[ctx];
     assign ring_reset[ctx] = step_start[ctx] || abort[ctx];
-    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || vqdec_busy[ctx];
+    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || rot_busy[ctx] || vqdec_busy[ctx];
   end
 
   // Command scheduler
@@ -526,12 +526,28 @@ module fn_npu
   assign perf_events.squash = squash_event;
   assign perf_events.step = end_valid;
 
-  // Rotation unit, not built: no ROTATE is taken
-  assign cmp_cmd_ready[EngineRotate] = 1'b0;
-  assign cmp_cpl_valid[EngineRotate] = 1'b0;
-  assign cmp_cpl[EngineRotate] = '0;
-  assign spad_req_valid[LaneRotWrite1:LaneRotRead0] = '0;
-  assign spad_req[LaneRotWrite1:LaneRotRead0] = '0;
+  // Rotation unit
+  fn_rot u_rot (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .cmd_valid_i        (cmp_cmd_valid[EngineRotate]),
+      .cmd_ready_o        (cmp_cmd_ready[EngineRotate]),
+      .cmd_i              (cmp_cmd[EngineRotate]),
+      .cpl_valid_o        (cmp_cpl_valid[EngineRotate]),
+      .cpl_o              (cmp_cpl[EngineRotate]),
+      .epoch_i            (epoch),
+      .abort_i            (abort),
+      .busy_o             (rot_busy),
+      .ctx_cfg_i          (ctx_cfg),
+      .spad_rd_valid_o    (spad_req_valid[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_ready_i    (spad_req_ready[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_o          (spad_req[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_rsp_valid_i(spad_rsp_valid[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_rsp_i      (spad_rsp[LaneRotRead1:LaneRotRead0]),
+      .spad_wr_valid_o    (spad_req_valid[LaneRotWrite1:LaneRotWrite0]),
+      .spad_wr_ready_i    (spad_req_ready[LaneRotWrite1:LaneRotWrite0]),
+      .spad_wr_o          (spad_req[LaneRotWrite1:LaneRotWrite0])
+  );
 
   // Assertions
   `FN_ASSERT_KNOWN(a_irq_known, irq_o)
