@@ -44,45 +44,49 @@ module tb_fn_spec;
   logic squash_event;
 
   fn_spec dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .run_cfg_i       (run_cfg),
-      .run_start_i     (run_start),
-      .run_stop_i      (run_stop),
-      .kv_seed_len_i   (kv_seed_len),
-      .bank_valid_i    (bank_valid),
-      .launch_valid_o  (launch_valid),
-      .launch_ready_i  (launch_ready),
-      .launch_o        (launch),
-      .end_valid_i     (end_valid),
-      .end_ctx_i       (end_ctx),
-      .squash_req_o    (squash_req),
-      .squash_done_i   (squash_done),
-      .fault_abort_i   (fault_abort),
-      .retry_allowed_i (retry_allowed),
-      .parked_o        (parked),
-      .cmd_valid_i     (cmd_valid),
-      .cmd_ready_o     (cmd_ready),
-      .cmd_i           (cmd),
-      .cpl_valid_o     (cpl_valid),
-      .cpl_o           (cpl),
-      .epoch_i         (epoch),
-      .argmax_valid_i  (argmax_valid),
-      .argmax_i        (argmax),
-      .hist_req_valid_o(hist_req_valid),
-      .hist_req_ready_i(hist_req_ready),
-      .hist_req_o      (hist_req),
-      .hist_rsp_valid_i(hist_rsp_valid),
-      .hist_rsp_i      (hist_rsp),
-      .run_active_o    (run_active),
-      .run_done_o      (run_done),
-      .committed_o     (committed),
-      .generated_o     (generated),
-      .kv_len_o        (kv_len),
-      .token_commit_o  (token_commit),
-      .accepted_o      (accepted),
-      .rejected_o      (rejected),
-      .squash_event_o  (squash_event)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .run_cfg_i         (run_cfg),
+      .run_start_i       (run_start),
+      .run_stop_i        (run_stop),
+      .kv_seed_len_i     (kv_seed_len),
+      .bank_valid_i      (bank_valid),
+      .draft_load_start_i(1'b0),
+      .draft_load_done_i (1'b0),
+      .draft_load_error_i(1'b0),
+      .draft_cap_log2_i  (4'd6),
+      .launch_valid_o    (launch_valid),
+      .launch_ready_i    (launch_ready),
+      .launch_o          (launch),
+      .end_valid_i       (end_valid),
+      .end_ctx_i         (end_ctx),
+      .squash_req_o      (squash_req),
+      .squash_done_i     (squash_done),
+      .fault_abort_i     (fault_abort),
+      .retry_allowed_i   (retry_allowed),
+      .parked_o          (parked),
+      .cmd_valid_i       (cmd_valid),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             (cmd),
+      .cpl_valid_o       (cpl_valid),
+      .cpl_o             (cpl),
+      .epoch_i           (epoch),
+      .argmax_valid_i    (argmax_valid),
+      .argmax_i          (argmax),
+      .hist_req_valid_o  (hist_req_valid),
+      .hist_req_ready_i  (hist_req_ready),
+      .hist_req_o        (hist_req),
+      .hist_rsp_valid_i  (hist_rsp_valid),
+      .hist_rsp_i        (hist_rsp),
+      .run_active_o      (run_active),
+      .run_done_o        (run_done),
+      .committed_o       (committed),
+      .generated_o       (generated),
+      .kv_len_o          (kv_len),
+      .token_commit_o    (token_commit),
+      .accepted_o        (accepted),
+      .rejected_o        (rejected),
+      .squash_event_o    (squash_event)
   );
 
   // Test settings
@@ -833,13 +837,8 @@ module tb_fn_spec;
 
   function automatic void configure_run();
     run_cfg = '0;
-    case ($urandom_range(
-        5, 0
-    ))
-      0: run_cfg.mode = ModeTargetOnly;
-      1: run_cfg.mode = ModeParallel;
-      default: run_cfg.mode = ModeSequential;
-    endcase
+    // Adaptive parallel mode has its own testbench, tb_fn_spec_parallel
+    run_cfg.mode = $urandom_range(3, 0) == 0 ? ModeTargetOnly : ModeSequential;
     run_cfg.depth = 3'($urandom_range(7, 1));
     vocabulary = big ? BigVocabulary : $urandom_range(400, 8);
     salt = $urandom;

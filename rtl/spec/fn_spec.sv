@@ -1,8 +1,10 @@
 // Speculation controller: run control, step launches, verification and commits for both contexts.
 // Each context plans its next step from committed state whenever it is idle, so a relaunch after
 // a fault is an ordinary plan. The target runs prompt steps from the token history and then one
-// decode step per commit, which in sequential mode verifies the k tokens the draft has just
-// drafted. A target step commits only after the history write of its new tokens is answered OKAY.
+// decode step per commit, which verifies the k tokens the draft has drafted above Lt. In adaptive
+// parallel mode the draft keeps drafting during the verify, and a commit that breaks its chain
+// rolls it back and squashes its step in flight. A target step commits only after the history
+// write of its new tokens is answered OKAY.
 
 `include "fn_assert.svh"
 
@@ -19,6 +21,12 @@ module fn_spec
     input logic                        run_stop_i,
     input logic     [NumCtx-1:0][31:0] kv_seed_len_i,
     input logic     [NumCtx-1:0]       bank_valid_i,
+
+    // Program loads of the draft and its KV capacity, for the window floor
+    input logic       draft_load_start_i,
+    input logic       draft_load_done_i,
+    input logic       draft_load_error_i,
+    input logic [3:0] draft_cap_log2_i,
 
     // Launch and retire
     output logic    launch_valid_o,
@@ -74,13 +82,17 @@ module fn_spec
   logic [31:0] generated_d, generated_q;
   token_t last_token_d, last_token_q;
 
-  // Draft state
+  // Draft chain
   pos_t draft_length_d, draft_length_q;
-  logic [DepthW-1:0] draft_count_d, draft_count_q;
-  logic round_active_d, round_active_q;
-  logic [DepthW-1:0] round_depth_d, round_depth_q;
-  token_t [MaxDraftDepth-1:0] draft_tokens_d, draft_tokens_q;
+  pos_t draft_floor_d, draft_floor_q;
+  token_t [DraftSlots-1:0] draft_tokens_d, draft_tokens_q;
+  logic front_active_d, front_active_q;
+  logic [DepthW-1:0] front_depth_d, front_depth_q;
+  logic next_active_d, next_active_q;
+  logic [DepthW-1:0] next_depth_d, next_depth_q;
   logic draft_stale_d, draft_stale_q;
+  logic switch_pending_d, switch_pending_q;
+  logic floor_due_d, floor_due_q;
 
   // Commit state
   commit_e commit_d, commit_q;
@@ -104,6 +116,8 @@ module fn_spec
   logic [NumCtx-1:0] retire;
   logic [NumCtx-1:0] drafting;
   step_t [NumCtx-1:0] plan_step;
+  step_info_t [NumCtx-1:0] plan_info;
+  logic [NumCtx-1:0] squash_to, squash_req;
   step_info_t [NumCtx-1:0] run_info;
   step_t [NumCtx-1:0] run_step;
   token_t [NumCtx-1:0][TokenLanes-1:0] results;
@@ -224,6 +238,13 @@ module fn_spec
   draft_state_t draft_state;
   plan_req_t [NumCtx-1:0] plan;
   pos_t draft_limit;
+  logic [AheadW-1:0] ahead;
+  pos_t floor;
+  logic floor_valid;
+  logic commit_landing, commit_apply;
+
+  assign commit_landing = commit_q == CommitWait && hist_done;
+  assign commit_apply = commit_landing && !hist_error;
 
   assign run_state = '{
           active: run_active_q,
@@ -234,25 +255,34 @@ module fn_spec
       };
   assign draft_state = '{
           length: draft_length_q,
-          count: draft_count_q,
-          round_active: round_active_q,
-          round_depth: round_depth_q,
+          floor: draft_floor_q,
           tokens: draft_tokens_q,
-          stale: draft_stale_q
+          front_active: front_active_q,
+          front_depth: front_depth_q,
+          next_active: next_active_q,
+          next_depth: next_depth_q,
+          stale: draft_stale_q,
+          switch_pending: switch_pending_q,
+          floor_due: floor_due_q
       };
 
   fn_spec_plan u_plan (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .mode_i       (run_cfg_i.mode),
-      .prompt_len_i (prompt_len_q),
-      .bank_valid_i (bank_valid_i),
-      .run_i        (run_state),
-      .draft_i      (draft_state),
-      .commit_idle_i(commit_q == CommitIdle),
-      .status_i     (status),
-      .plan_o       (plan),
-      .draft_limit_o(draft_limit)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .mode_i          (run_cfg_i.mode),
+      .prompt_len_i    (prompt_len_q),
+      .bank_valid_i    (bank_valid_i),
+      .draft_cap_log2_i(draft_cap_log2_i),
+      .run_i           (run_state),
+      .draft_i         (draft_state),
+      .commit_idle_i   (commit_q == CommitIdle),
+      .commit_landing_i(commit_landing),
+      .status_i        (status),
+      .plan_o          (plan),
+      .draft_limit_o   (draft_limit),
+      .ahead_o         (ahead),
+      .floor_o         (floor),
+      .floor_valid_o   (floor_valid)
   );
 
   // Run control
@@ -279,6 +309,8 @@ module fn_spec
         .result_tokens_i(result_tokens),
         .end_i          (end_valid_i && end_ctx_i == ctx_t'(ctx)),
         .retire_o       (retire[ctx]),
+        .squash_i       (squash_to[ctx]),
+        .squash_req_o   (squash_req[ctx]),
         .fault_abort_i  (fault_abort_i[ctx]),
         .squash_done_i  (squash_done_i[ctx]),
         .retry_allowed_i(retry_allowed_i[ctx]),
@@ -287,6 +319,7 @@ module fn_spec
         .state_o        (ctx_state_o[ctx]),
         .drafting_o     (drafting[ctx]),
         .plan_step_o    (plan_step[ctx]),
+        .plan_info_o    (plan_info[ctx]),
         .run_info_o     (run_info[ctx]),
         .run_step_o     (run_step[ctx]),
         .results_o      (results[ctx])
@@ -340,6 +373,22 @@ module fn_spec
     end
   end
 
+  // Rollback at a commit. A parallel verify keeps the chain when it accepted every draft and its
+  // bonus equals the draft's guess for that entry, or the guess is not drafted yet. Otherwise
+  // every draft step at or above the new Lt was drafted from a wrong token: its retirement is
+  // ignored and the step is squashed, and the valid length is clamped to the new Lt.
+  logic guess_match, keep_chain, chain_wrong, draft_chain_step;
+  (* keep *) logic length_below_commit;
+
+  assign length_below_commit = draft_length_q < record_q.committed;
+  assign guess_match = draft_tokens_q[record_q.committed[DraftSlotW-1:0]] == record_q.last;
+  assign keep_chain = record_q.parallel && record_q.full && front_active_q
+      && front_depth_q == record_q.depth && (length_below_commit || guess_match);
+  assign chain_wrong = commit_apply && record_q.parallel && !keep_chain && !length_below_commit;
+  assign draft_chain_step = run_info[Draft].kind == StepDraft;
+  assign squash_to[Target] = 1'b0;
+  assign squash_to[Draft] = chain_wrong && drafting[Draft] && !draft_stale_q;
+
   // Clamps of the draft's valid length. Each compare is formed from registers for every length
   // the clamp could see, so END and the fault abort only select among the results. The results
   // are kept as nets, because synthesis would otherwise share one compare behind the END select.
@@ -354,14 +403,22 @@ module fn_spec
   assign limit_below_length  = draft_limit < draft_length_q;
 
   always_comb begin
-    draft_retire = retire[Draft] && !draft_stale_q;
-    clamp_commit = (draft_retire && commit_below_finish) || (!draft_retire && commit_below_length);
-    if (commit_q == CommitWait && hist_done && !hist_error && clamp_commit) begin
+    draft_retire = retire[Draft] && !draft_stale_q && !(chain_wrong && draft_chain_step);
+    clamp_commit = !(record_q.parallel && keep_chain)
+        && ((draft_retire && commit_below_finish) || (!draft_retire && commit_below_length));
+    if (commit_apply && clamp_commit) begin
       clamp_abort = limit_below_commit;
     end else begin
       clamp_abort = (draft_retire && limit_below_finish) || (!draft_retire && limit_below_length);
     end
   end
+
+  // A launch of the draft takes a completed program load with it
+  logic switch_now;
+  logic [DepthW-1:0] depth_read;
+
+  assign switch_now = switch_pending_q || (draft_load_done_i && !draft_load_error_i);
+  assign depth_read = run_cfg_i.depth == '0 ? DepthW'(1) : run_cfg_i.depth;
 
   // Next state
   always_comb begin
@@ -372,11 +429,15 @@ module fn_spec
     generated_d = generated_q;
     last_token_d = last_token_q;
     draft_length_d = draft_length_q;
-    draft_count_d = draft_count_q;
-    round_active_d = round_active_q;
-    round_depth_d = round_depth_q;
+    draft_floor_d = draft_floor_q;
     draft_tokens_d = draft_tokens_q;
+    front_active_d = front_active_q;
+    front_depth_d = front_depth_q;
+    next_active_d = next_active_q;
+    next_depth_d = next_depth_q;
     draft_stale_d = draft_stale_q;
+    switch_pending_d = switch_pending_q;
+    floor_due_d = floor_due_q;
     commit_d = commit_q;
     record_d = record_q;
     client_d = client_q;
@@ -388,12 +449,38 @@ module fn_spec
     rejected_d = '0;
     commit_start = 1'b0;
 
-    // Draft round
+    // Draft rounds, each started by its first draft step
     if (plan[Draft].read || plan[Draft].launch) begin
       draft_stale_d = 1'b0;
-      if (plan[Draft].launch && !round_active_q) begin
-        round_active_d = 1'b1;
-        round_depth_d  = run_cfg_i.depth == '0 ? DepthW'(1) : run_cfg_i.depth;
+    end
+    if (plan[Draft].launch && plan[Draft].info.kind == StepDraft) begin
+      if (!front_active_q) begin
+        front_active_d = 1'b1;
+        front_depth_d  = depth_read;
+      end else if (!next_active_q && ahead == AheadW'(front_depth_q) + AheadW'(1)) begin
+        next_active_d = 1'b1;
+        next_depth_d  = depth_read;
+      end
+    end
+
+    // Program switch. A launch that switches banks without having been planned as a switch,
+    // because the load completed while it waited, runs with the old floor, so it is ignored and
+    // the floor is moved once the draft is idle again.
+    if (draft_load_done_i && !draft_load_error_i) begin
+      switch_pending_d = 1'b1;
+    end
+    if (draft_load_start_i || launch_taken[Draft]) begin
+      switch_pending_d = 1'b0;
+    end
+    if (launch_taken[Draft]) begin
+      if (plan_info[Draft].switch_bank) begin
+        draft_length_d = plan_step[Draft].position;
+        draft_floor_d  = plan_step[Draft].floor;
+        front_active_d = 1'b0;
+        next_active_d  = 1'b0;
+      end else if (switch_now) begin
+        draft_stale_d = 1'b1;
+        floor_due_d   = 1'b1;
       end
     end
 
@@ -418,15 +505,17 @@ module fn_spec
     // Draft retirement
     if (draft_retire) begin
       draft_length_d = run_info[Draft].finish;
-      if (run_info[Draft].kind == StepDraft) begin
-        draft_tokens_d[draft_count_q] = results[Draft][0];
-        draft_count_d = draft_count_q + DepthW'(1);
+      if (draft_chain_step) begin
+        draft_tokens_d[run_step[Draft].position[DraftSlotW-1:0]+DraftSlotW'(1)] = results[Draft][0];
       end
     end
 
     // Commit
     if (commit_q == CommitVerify && check_done) begin
       record_d.accepted = check_accepted;
+      record_d.parallel = run_info[Target].parallel;
+      record_d.full = check_accepted == 4'(run_info[Target].depth)
+          && check_count == check_accepted + 4'd1;
       record_d.depth = run_info[Target].depth;
       record_d.count = check_count;
       record_d.tokens = check_tokens;
@@ -458,13 +547,19 @@ module fn_spec
           rejected_d = 4'(record_q.depth) - record_q.accepted;
         end
 
-        // Draft tokens past the new commit are no longer trusted
+        // Draft tokens past the new commit are no longer trusted, except for a kept chain,
+        // whose next round becomes the front one
         if (clamp_commit) begin
           draft_length_d = record_q.committed;
         end
-        draft_count_d  = '0;
-        round_active_d = 1'b0;
-        if (drafting[Draft]) begin
+        if (record_q.parallel && keep_chain) begin
+          front_active_d = next_active_q;
+          front_depth_d  = next_depth_q;
+        end else begin
+          front_active_d = 1'b0;
+        end
+        next_active_d = 1'b0;
+        if (!record_q.parallel && drafting[Draft]) begin
           draft_stale_d = 1'b1;
         end
       end
@@ -472,11 +567,21 @@ module fn_spec
 
     // Draft abort
     if (fault_abort_i[Draft]) begin
-      draft_count_d  = '0;
-      round_active_d = 1'b0;
+      front_active_d = 1'b0;
+      next_active_d  = 1'b0;
       if (clamp_abort) begin
         draft_length_d = draft_limit;
       end
+    end
+
+    // Floor of a switch that was not planned
+    if (floor_due_q && floor_valid && status[Draft].plan == PlanIdle && !status[Draft].busy
+        && !status[Draft].aborted && !status[Draft].squashing) begin
+      draft_length_d = floor;
+      draft_floor_d = floor;
+      front_active_d = 1'b0;
+      next_active_d = 1'b0;
+      floor_due_d = 1'b0;
     end
 
     // Run control
@@ -495,16 +600,20 @@ module fn_spec
           : run_cfg_i.prompt_len - pos_t'(1);
       generated_d = '0;
       draft_length_d = kv_seed_len_i[Draft];
-      draft_count_d = '0;
-      round_active_d = 1'b0;
+      draft_floor_d = '0;
+      front_active_d = 1'b0;
+      next_active_d = 1'b0;
       draft_stale_d = 1'b0;
+      switch_pending_d = 1'b0;
+      floor_due_d = 1'b0;
     end
   end
 
   always_comb begin
     quiet = commit_q == CommitIdle;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (status[ctx].plan != PlanIdle || status[ctx].busy || status[ctx].aborted) begin
+      if (status[ctx].plan != PlanIdle || status[ctx].busy || status[ctx].aborted
+          || status[ctx].squashing) begin
         quiet = 1'b0;
       end
     end
@@ -520,10 +629,14 @@ module fn_spec
       generated_q <= '0;
       last_token_q <= '0;
       draft_length_q <= '0;
-      draft_count_q <= '0;
-      round_active_q <= 1'b0;
-      round_depth_q <= DepthW'(1);
+      draft_floor_q <= '0;
+      front_active_q <= 1'b0;
+      front_depth_q <= DepthW'(1);
+      next_active_q <= 1'b0;
+      next_depth_q <= DepthW'(1);
       draft_stale_q <= 1'b0;
+      switch_pending_q <= 1'b0;
+      floor_due_q <= 1'b0;
       commit_q <= CommitIdle;
       client_q <= ClientCommit;
       select_q <= '0;
@@ -540,10 +653,14 @@ module fn_spec
       generated_q <= generated_d;
       last_token_q <= last_token_d;
       draft_length_q <= draft_length_d;
-      draft_count_q <= draft_count_d;
-      round_active_q <= round_active_d;
-      round_depth_q <= round_depth_d;
+      draft_floor_q <= draft_floor_d;
+      front_active_q <= front_active_d;
+      front_depth_q <= front_depth_d;
+      next_active_q <= next_active_d;
+      next_depth_q <= next_depth_d;
       draft_stale_q <= draft_stale_d;
+      switch_pending_q <= switch_pending_d;
+      floor_due_q <= floor_due_d;
       commit_q <= commit_d;
       client_q <= client_d;
       select_q <= select_d;
@@ -561,9 +678,10 @@ module fn_spec
     record_q <= record_d;
   end
 
-  // Outputs
-  assign squash_req_o   = '0;
-  assign squash_event_o = 1'b0;
+  // Outputs. A squash is only requested for a step launched in the current epoch, because any
+  // abort of the context reaches the controller in the cycle the scheduler takes it.
+  assign squash_req_o   = squash_req;
+  assign squash_event_o = squash_req[Draft];
 
   // A failed token-history write is a fault of the target, reported once
   logic hist_fault_q;
@@ -598,16 +716,24 @@ module fn_spec
   assign rejected_o = rejected_q;
 
   // Checks
-  `FN_ASSERT(launch_hold_a,
-             launch_valid_o && !launch_ready_i && !fault_abort_i[launch_o.ctx] |=> launch_valid_o)
-  `FN_ASSERT(launch_stable_a,
-             launch_valid_o && !launch_ready_i && !fault_abort_i[launch_o.ctx] |=> $stable(launch_o
-                                                                                              ))
+  `FN_ASSERT(
+      launch_hold_a,
+      launch_valid_o && !launch_ready_i && !fault_abort_i[launch_o.ctx] && !squash_to[launch_o.ctx] |=> launch_valid_o)
+  `FN_ASSERT(
+      launch_stable_a,
+      launch_valid_o && !launch_ready_i && !fault_abort_i[launch_o.ctx] && !squash_to[launch_o.ctx] |=> $stable
+      (launch_o))
   `FN_ASSERT(
       launch_tokens_a,
       launch_valid_o |-> launch_o.step.tokens >= 4'd1 && launch_o.step.tokens <= 4'(TokenLanes))
   `FN_ASSERT(launch_only_when_idle_a, launch_valid_o |-> !status[launch_o.ctx].busy)
-  `FN_ASSERT(draft_count_bound_a, draft_count_q <= round_depth_q)
+  `FN_ASSERT(next_after_front_a, next_active_q |-> front_active_q)
+  `FN_ASSERT(
+      chain_step_at_length_a,
+      status[Draft].busy && draft_chain_step && !draft_stale_q |-> run_step[Draft].position == draft_length_q)
+  `FN_ASSERT(floor_below_length_a, run_active_q |-> draft_floor_q <= draft_length_q)
+  `FN_ASSERT(squash_only_parallel_commit_a, squash_req_o[Draft] |-> $past(record_q.parallel))
+  `FN_ASSERT(target_never_squashed_a, !squash_req_o[Target])
   `FN_ASSERT(commit_only_target_idle_a, commit_q != CommitIdle |-> !status[Target].busy)
   `FN_ASSERT(commit_grows_a, token_commit_q |-> committed_q > $past(committed_q))
   `FN_ASSERT(target_never_drafts_a, !drafting[Target])

@@ -1,7 +1,9 @@
 // Step tracking of one context of the speculation controller. A planned step waits here for its
 // history read and then for the launch port, and is held from the launch until its END retires
 // it, together with the argmax results. A fault abort forgets the step, and the squash done that
-// follows either plans it again or parks the context until the next START.
+// follows either plans it again or parks the context until the next START. A squash of a wrong
+// draft step forgets it too and asks the scheduler to stop it, and then waits for the squash done
+// or for the END of a step that had already finished.
 
 `include "fn_assert.svh"
 
@@ -29,7 +31,9 @@ module fn_spec_ctx
     input  logic                    end_i,
     output logic                    retire_o,
 
-    // Faults
+    // Squash of a wrong step, and faults
+    input  logic squash_i,
+    output logic squash_req_o,
     input  logic fault_abort_i,
     input  logic squash_done_i,
     input  logic retry_allowed_i,
@@ -39,6 +43,7 @@ module fn_spec_ctx
     output ctx_state_e                       state_o,
     output logic                             drafting_o,
     output step_t                            plan_step_o,
+    output step_info_t                       plan_info_o,
     output step_info_t                       run_info_o,
     output step_t                            run_step_o,
     output token_t          [TokenLanes-1:0] results_o
@@ -53,6 +58,8 @@ module fn_spec_ctx
   step_info_t run_info_d, run_info_q;
   step_t run_step_d, run_step_q;
   logic abort_d, abort_q;
+  logic squash_d, squash_q;
+  logic squash_req_d, squash_req_q;
   logic relaunch_held_d, relaunch_held_q;
   logic parked_d, parked_q;
   logic parked_event_d, parked_event_q;
@@ -83,6 +90,8 @@ module fn_spec_ctx
     run_info_d = run_info_q;
     run_step_d = run_step_q;
     abort_d = abort_q;
+    squash_d = squash_q;
+    squash_req_d = 1'b0;
     relaunch_held_d = relaunch_held_q;
     parked_d = parked_q;
     parked_event_d = 1'b0;
@@ -146,6 +155,27 @@ module fn_spec_ctx
       end
     end
 
+    // A wrong step is forgotten once launched, and withdrawn before. The scheduler drops the
+    // request if the step has already ended, and the END then stands for the squash done.
+    if (squash_i) begin
+      if ((busy_q && !end_i) || launch_accept_i) begin
+        busy_d = 1'b0;
+        relaunch_held_d = 1'b0;
+        if (!fault_abort_i) begin
+          squash_d = 1'b1;
+          squash_req_d = 1'b1;
+        end
+      end else if (plan_q == PlanLaunch) begin
+        plan_d = PlanIdle;
+      end
+    end
+    if (squash_q && !abort_q && end_i) begin
+      squash_d = 1'b0;
+    end
+    if (squash_done_i && squash_q) begin
+      squash_d = 1'b0;
+    end
+
     // A squash done in the cycle of a new abort still belongs to the previous squash
     if (squash_done_i && abort_q) begin
       abort_d = 1'b0;
@@ -175,6 +205,8 @@ module fn_spec_ctx
       drop_q <= 1'b0;
       busy_q <= 1'b0;
       abort_q <= 1'b0;
+      squash_q <= 1'b0;
+      squash_req_q <= 1'b0;
       relaunch_held_q <= 1'b0;
       parked_q <= 1'b0;
       parked_event_q <= 1'b0;
@@ -184,6 +216,8 @@ module fn_spec_ctx
       drop_q <= drop_d;
       busy_q <= busy_d;
       abort_q <= abort_d;
+      squash_q <= squash_d;
+      squash_req_q <= squash_req_d;
       relaunch_held_q <= relaunch_held_d;
       parked_q <= parked_d;
       parked_event_q <= parked_event_d;
@@ -202,10 +236,18 @@ module fn_spec_ctx
   // Outputs
   assign read_request_o = plan_q == PlanRead && !sent_q;
   assign parked_o = parked_event_q;
-  assign status_o = '{plan: plan_q, busy: busy_q, aborted: abort_q, parked: parked_q};
+  assign squash_req_o = squash_req_q;
+  assign status_o = '{
+          plan: plan_q,
+          busy: busy_q,
+          aborted: abort_q,
+          squashing: squash_q,
+          parked: parked_q
+      };
   assign drafting_o = (plan_q != PlanIdle && plan_info_q.kind == StepDraft)
       || (busy_q && run_info_q.kind == StepDraft);
   assign plan_step_o = plan_step_q;
+  assign plan_info_o = plan_info_q;
   assign run_info_o = run_info_q;
   assign run_step_o = run_step_q;
   assign results_o = results_q;
@@ -216,6 +258,8 @@ module fn_spec_ctx
       state_o = CtxParked;
     end else if (abort_q) begin
       state_o = CtxFaulted;
+    end else if (squash_q) begin
+      state_o = CtxSquashing;
     end else if (busy_q || plan_q != PlanIdle) begin
       state_o = CtxRunning;
     end else begin
@@ -227,6 +271,8 @@ module fn_spec_ctx
   `FN_ASSERT(launch_only_planned_a, launch_accept_i |-> plan_q == PlanLaunch && !busy_q)
   `FN_ASSERT(read_issued_only_requested_a, read_issued_i |-> read_request_o)
   `FN_ASSERT(read_done_only_reading_a, read_done_i |-> plan_q == PlanRead)
+  `FN_ASSERT(squash_only_idle_plan_a, squash_q |-> plan_q == PlanIdle && !busy_q)
+  `FN_ASSERT(squash_not_reading_a, squash_i |-> plan_q != PlanRead)
   `FN_ASSERT_KNOWN(end_known_a, end_i)
 
 endmodule

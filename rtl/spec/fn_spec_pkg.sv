@@ -7,6 +7,12 @@ package fn_spec_pkg;
   localparam int unsigned Target = 0;
   localparam int unsigned Draft = 1;
   localparam int unsigned DepthW = 3;
+  localparam int unsigned AheadW = 5;
+
+  // Draft tokens are kept by history entry modulo 16, which covers the drafts of the round being
+  // verified, its bonus guess and the next round (at most 7 + 1 + 7 entries above Lt)
+  localparam int unsigned DraftSlots = 16;
+  localparam int unsigned DraftSlotW = 4;
 
   typedef enum logic [1:0] {
     StepPrompt,
@@ -38,12 +44,16 @@ package fn_spec_pkg;
   typedef struct packed {
     step_kind_e kind;
     logic last_prompt;
+    logic parallel;
+    logic switch_bank;
     logic [DepthW-1:0] depth;
     pos_t finish;
   } step_info_t;
 
   typedef struct packed {
     logic [3:0] accepted;
+    logic parallel;
+    logic full;
     logic [DepthW-1:0] depth;
     logic [3:0] count;
     token_t [TokenLanes-1:0] tokens;
@@ -63,14 +73,19 @@ package fn_spec_pkg;
     token_t last_token;
   } run_state_t;
 
-  // Draft round
+  // Draft chain: the valid length, the drafted tokens above Lt, the round being drafted or
+  // verified at Lt (front) and, in adaptive parallel mode, the round after it (next)
   typedef struct packed {
     pos_t length;
-    logic [DepthW-1:0] count;
-    logic round_active;
-    logic [DepthW-1:0] round_depth;
-    token_t [MaxDraftDepth-1:0] tokens;
+    pos_t floor;
+    token_t [DraftSlots-1:0] tokens;
+    logic front_active;
+    logic [DepthW-1:0] front_depth;
+    logic next_active;
+    logic [DepthW-1:0] next_depth;
     logic stale;
+    logic switch_pending;
+    logic floor_due;
   } draft_state_t;
 
   // Plan and run state of one context
@@ -78,6 +93,7 @@ package fn_spec_pkg;
     plan_e plan;
     logic  busy;
     logic  aborted;
+    logic  squashing;
     logic  parked;
   } ctx_step_state_t;
 

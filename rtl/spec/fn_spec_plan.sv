@@ -1,8 +1,9 @@
-// Step planner of both contexts. From the committed state of the run, the draft round and the
+// Step planner of both contexts. From the committed state of the run, the draft chain and the
 // state of each context it forms the step that each context would run next, and says whether
 // that step may be planned now, as a history read or directly as a launch. The gaps to the
 // prompt end and to the draft's limit are registered together with the lengths they were formed
-// from, and a plan that needs them waits until those lengths are the current ones.
+// from, and a plan that needs them waits until those lengths are the current ones. The same
+// holds for the draft's window floor after a program switch, which takes two stages.
 
 `include "fn_assert.svh"
 
@@ -17,13 +18,18 @@ module fn_spec_plan
     input spec_mode_e                   mode_i,
     input logic            [      31:0] prompt_len_i,
     input logic            [NumCtx-1:0] bank_valid_i,
+    input logic            [       3:0] draft_cap_log2_i,
     input run_state_t                   run_i,
     input draft_state_t                 draft_i,
     input logic                         commit_idle_i,
+    input logic                         commit_landing_i,
     input ctx_step_state_t [NumCtx-1:0] status_i,
 
     output plan_req_t [NumCtx-1:0] plan_o,
-    output pos_t                   draft_limit_o
+    output pos_t                   draft_limit_o,
+    output logic      [AheadW-1:0] ahead_o,
+    output pos_t                   floor_o,
+    output logic                   floor_valid_o
 );
 
   // Distance from a start to a limit, in steps of up to eight tokens
@@ -43,26 +49,31 @@ module fn_spec_plan
     return gap;
   endfunction
 
-  logic sequential, draft_usable, draft_idle, drafts_ready;
+  logic sequential, parallel, drafting_mode;
+  logic draft_usable, draft_idle, drafts_ready;
   pos_t draft_limit;
   gap_t prompt_gap_d, prompt_gap_q;
   gap_t to_committed_d, to_committed_q;
   gap_t to_prompt_end_d, to_prompt_end_q;
   gap_t draft_gap;
-  pos_t prompt_full_end_q, catch_up_full_end_q, draft_position_q, draft_finish_q;
+  pos_t prompt_full_end_q, catch_up_full_end_q, chain_finish_q;
+  logic [AheadW-1:0] ahead_q;
   pos_t seen_prompt_len_q, seen_committed_q, seen_length_q;
-  logic [DepthW-1:0] seen_count_q;
   logic gaps_valid;
   logic target_free, draft_free;
   logic verify;
+  logic chain, chain_allowed;
+  logic [AheadW-1:0] front_depth, front_end, chain_end;
   step_t target_step, draft_step;
   step_info_t target_info, draft_info;
 
   // Planning inputs
   assign sequential = mode_i == ModeSequential;
+  assign parallel = mode_i == ModeParallel;
+  assign drafting_mode = sequential || parallel;
   assign draft_usable = bank_valid_i[Draft] && !status_i[Draft].parked && !status_i[Draft].aborted;
-  assign draft_idle = status_i[Draft].plan == PlanIdle && !status_i[Draft].busy;
-  assign drafts_ready = draft_i.round_active && draft_i.count == draft_i.round_depth && draft_idle;
+  assign draft_idle = status_i[Draft].plan == PlanIdle && !status_i[Draft].busy
+      && !status_i[Draft].squashing;
   assign draft_limit = run_i.prompt_done ? run_i.committed : prompt_len_i;
 
   // Gaps to the prompt end and to both limits of the draft
@@ -72,34 +83,89 @@ module fn_spec_plan
 
   // A subtraction and a compare take most of a cycle, so the gaps and the step ends are
   // registered. They hold for a plan only while the lengths they came from are unchanged, which
-  // costs a plan one cycle after every commit, prompt step, draft retirement and START.
+  // costs a plan one cycle after every commit, prompt step, draft retirement and START. The
+  // drafts above Lt are never more than 15, so their count needs only the low bits.
   always_ff @(posedge clk_i) begin
     prompt_gap_q <= prompt_gap_d;
     to_committed_q <= to_committed_d;
     to_prompt_end_q <= to_prompt_end_d;
     prompt_full_end_q <= run_i.committed + pos_t'(TokenLanes);
     catch_up_full_end_q <= draft_i.length + pos_t'(TokenLanes);
-    draft_position_q <= run_i.committed + pos_t'(draft_i.count);
-    draft_finish_q <= run_i.committed + pos_t'(draft_i.count) + pos_t'(1);
+    chain_finish_q <= draft_i.length + pos_t'(1);
+    ahead_q <= draft_i.length[AheadW-1:0] - run_i.committed[AheadW-1:0];
     seen_prompt_len_q <= prompt_len_i;
     seen_committed_q <= run_i.committed;
     seen_length_q <= draft_i.length;
-    seen_count_q <= draft_i.count;
   end
 
   assign gaps_valid = seen_prompt_len_q == prompt_len_i && seen_committed_q == run_i.committed
-      && seen_length_q == draft_i.length && seen_count_q == draft_i.count;
+      && seen_length_q == draft_i.length;
   assign draft_gap = run_i.prompt_done ? to_committed_q : to_prompt_end_q;
+
+  // Window floor for a switch of draft program, F = max(0, Lt - W) with W = C - 16, and the
+  // catch-up from F. The second stage works on the first stage's floor.
+  pos_t window;
+  logic [32:0] floor_difference;
+  pos_t floor_q, floor_from_q;
+  logic [3:0] floor_cap_q;
+  gap_t switch_gap_q;
+  pos_t switch_full_end_q, switch_from_q, switch_limit_q;
+  logic [3:0] switch_cap_q;
+  logic floor_valid;
+
+  assign window = (pos_t'(1) << draft_cap_log2_i) - pos_t'(KvSpareSlots);
+  assign floor_difference = {1'b0, run_i.committed} - {1'b0, window};
+
+  always_ff @(posedge clk_i) begin
+    floor_q <= floor_difference[32] ? '0 : floor_difference[31:0];
+    floor_from_q <= run_i.committed;
+    floor_cap_q <= draft_cap_log2_i;
+    switch_gap_q <= gap_of(draft_limit, floor_q);
+    switch_full_end_q <= floor_q + pos_t'(TokenLanes);
+    switch_from_q <= floor_from_q;
+    switch_cap_q <= floor_cap_q;
+    switch_limit_q <= draft_limit;
+  end
+
+  assign floor_valid = floor_from_q == run_i.committed && floor_cap_q == draft_cap_log2_i
+      && switch_from_q == run_i.committed && switch_cap_q == draft_cap_log2_i
+      && switch_limit_q == draft_limit;
 
   assign target_free = run_i.active && !run_i.stopping && status_i[Target].plan == PlanIdle
       && !status_i[Target].busy && !status_i[Target].aborted && !status_i[Target].parked
       && commit_idle_i;
-  assign draft_free = run_i.active && !run_i.stopping && status_i[Draft].plan == PlanIdle
-      && !status_i[Draft].busy && !status_i[Draft].aborted && !status_i[Draft].parked && sequential
-      && bank_valid_i[Draft] && commit_idle_i;
 
-  // A sequential target waits for the draft's k tokens unless the draft cannot run
-  assign verify = sequential && draft_usable;
+  // In adaptive parallel mode the draft also plans while a commit is on its way, except in the
+  // cycle the commit lands, which may roll the chain back
+  assign draft_free = run_i.active && !run_i.stopping && status_i[Draft].plan == PlanIdle
+      && !status_i[Draft].busy && !status_i[Draft].aborted && !status_i[Draft].squashing
+      && !status_i[Draft].parked && drafting_mode && bank_valid_i[Draft] && !draft_i.floor_due
+      && (parallel ? !commit_landing_i : commit_idle_i);
+
+  // A drafting target waits for the draft's k tokens unless the draft cannot run
+  assign verify = drafting_mode && draft_usable;
+
+  // The chain: drafts above Lt, the bonus guess and the next round in adaptive parallel mode
+  assign chain = run_i.prompt_done && !draft_gap.ahead;
+  assign front_depth = AheadW'(draft_i.front_depth);
+  assign front_end = front_depth + AheadW'(1);
+  assign chain_end = front_end + AheadW'(draft_i.next_depth);
+  assign drafts_ready = chain && gaps_valid && draft_i.front_active && ahead_q >= front_depth
+      && (parallel || draft_idle);
+
+  always_comb begin
+    if (!draft_i.front_active) begin
+      chain_allowed = ahead_q == '0;
+    end else if (ahead_q < front_depth) begin
+      chain_allowed = 1'b1;
+    end else if (!parallel) begin
+      chain_allowed = 1'b0;
+    end else if (draft_i.next_active) begin
+      chain_allowed = ahead_q < chain_end;
+    end else begin
+      chain_allowed = ahead_q <= front_end;
+    end
+  end
 
   // Step parameters
   always_comb begin
@@ -116,11 +182,13 @@ module fn_spec_plan
       target_step.token_ids[0] = run_i.last_token;
       target_info.kind = StepDecode;
       if (verify) begin
-        target_step.tokens = 4'(draft_i.round_depth) + 4'd1;
-        target_info.depth  = draft_i.round_depth;
+        target_step.tokens = 4'(draft_i.front_depth) + 4'd1;
+        target_info.depth = draft_i.front_depth;
+        target_info.parallel = parallel;
         for (int lane = 1; lane < TokenLanes; lane++) begin
-          if (lane <= int'(draft_i.round_depth)) begin
-            target_step.token_ids[lane] = draft_i.tokens[lane-1];
+          if (lane <= int'(draft_i.front_depth)) begin
+            target_step.token_ids[lane] =
+                draft_i.tokens[run_i.committed[DraftSlotW-1:0]+DraftSlotW'(lane)];
           end
         end
       end else begin
@@ -130,22 +198,30 @@ module fn_spec_plan
 
     draft_step = '0;
     draft_info = '0;
-    if (draft_gap.ahead) begin
+    draft_step.floor = draft_i.floor;
+    if (draft_i.switch_pending) begin
+      draft_step.tokens = switch_gap_q.count;
+      draft_step.position = floor_q;
+      draft_step.floor = floor_q;
+      draft_info.kind = StepCatchUp;
+      draft_info.switch_bank = 1'b1;
+      draft_info.finish = switch_gap_q.last ? draft_limit : switch_full_end_q;
+    end else if (draft_gap.ahead) begin
       draft_step.tokens = draft_gap.count;
       draft_step.position = draft_i.length;
       draft_info.kind = StepCatchUp;
       draft_info.finish = draft_gap.last ? draft_limit : catch_up_full_end_q;
     end else begin
       draft_step.tokens = 4'd1;
-      draft_step.position = draft_position_q;
-      draft_step.token_ids[0] = draft_i.count == '0 || !draft_i.round_active ? run_i.last_token
-          : draft_i.tokens[draft_i.count-DepthW'(1)];
+      draft_step.position = draft_i.length;
+      draft_step.token_ids[0] = ahead_q == '0 ? run_i.last_token
+          : draft_i.tokens[draft_i.length[DraftSlotW-1:0]];
       draft_info.kind = StepDraft;
-      draft_info.finish = draft_finish_q;
+      draft_info.finish = chain_finish_q;
     end
   end
 
-  // Target plans, where a decode step needs no gap
+  // Target plans, where a target-only decode step needs no gap
   assign plan_o[Target].read = target_free && !run_i.prompt_done && gaps_valid;
   assign plan_o[Target].launch = target_free && run_i.prompt_done && (!verify || drafts_ready);
   assign plan_o[Target].relaunch_allowed = run_i.active && !run_i.stopping && commit_idle_i
@@ -153,16 +229,30 @@ module fn_spec_plan
   assign plan_o[Target].info = target_info;
   assign plan_o[Target].step = target_step;
 
-  // A new draft round waits for the target to go idle, so it drafts from a settled commit
-  assign plan_o[Draft].read = draft_free && gaps_valid && draft_gap.ahead;
-  assign plan_o[Draft].launch = draft_free && gaps_valid && !draft_gap.ahead && run_i.prompt_done
-      && !status_i[Target].busy && (!draft_i.round_active || draft_i.count < draft_i.round_depth);
-  assign plan_o[Draft].relaunch_allowed = run_i.active && !run_i.stopping && sequential
-      && bank_valid_i[Draft] && !draft_i.stale && commit_idle_i && gaps_valid;
+  // A sequential round waits for the target to go idle, so it drafts from a settled commit. A
+  // pending program switch comes first and reads its catch-up from the history.
+  always_comb begin
+    plan_o[Draft].read   = 1'b0;
+    plan_o[Draft].launch = 1'b0;
+    if (draft_i.switch_pending) begin
+      plan_o[Draft].read = draft_free && floor_valid && switch_gap_q.ahead;
+    end else if (draft_gap.ahead) begin
+      plan_o[Draft].read = draft_free && gaps_valid;
+    end else begin
+      plan_o[Draft].launch = draft_free && gaps_valid && run_i.prompt_done && chain_allowed
+          && (parallel || !status_i[Target].busy);
+    end
+  end
+  assign plan_o[Draft].relaunch_allowed = run_i.active && !run_i.stopping && drafting_mode
+      && bank_valid_i[Draft] && !draft_i.stale && !draft_i.switch_pending && !draft_i.floor_due
+      && commit_idle_i && gaps_valid;
   assign plan_o[Draft].info = draft_info;
   assign plan_o[Draft].step = draft_step;
 
   assign draft_limit_o = draft_limit;
+  assign ahead_o = ahead_q;
+  assign floor_o = floor_q;
+  assign floor_valid_o = floor_valid;
 
   // Checks
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_check
@@ -177,9 +267,10 @@ module fn_spec_plan
   `FN_ASSERT(prompt_gap_current_a, gaps_valid |-> prompt_gap_q == prompt_gap_d)
   `FN_ASSERT(to_committed_current_a, gaps_valid |-> to_committed_q == to_committed_d)
   `FN_ASSERT(to_prompt_end_current_a, gaps_valid |-> to_prompt_end_q == to_prompt_end_d)
-  `FN_ASSERT(draft_position_current_a,
-             gaps_valid |-> draft_position_q == run_i.committed + pos_t'(draft_i.count))
-  `FN_ASSERT(draft_only_sequential_a,
-             plan_o[Draft].read || plan_o[Draft].launch |-> mode_i == ModeSequential)
+  `FN_ASSERT(chain_bound_a, gaps_valid && chain |-> ahead_q < AheadW'(DraftSlots))
+  `FN_ASSERT(front_at_lt_a, gaps_valid && chain && !draft_i.front_active |-> ahead_q <= AheadW'(1))
+  `FN_ASSERT(switch_catch_up_a, draft_i.switch_pending && floor_valid |-> switch_gap_q.ahead)
+  `FN_ASSERT(draft_only_drafting_a,
+             plan_o[Draft].read || plan_o[Draft].launch |-> mode_i != ModeTargetOnly)
 
 endmodule
