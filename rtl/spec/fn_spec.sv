@@ -117,7 +117,7 @@ module fn_spec
   logic [NumCtx-1:0] drafting;
   step_t [NumCtx-1:0] plan_step;
   step_info_t [NumCtx-1:0] plan_info;
-  logic [NumCtx-1:0] squash_to, squash_req;
+  logic [NumCtx-1:0] squash_to, withdraw_to, squash_req;
   step_info_t [NumCtx-1:0] run_info;
   step_t [NumCtx-1:0] run_step;
   token_t [NumCtx-1:0][TokenLanes-1:0] results;
@@ -310,6 +310,7 @@ module fn_spec
         .end_i          (end_valid_i && end_ctx_i == ctx_t'(ctx)),
         .retire_o       (retire[ctx]),
         .squash_i       (squash_to[ctx]),
+        .withdraw_i     (withdraw_to[ctx]),
         .squash_req_o   (squash_req[ctx]),
         .fault_abort_i  (fault_abort_i[ctx]),
         .squash_done_i  (squash_done_i[ctx]),
@@ -388,6 +389,10 @@ module fn_spec
   assign draft_chain_step = run_info[Draft].kind == StepDraft;
   assign squash_to[Target] = 1'b0;
   assign squash_to[Draft] = chain_wrong && drafting[Draft] && !draft_stale_q;
+
+  // Any other commit marks a draft step in flight as stale, and withdraws one that is planned
+  assign withdraw_to[Target] = 1'b0;
+  assign withdraw_to[Draft] = commit_apply && !record_q.parallel && drafting[Draft];
 
   // Clamps of the draft's valid length. Each compare is formed from registers for every length
   // the clamp could see, so END and the fault abort only select among the results. The results
@@ -716,13 +721,14 @@ module fn_spec
   assign rejected_o = rejected_q;
 
   // Checks
-  `FN_ASSERT(
-      launch_hold_a,
-      launch_valid_o && !launch_ready_i && !fault_abort_i[launch_o.ctx] && !squash_to[launch_o.ctx] |=> launch_valid_o)
-  `FN_ASSERT(
-      launch_stable_a,
-      launch_valid_o && !launch_ready_i && !fault_abort_i[launch_o.ctx] && !squash_to[launch_o.ctx] |=> $stable
-      (launch_o))
+  logic launch_kept;
+
+  assign launch_kept = !fault_abort_i[launch_o.ctx] && !squash_to[launch_o.ctx]
+      && !withdraw_to[launch_o.ctx];
+
+  `FN_ASSERT(launch_hold_a, launch_valid_o && !launch_ready_i && launch_kept |=> launch_valid_o)
+  `FN_ASSERT(launch_stable_a, launch_valid_o && !launch_ready_i && launch_kept |=> $stable(launch_o
+                                                                                              ))
   `FN_ASSERT(
       launch_tokens_a,
       launch_valid_o |-> launch_o.step.tokens >= 4'd1 && launch_o.step.tokens <= 4'(TokenLanes))

@@ -33,6 +33,7 @@ module fn_spec_ctx
 
     // Squash of a wrong step, and faults
     input  logic squash_i,
+    input  logic withdraw_i,
     output logic squash_req_o,
     input  logic fault_abort_i,
     input  logic squash_done_i,
@@ -168,6 +169,9 @@ module fn_spec_ctx
       end else if (plan_q == PlanLaunch) begin
         plan_d = PlanIdle;
       end
+    end
+    if (withdraw_i && plan_q == PlanLaunch && !launch_accept_i) begin
+      plan_d = PlanIdle;
     end
     if (squash_q && !abort_q && end_i) begin
       squash_d = 1'b0;
