@@ -376,8 +376,9 @@ module fn_spec
 
   // Rollback at a commit. A parallel verify keeps the chain when it accepted every draft and its
   // bonus equals the draft's guess for that entry, or the guess is not drafted yet. Otherwise
-  // every draft step at or above the new Lt was drafted from a wrong token: its retirement is
-  // ignored and the step is squashed, and the valid length is clamped to the new Lt.
+  // every draft step at or above the new Lt was drafted from a wrong token, so the step in
+  // flight is squashed and the valid length is clamped to the new Lt. A step that retires in the
+  // same cycle needs no squash, because the clamp takes its finish back to the new Lt.
   logic guess_match, keep_chain, chain_wrong, draft_chain_step;
   (* keep *) logic length_below_commit;
 
@@ -408,7 +409,7 @@ module fn_spec
   assign limit_below_length  = draft_limit < draft_length_q;
 
   always_comb begin
-    draft_retire = retire[Draft] && !draft_stale_q && !(chain_wrong && draft_chain_step);
+    draft_retire = retire[Draft] && !draft_stale_q;
     clamp_commit = !(record_q.parallel && keep_chain)
         && ((draft_retire && commit_below_finish) || (!draft_retire && commit_below_length));
     if (commit_apply && clamp_commit) begin
@@ -734,9 +735,11 @@ module fn_spec
       launch_valid_o |-> launch_o.step.tokens >= 4'd1 && launch_o.step.tokens <= 4'(TokenLanes))
   `FN_ASSERT(launch_only_when_idle_a, launch_valid_o |-> !status[launch_o.ctx].busy)
   `FN_ASSERT(next_after_front_a, next_active_q |-> front_active_q)
-  `FN_ASSERT(
-      chain_step_at_length_a,
-      status[Draft].busy && draft_chain_step && !draft_stale_q |-> run_step[Draft].position == draft_length_q)
+  logic chain_running;
+
+  assign chain_running = status[Draft].busy && draft_chain_step && !draft_stale_q;
+
+  `FN_ASSERT(chain_step_at_length_a, chain_running |-> run_step[Draft].position == draft_length_q)
   `FN_ASSERT(floor_below_length_a, run_active_q |-> draft_floor_q <= draft_length_q)
   `FN_ASSERT(squash_only_parallel_commit_a, squash_req_o[Draft] |-> $past(record_q.parallel))
   `FN_ASSERT(target_never_squashed_a, !squash_req_o[Target])
