@@ -234,6 +234,7 @@ CYCLES every cycle, MAC_BUSY every cycle in which the tensor engine adds
 products of a valid input channel, WEIGHTS the weights produced by the
 decompressor, CB_READS the codebook reads from the NMS, ACCEPTED and REJECTED
 the draft tokens accepted and rejected by verification, SQUASHES every squash
+request of the speculation controller (faults and host aborts are not counted)
 and STEPS every retired step.
 
 Context registers
@@ -815,7 +816,14 @@ Adaptive parallel mode
   The draft keeps drafting while the target verifies, at most one batch of k
   ahead. After a verify with a = k whose b equals the draft's first new
   token, the draft continues. Otherwise the draft is squashed and the next
-  verify waits for k fresh drafts, drafted sequentially.
+  verify waits for k fresh drafts, drafted sequentially. While [c, d1 .. dk]
+  is verified at Lt, the draft drafts its first new token from dk at Lt + k
+  and then the next round from it at Lt + k + 1 onwards, and stops when that
+  round has its k tokens. If the verify commits before the first new token
+  is drafted, the draft continues from b. A squash stops only a draft step
+  that is in flight and was drafted from a rejected token or one that
+  differs from b, and a commit cut short by MAX_TOKENS or EOS stops the
+  draft step in flight too.
 
 When the target step's END retires, the controller appends d1 .. da and b to
 the history at entries Lt + 1 onwards and, once that write has an OKAY
@@ -837,7 +845,15 @@ on the timing of the two contexts, while the token stream does not.
 Mode, draft program and rotation settings are read at step launch, so a
 change takes effect at the next step of each context. The draft depth k is
 read when a draft round starts with its first draft step, so a change takes
-effect at the next round.
+effect at the next round. In adaptive parallel mode the next round starts
+with the step at Lt + k + 1, while the current round is still being
+verified.
+
+The window floor applies to switches during a run. A program that is loaded
+before START is the run's own program: the draft starts with F = 0 and its
+KV_SEED_LEN whatever bank its first launch switches to. C in W = C - 16 is
+the draft's KV capacity that the switch launch runs with, so a KV_CAP_LOG2
+armed together with the program counts.
 
 Squash and abort
 ~~~~~~~~~~~~~~~~

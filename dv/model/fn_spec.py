@@ -91,6 +91,8 @@ class Run:
                     self.squashes += 1
             elif self.mode == 2:
                 self.squashes += 1
+            # Every verify that discards the parallel drafts counts here. The controller counts
+            # only those that stop a draft step in flight, so SQUASHES is at most this.
             committed = self._commit(drafts[:a] + [bonus])
             if a < len(drafts) or (self.mode == 2 and not continuing):
                 self.draft_valid = min(self.draft_valid, self.committed)
