@@ -478,16 +478,9 @@ module fn_spec
     if (draft_load_start_i || launch_taken[Draft]) begin
       switch_pending_d = 1'b0;
     end
-    if (launch_taken[Draft]) begin
-      if (plan_info[Draft].switch_bank) begin
-        draft_length_d = plan_step[Draft].position;
-        draft_floor_d  = plan_step[Draft].floor;
-        front_active_d = 1'b0;
-        next_active_d  = 1'b0;
-      end else if (switch_now) begin
-        draft_stale_d = 1'b1;
-        floor_due_d   = 1'b1;
-      end
+    if (launch_taken[Draft] && !plan_info[Draft].switch_bank && switch_now) begin
+      draft_stale_d = 1'b1;
+      floor_due_d   = 1'b1;
     end
 
     // History
@@ -578,6 +571,15 @@ module fn_spec
       if (clamp_abort) begin
         draft_length_d = draft_limit;
       end
+    end
+
+    // The floor of a switch wins over the clamps of this cycle, because the bank has switched
+    // even if a fault drops the step
+    if (launch_taken[Draft] && plan_info[Draft].switch_bank) begin
+      draft_length_d = plan_step[Draft].position;
+      draft_floor_d  = plan_step[Draft].floor;
+      front_active_d = 1'b0;
+      next_active_d  = 1'b0;
     end
 
     // Floor of a switch that was not planned
