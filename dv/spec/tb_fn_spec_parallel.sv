@@ -907,7 +907,11 @@ module tb_fn_spec_parallel;
         draft_delay  = $urandom_range(60, 0);
       end
     endcase
-    fault_rate = scenario == ScenarioFaults ? $urandom_range(6000, 1500) : 0;
+    case (scenario)
+      ScenarioFaults: fault_rate = $urandom_range(6000, 1500);
+      ScenarioSwitch: fault_rate = $urandom_range(20000, 8000);
+      default: fault_rate = 0;
+    endcase
     if (scenario == ScenarioChanges) run_cfg.mode = spec_mode_e'($urandom_range(2, 1));
 
     stream.delete();
