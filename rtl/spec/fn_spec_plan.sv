@@ -268,7 +268,7 @@ module fn_spec_plan
   `FN_ASSERT(to_committed_current_a, gaps_valid |-> to_committed_q == to_committed_d)
   `FN_ASSERT(to_prompt_end_current_a, gaps_valid |-> to_prompt_end_q == to_prompt_end_d)
   `FN_ASSERT(chain_bound_a, gaps_valid && chain |-> ahead_q < AheadW'(DraftSlots))
-  `FN_ASSERT(front_at_lt_a, gaps_valid && chain && !draft_i.front_active |-> ahead_q <= AheadW'(1))
+  `FN_ASSERT(front_at_lt_a, gaps_valid && chain && !draft_i.front_active |-> ahead_q == '0)
   `FN_ASSERT(switch_catch_up_a, draft_i.switch_pending && floor_valid |-> switch_gap_q.ahead)
   `FN_ASSERT(draft_only_drafting_a,
              plan_o[Draft].read || plan_o[Draft].launch |-> mode_i != ModeTargetOnly)
