@@ -6,14 +6,15 @@ chip. It keeps a running argmax per context, takes the eight results at each
 HANDOFF, plans the next step of each context from the committed state,
 launches it to the scheduler and, when a target step retires, writes the new
 tokens to the token history and commits them once the write is answered OKAY.
-Target-only and sequential drafting are built. Adaptive parallel mode is not
-built yet and runs as target-only (see `Not built`_).
+All three modes are built: target-only, sequential and adaptive parallel
+drafting.
 
 Each context has a small planner. Whenever the context is idle, healthy and
 the run is active, the planner computes the next step from registers alone,
 reads its input tokens from the history if it needs them, and offers the
-launch. A relaunch after a fault is therefore just the next plan, and nothing
-has to be rolled back.
+launch. A relaunch after a fault or a squash is therefore just the next plan.
+The draft's work is kept as a chain of drafted tokens above Lt, and a commit
+either keeps the chain or rolls it back to the new Lt.
 
 .. list-table:: Source files
    :header-rows: 1
@@ -23,11 +24,12 @@ has to be rolled back.
    * - ``fn_spec_pkg.sv``
      - types shared by the parts below
    * - ``fn_spec.sv``
-     - run control, draft round, launch port, retirement, commit
+     - run control, draft chain and rounds, program switch, launch port,
+       retirement, commit and rollback
    * - ``fn_spec_plan.sv``
-     - next step of both contexts, with its registered gaps
+     - next step of both contexts, with its registered gaps and window floor
    * - ``fn_spec_ctx.sv``
-     - planned and running step of one context, fault abort and park
+     - planned and running step of one context, squash, fault abort and park
    * - ``fn_spec_argmax.sv``
      - streaming argmax of both contexts and the HANDOFF engine
    * - ``fn_spec_commit.sv``
@@ -100,8 +102,14 @@ the run ends when no plan, step, commit or abort is left.
        ``committed_o``
    * - ``accepted_o``, ``rejected_o``
      - a and k - a of a verify, in the cycle of its commit, zero otherwise
+   * - ``squash_req_o[1]``, ``squash_event_o``
+     - one-cycle pulse per squash request of the draft, in the cycle of the
+       commit that causes it (``squash_req_o[0]`` is always low)
    * - ``parked_o``
      - one-cycle pulse per context when it is parked
+   * - ``ctx_state_o``
+     - parked, faulted (fault abort until squash done), squashing (squash
+       request until squash done or END), running or idle
 
 The run also ends, with ``run_done_o``, when MAX_TOKENS or an EOS is
 committed. A parked target leaves the run active until the host writes STOP.
@@ -115,24 +123,50 @@ the step retires, Lt moves to the end of the step, or, for the last prompt
 step, lane n - 1 of the results goes to the commit path as the first token.
 
 After that, each target step starts from c, the last committed token. In
-target-only mode the step is [c] at Lt and b = T1. In sequential mode the
-target waits until the draft has produced k tokens for the current Lt and then
-verifies [c, d1 .. dk]. If the draft is parked, aborting or has no valid bank,
-the target runs target-only steps, so tokens keep coming.
+target-only mode the step is [c] at Lt and b = T1. In the two drafting modes
+the target waits until the draft has drafted the k tokens of the round based
+at Lt and then verifies [c, d1 .. dk]. In sequential mode it also waits for
+the draft to go idle. If the draft is parked, faulted or has no valid bank,
+the target runs target-only steps, so tokens keep coming. A draft that is
+waiting for a squash counts as healthy, so the target waits for its fresh
+drafts instead.
 
-The draft runs only in sequential mode. With V its valid length register and
-the limit equal to PROMPT_LEN before the first token and Lt after it, it plans
-as follows:
+The draft chain
+~~~~~~~~~~~~~~~
 
+The draft keeps its valid length V, its window floor F and sixteen token
+slots, one per history entry modulo 16. With the limit equal to PROMPT_LEN
+before the first token and Lt after it, the draft plans as follows:
+
+#. If a program switch is pending, the catch-up step from the new floor (see
+   `Program switch`_).
 #. If V is below the limit, a catch-up step of up to eight tokens read from
    entry V, at position V.
-#. Otherwise, once the first token is committed and the target is idle, the
-   one-token steps [c], [d1], ... at positions Lt, Lt + 1, ... until k tokens
-   are drafted. The depth k is read from RUN_CFG at the first of them.
+#. Otherwise, once the first token is committed, the one-token chain step at
+   position V. Its input is c when V = Lt and otherwise the slot of entry V,
+   which holds the draft's own token for that entry.
 
-A retired catch-up step raises V to the end of its inputs. A retired one-token
-step raises V to its position plus one and stores lane 0 of its results as
-the next draft token.
+A retired catch-up step raises V to the end of its inputs. A retired chain
+step raises V to its position plus one and writes lane 0 of its results into
+the slot of entry V + 1. Once V is at or above Lt, the drafts above Lt are
+entries Lt + 1 to V, and their count A = V - Lt needs only five bits.
+
+Rounds
+~~~~~~
+
+Each verify takes the drafts of one round. The front round starts with the
+chain step at Lt and reads its depth k from RUN_CFG when that step is planned.
+It is complete when A reaches k. In sequential mode the chain stops there, and
+a round starts only while the target is idle, so it drafts from a settled
+commit.
+
+In adaptive parallel mode the draft carries on while the target verifies. The
+step at Lt + k drafts the guess for the bonus, and the step at Lt + k + 1
+starts the next round, which reads its own depth k'. The chain stops when A
+reaches k + 1 + k', so the draft is never more than 15 entries above Lt and
+the slots never wrap onto a live entry. For example, with k = 3 and the
+target slow, the draft runs at Lt + 3 (the guess), then Lt + 4 to Lt + 6 (the
+next round) and then waits.
 
 Verification and commit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -147,14 +181,74 @@ the run stops. Otherwise the m tokens are written to entries Lt + 1 onwards
 and, on the OKAY, Lt grows by m, GENERATED by m, c becomes the last of them,
 and the run stops if the limit or an EOS was reached.
 
-The same commit clamps V to the new Lt and ends the draft round. In
-sequential mode this is exactly the rejection rule, because the draft never
-runs past its own last token. After an all-accept, V is Lt + k against the new
-Lt + k + 1, so the draft catches up on dk before it drafts again.
+What the commit does to the draft depends on the verify. A verify launched in
+adaptive parallel mode keeps the chain when a = k, the commit was not cut,
+the front round is the one verified, and either the guess slot (entry
+Lt + k + 1, the new Lt) equals b or the guess is not drafted yet (V <= Lt + k).
+The next round then becomes the front round, and V and the slots stay as they
+are. In the second case the guess step is still to come or in flight, and its
+input dk is committed, so it stays valid whatever it drafts. The chain then
+continues from b at the new Lt.
 
-A one-token draft step that is planned or running when a commit lands was
-drafted from an old c and is marked stale. Its retirement then changes
-nothing. Catch-up steps read committed entries only and are never stale.
+Otherwise every chain step at or above the new Lt was drafted from a rejected
+token or from a guess that differs from b. Both rounds end, V is clamped to
+the new Lt and the draft step in flight, which is at V, is squashed (see
+`Squash`_). A planned step that is not launched is withdrawn instead. A step
+that retires in the same cycle needs neither, because the clamp takes its
+finish back to the new Lt. For example, a verify of [c, d1, d2, d3] at Lt =
+100 that rejects d1 commits b at 101 and clamps V from 104 to 101, and the
+draft step at 104 is squashed. The restarted draft step is [b] at 101 with b
+taken from the commit, so the relaunch needs no history read.
+
+The commit of a target-only step or of a sequential verify clamps V to the
+new Lt and ends both rounds. A draft step running at that moment was drafted
+from an old c and is marked stale, so its retirement changes nothing, and a
+planned one is withdrawn. In sequential mode this is exactly the rejection
+rule, because the draft never runs past its own last token. After an
+all-accept, V is Lt + k against the new Lt + k + 1, so the draft catches up on
+dk before it drafts again. Catch-up steps read committed entries only and are
+never stale.
+
+Program switch
+~~~~~~~~~~~~~~
+
+The controller follows the draft's program loads with ``draft_load_start_i``,
+``draft_load_done_i`` and ``draft_load_error_i``. A load that completes
+without error makes a switch pending, a new load cancels it, and the next
+launch of the draft switches banks in the scheduler and clears it. START
+clears it too, because a program loaded before the run is the run's own.
+
+While a switch is pending the draft plans a catch-up from the floor F =
+max(0, Lt - W), with W = 2^KV_CAP_LOG2 - 16. When that step is launched, the
+floor register takes F, V is set to F and both rounds end, and every later
+draft step carries F. The draft then catches up from F to Lt through the
+history, up to eight tokens a step, before it drafts again.
+
+A load can complete while a non-switch plan of the draft waits for the launch
+port. The launch then switches banks with the old floor, so the step is marked
+stale and the floor is moved as above as soon as the draft is idle again.
+
+Squash
+~~~~~~
+
+A squash request is a one-cycle pulse on ``squash_req_o[1]``, registered after
+the commit that decides it, so it always follows the launch of the step it is
+meant for. The step is forgotten at once and the context waits in the
+squashing state. The scheduler takes the request if the step is still
+running, and answers with ``squash_done_i``. If the step's END had already
+retired, the scheduler drops the request and the END that arrives answers it
+instead, as the squash protocol models require. The controller sends no epoch
+of its own. It raises a request only for a step that is running in the
+current epoch, because every abort of the context reaches the controller in
+the cycle the scheduler takes it, so the top level gives the scheduler the
+current epoch with the request.
+
+A fault abort that arrives in the cycle of the decision takes the step itself
+and no request is sent. One that arrives while the context is squashing is
+merged into the squash. The context then waits for the squash done, not for an
+END, and the squash done is handled as the fault's (relaunch or park by
+``retry_allowed_i``). A squash done without a merged fault always relaunches,
+because ``retry_allowed_i`` only refers to faults.
 
 History client
 ~~~~~~~~~~~~~~
@@ -181,14 +275,22 @@ When ``squash_done_i[c]`` follows, the context plans again at once if
 ``retry_allowed_i[c]`` is set, and is parked otherwise. A parked context is
 released only by the next START. From the squash done to ``launch_valid_o``
 of a relaunch that needs no history read takes two cycles, which is one cycle
-to clear the abort and one to register the plan.
+to clear the abort and one to register the plan. The same holds after a
+squash, whose relaunch is a chain step from registers. With the scheduler's
+ten cycles from launch to first issue, the restarted draft step issues about
+twelve cycles after the squash done. Two cases are slower by design. In
+sequential mode a restarted round waits for the target to go idle, and a
+pending program switch makes the restart the switch's catch-up, which reads
+the history first.
 
 Launch port
 -----------
 
 Both planners offer into one port. The target has priority when neither is
 waiting, and a launch that is waiting holds the port and its payload until it
-is accepted or its context is aborted.
+is accepted, its context is aborted, or a commit squashes or withdraws it. The
+scheduler is ready for a draft launch whenever the draft has no abort pending,
+so in practice only an aborted launch is ever taken back.
 
 Timing
 ------
@@ -198,12 +300,20 @@ Planning needs a 33-bit subtraction (the gap to the prompt end or to the
 draft's limit) followed by a compare against eight, which together with the
 plan select takes more than a cycle. The planner therefore registers the gaps
 to the prompt end, to Lt and to PROMPT_LEN, the step ends at the start plus
-eight and the position of the next draft step, together with the lengths they
-were formed from (PROMPT_LEN, Lt, V and the draft count). A plan that needs
-them waits while any of those lengths differs from its registered copy, so a
+eight, V + 1 and the draft count A (five bits of V - Lt), together with the
+lengths they were formed from (PROMPT_LEN, Lt and V). A plan that needs them
+waits while any of those lengths differs from its registered copy, so a
 context plans one cycle later after every commit, prompt step, draft
-retirement and START. A decode step of the target needs none of them and is
-planned at once.
+retirement and START. A target-only decode step needs none of them and is
+planned at once. The floor of a program switch takes two more stages, one for
+Lt - W and one for the gap from F to the limit, and is checked against the Lt,
+KV_CAP_LOG2 and limit it was formed from in the same way.
+
+In adaptive parallel mode the draft plans while a commit is on its way, but
+not in the cycle the commit lands, so no plan is formed from a chain that the
+commit rolls back. The token slots are read through 16-to-1 multiplexers,
+seven for the verify's lanes (indexed by Lt + i) and one for the chain step's
+input (indexed by V).
 
 PROMPT_LEN, HIST_BASE and HIST_SIZE_LOG2 are registered at the input, which is
 safe because the register port lets them change only while no run is active,
@@ -218,21 +328,21 @@ The clamps of V at a commit and at a draft abort compare the committed length
 and the limit with both the old V and the finish of a retiring draft step.
 These compares are kept as separate nets (the ``keep`` attribute), because
 synthesis would otherwise share one compare behind the select by END and the
-fault abort, which arrive late.
+fault abort, which arrive late. The decision to keep the chain adds one more
+kept compare (V below the new Lt) beside a slot read and a 17-bit compare with
+b, all from registers, and the squash request is registered after it.
 
 Not built
 ---------
 
-* Adaptive parallel mode. A launch in that mode behaves as target-only and
-  the draft stays idle. ``squash_req_o`` and ``squash_event_o`` are tied low.
-  When it is built, squash requests must travel in order with launches and be
-  answered by END or squash done as the squash model requires.
-* The window floor F. Every launch carries F = 0. Setting F = Lt - W and V = F
-  at a switch of draft program needs the bank switch ahead of the launch and
-  the draft's KV capacity, which are not ports of the controller.
 * Target-only steps of the target while the draft catches up. The target
   waits for the draft's k tokens instead, which is slower after a long
   catch-up but gives the same tokens.
+* The KV capacity of a switch. ``draft_cap_log2_i`` is connected to the
+  draft's active KV_CAP_LOG2 at the top level. That is the capacity the switch
+  launch runs with unless KV_CAP_LOG2 is armed together with the program, in
+  which case the floor is formed from the old capacity. The register port
+  needs an output with the armed value for that case.
 
 Verification
 ------------
@@ -263,6 +373,9 @@ written with. At each draft launch, every position below the step's own must
 hold the committed token (at or below Lt) or the current round's draft (above
 it), and the step must not start past the draft's valid length.
 
+Since adaptive parallel mode has its own testbench, ``tb_fn_spec`` runs only
+target-only and sequential mode.
+
 ``tb_fn_spec_mode_change`` writes RUN_CFG during sequential runs at k = 7, in
 three runs per seed:
 
@@ -279,6 +392,54 @@ three runs per seed:
 * The depth changed from 7 to 2 at the fourth draft step of a round and from 2
   to 6 at the second step of the next one. Each round keeps the depth read at
   its first step, so the verifies carry 8, 3 and 7 tokens.
+
+``tb_fn_spec_parallel`` runs twelve runs per seed in adaptive parallel mode
+with the same kind of models, a draft whose agreement with the target also
+depends on its window floor, and step latencies that keep the draft well ahead
+of the target, well behind it, or either by turns. Its checks are:
+
+* Every target launch against the run model of the reference model
+  (``dv/model/fn_spec.py``), ported into the testbench, and the run's ACCEPTED
+  and REJECTED totals against the model's. The squash requests before the
+  last commit may not exceed the model's squash count.
+* At every draft launch, its floor, and every position of its window
+  [max(F, P - W + 1), P) and every input token against the committed tokens
+  (at or below Lt) and the draft's own chain above Lt. Positions written by a
+  stopped step count as unknown.
+* At every commit, COMMITTED, GENERATED, accepted, rejected and the draft's
+  valid length, in the cycle after the commit lands.
+* A squash request exactly in the cycle after every commit of a parallel verify
+  that finds a chain step in flight at or above the new Lt drafted from a token
+  that the commit contradicts (or cut by MAX_TOKENS or EOS), and no other.
+  The scheduler model drops requests for a step whose END went out and answers
+  the others with a squash done 3 to 20 cycles later, whose
+  ``retry_allowed_i`` is random, which a pure squash must ignore.
+* The history writes against the target-only stream, and the relaunch offered
+  two cycles after the squash done.
+
+Three further scenarios run with ``+scenario=``:
+
+* ``faults``: fault aborts of both contexts at random, a draft fault in the
+  commit cycle (no squash may follow), in the cycle of the squash request
+  (merged, one squash done) and during the squash's drain (merged), with
+  retries and parks.
+* ``switch``: program loads of the draft completing at random once the draft
+  has verified since the last switch, with KV capacities of 64 to 256. The
+  first draft launch after a load must be the catch-up from F = max(0, Lt -
+  W) for the Lt at its plan, unless it raced the load, and every later launch
+  carries F.
+* ``changes``: mode (mostly the two drafting modes) and depth written at
+  random while a draft step runs or the draft is idle in target-only mode, so
+  the value the next plan reads is known. Every verify must carry the depth
+  read at the launch of the chain step that started its round at Lt.
+
+The planted faults below were each found by the scenarios shown, and none was
+committed: no squash request (all four), a chain kept only when the guess is
+not drafted yet (all four), the floor left unchanged at a switch
+(``switch``), and the next round given the front round's depth
+(``changes``, two of three seeds). Ignoring a wrong draft step that retires in the cycle of the
+commit made no difference, because the clamp covers it, so that term was
+removed from the RTL.
 
 .. list-table:: Results
    :header-rows: 1
@@ -299,6 +460,21 @@ three runs per seed:
    * - ``tb_fn_spec_mode_change``
      - 1, 2, 3
      - pass
+   * - ``tb_fn_spec_parallel``
+     - 1, 2, 3
+     - pass, also from a random start state (``faults``, seed 4) and in
+       Verilator. 985 verifies, 659 squash requests (504 after rejecting
+       d1, 17 dropped because the END had gone out), relaunch two cycles
+       after every squash done
+   * - ``tb_fn_spec_parallel_faults``
+     - 1, 2, 3
+     - pass. 228 faults, 67 of them meeting a squash, 24 parks
+   * - ``tb_fn_spec_parallel_switch``
+     - 1, 2, 3
+     - pass. 319 program switches, 26 of them racing a waiting launch
+   * - ``tb_fn_spec_parallel_changes``
+     - 1, 2, 3
+     - pass. 571 verifies across mode and depth changes
 
 Faults planted in scratch copies of the RTL were found, with one exception.
 Removing the epoch check of the argmax input stage passes, because the key
