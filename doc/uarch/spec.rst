@@ -306,8 +306,10 @@ waits while any of those lengths differs from its registered copy, so a
 context plans one cycle later after every commit, prompt step, draft
 retirement and START. A target-only decode step needs none of them and is
 planned at once. The floor of a program switch takes two more stages, one for
-Lt - W and one for the gap from F to the limit, and is checked against the Lt,
-KV_CAP_LOG2 and limit it was formed from in the same way.
+Lt - W and one for the gaps from F to Lt and to PROMPT_LEN, and is checked
+against the Lt, KV_CAP_LOG2 and PROMPT_LEN it was formed from in the same way.
+KV_CAP_LOG2 is registered at the input, because the subtraction does not fit
+behind the port's input delay.
 
 In adaptive parallel mode the draft plans while a commit is on its way, but
 not in the cycle the commit lands, so no plan is formed from a chain that the
@@ -331,6 +333,11 @@ synthesis would otherwise share one compare behind the select by END and the
 fault abort, which arrive late. The decision to keep the chain adds one more
 kept compare (V below the new Lt) beside a slot read and a 17-bit compare with
 b, all from registers, and the squash request is registered after it.
+
+Synthesis of the controller alone at the slow corner, with the top level's
+clock and port constraints (inputs arriving at 30 % of the period), gives a
+worst slack of +63 ps before placement, on the floor subtraction. It has
+22,000 cells and 5,181 registers.
 
 Not built
 ---------

@@ -103,33 +103,39 @@ module fn_spec_plan
   assign draft_gap = run_i.prompt_done ? to_committed_q : to_prompt_end_q;
 
   // Window floor for a switch of draft program, F = max(0, Lt - W) with W = C - 16, and the
-  // catch-up from F. The second stage works on the first stage's floor.
+  // catch-up from F. The capacity is registered at the input, because a 33-bit subtraction
+  // behind the port's input delay does not fit the cycle. The second stage works on the first
+  // stage's floor.
+  logic [3:0] cap_log2_q;
   pos_t window;
   logic [32:0] floor_difference;
   pos_t floor_q, floor_from_q;
   logic [3:0] floor_cap_q;
-  gap_t switch_gap_q;
-  pos_t switch_full_end_q, switch_from_q, switch_limit_q;
+  gap_t switch_to_committed_q, switch_to_prompt_end_q, switch_gap;
+  pos_t switch_full_end_q, switch_from_q, switch_prompt_len_q;
   logic [3:0] switch_cap_q;
   logic floor_valid;
 
-  assign window = (pos_t'(1) << draft_cap_log2_i) - pos_t'(KvSpareSlots);
+  assign window = (pos_t'(1) << cap_log2_q) - pos_t'(KvSpareSlots);
   assign floor_difference = {1'b0, run_i.committed} - {1'b0, window};
 
   always_ff @(posedge clk_i) begin
+    cap_log2_q <= draft_cap_log2_i;
     floor_q <= floor_difference[32] ? '0 : floor_difference[31:0];
     floor_from_q <= run_i.committed;
-    floor_cap_q <= draft_cap_log2_i;
-    switch_gap_q <= gap_of(draft_limit, floor_q);
+    floor_cap_q <= cap_log2_q;
+    switch_to_committed_q <= gap_of(run_i.committed, floor_q);
+    switch_to_prompt_end_q <= gap_of(prompt_len_i, floor_q);
     switch_full_end_q <= floor_q + pos_t'(TokenLanes);
     switch_from_q <= floor_from_q;
     switch_cap_q <= floor_cap_q;
-    switch_limit_q <= draft_limit;
+    switch_prompt_len_q <= prompt_len_i;
   end
 
   assign floor_valid = floor_from_q == run_i.committed && floor_cap_q == draft_cap_log2_i
       && switch_from_q == run_i.committed && switch_cap_q == draft_cap_log2_i
-      && switch_limit_q == draft_limit;
+      && switch_prompt_len_q == prompt_len_i;
+  assign switch_gap = run_i.prompt_done ? switch_to_committed_q : switch_to_prompt_end_q;
 
   assign target_free = run_i.active && !run_i.stopping && status_i[Target].plan == PlanIdle
       && !status_i[Target].busy && !status_i[Target].aborted && !status_i[Target].parked
@@ -200,12 +206,12 @@ module fn_spec_plan
     draft_info = '0;
     draft_step.floor = draft_i.floor;
     if (draft_i.switch_pending) begin
-      draft_step.tokens = switch_gap_q.count;
+      draft_step.tokens = switch_gap.count;
       draft_step.position = floor_q;
       draft_step.floor = floor_q;
       draft_info.kind = StepCatchUp;
       draft_info.switch_bank = 1'b1;
-      draft_info.finish = switch_gap_q.last ? draft_limit : switch_full_end_q;
+      draft_info.finish = switch_gap.last ? draft_limit : switch_full_end_q;
     end else if (draft_gap.ahead) begin
       draft_step.tokens = draft_gap.count;
       draft_step.position = draft_i.length;
@@ -235,7 +241,7 @@ module fn_spec_plan
     plan_o[Draft].read   = 1'b0;
     plan_o[Draft].launch = 1'b0;
     if (draft_i.switch_pending) begin
-      plan_o[Draft].read = draft_free && floor_valid && switch_gap_q.ahead;
+      plan_o[Draft].read = draft_free && floor_valid && switch_gap.ahead;
     end else if (draft_gap.ahead) begin
       plan_o[Draft].read = draft_free && gaps_valid;
     end else begin
@@ -269,7 +275,7 @@ module fn_spec_plan
   `FN_ASSERT(to_prompt_end_current_a, gaps_valid |-> to_prompt_end_q == to_prompt_end_d)
   `FN_ASSERT(chain_bound_a, gaps_valid && chain |-> ahead_q < AheadW'(DraftSlots))
   `FN_ASSERT(front_at_lt_a, gaps_valid && chain && !draft_i.front_active |-> ahead_q == '0)
-  `FN_ASSERT(switch_catch_up_a, draft_i.switch_pending && floor_valid |-> switch_gap_q.ahead)
+  `FN_ASSERT(switch_catch_up_a, draft_i.switch_pending && floor_valid |-> switch_gap.ahead)
   `FN_ASSERT(draft_only_drafting_a,
              plan_o[Draft].read || plan_o[Draft].launch |-> mode_i != ModeTargetOnly)
 
