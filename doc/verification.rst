@@ -428,9 +428,10 @@ with an extra store and a load that waits on it for the ordering tests), is
 loaded through ARM and started with START. HANDOFF without a MATMUL hands over
 channel 0, so every generated token is 0. The programs are encoded from the
 ``fn_pkg`` operand structs and agree with ``fn_isa.py``, which also finds
-their counters balanced. Adaptive parallel mode is not built, so the cases
-that the squash models drive with a controller squash are driven here with
-CTX_ABORT.
+their counters balanced. A controller squash needs a draft whose tokens differ
+from the target's, which these programs cannot make, so the cases that the
+squash models drive with a controller squash are driven here with CTX_ABORT.
+The controller's squashes are checked in ``tb_fn_spec_parallel``.
 
 Each context and each set of base registers (a generation) has its own
 source and store areas, so a test arms new bases before an abort and tells
