@@ -370,7 +370,6 @@ module tb_fn_spec_parallel;
   // Program switch
   bit w_pending;
   bit w_race;
-  int w_done_cycle;
   int w_verifies;
   int stat_switches, stat_races;
 
@@ -1319,8 +1318,7 @@ module tb_fn_spec_parallel;
                 400, 0
             ) == 0) begin
           load_done <= 1'b1;
-          w_pending = 1'b1;
-          w_done_cycle = cycle;
+          w_pending  = 1'b1;
           w_verifies = stat_verifies;
         end
         // The draft plans only while it is idle in a drafting mode, so RUN_CFG written while a
