@@ -475,13 +475,15 @@ removed from the RTL.
        after every squash done
    * - ``tb_fn_spec_parallel_faults``
      - 1, 2, 3
-     - pass. 228 faults, 67 of them meeting a squash, 24 parks
+     - pass, also in Verilator. 228 faults, 67 of them meeting a squash,
+       24 parks
    * - ``tb_fn_spec_parallel_switch``
      - 1, 2, 3
-     - pass. 319 program switches, 26 of them racing a waiting launch
+     - pass, also in Verilator. 319 program switches, 26 of them racing a
+       waiting launch
    * - ``tb_fn_spec_parallel_changes``
      - 1, 2, 3
-     - pass. 571 verifies across mode and depth changes
+     - pass, also in Verilator. 571 verifies across mode and depth changes
 
 Faults planted in scratch copies of the RTL were found, with one exception.
 Removing the epoch check of the argmax input stage passes, because the key
