@@ -58,6 +58,7 @@ module fn_npu
   logic [NumCtx-1:0][31:0] kv_seed_len;
   logic [NumCtx-1:0][31:0] wdog_limit;
   logic [NumCtx-1:0][7:0] retry_budget;
+  logic [NumCtx-1:0][3:0] kv_cap_next;
   logic run_active;
   logic run_done;
   logic [31:0] committed;
@@ -189,6 +190,7 @@ module fn_npu
       .kv_seed_len_o    (kv_seed_len),
       .wdog_limit_o     (wdog_limit),
       .retry_budget_o   (retry_budget),
+      .kv_cap_next_o    (kv_cap_next),
       .run_active_i     (run_active),
       .run_done_i       (run_done),
       .committed_i      (committed),
@@ -414,7 +416,7 @@ module fn_npu
       .draft_load_start_i(prog_load_valid[1] && prog_load_ready[1]),
       .draft_load_done_i (prog_load_done[1]),
       .draft_load_error_i(prog_load_error[1]),
-      .draft_cap_log2_i  (ctx_cfg[1].kv_cap_log2),
+      .draft_cap_log2_i  (kv_cap_next[1]),
       .launch_valid_o    (launch_valid),
       .launch_ready_i    (launch_ready),
       .launch_o          (launch),

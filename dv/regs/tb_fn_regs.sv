@@ -33,6 +33,7 @@ module tb_fn_regs;
   logic [NumCtx-1:0][31:0] kv_seed_len;
   logic [NumCtx-1:0][31:0] wdog_limit;
   logic [NumCtx-1:0][7:0] retry_budget;
+  logic [NumCtx-1:0][3:0] kv_cap_next;
   logic run_active;
   logic run_done;
   ctx_status_t [NumCtx-1:0] ctx_status;
@@ -67,6 +68,7 @@ module tb_fn_regs;
       .kv_seed_len_o    (kv_seed_len),
       .wdog_limit_o     (wdog_limit),
       .retry_budget_o   (retry_budget),
+      .kv_cap_next_o    (kv_cap_next),
       .run_active_i     (run_active),
       .run_done_i       (run_done),
       .committed_i      (32'd1234),

@@ -39,6 +39,7 @@ module fn_regs
     output logic     [NumCtx-1:0][31:0] kv_seed_len_o,
     output logic     [NumCtx-1:0][31:0] wdog_limit_o,
     output logic     [NumCtx-1:0][ 7:0] retry_budget_o,
+    output logic     [NumCtx-1:0][ 3:0] kv_cap_next_o,
 
     // Status
     input logic                     run_active_i,
@@ -345,6 +346,7 @@ module fn_regs
         .kv_seed_len_o    (kv_seed_len_o[ctx]),
         .wdog_limit_o     (wdog_limit_o[ctx]),
         .retry_budget_o   (retry_budget_o[ctx]),
+        .kv_cap_next_o    (kv_cap_next_o[ctx]),
         .status_i         (ctx_status_i[ctx]),
         .fault_valid_i    (fault_valid_i && fault_i.ctx == ctx_t'(ctx)),
         .fault_i          (fault_i)

@@ -46,6 +46,7 @@ module fn_regs_ctx
     output logic        [31:0] kv_seed_len_o,
     output logic        [31:0] wdog_limit_o,
     output logic        [ 7:0] retry_budget_o,
+    output logic        [ 3:0] kv_cap_next_o,
     input  ctx_status_t        status_i,
     input  logic               fault_valid_i,
     input  fault_t             fault_i
@@ -401,6 +402,10 @@ module fn_regs_ctx
   assign kv_seed_len_o  = kv_seed_len_q;
   assign wdog_limit_o   = wdog_limit_q;
   assign retry_budget_o = retry_budget_q;
+
+  // Capacity a pending program switch will activate. Shadow writes are refused while an arm is
+  // pending, so the shadow value is the armed one until the switch takes it.
+  assign kv_cap_next_o = shadow_q[RegKvCap][3:0];
 
   // Assertions
   `FN_ASSERT(a_take_only_armed, (take & ~armed_q) == '0)
