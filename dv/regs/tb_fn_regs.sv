@@ -305,6 +305,7 @@ module tb_fn_regs;
     @(negedge clk_i);
     check("layer size at marker", 64'(ctx_cfg[0].layer_size[1]), 64'd1792);
     check("kv capacity not at marker", 64'(ctx_cfg[0].kv_cap_log2), 64'd6);
+    check("armed kv capacity ahead of activation", 64'(kv_cap_next[0]), 64'd10);
     read_check(bank(0, CtxArm), 32'b0101);
     pulse(step_start, 0);
     @(negedge clk_i);
