@@ -11,4 +11,6 @@ rtl/rot/fn_rot_fwht.sv
 rtl/rot/fn_rot_mix.sv
 rtl/rot/fn_rot_post.sv
 rtl/rot/fn_rot_scale.sv
+rtl/rot/fn_rot_convert.sv
+rtl/rot/fn_rot_track.sv
 rtl/rot/fn_rot.sv

@@ -34,8 +34,9 @@ quantize sweep reads everything.
    * - Module
      - Function
    * - ``fn_rot``
-     - command sequence, read issue, exponent and maximum tracking, INT8
-       packing, abort
+     - command sequence, read issue, INT8 packing, abort
+   * - ``fn_rot_convert``
+     - loaded rows to block floating point, three register steps
    * - ``fn_rot_fwht``
      - streaming FWHT over runs of 2^k rows
    * - ``fn_rot_mix``
@@ -43,6 +44,8 @@ quantize sweep reads everything.
    * - ``fn_rot_post``
      - sixteen output lanes: integer to FP32, multiply, power-of-two scale or
        INT8
+   * - ``fn_rot_track``
+     - block exponents of the next pass and per-token absolute maxima
    * - ``fn_rot_scale``
      - quantization scale and reciprocal, one token per cycle
    * - ``fn_vec_reader``, ``fn_vec_writer``, ``fn_vec_rcp``

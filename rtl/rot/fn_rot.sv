@@ -41,7 +41,6 @@ module fn_rot
   localparam int unsigned ReaderLanes = fn_vec_pkg::ReadLanes;
   localparam int unsigned WriterDepth = 32;
   localparam int unsigned WriterCountW = $clog2(WriterDepth + 1);
-  localparam int unsigned SpanW = 20;
   localparam int unsigned ShiftBias = FP32_BIAS + FractionBits;
 
   typedef enum logic [4:0] {
@@ -144,7 +143,7 @@ module fn_rot
   logic [BlockRowW-1:0] rows_q;
   logic [7:0] blocks_left_q;
   logic [ChannelW-1:0] block_start_q;
-  logic [Tokens-1:0][7:0] block_exponent_q, exponent_upper_q, exponent_lower_q;
+  logic [Tokens-1:0][7:0] block_exponent_q, exponent_upper, exponent_lower;
   logic signed [Tokens-1:0][9:0] shift_q;
   fp32_t factor_q;
   logic [OrderMax-1:0][OrderMax-1:0] hmat;
@@ -255,61 +254,23 @@ module fn_rot
   assign read_post  = read_valid && read_desc.kind != KindLoad;
   assign read_ready = dropping || read_desc.kind == KindLoad || credit;
 
-  // Loaded rows, the shift and rounding to block floating point, then the sign
-  logic load_valid_q, load_last_q, shift_valid_q, shift_last_q, convert_valid_q, convert_last_q;
-  logic signed_valid_q, signed_last_q;
-  word_t [StepRows-1:0] load_rows_q;
-  block_shift_t [StepRows-1:0][Tokens-1:0] shift_rows_q;
-  block_int_t [StepRows-1:0][Tokens-1:0] convert_q;
-  int_step_t signed_q;
+  // Input conversion to block floating point
+  logic convert_valid, convert_last, convert_busy;
+  int_step_t convert_out;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_valid_q <= 1'b0;
-      shift_valid_q <= 1'b0;
-      convert_valid_q <= 1'b0;
-      signed_valid_q <= 1'b0;
-    end else begin
-      load_valid_q <= read_load && !dropping;
-      shift_valid_q <= load_valid_q && !dropping;
-      convert_valid_q <= shift_valid_q && !dropping;
-      signed_valid_q <= convert_valid_q && !dropping;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_load) begin
-      load_last_q <= read_desc.last;
-      load_rows_q <= read_data[StepRows-1:0];
-    end
-    if (load_valid_q) begin
-      shift_last_q <= load_last_q;
-      for (int row = 0; row < StepRows; row++) begin
-        for (int token = 0; token < Tokens; token++) begin
-          shift_rows_q[row][token] <=
-              block_shift(load_rows_q[row][32*token+:32], block_exponent_q[token]);
-        end
-      end
-    end
-    if (shift_valid_q) begin
-      convert_last_q <= shift_last_q;
-      for (int row = 0; row < StepRows; row++) begin
-        for (int token = 0; token < Tokens; token++) begin
-          convert_q[row][token] <= block_round(shift_rows_q[row][token]);
-        end
-      end
-    end
-    if (convert_valid_q) begin
-      signed_last_q <= convert_last_q;
-      for (int row = 0; row < StepRows; row++) begin
-        for (int token = 0; token < Tokens; token++) begin
-          signed_q[row][token] <= convert_q[row][token].sign ?
-              -signed'({1'b0, convert_q[row][token].magnitude}) :
-              signed'({1'b0, convert_q[row][token].magnitude});
-        end
-      end
-    end
-  end
+  fn_rot_convert u_convert (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(dropping),
+      .exponent_i(block_exponent_q),
+      .in_valid_i(read_load),
+      .in_last_i(read_desc.last),
+      .in_i(read_data[StepRows-1:0]),
+      .out_valid_o(convert_valid),
+      .out_last_o(convert_last),
+      .out_o(convert_out),
+      .busy_o(convert_busy)
+  );
 
   // FWHT and order-m stage
   logic fwht_clear, fwht_valid, fwht_idle;
@@ -326,9 +287,9 @@ module fn_rot
       .rst_ni(rst_ni),
       .clear_i(fwht_clear),
       .k_i(k_q),
-      .in_valid_i(signed_valid_q && !dropping),
-      .in_last_i(signed_last_q),
-      .in_i(signed_q),
+      .in_valid_i(convert_valid),
+      .in_last_i(convert_last),
+      .in_i(convert_out),
       .out_valid_o(fwht_valid),
       .out_o(fwht_out),
       .idle_o(fwht_idle)
@@ -457,58 +418,25 @@ module fn_rot
   end
 
   // Exponent and maximum tracking on the way out
-  logic exponent_clear;
-  logic to_upper, to_lower, to_max;
-  fp32_t [Tokens-1:0] amax_q;
+  fp32_t [Tokens-1:0] amax;
 
-  assign exponent_clear = state_q == StateSetup;
-
-  always_comb begin
-    to_upper = 1'b0;
-    to_lower = 1'b0;
-    to_max   = 1'b0;
-    if (post_valid && !dropping) begin
-      if (post_tag.kind == KindCopy) begin
-        if (upper_active_q && SpanW'(post_tag.channel) < upper_span_q) begin
-          to_upper = 1'b1;
-        end else if (lower_active_q && post_tag.channel >= lower_start_q) begin
-          to_lower = 1'b1;
-        end
-      end else if (post_tag.kind == KindRotate) begin
-        if (!pass_lower_q && lower_active_q && post_tag.channel >= lower_start_q) begin
-          to_lower = 1'b1;
-        end else begin
-          to_max = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (exponent_clear) begin
-      exponent_upper_q <= '0;
-      exponent_lower_q <= '0;
-      amax_q <= '0;
-    end else begin
-      for (int token = 0; token < Tokens; token++) begin
-        logic [7:0] exponent;
-        fp32_t magnitude;
-        exponent = post_fp32[token].exponent > post_fp32[Tokens+token].exponent ?
-            post_fp32[token].exponent : post_fp32[Tokens+token].exponent;
-        magnitude = {1'b0, post_fp32[token][30:0]} > {1'b0, post_fp32[Tokens+token][30:0]} ?
-            {1'b0, post_fp32[token][30:0]} : {1'b0, post_fp32[Tokens+token][30:0]};
-        if (to_upper && exponent > exponent_upper_q[token]) begin
-          exponent_upper_q[token] <= exponent;
-        end
-        if (to_lower && exponent > exponent_lower_q[token]) begin
-          exponent_lower_q[token] <= exponent;
-        end
-        if (to_max && magnitude > amax_q[token]) begin
-          amax_q[token] <= magnitude;
-        end
-      end
-    end
-  end
+  fn_rot_track u_track (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .clear_i(state_q == StateSetup),
+      .drop_i(dropping),
+      .upper_active_i(upper_active_q),
+      .upper_span_i(upper_span_q),
+      .lower_active_i(lower_active_q),
+      .lower_start_i(lower_start_q),
+      .pass_lower_i(pass_lower_q),
+      .valid_i(post_valid),
+      .tag_i(post_tag),
+      .value_i(post_fp32),
+      .exponent_upper_o(exponent_upper),
+      .exponent_lower_o(exponent_lower),
+      .amax_o(amax)
+  );
 
   // Quantization scale
   logic scale_start, scale_busy;
@@ -520,7 +448,7 @@ module fn_rot
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(scale_start),
-      .amax_i(amax_q),
+      .amax_i(amax),
       .busy_o(scale_busy),
       .scale_o(token_scale),
       .inverse_o(inverse)
@@ -595,7 +523,7 @@ module fn_rot
 
   assign next_lower = passes_done_q[0] || !upper_active_q;
   assign next_pass = next_lower ? cfg_q.lower : cfg_q.upper;
-  assign next_exponent = next_lower ? exponent_lower_q : exponent_upper_q;
+  assign next_exponent = next_lower ? exponent_lower : exponent_upper;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -636,7 +564,7 @@ module fn_rot
   assign abort_hit = !(state_q inside {StateIdle, StateAbort}) &&
       (abort_i[ctx_q] || epoch_i[ctx_q] != epoch_q);
   assign pass_drained = mix_idle && reader_empty && inflight_q == '0 && writer_empty &&
-      !load_valid_q && !shift_valid_q && !convert_valid_q && !signed_valid_q && fwht_idle;
+      !convert_busy && fwht_idle;
   assign settled = reader_empty && inflight_q == '0 && writer_empty && !scale_busy;
 
   always_comb begin

@@ -14,6 +14,7 @@ package fn_rot_pkg;
   localparam int unsigned BlockRowsMax = OrderMax << RunLog2Max;
   localparam int unsigned BlockWords = BlockRowsMax / WordRows;
   localparam int unsigned ChannelW = 15;
+  localparam int unsigned SpanW = 20;
   localparam int unsigned BlockRowW = $clog2(BlockRowsMax + 1);
   localparam int unsigned BlockWordW = $clog2(BlockWords);
 
