@@ -234,6 +234,10 @@ outside work and dest fails.
    * - ``tb_fn_rot_abort`` (seeds 4 and 5)
      - four aborts of a 1,792-channel ROTATE, from the first reads to the
        quantize sweep, each followed by a correct re-run
+   * - ``tb_fn_rot_random_init`` (seed 6)
+     - the cases of ``tb_fn_rot`` with every register of the unit starting
+       from a random value, because no register may carry control out of
+       reset
    * - ``tb_fn_npu_decode_rotate``
      - three decoding steps of the rotated target model at the top level,
        with the ROTATE instructions of its program

@@ -107,13 +107,21 @@ module fn_rot
   logic [ChannelW-1:0] lower_start_q;
   logic upper_active_q, lower_active_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upper_active_q <= 1'b0;
+      lower_active_q <= 1'b0;
+    end else if (state_q == StateSetup) begin
+      upper_active_q <= cfg_q.upper.blocks != '0;
+      lower_active_q <= cfg_q.lower.blocks != '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     case (state_q)
       StateSetup: begin
-        upper_rows_q   <= BlockRowW'(cfg_q.upper.m) << cfg_q.upper.k;
-        lower_rows_q   <= BlockRowW'(cfg_q.lower.m) << cfg_q.lower.k;
-        upper_active_q <= cfg_q.upper.blocks != '0;
-        lower_active_q <= cfg_q.lower.blocks != '0;
+        upper_rows_q <= BlockRowW'(cfg_q.upper.m) << cfg_q.upper.k;
+        lower_rows_q <= BlockRowW'(cfg_q.lower.m) << cfg_q.lower.k;
       end
       StateSpan: begin
         upper_span_q <= SpanW'(cfg_q.upper.blocks) * SpanW'(upper_rows_q);
@@ -539,12 +547,23 @@ module fn_rot
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == StatePass) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      k_q <= 3'd1;
+      m_q <= 6'd1;
+      blocks_left_q <= '0;
+    end else if (state_q == StatePass) begin
       k_q <= next_pass.k;
       m_q <= next_pass.m;
-      rows_q <= next_lower ? lower_rows_q : upper_rows_q;
       blocks_left_q <= next_pass.blocks;
+    end else if (state_q == StateMix && state_d == StateLoadInit) begin
+      blocks_left_q <= blocks_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StatePass) begin
+      rows_q <= next_lower ? lower_rows_q : upper_rows_q;
       block_start_q <= next_lower ? lower_start_q : '0;
       block_exponent_q <= next_exponent;
       factor_q <= FACTOR_TABLE[{next_pass.m[4:0]-5'd1, next_pass.k[0]}];
@@ -553,7 +572,6 @@ module fn_rot
             10'(next_pass.k >> 1);
       end
     end else if (state_q == StateMix && state_d == StateLoadInit) begin
-      blocks_left_q <= blocks_left_q - 1'b1;
       block_start_q <= block_start_q + ChannelW'(rows_q);
     end
   end
