@@ -64,7 +64,6 @@ package fn_rot_pkg;
   localparam int unsigned PostLatency = PostConvertLatency + FP32_MUL_LATENCY + FP32_TO_INT8_LATENCY;
 
   localparam fp32_t FpOne = 32'h3F80_0000;
-  localparam fp32_t InvInt8Max = 32'h3C01_0204;
 
   // Block floating point: round_half_even(|v| x 2^(20 - e)) for a normal or zero v, in two steps
   typedef struct packed {

@@ -34,7 +34,7 @@ module fn_rot_scale
       .rst_ni(rst_ni),
       .valid_i(issuing_q),
       .a_i(amax_i[issue_token_q]),
-      .b_i(InvInt8Max),
+      .b_i(fn_vec_pkg::InvInt8Max),
       .valid_o(sc_valid),
       .result_o(sc)
   );
