@@ -34,8 +34,9 @@ quantize sweep reads everything.
    * - Module
      - Function
    * - ``fn_rot``
-     - command sequence, read issue, exponent and maximum tracking, INT8
-       packing, abort
+     - command sequence, read issue, INT8 packing, abort
+   * - ``fn_rot_convert``
+     - loaded rows to block floating point, three register steps
    * - ``fn_rot_fwht``
      - streaming FWHT over runs of 2^k rows
    * - ``fn_rot_mix``
@@ -43,6 +44,8 @@ quantize sweep reads everything.
    * - ``fn_rot_post``
      - sixteen output lanes: integer to FP32, multiply, power-of-two scale or
        INT8
+   * - ``fn_rot_track``
+     - block exponents of the next pass and per-token absolute maxima
    * - ``fn_rot_scale``
      - quantization scale and reciprocal, one token per cycle
    * - ``fn_vec_reader``, ``fn_vec_writer``, ``fn_vec_rcp``
@@ -231,6 +234,10 @@ outside work and dest fails.
    * - ``tb_fn_rot_abort`` (seeds 4 and 5)
      - four aborts of a 1,792-channel ROTATE, from the first reads to the
        quantize sweep, each followed by a correct re-run
+   * - ``tb_fn_rot_random_init`` (seed 6)
+     - the cases of ``tb_fn_rot`` with every register of the unit starting
+       from a random value, because no register may carry control out of
+       reset
    * - ``tb_fn_npu_decode_rotate``
      - three decoding steps of the rotated target model at the top level,
        with the ROTATE instructions of its program

@@ -14,6 +14,7 @@ package fn_rot_pkg;
   localparam int unsigned BlockRowsMax = OrderMax << RunLog2Max;
   localparam int unsigned BlockWords = BlockRowsMax / WordRows;
   localparam int unsigned ChannelW = 15;
+  localparam int unsigned SpanW = 20;
   localparam int unsigned BlockRowW = $clog2(BlockRowsMax + 1);
   localparam int unsigned BlockWordW = $clog2(BlockWords);
 
@@ -63,7 +64,6 @@ package fn_rot_pkg;
   localparam int unsigned PostLatency = PostConvertLatency + FP32_MUL_LATENCY + FP32_TO_INT8_LATENCY;
 
   localparam fp32_t FpOne = 32'h3F80_0000;
-  localparam fp32_t InvInt8Max = 32'h3C01_0204;
 
   // Block floating point: round_half_even(|v| x 2^(20 - e)) for a normal or zero v, in two steps
   typedef struct packed {
