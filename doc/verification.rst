@@ -468,9 +468,12 @@ address, and CTX_STATUS epoch 1. With RETRY_BUDGET 1 the draft ran again and
 read 19,200 more NMS bursts, and the run accepted 3 drafts. With RETRY_BUDGET
 0 the draft was parked (IRQ bits 0, 2, 4 and 5 seen), read nothing more, and
 the four commits after the park held one token each. The verify-phase tests
-fail because adaptive parallel mode is not built: with mode 2 the run is
-target-only and retires no draft step, so the draft never reads the NMS while
-the target verifies.
+in adaptive parallel mode also pass with the copy of the generator. The 300th
+burst in a verify came at cycle 985,765 and the fault interrupt 134 cycles
+later, with epoch 0 and CTX_STATUS epoch 1 as before. With RETRY_BUDGET 1 the
+draft read 29,040 more NMS bursts and the run accepted 6 drafts (2,504,418
+cycles). With RETRY_BUDGET 0 the verify in flight committed its tokens, the
+next commit held one, and the run accepted 3 drafts (1,368,929 cycles).
 
 MAC busy
 ~~~~~~~~
@@ -578,7 +581,7 @@ The 8,192 cycles of lookups take all but 450 to 570 cycles of each window,
 which hold the NMS latency ahead of the first lookup, the drain of the last
 group and the store's issue. The NMS carries 34 B per cycle at span 2^7 and
 31 B at 2^10, with 5 to 7 bursts outstanding on average and 16 at most, so the
-port is far from its limit. Over the whole run, CYCLES gives about 103
+port is far from its limit. Over the whole run, CYCLES gives 103 to 104
 weights per cycle, because it also counts the target's steps and the commits.
 
 Squash and abort

@@ -743,15 +743,13 @@ module tb_fn_npu;
     int beats;
     bit history;
     lp_id_t id;
-    longint unsigned cycle;
-    int entries;
   } aw_seen_t;
   aw_seen_t aw_seen[$];
   lp_w_t w_pending[$];
   int w_beat = 0;
   int unsigned committed_seen = 0;
   longint unsigned parked_at = 0;
-  int unsigned history_after_park = 0;
+  int unsigned commits_after_park = 0;
 
   always @(posedge clk) begin
     if (rst_n && lpw_req.aw_valid && lpw_rsp.aw_ready) begin
@@ -760,8 +758,6 @@ module tb_fn_npu;
       entry.beats = int'(lpw_req.aw.len) + 1;
       entry.history = lpw_req.aw.id.client == ClientHistory;
       entry.id = lpw_req.aw.id;
-      entry.cycle = cycle;
-      entry.entries = 0;
       aw_seen.push_back(entry);
     end
     // Write data may come ahead of its address, so beats wait here for their AW
@@ -773,7 +769,6 @@ module tb_fn_npu;
         if (beat.strb[lane*4+:4] != 4'h0) begin
           automatic logic [39:0] entry_addr = beat_addr + lane * 4;
           if (aw_seen[0].history) begin
-            aw_seen[0].entries++;
             check_history_entry(entry_addr, beat.data[lane*32+:32]);
             history_written[aw_seen[0].id] = int'((entry_addr - hist_base) >> 2) + 1;
           end else begin
@@ -783,15 +778,6 @@ module tb_fn_npu;
       end
       w_beat++;
       if (w_beat == aw_seen[0].beats) begin
-        // With the draft parked every target step is target-only and commits one token. The
-        // first commit after the park may still come from a verify that was in flight.
-        if (aw_seen[0].history && parked_at != 0 && aw_seen[0].cycle > parked_at) begin
-          history_after_park++;
-          if (history_after_park > 1 && aw_seen[0].entries != 1) begin
-            fail($sformatf(
-                 "history write of %0d entries after the draft was parked", aw_seen[0].entries));
-          end
-        end
         w_beat = 0;
         void'(aw_seen.pop_front());
       end
@@ -824,6 +810,18 @@ module tb_fn_npu;
         // committed length. The commit of the prompt rejects nothing.
         if (commit_previous >= 0) poison_rejected(int'(committed_seen), commit_previous);
         commit_previous = int'(committed_seen);
+
+        // With the draft parked every target step is target-only and commits one token. The
+        // first commit after the park may still come from a verify that was in flight.
+        if (parked_at != 0) begin
+          commits_after_park++;
+          if (commits_after_park > 1 && u_dut.generated != generated_before + 1) begin
+            fail($sformatf(
+                 "commit of %0d tokens after the draft was parked",
+                 u_dut.generated - generated_before
+                 ));
+          end
+        end
         if (!target_end_seen) begin
           fail($sformatf("commit of %0d before the target's END", u_dut.committed));
         end
@@ -1349,7 +1347,7 @@ module tb_fn_npu;
     if (tokens_seen == 0) fail("no history write seen");
     if (kv_checks.size() != 0) check_kv_rings();
     if (retry_budget == 0) begin
-      $display("MEASURE history_writes_after_park %0d", history_after_park);
+      $display("MEASURE commits_after_park %0d", commits_after_park);
       if (nms_after_park != 0 || draft_reads_after_park != 0) begin
         fail($sformatf(
              "parked draft issued %0d NMS and %0d LPDDR data reads",
@@ -1357,7 +1355,7 @@ module tb_fn_npu;
              draft_reads_after_park
              ));
       end
-      if (history_after_park == 0 && expected_generated > tokens_at_park) begin
+      if (commits_after_park == 0 && expected_generated > tokens_at_park) begin
         fail("no token committed after the park");
       end
     end else begin
