@@ -325,8 +325,7 @@ Tests
      - waits for the datapath
    * - ``tb_fn_npu_nms_slverr_verify``
      - adaptive parallel decoding with the exact VQ copy, SLVERR on an NMS
-       burst of the draft while a target verify reads its weights, RETRY_BUDGET
-       1: the token stream against target-only decoding, FAULT_INFO cause 10
+       burst of the draft while a target verify is in flight, RETRY_BUDGET 1: the token stream against target-only decoding, FAULT_INFO cause 10
        and FAULT_ADDR of the failing burst for the draft alone, IRQ bit 2 and
        never bits 1, 3 or 4, the draft's later NMS reads, no fault of the
        target and its epoch unchanged
