@@ -434,9 +434,11 @@ module fn_sched_fetch
           out_o.ranges[r].kind   = CountFixed;
           out_o.ranges[r].words  = 'd1;
         end
-        out_o.ranges[0].start = vector_ops.src_a;
-        out_o.ranges[1].start = vector_ops.src_b;
-        out_o.ranges[2].start = vector_ops.dest;
+        // Only RMSNORM, ROPE, SWIGLU and ADD read src_b
+        out_o.ranges[1].enable = vector_ops.func inside {VecRmsNorm, VecRope, VecSwiglu, VecAdd};
+        out_o.ranges[0].start  = vector_ops.src_a;
+        out_o.ranges[1].start  = vector_ops.src_b;
+        out_o.ranges[2].start  = vector_ops.dest;
       end
       OpRotate: begin
         out_o.size_a = rotate_ops.length;
