@@ -229,6 +229,7 @@ module fn_vqdec_books
   `FN_ASSERT(landed_once_a, beat_valid_i |-> !landed_q[beat_position_i])
   `FN_ASSERT(matrix_end_ends_row_a, last_word && beat_end_q |-> row_done)
   `FN_ASSERT(write_to_free_slot_a, |write_q |-> !slot_ready_i[address_q[LaneAddrW-1]])
+  `FN_ASSERT(flush_idles_writer_a, flush_i |=> !active_q && write_q == '0)
   `FN_ASSERT_KNOWN(read_known_a, read)
 
 endmodule
