@@ -62,6 +62,15 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/
 report_cell_usage > $out_dir/cells.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 
+# Failing endpoints of the whole block, one line each
+report_checks -slack_max 0 -path_count 1000000 -format end > $out_dir/failing.rpt
+set handle [open $out_dir/failing.rpt]
+set failing_count [regexp -all -line {^Endpoint .*, slack -} [read $handle]]
+close $handle
+set handle [open $out_dir/results.rpt a]
+puts $handle "failing endpoints $failing_count"
+close $handle
+
 # Worst endpoints of each kept instance
 if {$units ne ""} {
   set instances {}
