@@ -1,6 +1,7 @@
 // Pipelined FP32 multiplier with round to nearest even.
-// Stage one forms four 12 x 12 partial products of the significands and reduces them to a sum
-// and a carry word, stage two adds the two words, and stage three normalizes, rounds and packs.
+// Stage one forms the 24 partial product rows of the significands, reduces them with a tree of
+// carry-save adders to a sum and a carry word and adds the low halves of the two. Stage two adds
+// the high halves with the carry from below, and stage three normalizes, rounds and packs.
 // Subnormal inputs count as zero, products below 2^-126 flush to a signed zero, and every NaN
 // result is the canonical NaN.
 
@@ -19,15 +20,37 @@ module fn_fp32_mul
 );
 
   localparam int unsigned LATENCY = FP32_MUL_LATENCY;
-  localparam int unsigned HALF_WIDTH = FP32_SIGNIFICAND_WIDTH / 2;
-  localparam int unsigned PARTIAL_WIDTH = 2 * HALF_WIDTH;
+  localparam int unsigned ROWS = FP32_SIGNIFICAND_WIDTH;
   localparam int unsigned PRODUCT_WIDTH = 2 * FP32_SIGNIFICAND_WIDTH;
+  localparam int unsigned HALF_WIDTH = FP32_SIGNIFICAND_WIDTH;
   localparam int unsigned EXPONENT_WORK_WIDTH = FP32_EXPONENT_WIDTH + 2;
 
   typedef logic signed [EXPONENT_WORK_WIDTH-1:0] exponent_work_t;
-  typedef logic [HALF_WIDTH-1:0] half_t;
-  typedef logic [PARTIAL_WIDTH-1:0] partial_t;
   typedef logic [PRODUCT_WIDTH-1:0] product_bits_t;
+  typedef logic [HALF_WIDTH-1:0] half_t;
+
+  // Rows left after each level of the tree: every full group of three becomes two
+  function automatic int unsigned tree_rows(int unsigned level);
+    int unsigned rows;
+    rows = ROWS;
+    for (int unsigned step = 0; step < level; step++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    int unsigned levels;
+    levels = 0;
+    while (tree_rows(
+        levels
+    ) > 2) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned LEVELS = tree_levels();
 
   typedef struct packed {
     logic nan;
@@ -39,8 +62,10 @@ module fn_fp32_mul
     special_t       special;
     logic           sign;
     exponent_work_t exponent;
-    product_bits_t  sum;
-    product_bits_t  carry;
+    half_t          high_sum;
+    half_t          high_carry;
+    logic           low_carry;
+    half_t          low;
   } carry_save_t;
 
   typedef struct packed {
@@ -55,10 +80,41 @@ module fn_fp32_mul
   fp32_t result_d, result_q;
   logic [LATENCY-1:0] valid_q;
 
-  // Stage 1: classify, multiply the halves and compress
-  half_t a_high, a_low, b_high, b_low;
-  partial_t low_low, low_high, high_low, high_high;
-  product_bits_t outer, middle_first, middle_second;
+  // Stage 1: classify, form the rows and compress
+  fp32_significand_t a_significand, b_significand;
+  product_bits_t [LEVELS:0][ROWS-1:0] tree;
+
+  // The hidden bit is set even for a zero operand. Stage three ignores the product whenever an
+  // operand is zero, infinite or NaN, and this keeps the exponent test off the multiplier inputs.
+  assign a_significand = {1'b1, a_i.mantissa};
+  assign b_significand = {1'b1, b_i.mantissa};
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    fp32_significand_t partial;
+    assign partial = a_significand & {ROWS{b_significand[row]}};
+    assign tree[0][row] = product_bits_t'(partial) << row;
+  end
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned COUNT = tree_rows(level);
+    localparam int unsigned GROUPS = COUNT / 3;
+    localparam int unsigned NEXT = tree_rows(level + 1);
+
+    for (genvar group = 0; group < GROUPS; group++) begin : g_group
+      product_bits_t x, y, z;
+      assign x = tree[level][3*group];
+      assign y = tree[level][3*group+1];
+      assign z = tree[level][3*group+2];
+      assign tree[level+1][2*group] = x ^ y ^ z;
+      assign tree[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+    for (genvar row = 3 * GROUPS; row < COUNT; row++) begin : g_pass
+      assign tree[level+1][row-GROUPS] = tree[level][row];
+    end
+    for (genvar row = NEXT; row < ROWS; row++) begin : g_unused
+      assign tree[level+1][row] = '0;
+    end
+  end
 
   always_comb begin
     carry_save_d.special.nan = fp32_is_nan(a_i) || fp32_is_nan(b_i) ||
@@ -71,68 +127,81 @@ module fn_fp32_mul
     carry_save_d.exponent = exponent_work_t'(a_i.exponent) + exponent_work_t'(b_i.exponent) -
         exponent_work_t'(FP32_BIAS);
 
-    // The hidden bit is set even for a zero operand. Stage three ignores the product whenever an
-    // operand is zero, infinite or NaN, and this keeps the exponent test off the multiplier inputs.
-    {a_high, a_low} = {1'b1, a_i.mantissa};
-    {b_high, b_low} = {1'b1, b_i.mantissa};
-
-    low_low = a_low * b_low;
-    low_high = a_low * b_high;
-    high_low = a_high * b_low;
-    high_high = a_high * b_high;
-
-    // Carry-save sum of the partial products
-    outer = {high_high, low_low};
-    middle_first = product_bits_t'(low_high) << HALF_WIDTH;
-    middle_second = product_bits_t'(high_low) << HALF_WIDTH;
-    carry_save_d.sum = outer ^ middle_first ^ middle_second;
-    carry_save_d.carry = ((outer & middle_first) | (outer & middle_second) |
-        (middle_first & middle_second)) << 1;
+    carry_save_d.high_sum = tree[LEVELS][0][PRODUCT_WIDTH-1:HALF_WIDTH];
+    carry_save_d.high_carry = tree[LEVELS][1][PRODUCT_WIDTH-1:HALF_WIDTH];
+    {carry_save_d.low_carry, carry_save_d.low} = (HALF_WIDTH + 1)'(tree[LEVELS][0][HALF_WIDTH-1:0]) +
+        (HALF_WIDTH + 1)'(tree[LEVELS][1][HALF_WIDTH-1:0]);
   end
 
-  // Stage 2: add the sum and carry words
+  // Stage 2: add the high halves
   always_comb begin
     product_d.special = carry_save_q.special;
     product_d.sign = carry_save_q.sign;
     product_d.exponent = carry_save_q.exponent;
-    product_d.significand_product = carry_save_q.sum + carry_save_q.carry;
+    product_d.significand_product = {
+      carry_save_q.high_sum + carry_save_q.high_carry + half_t'(carry_save_q.low_carry),
+      carry_save_q.low
+    };
   end
 
-  // Stage 3: normalize, round and pack
-  exponent_work_t exponent, rounded_exponent;
-  fp32_significand_t significand;
-  logic guard, sticky, round_up;
-  logic [FP32_SIGNIFICAND_WIDTH:0] rounded;
+  // Stage 3: normalize, round and pack. Both normalizations are rounded side by side and the top
+  // product bit picks one at the end, with the exponent tests done ahead on each candidate.
+  localparam int unsigned HIGH_GUARD = FP32_SIGNIFICAND_WIDTH - 1;
+  localparam int unsigned LOW_GUARD = FP32_SIGNIFICAND_WIDTH - 2;
+
+  typedef logic [FP32_SIGNIFICAND_WIDTH:0] rounded_t;
+
+  logic top;
+  fp32_significand_t significand_high, significand_low;
+  logic guard_high, guard_low, sticky_high, sticky_low;
+  rounded_t rounded_high, rounded_low, rounded;
+  exponent_work_t exponent_plus_one, exponent_plus_two;
+  logic small_even, small_high, carry;
+  logic huge_even, huge_plus_one, huge_plus_two, huge;
 
   always_comb begin
-    if (product_q.significand_product[PRODUCT_WIDTH-1]) begin
-      exponent = product_q.exponent + exponent_work_t'(1);
-      significand = product_q.significand_product[PRODUCT_WIDTH-1-:FP32_SIGNIFICAND_WIDTH];
-      guard = product_q.significand_product[FP32_SIGNIFICAND_WIDTH-1];
-      sticky = product_q.significand_product[FP32_SIGNIFICAND_WIDTH-2:0] != '0;
-    end else begin
-      exponent = product_q.exponent;
-      significand = product_q.significand_product[PRODUCT_WIDTH-2-:FP32_SIGNIFICAND_WIDTH];
-      guard = product_q.significand_product[FP32_SIGNIFICAND_WIDTH-2];
-      sticky = product_q.significand_product[FP32_SIGNIFICAND_WIDTH-3:0] != '0;
-    end
+    top = product_q.significand_product[PRODUCT_WIDTH-1];
 
-    round_up = guard && (sticky || significand[0]);
-    rounded = {1'b0, significand} + (FP32_SIGNIFICAND_WIDTH + 1)'(round_up);
-    rounded_exponent = exponent + exponent_work_t'(rounded[FP32_SIGNIFICAND_WIDTH]);
+    // Candidates for a product in [2, 4) and in [1, 2)
+    significand_high = product_q.significand_product[PRODUCT_WIDTH-1-:FP32_SIGNIFICAND_WIDTH];
+    guard_high = product_q.significand_product[HIGH_GUARD];
+    sticky_high = product_q.significand_product[HIGH_GUARD-1:0] != '0;
+    significand_low = product_q.significand_product[PRODUCT_WIDTH-2-:FP32_SIGNIFICAND_WIDTH];
+    guard_low = product_q.significand_product[LOW_GUARD];
+    sticky_low = product_q.significand_product[LOW_GUARD-1:0] != '0;
+    rounded_high = {1'b0, significand_high} +
+        rounded_t'(guard_high && (sticky_high || significand_high[0]));
+    rounded_low = {1'b0, significand_low} +
+        rounded_t'(guard_low && (sticky_low || significand_low[0]));
+    rounded = top ? rounded_high : rounded_low;
+
+    // Exponent tests on every exponent the result can take
+    exponent_plus_one = product_q.exponent + exponent_work_t'(1);
+    exponent_plus_two = product_q.exponent + exponent_work_t'(2);
+    small_even = product_q.exponent < 1;
+    small_high = exponent_plus_one < 1;
+    huge_even = product_q.exponent >= exponent_work_t'(FP32_EXPONENT_MAX);
+    huge_plus_one = exponent_plus_one >= exponent_work_t'(FP32_EXPONENT_MAX);
+    huge_plus_two = exponent_plus_two >= exponent_work_t'(FP32_EXPONENT_MAX);
+    carry = rounded[FP32_SIGNIFICAND_WIDTH];
+    huge = top ? (carry ? huge_plus_two : huge_plus_one) : (carry ? huge_plus_one : huge_even);
+
+    result_d.sign = product_q.sign;
+    if (top) begin
+      result_d.exponent = fp32_exponent_t'(carry ? exponent_plus_two : exponent_plus_one);
+    end else begin
+      result_d.exponent = fp32_exponent_t'(carry ? exponent_plus_one : product_q.exponent);
+    end
+    result_d.mantissa = carry ? '0 : rounded[FP32_MANTISSA_WIDTH-1:0];
 
     if (product_q.special.nan) begin
       result_d = FP32_CANONICAL_NAN;
     end else if (product_q.special.infinity) begin
       result_d = {product_q.sign, FP32_EXPONENT_MAX, {FP32_MANTISSA_WIDTH{1'b0}}};
-    end else if (product_q.special.zero || exponent < 1) begin
+    end else if (product_q.special.zero || (top ? small_high : small_even)) begin
       result_d = {product_q.sign, {(FP32_WIDTH - 1) {1'b0}}};
-    end else if (rounded_exponent >= exponent_work_t'(FP32_EXPONENT_MAX)) begin
+    end else if (huge) begin
       result_d = {product_q.sign, FP32_EXPONENT_MAX, {FP32_MANTISSA_WIDTH{1'b0}}};
-    end else begin
-      result_d.sign = product_q.sign;
-      result_d.exponent = fp32_exponent_t'(rounded_exponent);
-      result_d.mantissa = rounded[FP32_SIGNIFICAND_WIDTH] ? '0 : rounded[FP32_MANTISSA_WIDTH-1:0];
     end
   end
 
