@@ -88,8 +88,9 @@ module fn_sched_ctrl
 
   // Faults found by decode and the counters, a cycle late
   logic [NumCtx-1:0] found_fault_q;
+  logic [NumCtx-1:0] found_overflow_q;
   fault_cause_e [NumCtx-1:0] found_cause_q;
-  prog_addr_t [NumCtx-1:0] found_index_q;
+  prog_addr_t [NumCtx-1:0] found_index_q, found_overflow_index_q;
   logic [NumCtx-1:0] fault_seen;
   fault_t [NumCtx-1:0] fault_found;
 
@@ -122,19 +123,24 @@ module fn_sched_ctrl
 
   // An overflow depends on the issue of the same cycle, which runs from the queue heads through
   // the engine arbitration, so the faults are registered before they reach the record. A fault
-  // seen this way was found before any abort of this cycle and is kept by it.
+  // seen this way was found before any abort of this cycle and is kept by it. Both indices are
+  // registered as they are and the overflow picks one after the register, which keeps the late
+  // overflow off the select of every index bit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       found_fault_q <= '0;
+      found_overflow_q <= '0;
     end else begin
       found_fault_q <= overflow_i | decode_fault_i;
+      found_overflow_q <= overflow_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCtx; c++) begin
-      found_cause_q[c] <= overflow_i[c] ? FaultCounterOverflow : decode_cause_i[c];
-      found_index_q[c] <= overflow_i[c] ? overflow_index_i[c] : decode_index_i[c];
+      found_cause_q[c] <= decode_cause_i[c];
+      found_index_q[c] <= decode_index_i[c];
+      found_overflow_index_q[c] <= overflow_index_i[c];
     end
   end
 
@@ -143,8 +149,8 @@ module fn_sched_ctrl
     assign fault_found[c] = '{
             ctx: ctx_t'(c),
             epoch: epoch_q[c],
-            cause: found_cause_q[c],
-            addr: ExtAddrW'(found_index_q[c])
+            cause: found_overflow_q[c] ? FaultCounterOverflow : found_cause_q[c],
+            addr: ExtAddrW'(found_overflow_q[c] ? found_overflow_index_q[c] : found_index_q[c])
         };
   end
 

@@ -50,11 +50,12 @@ module fn_sched_decode
   // the capacity are registered first because both arrive late from other units.
   logic signed [WindowW-1:0] position_q, tokens_q, floor_q, spare_q;
   logic signed [WindowW-1:0] window_end_q, window_lower_q, window_floor_q;
-  logic signed [WindowW-1:0] window_low_q, window_end2_q;
+  logic signed [WindowW-1:0] length_lower_q, length_floor_q;
+  logic lower_wins_q;
   logic signed [WindowW-1:0] window_length;
   size_t window_q;
 
-  assign window_length = window_end2_q - window_low_q;
+  assign window_length = lower_wins_q ? length_lower_q : length_floor_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -65,8 +66,9 @@ module fn_sched_decode
       window_end_q <= '0;
       window_lower_q <= '0;
       window_floor_q <= '0;
-      window_low_q <= '0;
-      window_end2_q <= '0;
+      length_lower_q <= '0;
+      length_floor_q <= '0;
+      lower_wins_q <= 1'b0;
       window_q <= '0;
     end else begin
       // Stage 0: step fields and C - 17
@@ -80,9 +82,10 @@ module fn_sched_decode
       window_lower_q <= position_q - spare_q;
       window_floor_q <= floor_q;
 
-      // Stage 2: window start
-      window_low_q <= (window_lower_q > window_floor_q) ? window_lower_q : window_floor_q;
-      window_end2_q <= window_end_q;
+      // Stage 2: length from either start, and which start is later
+      length_lower_q <= window_end_q - window_lower_q;
+      length_floor_q <= window_end_q - window_floor_q;
+      lower_wins_q <= window_lower_q > window_floor_q;
 
       // Stage 3: length, clamped at zero and at the largest size
       if (window_length < 0) begin
@@ -358,8 +361,10 @@ module fn_sched_decode
   assign base_write_index_o = d2_q.base_dest;
   assign base_write_value_o = address;
 
-  // A fault in D2 or D3 stops the younger instructions at once
-  assign kill_fetch_o = (d2_valid_q && (d2_q.fault || bad_operand)) || fault_valid_o;
+  // A fault stops the younger instructions once it reaches D3, or in D2 when fetch found it. The
+  // operand checks stay off this path because they run from the active set through the size
+  // resolution, and a younger instruction that follows into D2 is dropped with the fault.
+  assign kill_fetch_o = (d2_valid_q && d2_q.fault) || fault_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
