@@ -2,7 +2,8 @@
 // The 128 slots of a K tile row start at any byte of the ring, so its four KVB words are cut from
 // five aligned source words, and those may come back in any order on either port. Source words
 // are kept in a staging RAM per port until the whole row has arrived, then read out in order and
-// shifted into place, one KVB word per cycle.
+// shifted into place, one KVB word per cycle. The row table counts a staged word one cycle after
+// the RAM takes it, so a row is never read before its last word is in the RAM.
 
 `include "fn_assert.svh"
 
@@ -35,6 +36,27 @@ module fn_dma_kv_align
   localparam int unsigned StageDepth = KvRows * 8;
   localparam int unsigned StageAddrW = $clog2(StageDepth);
   localparam int unsigned OutDepth = 4;
+
+  // Staged words as the row table sees them, one cycle late. The row and word of a beat come
+  // from the tracker of its read port, and their decode reaches every bit of the table.
+  logic [NumReadPorts-1:0] staged_valid_q;
+  logic [NumReadPorts-1:0][KvRowW-1:0] staged_row_q;
+  logic [NumReadPorts-1:0][KvSourceW-1:0] staged_word_q;
+  logic [NumReadPorts-1:0] staged_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_valid_q <= '0;
+    end else begin
+      staged_valid_q <= stage_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    staged_row_q   <= stage_row_i;
+    staged_word_q  <= stage_word_i;
+    staged_error_q <= stage_error_i;
+  end
 
   // Row table
   logic [KvRows-1:0] used_d, used_q;
@@ -206,10 +228,10 @@ module fn_dma_kv_align
     read_word_d = read_word_q;
 
     for (int port = 0; port < NumReadPorts; port++) begin
-      if (stage_valid_i[port]) begin
-        arrived_d[stage_row_i[port]] = arrived_d[stage_row_i[port]] + 1'b1;
-        from_port1_d[stage_row_i[port]][stage_word_i[port]] = port == 1;
-        if (stage_error_i[port]) failed_d[stage_row_i[port]] = 1'b1;
+      if (staged_valid_q[port]) begin
+        arrived_d[staged_row_q[port]] = arrived_d[staged_row_q[port]] + 1'b1;
+        from_port1_d[staged_row_q[port]][staged_word_q[port]] = port == 1;
+        if (staged_error_q[port]) failed_d[staged_row_q[port]] = 1'b1;
       end
     end
     for (int row = 0; row < KvRows; row++) begin
@@ -274,6 +296,8 @@ module fn_dma_kv_align
   // Checks
   `FN_ASSERT(stage_into_used_row_a, stage_valid_i[0] |-> used_q[stage_row_i[0]])
   `FN_ASSERT(stage_into_used_row1_a, stage_valid_i[1] |-> used_q[stage_row_i[1]])
+  `FN_ASSERT(staged_into_used_row_a, staged_valid_q[0] |-> used_q[staged_row_q[0]])
+  `FN_ASSERT(staged_into_used_row1_a, staged_valid_q[1] |-> used_q[staged_row_q[1]])
   `FN_ASSERT(stage_word_range_a, stage_valid_i[0] |-> stage_word_i[0] < KvSourceW'(KvSourceWords))
   `FN_ASSERT(no_extra_words_a, arrived_q[read_row_q] <= KvSourceW'(KvSourceWords))
   `FN_ASSERT(alloc_needs_free_row_a, alloc_i |-> row_free_o)

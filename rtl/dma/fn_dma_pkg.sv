@@ -20,6 +20,9 @@ package fn_dma_pkg;
   // Words of a 4 KB page
   localparam int unsigned PageWords = 4096 / WordBytes;
   localparam int unsigned PageWordW = $clog2(PageWords);
+  localparam int unsigned PageShift = PageWordW + $clog2(WordBytes);
+  localparam int unsigned PageNumberW = ExtAddrW - PageShift;
+  typedef logic [PageNumberW-1:0] page_number_t;
 
   // In-order landing of read units, per context
   localparam int unsigned UnitsPerCtx = 64;
@@ -156,6 +159,19 @@ package fn_dma_pkg;
     logic hist_part;
     logic last;
   } wr_beat_t;
+
+  // Address after a burst that ends inside its page or at its end. Only the word offset takes
+  // the beats, and the page number takes the carry from the next page number given.
+  function automatic ext_addr_t burst_end(ext_addr_t addr, page_number_t next_page,
+                                          logic [BeatsW-1:0] beats);
+    logic [PageWordW:0] offset;
+    offset = {1'b0, addr[PageShift-1:PageShift-PageWordW]} + (PageWordW + 1)'(beats);
+    return {
+      offset[PageWordW] ? next_page : addr[ExtAddrW-1:PageShift],
+      offset[PageWordW-1:0],
+      addr[PageShift-PageWordW-1:0]
+    };
+  endfunction
 
   function automatic logic resp_error(resp_e resp);
     return resp == RespSlverr || resp == RespDecerr;

@@ -67,7 +67,6 @@ module fn_dma_rd_gen
   kv_load_ops_t kv_ops;
   logic [11:0] row_words_d, row_words_q;
   logic [23:0] rows_left_d, rows_left_q;
-  logic [23:0] ext_stride_d, ext_stride_q;
   tb_addr_t tb_stride_d, tb_stride_q;
   logic [23:0] total_words_d, total_words_q;
   step_t step_d, step_q;
@@ -84,6 +83,9 @@ module fn_dma_rd_gen
 
   // Row walk
   ext_addr_t row_ext_d, row_ext_q;
+  ext_addr_t row_step_d, row_step_q;
+  ext_addr_t row_ext_next;
+  ext_addr_t row_index_d, row_index_q;
   tb_addr_t row_tb_d, row_tb_q;
   logic [2:0] lane_d, lane_q;
   pos_t position_d, position_q;
@@ -118,6 +120,7 @@ module fn_dma_rd_gen
 
   logic accept, emit, out_free;
   logic [BeatsW-1:0] length;
+  page_number_t next_page;
   logic [BeatsW-1:0] reserve;
   logic room_ok;
   ring_ptr_t room;
@@ -139,6 +142,10 @@ module fn_dma_rd_gen
 
   // Words of one position in the V ring, as a power of two
   assign words_log2 = head_dim_128_q ? 5'd2 : 5'd1;
+
+  // The next row and the next page are summed ahead of the selects that use them
+  assign row_ext_next = row_ext_q + row_step_q;
+  assign next_page = piece_addr_q[ExtAddrW-1:PageShift] + 1'b1;
 
   // Burst length
   assign to_page = (PageWordW + 1)'(PageWords) - {1'b0, piece_addr_q[PageWordW+4:5]};
@@ -166,7 +173,6 @@ module fn_dma_rd_gen
     ext_d = ext_q;
     row_words_d = row_words_q;
     rows_left_d = rows_left_q;
-    ext_stride_d = ext_stride_q;
     tb_stride_d = tb_stride_q;
     total_words_d = total_words_q;
     step_d = step_q;
@@ -179,6 +185,7 @@ module fn_dma_rd_gen
     window_end_d = window_end_q;
     span_d = span_q;
     row_ext_d = row_ext_q;
+    row_step_d = row_step_q;
     row_tb_d = row_tb_q;
     lane_d = lane_q;
     position_d = position_q;
@@ -212,8 +219,8 @@ module fn_dma_rd_gen
           head_dim_128_d = kv_ops.head_dim[7];
           gather_index_d = gather_ops.index;
           pitch_d = gather_ops.pitch_log2;
-          ext_stride_d = move_ops.ext_stride;
           row_ext_d = cmd_i.ext_addr;
+          row_step_d = ext_addr_t'(move_ops.ext_stride);
           case (cmd_i.opcode)
             OpGather: begin
               kind_d = KindGather;
@@ -230,6 +237,7 @@ module fn_dma_rd_gen
             OpKvLoad: begin
               kind_d = kv_ops.kind == KvKeys ? KindKeys : KindValues;
               rows_left_d = 24'd1;
+              row_step_d = ext_addr_t'(1) << kv_cap_log2_i;
             end
             default: begin
               kind_d = KindLoad2d;
@@ -341,7 +349,7 @@ module fn_dma_rd_gen
               tile_slot_d = (tile_slot_q + 13'(KvTileSlots)) & 13'((1 << cap_log2_q) - 1);
             end else begin
               channel_d = channel_q + 1'b1;
-              row_ext_d = row_ext_q + (ext_addr_t'(1) << cap_log2_q);
+              row_ext_d = row_ext_next;
             end
           end
           default: begin
@@ -349,7 +357,7 @@ module fn_dma_rd_gen
             remain_d = 24'(row_words_q);
             dest_addr_d = SpadTbBase | spad_addr_t'(row_tb_q);
             dest_d = DestTb;
-            row_ext_d = row_ext_q + ext_addr_t'(ext_stride_q);
+            row_ext_d = row_ext_next;
             row_tb_d = row_tb_q + tb_stride_q;
           end
         endcase
@@ -379,7 +387,7 @@ module fn_dma_rd_gen
             piece_addr_d = ring_base_q;
             to_wrap_d = ring_words_q;
           end else begin
-            piece_addr_d = piece_addr_q + ext_addr_t'({length, 5'd0});
+            piece_addr_d = burst_end(piece_addr_q, next_page, length);
             to_wrap_d = to_wrap_q - 16'(length);
           end
           remain_d = remain_q - 24'(length);
@@ -416,13 +424,11 @@ module fn_dma_rd_gen
     end
   end
 
-  // Gather row address, one row ahead of its use
-  always_comb begin
-    ext_addr_t index;
-    index = gather_index_q == GatherByPosition ? ext_addr_t'(position_q) :
-        ext_addr_t'(step_q.token_ids[lane_q]);
-    gather_base_d = ext_q + (index << pitch_q);
-  end
+  // Gather row address, one row ahead of its use. The row index is registered as the walk
+  // moves to its lane, and the base follows a cycle later.
+  assign row_index_d = gather_index_d == GatherByPosition ? ext_addr_t'(position_d) :
+      ext_addr_t'(step_d.token_ids[lane_d]);
+  assign gather_base_d = ext_q + (row_index_q << pitch_q);
 
   // Ring reservations and room
   always_comb begin
@@ -484,7 +490,6 @@ module fn_dma_rd_gen
     ext_q <= ext_d;
     row_words_q <= row_words_d;
     rows_left_q <= rows_left_d;
-    ext_stride_q <= ext_stride_d;
     tb_stride_q <= tb_stride_d;
     total_words_q <= total_words_d;
     step_q <= step_d;
@@ -497,6 +502,8 @@ module fn_dma_rd_gen
     window_end_q <= window_end_d;
     span_q <= span_d;
     row_ext_q <= row_ext_d;
+    row_step_q <= row_step_d;
+    row_index_q <= row_index_d;
     row_tb_q <= row_tb_d;
     lane_q <= lane_d;
     position_q <= position_d;

@@ -48,7 +48,6 @@ module fn_dma_wr_gen
   ext_addr_t ext_d, ext_q;
   logic [11:0] row_words_d, row_words_q;
   logic [11:0] rows_left_d, rows_left_q;
-  logic [23:0] ext_stride_d, ext_stride_q;
   tb_addr_t tb_stride_d, tb_stride_q;
   logic [3:0] tokens_d, tokens_q;
   logic [3:0] cap_log2_d, cap_log2_q;
@@ -57,6 +56,9 @@ module fn_dma_wr_gen
   logic [3:0] first_lanes_d, first_lanes_q;
 
   ext_addr_t row_ext_d, row_ext_q;
+  ext_addr_t row_step_d, row_step_q;
+  ext_addr_t row_ext_next;
+  page_number_t next_page;
   tb_addr_t row_tb_d, row_tb_q;
   logic [6:0] channel_d, channel_q;
 
@@ -96,6 +98,10 @@ module fn_dma_wr_gen
   assign second_slot = (slot_q + 13'(first_lanes_q)) & cap_mask;
   assign to_page = (PageWordW + 1)'(PageWords) - {1'b0, piece_addr_q[PageWordW+4:5]};
 
+  // The next row and the next page are summed ahead of the selects that use them
+  assign row_ext_next = row_ext_q + row_step_q;
+  assign next_page = piece_addr_q[ExtAddrW-1:PageShift] + 1'b1;
+
   always_comb begin
     length = BeatsW'(LpBurstBeats);
     if (kind_q == KindKeys) length = BeatsW'(1);
@@ -113,7 +119,6 @@ module fn_dma_wr_gen
     ext_d = ext_q;
     row_words_d = row_words_q;
     rows_left_d = rows_left_q;
-    ext_stride_d = ext_stride_q;
     tb_stride_d = tb_stride_q;
     tokens_d = tokens_q;
     cap_log2_d = cap_log2_q;
@@ -121,6 +126,7 @@ module fn_dma_wr_gen
     slot_d = slot_q;
     first_lanes_d = first_lanes_q;
     row_ext_d = row_ext_q;
+    row_step_d = row_step_q;
     row_tb_d = row_tb_q;
     channel_d = channel_q;
     piece_addr_d = piece_addr_q;
@@ -143,12 +149,13 @@ module fn_dma_wr_gen
           epoch_d = cmd_i.epoch;
           ext_d = cmd_i.ext_addr;
           row_ext_d = cmd_i.ext_addr;
+          row_step_d = kv_ops.kind == KvKeys && cmd_i.opcode == OpKvAppend ?
+              ext_addr_t'(1) << kv_cap_log2_i : ext_addr_t'(move_ops.ext_stride);
           tokens_d = step_i.tokens;
           cap_log2_d = kv_cap_log2_i;
           head_dim_128_d = kv_ops.head_dim[7];
           slot_d = 13'(step_i.position) & 13'((1 << kv_cap_log2_i) - 1);
           channel_d = '0;
-          ext_stride_d = move_ops.ext_stride;
           if (cmd_i.opcode == OpKvAppend) begin
             kind_d = kv_ops.kind == KvKeys ? KindKeys : KindValues;
             row_tb_d = kv_ops.tb_addr;
@@ -187,7 +194,7 @@ module fn_dma_wr_gen
             lanes_d = first_lanes_q;
             second_d = first_lanes_q < tokens_q;
             channel_d = channel_q + 1'b1;
-            row_ext_d = row_ext_q + (ext_addr_t'(1) << cap_log2_q);
+            row_ext_d = row_ext_next;
           end
           KindValues: begin
             piece_addr_d = ext_q + (ext_addr_t'(slot_q) << (words_log2 + 3'd5));
@@ -201,7 +208,7 @@ module fn_dma_wr_gen
             piece_addr_d = row_ext_q;
             remain_d = row_words_q;
             piece_tb_d = row_tb_q;
-            row_ext_d = row_ext_q + ext_addr_t'(ext_stride_q);
+            row_ext_d = row_ext_next;
             row_tb_d = row_tb_q + tb_stride_q;
             second_d = 1'b0;
           end
@@ -233,7 +240,7 @@ module fn_dma_wr_gen
             lanes_d = tokens_q - lanes_q;
             second_d = 1'b0;
           end else begin
-            piece_addr_d = piece_addr_q + ext_addr_t'({length, 5'd0});
+            piece_addr_d = burst_end(piece_addr_q, next_page, length);
             piece_tb_d = piece_tb_q + tb_addr_t'(length);
             remain_d = remain_q - 12'(length);
           end
@@ -282,7 +289,6 @@ module fn_dma_wr_gen
     ext_q <= ext_d;
     row_words_q <= row_words_d;
     rows_left_q <= rows_left_d;
-    ext_stride_q <= ext_stride_d;
     tb_stride_q <= tb_stride_d;
     tokens_q <= tokens_d;
     cap_log2_q <= cap_log2_d;
@@ -290,6 +296,7 @@ module fn_dma_wr_gen
     slot_q <= slot_d;
     first_lanes_q <= first_lanes_d;
     row_ext_q <= row_ext_d;
+    row_step_q <= row_step_d;
     row_tb_q <= row_tb_d;
     channel_q <= channel_d;
     piece_addr_q <= piece_addr_d;
