@@ -48,7 +48,14 @@ set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
 
-# Build
+# Build against 90% of the period by the layout estimate. At the full period gatesyn
+# spends all the time that estimate leaves on area, and builds wide sums as ripple chains
+# that fail results.rpt, which times the netlist without the repair the estimate counts on.
+set aim 0.9
+if {[info exists ::env(SYN_AIM)] && $::env(SYN_AIM) ne ""} {
+  set aim $::env(SYN_AIM)
+}
+set_layout_estimate -figures [list aim $aim]
 synthesize -stages $out_dir/stages
 
 # Results

@@ -17,11 +17,13 @@ elab_check = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # Synthesis
 # $(1) top, $(2) flat file list, $(3) SDC, $(4) output folder, $(5) Liberty files
+# SYN_AIM is the share of the period that the layout estimate is built for (tools/README.rst)
+SYN_AIM ?= 0.9
 SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_SLOW_LIBS = $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
-syn_run = SYN_THREADS=$(NPROC) SYN_UNITS="$(SYN_UNITS)" gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
+syn_run = SYN_THREADS=$(NPROC) SYN_UNITS="$(SYN_UNITS)" SYN_AIM=$(SYN_AIM) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
 
 # A constraint that does not apply is only a warning, so it fails the run here.
 syn_check = ! grep 'SDC-002' $(1)/synth.log && \
