@@ -45,7 +45,10 @@ Each context has a generator that holds its active LD command. The generator
 walks the command as a list of rows, where a row is a run of words in LPDDR
 that may wrap inside a ring, and cuts every row into bursts. A burst ends at 16
 beats, at the end of the row, at a 4 KB page or at the ring end, whichever
-comes first. The rows of each command are these.
+comes first. Because no burst crosses a page, the address after a burst adds
+the beats to the word offset inside the page only and takes the page number
+from an increment made beside the burst length. The rows of each command are
+these.
 
 .. list-table:: Rows of the LD commands
    :header-rows: 1
@@ -143,7 +146,9 @@ The 128 slots of a K row can start at any byte of the ring, and the source
 words may come back in any order on either manager. The realigner holds 32
 rows. Each beat of a K row goes to a staging RAM (one per manager, 256 words
 each) at row x 8 + source word, and the row becomes ready once all its source
-words are there. A reader then takes one ready row at a time, reads its
+words are there. The row table counts a word one cycle after the staging RAM
+takes it, because the row and word of a beat come from the tracker of its
+manager and their decode reaches every bit of the table. A reader then takes one ready row at a time, reads its
 source words in order and writes each KVB word from the top of one source
 word and the bottom of the next, one word per cycle, on write lane 1. The
 realigner wins lane 1 over manager 1 when it has a word ready. An aligned row

@@ -56,7 +56,7 @@ through decode to issue in one cycle.
      - ``br[base] + offset`` (one 40-bit add), BASESET and BASEADD written, sizes resolved, operand
        checks, TB ranges worked out with one 12 x 15 multiply
    * - D3
-     - TB window compare, then a queue write or a fault report
+     - TB window compare and ROTATE length check, then a queue write or a fault report
    * - Q
      - queue head, issue when the rules below allow
 
@@ -97,15 +97,23 @@ for DLOAD). The two size fields of the command are filled as follows.
      - 0
 
 The window length is recomputed every cycle from ``step_o`` and the active KV_CAP_LOG2 in four
-register stages, which the prologue covers.
+register stages, which the prologue covers. The last stage picks one of the two lengths
+``P + n - F`` and ``P + n - (P - W + 1)``, both formed in the stage before, so no subtraction follows
+the compare. The rotation settings are judged in three register stages of their own: n with 0 taken
+as 16,384, the pass sizes blocks x m x 2^k and then the rule that n is a multiple of 64 and at most
+16,384 and that the passes lie within n and cover it.
 
 Decode checks
 -------------
 
 D1 checks, in this order, program end (cause 6), opcode (1), masks (2), reserved operand bits of the
 fetch-stage instructions (3) and loop nesting (5). D2 checks the operands of queue instructions (3)
-and D3 the TB window (4). The first failing check names the cause. The faulting instruction and
-every younger one are dropped, and fetch stops. An ENDLOOP's count field is ignored, and the reserved
+and D3 the ROTATE length against n and the rotation settings (3) and then the TB window (4). The
+first failing check names the cause. The faulting instruction and every younger one are dropped,
+and fetch stops. A fault that D1 found stops fetch from D2, and every other fault stops it from D3.
+An operand check in D2 runs from the active set through the size resolution, so it is kept off
+the fetch stall and only registered with the instruction. The younger instruction that may follow
+into D2 in that cycle is dropped with the fault. An ENDLOOP's count field is ignored, and the reserved
 level bits of LOOP and ENDLOOP fault with cause 5.
 
 The TB window check covers the words below. A range of zero words is not checked. Where the layout
@@ -131,8 +139,8 @@ of an operand is not defined yet, only its first word is checked.
    * - VECTOR
      - first word of ``src_a``, ``src_b`` and ``dest``
    * - ROTATE
-     - ceil(length / 2) words from ``src``, ceil(length / 4) + 1 words from ``dest``, first word of
-       ``work``
+     - ceil(length / 2) words from ``src``, ceil(length / 4) + 1 words from ``dest``, length words
+       from ``work``
 
 Issue
 -----
@@ -174,7 +182,7 @@ Stalls and bypasses
      - bypassed to the base register read in D1
    * - issued-instruction FIFO full (16)
      - that queue does not issue
-   * - fault in D2 or D3
+   * - fault in D3, or a fault of D1 in D2
      - younger stages are emptied at once
 
 Steps and restart latency
