@@ -145,113 +145,123 @@ travel in the weight stream and never occupy the TB.
 Timing and area
 ---------------
 
-``make synth`` synthesizes the whole design at the ASAP7 slow corner against
-the 2.6 ns clock, with the RAM macros timed from their Liberty models and each
-unit kept as a module of its own. The table gives one such run. Area includes
-the macros: the 224 scratchpad macros take 616,422 um², the eight program bank
-macros 22,015 um² and the 45 register file macros 12,383 um².
+Each unit is synthesized on its own at the ASAP7 slow corner against the
+2.6 ns clock of the SDC, which leaves 0.3 of the period outside the unit on
+every input and output. RAM macros are timed from their Liberty models, and
+area includes them. Synthesis builds for 90% of the period by its own estimate
+of the layout, and the reports time the netlist against the full period (the
+reason is given in Team tools, Notes). The table gives the final runs, each
+made with the target in its first column.
 
-.. list-table:: Synthesis at the slow corner, 2.6 ns (``make synth``)
+.. list-table:: Units synthesized alone at the slow corner, 2.6 ns
    :header-rows: 1
 
-   * - Unit
+   * - Make target
      - Cells
      - Area (um²)
      - Worst slack (ps)
      - Failing endpoints
-   * - ``fn_regs``
-     - 41,936
-     - 7,249
-     - -608
-     - 5,566
-   * - ``fn_sched``
-     - 77,232
-     - 33,730
-     - -112
-     - 63
-   * - ``fn_dma``
-     - 96,160
-     - 18,699
-     - -537
-     - 2,116
-   * - ``fn_spad``
-     - 275,790
-     - 656,108
-     - -73
-     - 47
-   * - ``fn_tensor``
-     - 509,132
-     - 78,139
-     - -358
-     - 162
-   * - ``fn_vec``
-     - 821,584
-     - 127,178
-     - -410
-     - 3,997
-   * - ``fn_spec``
-     - 18,964
-     - 2,768
-     - -235
-     - 492
-   * - ``fn_fault``
-     - 1,122
-     - 170
-     - 414
+   * - ``make synth MAIN_BUILD=fn_regs SYN_UNITS=``
+     - 42,233
+     - 7,243
+     - 245
      - 0
-   * - ``fn_npu`` (whole design)
-     - 1,842,224
-     - 924,082
-     - -608
-     - 12,443 (total negative slack -2,042,740 ps)
+   * - ``make synth MAIN_BUILD=fn_sched SYN_UNITS=``
+     - 78,616
+     - 33,976
+     - 175
+     - 0
+   * - ``make synth MAIN_BUILD=fn_dma SYN_UNITS=``
+     - 96,408
+     - 18,636
+     - 158
+     - 0
+   * - ``make synth MAIN_BUILD=fn_tensor SYN_UNITS=``
+     - 522,727
+     - 79,503
+     - 135
+     - 0
+   * - ``make synth MAIN_BUILD=fn_vec SYN_UNITS=``
+     - 892,186
+     - 136,021
+     - 46
+     - 0
 
-The slacks are those of the netlist as synthesis writes it, with ideal clocks,
-wire loads by fan-out and no sizing or buffering by the layout flow. By its
-own estimate of the layout, which assumes that repair, synthesis meets the
-clock with 9 ps to spare, and it spends any further margin on area. The figures
-above are therefore a bound on what placement and routing have to repair, not a
-verdict, and they move by up to 150 ps between runs after unrelated changes
-elsewhere in the text.
+The slacks are those of the netlist as synthesis writes it, with ideal
+clocks, wire loads by fan-out and no sizing or buffering by the layout flow, so
+they bound what placement and routing have to repair. They move by some
+tens of picoseconds between runs after unrelated changes in the text.
 
-The failing paths fall into these groups:
+Built for the full period and before the changes below, the same runs gave
+-88 ps in ``fn_sched`` (3 failing endpoints), -168 ps in ``fn_dma`` (189),
+-155 ps in ``fn_vec`` (434), 33 ps in ``fn_tensor`` and 133 ps in
+``fn_regs``. The failing paths and what was done about them:
 
-* In this run the first stage of the FP32 multiplier formed two 24 x 12
-  partial products, which synthesis built as arrays with a ripple-carry end,
-  about 2.6 to 2.9 ns from register to register. This was the worst path of
-  the vector unit and of the tensor drain. The stage now forms four 12 x 12
-  products and reduces them to a sum and a carry word, and the second stage
-  adds the two, so the latency stays at three cycles.
-* The register port decoded an AXI4-Lite request in the cycle it arrived,
-  after the 0.3-period input delay, and the decoded write enables fanned out
-  to thousands of shadow register bits. The accepted request is now
-  registered before decode, at one cycle more on every register access, and
-  ``fn_regs`` synthesized alone with the same constraints has 198 ps of slack
-  (``make synth MAIN_BUILD=fn_regs``). The table above predates this change.
-* In this run the step planning of ``fn_spec`` formed the gap from the prompt
-  length and Lt with an add followed by a compare in one cycle. The planner
-  now registers the gaps together with the lengths they came from, and a
-  context plans one cycle later after those lengths change. Synthesized alone
-  with the same constraints, ``fn_spec`` had -210 ps of slack before this
-  change and has 147 ps after it (``make synth MAIN_BUILD=fn_spec
-  SYN_UNITS=``).
-* A queue pointer of ``fn_sched`` reached the fault record through the issue
-  arbitration and the counter overflow of the same cycle. The faults of decode
-  and the counters are now registered before the record, so a context turns
-  faulted one cycle later. Synthesized alone (``make synth MAIN_BUILD=fn_sched
-  SYN_UNITS=``), the fault record has 592 ps of slack where it had 63 ps, but
-  the unit's worst slack went from 12 ps to -88 ps, on a path from
-  ``ctx_cfg_i`` through the operand check in D2 to the fetch address that
-  synthesis built more slowly in this run.
-* Selects with a large fan-out that the netlist leaves unbuffered, such as the
-  alignment select of the DMA read data.
-* The scratchpad grant depends on the requests of all lanes in the same
-  cycle, so a DMA pointer reaches the macro enables of a bank through the
-  arbiter (-73 ps). Only a registered request stage in front of the banks
-  breaks this chain, and that changes the lane protocol and its write-to-read
-  ordering.
+* The FP32 multiplier of the vector unit and the tensor drain formed four
+  12 x 12 products in its first stage, and synthesis built each with a carry
+  chain of its own, which missed the clock by up to 87 ps. The first stage now
+  forms the 24 partial product rows and reduces them with a tree of 3:2 adders
+  to a sum and a carry word, and adds only the low halves of the two. The
+  second stage adds the high halves with the carry from below. The third
+  stage rounds both normalizations side by side and selects with the top
+  product bit, because the chain from that bit through the rounding increment
+  to the overflow test also missed (by 41 ps). The latency stays at three
+  cycles. The tree costs area: built for the full period, ``fn_vec`` grew
+  from 127,492 um² to 135,990 um² and ``fn_tensor`` from 78,697 um² to
+  79,385 um².
+* In ``fn_sched`` an operand check in D2 stopped fetch in the same cycle, so
+  a path ran from the active set through the size resolution and the check to
+  the program counter. Such a fault now stops fetch from D3, as a TB window
+  fault always did. The window length is picked from two lengths formed a
+  stage earlier, and the fault record selects between the decode and the
+  overflow index after its register, which took the abort input off the
+  select of every index bit.
+* In ``fn_dma`` the row and word of a staged K beat come from the read
+  tracker, and their decode reached every bit of the realigner's row table
+  through an unbuffered net of fan-out 11 and 45 fF (about 15 cells in all).
+  The table update now starts from a register. The burst generators added
+  the burst length to the whole 40-bit address and computed row steps and
+  the gather base behind wide selects. They now add the beats to the page
+  offset only, with the page number incremented beside the length, keep row
+  steps in a register and register the gather row index.
+* The other failing paths of ``fn_vec`` were short selects in front of sums
+  that synthesis had built as ripple chains: the transpose select behind a
+  16-bit sum of the feed descriptor (-155 ps), the position sums of the
+  vector control (-123 ps) and the maxima of the token unit. Once the paths
+  above were shorter, synthesis spent the freed time on area as well, and
+  built the final add of the multiplier (then still 48 bits wide) and the
+  40-bit address add of decode as ripple chains that met its layout estimate
+  and failed the report by up to 240 ps. Building for 90% of the period
+  removed all of these, for at most 0.15% of area against the same text
+  built for the full period.
 
-The vector unit is the largest logic block. Synthesized alone, a lane takes
-42,254 cells (6,232 um²), which for sixteen lanes is about 676,000 cells. A
+Built for the full period, the final text still meets the clock in
+``fn_sched`` (101 ps) and ``fn_tensor`` (45 ps), and no multiplier path
+fails. ``fn_vec`` misses by 118 ps on 91 endpoints: the three-operand
+position sum of the vector control (-109 ps), the read address of the delay
+line macros (-17 ps) and the transpose select (-1 ps). ``fn_dma`` misses by
+224 ps on 3,176 endpoints, from the abort input to the tracker write enables
+of a read port. Those paths are about 20 cells deep and pass three
+unbuffered nets with fan-outs of 89, 52 and 104, which take about half of
+the time and which layout buffers.
+
+Not covered here:
+
+* The whole design has not been synthesized since these changes. Its last
+  run, which also predates the registered request of the register port, gave
+  -608 ps over 12,443 failing endpoints.
+* The scratchpad grant depends on the requests of all lanes in the same cycle,
+  so a DMA pointer reaches the macro enables of a bank through the arbiter
+  (-73 ps in the whole design). Only a registered request stage in front of
+  the banks breaks this chain, and that changes the lane protocol and its
+  write-to-read ordering.
+* ``fn_spec`` was not synthesized again. Its step planning registers the gaps
+  together with the lengths they came from, and alone it had 147 ps of slack.
+
+The vector unit is the largest logic block. The figures in this paragraph
+were taken with the earlier form of the FP32 multiplier. Synthesized alone, a
+lane takes 42,254 cells (6,232 um²), which for sixteen lanes is about 676,000
+cells. A
 lane holds 15 FP32 multipliers (about 1,610 cells each) and 13 adders (about
 1,140 cells each). Exp takes 46% of a lane (7 multiplies and 7 adds) and the
 reciprocal 32% (4 of each), and the rest is the lane's own 4 multipliers and
