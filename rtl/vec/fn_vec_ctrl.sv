@@ -97,8 +97,8 @@ module fn_vec_ctrl
   // Setup: word counts, window and token row offsets
   step_t step;
   logic [3:0] cap_log2;
-  pos_calc_t floor_q, position_q, span_q, window_start_q;
-  pos_calc_t [Tokens-1:0] raw_low_q, low_q, high_q, low_rel_q, high_rel_q;
+  pos_calc_t floor_q, position_q, window_start_q;
+  pos_calc_t [Tokens-1:0] span_q, raw_low_q, low_q, high_q, low_rel_q, high_rel_q;
   tb_addr_t [Tokens-1:0] row_offset_q;
 
   assign step = step_i[ctx_q];
@@ -123,11 +123,14 @@ module fn_vec_ctrl
         endcase
         floor_q <= PosCalcW'(step.floor);
         position_q <= PosCalcW'(step.position);
-        span_q <= PosCalcW'(KvSpareSlots + 1) - (pos_calc_t'(1) <<< cap_log2);
+        // Span with the token lane folded in, so the low end is one sum
+        for (int token = 0; token < Tokens; token++) begin
+          span_q[token] <= PosCalcW'(KvSpareSlots + 1) + pos_calc_t'(token) - (pos_calc_t'(1) <<< cap_log2);
+        end
       end
       StateOffsets: begin
         for (int token = 0; token < Tokens; token++) begin
-          raw_low_q[token] <= position_q + span_q + pos_calc_t'(token);
+          raw_low_q[token] <= position_q + span_q[token];
           high_q[token] <= position_q + pos_calc_t'(token);
           row_offset_q[token] <= tb_addr_t'(token_words_q * RowW'(token));
         end
