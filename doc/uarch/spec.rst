@@ -24,8 +24,11 @@ either keeps the chain or rolls it back to the new Lt.
    * - ``fn_spec_pkg.sv``
      - types shared by the parts below
    * - ``fn_spec.sv``
-     - run control, draft chain and rounds, program switch, launch port,
-       retirement, commit and rollback
+     - run control, launch port, history arbitration, target retirement and
+       commit
+   * - ``fn_spec_draft.sv``
+     - draft chain and rounds, program switch and window floor, rollback and
+       clamps of the draft's valid length
    * - ``fn_spec_plan.sv``
      - next step of both contexts, with its registered gaps and window floor
    * - ``fn_spec_ctx.sv``
@@ -135,7 +138,7 @@ The draft chain
 ~~~~~~~~~~~~~~~
 
 The draft keeps its valid length V, its window floor F and sixteen token
-slots, one per history entry modulo 16. With the limit equal to PROMPT_LEN
+slots, one per history entry modulo 16, all held in ``fn_spec_draft``. With the limit equal to PROMPT_LEN
 before the first token and Lt after it, the draft plans as follows:
 
 #. If a program switch is pending, the catch-up step from the new floor (see

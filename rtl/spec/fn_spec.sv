@@ -82,18 +82,6 @@ module fn_spec
   logic [31:0] generated_d, generated_q;
   token_t last_token_d, last_token_q;
 
-  // Draft chain
-  pos_t draft_length_d, draft_length_q;
-  pos_t draft_floor_d, draft_floor_q;
-  token_t [DraftSlots-1:0] draft_tokens_d, draft_tokens_q;
-  logic front_active_d, front_active_q;
-  logic [DepthW-1:0] front_depth_d, front_depth_q;
-  logic next_active_d, next_active_q;
-  logic [DepthW-1:0] next_depth_d, next_depth_q;
-  logic draft_stale_d, draft_stale_q;
-  logic switch_pending_d, switch_pending_q;
-  logic floor_due_d, floor_due_q;
-
   // Commit state
   commit_e commit_d, commit_q;
   commit_rec_t record_d, record_q;
@@ -253,18 +241,6 @@ module fn_spec
           committed: committed_q,
           last_token: last_token_q
       };
-  assign draft_state = '{
-          length: draft_length_q,
-          floor: draft_floor_q,
-          tokens: draft_tokens_q,
-          front_active: front_active_q,
-          front_depth: front_depth_q,
-          next_active: next_active_q,
-          next_depth: next_depth_q,
-          stale: draft_stale_q,
-          switch_pending: switch_pending_q,
-          floor_due: floor_due_q
-      };
 
   fn_spec_plan u_plan (
       .clk_i           (clk_i),
@@ -374,57 +350,44 @@ module fn_spec
     end
   end
 
-  // Rollback at a commit. A parallel verify keeps the chain when it accepted every draft and its
-  // bonus equals the draft's guess for that entry, or the guess is not drafted yet. Otherwise
-  // every draft step at or above the new Lt was drafted from a wrong token, so the step in
-  // flight is squashed and the valid length is clamped to the new Lt. A step that retires in the
-  // same cycle needs no squash, because the clamp takes its finish back to the new Lt.
-  logic guess_match, keep_chain, chain_wrong, draft_chain_step;
-  (* keep *) logic length_below_commit;
-
-  assign length_below_commit = draft_length_q < record_q.committed;
-  assign guess_match = draft_tokens_q[record_q.committed[DraftSlotW-1:0]] == record_q.last;
-  assign keep_chain = record_q.parallel && record_q.full && front_active_q
-      && front_depth_q == record_q.depth && (length_below_commit || guess_match);
-  assign chain_wrong = commit_apply && record_q.parallel && !keep_chain && !length_below_commit;
-  assign draft_chain_step = run_info[Draft].kind == StepDraft;
-  assign squash_to[Target] = 1'b0;
-  assign squash_to[Draft] = chain_wrong && drafting[Draft] && !draft_stale_q;
-
-  // Any other commit marks a draft step in flight as stale, and withdraws one that is planned
+  // Draft chain, with its rollback at a commit
+  assign squash_to[Target]   = 1'b0;
   assign withdraw_to[Target] = 1'b0;
-  assign withdraw_to[Draft] = commit_apply && !record_q.parallel && drafting[Draft];
 
-  // Clamps of the draft's valid length. Each compare is formed from registers for every length
-  // the clamp could see, so END and the fault abort only select among the results. The results
-  // are kept as nets, because synthesis would otherwise share one compare behind the END select.
-  logic draft_retire, clamp_commit, clamp_abort;
-  (* keep *) logic commit_below_finish, commit_below_length;
-  (* keep *) logic limit_below_commit, limit_below_finish, limit_below_length;
-
-  assign commit_below_finish = record_q.committed < run_info[Draft].finish;
-  assign commit_below_length = record_q.committed < draft_length_q;
-  assign limit_below_commit  = draft_limit < record_q.committed;
-  assign limit_below_finish  = draft_limit < run_info[Draft].finish;
-  assign limit_below_length  = draft_limit < draft_length_q;
-
-  always_comb begin
-    draft_retire = retire[Draft] && !draft_stale_q;
-    clamp_commit = !(record_q.parallel && keep_chain)
-        && ((draft_retire && commit_below_finish) || (!draft_retire && commit_below_length));
-    if (commit_apply && clamp_commit) begin
-      clamp_abort = limit_below_commit;
-    end else begin
-      clamp_abort = (draft_retire && limit_below_finish) || (!draft_retire && limit_below_length);
-    end
-  end
-
-  // A launch of the draft takes a completed program load with it
-  logic switch_now;
-  logic [DepthW-1:0] depth_read;
-
-  assign switch_now = switch_pending_q || (draft_load_done_i && !draft_load_error_i);
-  assign depth_read = run_cfg_i.depth == '0 ? DepthW'(1) : run_cfg_i.depth;
+  fn_spec_draft u_draft (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (start_ok),
+      .seed_length_i     (kv_seed_len_i[Draft]),
+      .depth_i           (run_cfg_i.depth),
+      .draft_load_start_i(draft_load_start_i),
+      .draft_load_done_i (draft_load_done_i),
+      .draft_load_error_i(draft_load_error_i),
+      .plan_read_i       (plan[Draft].read),
+      .plan_launch_i     (plan[Draft].launch),
+      .plan_kind_i       (plan[Draft].info.kind),
+      .ahead_i           (ahead),
+      .launch_i          (launch_taken[Draft]),
+      .launch_switch_i   (plan_info[Draft].switch_bank),
+      .launch_position_i (plan_step[Draft].position),
+      .launch_floor_i    (plan_step[Draft].floor),
+      .floor_i           (floor),
+      .floor_valid_i     (floor_valid),
+      .retire_i          (retire[Draft]),
+      .run_kind_i        (run_info[Draft].kind),
+      .run_position_i    (run_step[Draft].position),
+      .run_finish_i      (run_info[Draft].finish),
+      .result_i          (results[Draft][0]),
+      .drafting_i        (drafting[Draft]),
+      .record_i          (record_q),
+      .status_i          (status[Draft]),
+      .fault_abort_i     (fault_abort_i),
+      .commit_apply_i    (commit_apply),
+      .limit_i           (draft_limit),
+      .draft_o           (draft_state),
+      .squash_o          (squash_to[Draft]),
+      .withdraw_o        (withdraw_to[Draft])
+  );
 
   // Next state
   always_comb begin
@@ -434,16 +397,6 @@ module fn_spec
     committed_d = committed_q;
     generated_d = generated_q;
     last_token_d = last_token_q;
-    draft_length_d = draft_length_q;
-    draft_floor_d = draft_floor_q;
-    draft_tokens_d = draft_tokens_q;
-    front_active_d = front_active_q;
-    front_depth_d = front_depth_q;
-    next_active_d = next_active_q;
-    next_depth_d = next_depth_q;
-    draft_stale_d = draft_stale_q;
-    switch_pending_d = switch_pending_q;
-    floor_due_d = floor_due_q;
     commit_d = commit_q;
     record_d = record_q;
     client_d = client_q;
@@ -454,34 +407,6 @@ module fn_spec
     accepted_d = '0;
     rejected_d = '0;
     commit_start = 1'b0;
-
-    // Draft rounds, each started by its first draft step
-    if (plan[Draft].read || plan[Draft].launch) begin
-      draft_stale_d = 1'b0;
-    end
-    if (plan[Draft].launch && plan[Draft].info.kind == StepDraft) begin
-      if (!front_active_q) begin
-        front_active_d = 1'b1;
-        front_depth_d  = depth_read;
-      end else if (!next_active_q && ahead == AheadW'(front_depth_q) + AheadW'(1)) begin
-        next_active_d = 1'b1;
-        next_depth_d  = depth_read;
-      end
-    end
-
-    // Program switch. A launch that switches banks without having been planned as a switch,
-    // because the load completed while it waited, runs with the old floor, so it is ignored and
-    // the floor is moved once the draft is idle again.
-    if (draft_load_done_i && !draft_load_error_i) begin
-      switch_pending_d = 1'b1;
-    end
-    if (draft_load_start_i || launch_taken[Draft]) begin
-      switch_pending_d = 1'b0;
-    end
-    if (launch_taken[Draft] && !plan_info[Draft].switch_bank && switch_now) begin
-      draft_stale_d = 1'b1;
-      floor_due_d   = 1'b1;
-    end
 
     // History
     if (hist_op_valid && hist_op_ready) begin
@@ -498,14 +423,6 @@ module fn_spec
       end else begin
         commit_d = CommitVerify;
         commit_start = 1'b1;
-      end
-    end
-
-    // Draft retirement
-    if (draft_retire) begin
-      draft_length_d = run_info[Draft].finish;
-      if (draft_chain_step) begin
-        draft_tokens_d[run_step[Draft].position[DraftSlotW-1:0]+DraftSlotW'(1)] = results[Draft][0];
       end
     end
 
@@ -545,51 +462,7 @@ module fn_spec
           accepted_d = record_q.accepted;
           rejected_d = 4'(record_q.depth) - record_q.accepted;
         end
-
-        // Draft tokens past the new commit are no longer trusted, except for a kept chain,
-        // whose next round becomes the front one
-        if (clamp_commit) begin
-          draft_length_d = record_q.committed;
-        end
-        if (record_q.parallel && keep_chain) begin
-          front_active_d = next_active_q;
-          front_depth_d  = next_depth_q;
-        end else begin
-          front_active_d = 1'b0;
-        end
-        next_active_d = 1'b0;
-        if (!record_q.parallel && drafting[Draft]) begin
-          draft_stale_d = 1'b1;
-        end
       end
-    end
-
-    // Draft abort
-    if (fault_abort_i[Draft]) begin
-      front_active_d = 1'b0;
-      next_active_d  = 1'b0;
-      if (clamp_abort) begin
-        draft_length_d = draft_limit;
-      end
-    end
-
-    // The floor of a switch wins over the clamps of this cycle, because the bank has switched
-    // even if a fault drops the step
-    if (launch_taken[Draft] && plan_info[Draft].switch_bank) begin
-      draft_length_d = plan_step[Draft].position;
-      draft_floor_d  = plan_step[Draft].floor;
-      front_active_d = 1'b0;
-      next_active_d  = 1'b0;
-    end
-
-    // Floor of a switch that was not planned
-    if (floor_due_q && floor_valid && status[Draft].plan == PlanIdle && !status[Draft].busy
-        && !status[Draft].aborted && !status[Draft].squashing) begin
-      draft_length_d = floor;
-      draft_floor_d = floor;
-      front_active_d = 1'b0;
-      next_active_d = 1'b0;
-      floor_due_d = 1'b0;
     end
 
     // Run control
@@ -607,13 +480,6 @@ module fn_spec
       committed_d = kv_seed_len_i[Target] < run_cfg_i.prompt_len ? kv_seed_len_i[Target]
           : run_cfg_i.prompt_len - pos_t'(1);
       generated_d = '0;
-      draft_length_d = kv_seed_len_i[Draft];
-      draft_floor_d = '0;
-      front_active_d = 1'b0;
-      next_active_d = 1'b0;
-      draft_stale_d = 1'b0;
-      switch_pending_d = 1'b0;
-      floor_due_d = 1'b0;
     end
   end
 
@@ -636,15 +502,6 @@ module fn_spec
       committed_q <= '0;
       generated_q <= '0;
       last_token_q <= '0;
-      draft_length_q <= '0;
-      draft_floor_q <= '0;
-      front_active_q <= 1'b0;
-      front_depth_q <= DepthW'(1);
-      next_active_q <= 1'b0;
-      next_depth_q <= DepthW'(1);
-      draft_stale_q <= 1'b0;
-      switch_pending_q <= 1'b0;
-      floor_due_q <= 1'b0;
       commit_q <= CommitIdle;
       client_q <= ClientCommit;
       select_q <= '0;
@@ -660,15 +517,6 @@ module fn_spec
       committed_q <= committed_d;
       generated_q <= generated_d;
       last_token_q <= last_token_d;
-      draft_length_q <= draft_length_d;
-      draft_floor_q <= draft_floor_d;
-      front_active_q <= front_active_d;
-      front_depth_q <= front_depth_d;
-      next_active_q <= next_active_d;
-      next_depth_q <= next_depth_d;
-      draft_stale_q <= draft_stale_d;
-      switch_pending_q <= switch_pending_d;
-      floor_due_q <= floor_due_d;
       commit_q <= commit_d;
       client_q <= client_d;
       select_q <= select_d;
@@ -680,9 +528,8 @@ module fn_spec
     end
   end
 
-  // Draft tokens and the commit record are read only under the state above
+  // The commit record is read only under the state above
   always_ff @(posedge clk_i) begin
-    draft_tokens_q <= draft_tokens_d;
     record_q <= record_d;
   end
 
@@ -718,7 +565,7 @@ module fn_spec
   assign committed_o = committed_q;
   assign generated_o = generated_q;
   assign kv_len_o[Target] = committed_q;
-  assign kv_len_o[Draft] = draft_length_q;
+  assign kv_len_o[Draft] = draft_state.length;
   assign token_commit_o = token_commit_q;
   assign accepted_o = accepted_q;
   assign rejected_o = rejected_q;
@@ -736,13 +583,7 @@ module fn_spec
       launch_tokens_a,
       launch_valid_o |-> launch_o.step.tokens >= 4'd1 && launch_o.step.tokens <= 4'(TokenLanes))
   `FN_ASSERT(launch_only_when_idle_a, launch_valid_o |-> !status[launch_o.ctx].busy)
-  `FN_ASSERT(next_after_front_a, next_active_q |-> front_active_q)
-  logic chain_running;
-
-  assign chain_running = status[Draft].busy && draft_chain_step && !draft_stale_q;
-
-  `FN_ASSERT(chain_step_at_length_a, chain_running |-> run_step[Draft].position == draft_length_q)
-  `FN_ASSERT(floor_below_length_a, run_active_q |-> draft_floor_q <= draft_length_q)
+  `FN_ASSERT(floor_below_length_a, run_active_q |-> draft_state.floor <= draft_state.length)
   `FN_ASSERT(squash_only_parallel_commit_a, squash_req_o[Draft] |-> $past(record_q.parallel))
   `FN_ASSERT(target_never_squashed_a, !squash_req_o[Target])
   `FN_ASSERT(commit_only_target_idle_a, commit_q != CommitIdle |-> !status[Target].busy)
