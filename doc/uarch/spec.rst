@@ -384,7 +384,9 @@ hold the committed token (at or below Lt) or the current round's draft (above
 it), and the step must not start past the draft's valid length.
 
 Since adaptive parallel mode has its own testbench, ``tb_fn_spec`` runs only
-target-only and sequential mode.
+target-only and sequential mode. Both testbenches include one harness
+(``spec_tb_harness.svh``) with the DUT, the beats and HANDOFFs of the
+scheduler model, the history ring and the checks of every commit.
 
 ``tb_fn_spec_mode_change`` writes RUN_CFG during sequential runs at k = 7, in
 three runs per seed:

@@ -8,114 +8,21 @@ module tb_fn_spec;
   localparam int unsigned WatchdogCycles = 12_000_000;
   localparam int unsigned BigVocabulary = 131072;
   localparam int unsigned CommitWindow = 8;
-  localparam int Target = 0;
-  localparam int Draft = 1;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
-
-  // DUT
-  run_cfg_t run_cfg;
-  logic run_start, run_stop;
-  logic [NumCtx-1:0][31:0] kv_seed_len;
-  logic [NumCtx-1:0] bank_valid;
-  logic launch_valid, launch_ready;
-  launch_t launch;
-  logic end_valid;
-  ctx_t end_ctx;
-  logic [NumCtx-1:0] squash_req, squash_done, fault_abort, retry_allowed, parked;
-  logic cmd_valid, cmd_ready;
-  cmd_t cmd;
-  logic cpl_valid;
-  cpl_t cpl;
-  epoch_t [NumCtx-1:0] epoch;
-  logic argmax_valid;
-  argmax_upd_t argmax;
-  logic hist_req_valid, hist_req_ready;
-  hist_req_t hist_req;
-  logic hist_rsp_valid;
-  hist_rsp_t hist_rsp;
-  logic run_active, run_done;
-  logic [31:0] committed, generated;
-  logic [NumCtx-1:0][31:0] kv_len;
-  logic token_commit;
-  logic [3:0] accepted, rejected;
-  logic squash_event;
-
-  fn_spec dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .run_cfg_i         (run_cfg),
-      .run_start_i       (run_start),
-      .run_stop_i        (run_stop),
-      .kv_seed_len_i     (kv_seed_len),
-      .bank_valid_i      (bank_valid),
-      .draft_load_start_i(1'b0),
-      .draft_load_done_i (1'b0),
-      .draft_load_error_i(1'b0),
-      .draft_cap_log2_i  (4'd6),
-      .launch_valid_o    (launch_valid),
-      .launch_ready_i    (launch_ready),
-      .launch_o          (launch),
-      .end_valid_i       (end_valid),
-      .end_ctx_i         (end_ctx),
-      .squash_req_o      (squash_req),
-      .squash_done_i     (squash_done),
-      .fault_abort_i     (fault_abort),
-      .retry_allowed_i   (retry_allowed),
-      .parked_o          (parked),
-      .cmd_valid_i       (cmd_valid),
-      .cmd_ready_o       (cmd_ready),
-      .cmd_i             (cmd),
-      .cpl_valid_o       (cpl_valid),
-      .cpl_o             (cpl),
-      .epoch_i           (epoch),
-      .argmax_valid_i    (argmax_valid),
-      .argmax_i          (argmax),
-      .hist_req_valid_o  (hist_req_valid),
-      .hist_req_ready_i  (hist_req_ready),
-      .hist_req_o        (hist_req),
-      .hist_rsp_valid_i  (hist_rsp_valid),
-      .hist_rsp_i        (hist_rsp),
-      .run_active_o      (run_active),
-      .run_done_o        (run_done),
-      .committed_o       (committed),
-      .generated_o       (generated),
-      .kv_len_o          (kv_len),
-      .token_commit_o    (token_commit),
-      .accepted_o        (accepted),
-      .rejected_o        (rejected),
-      .squash_event_o    (squash_event)
-  );
+  `include "spec_tb_harness.svh"
 
   // Test settings
-  int runs;
   int stop_deadline;
   bit commit_due = 1'b0;
   bit cmd_dropped = 1'b0;
   bit big;
-  int fault_rate;
   int hist_error_percent;
   bit mode_change;
-  int errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-  endfunction
 
   // Per-run settings
-  int vocabulary;
-  int unsigned salt;
   int eos_rate;
-  int accept_percent;
-  int prompt_len;
-  int ring_log2;
   bit run_faults;
   bit run_stop_planned;
   int run_stop_at;
-  int run_cycles;
   int parked_cycles;
 
   // RUN_CFG changes during a run
@@ -134,19 +41,6 @@ module tb_fn_spec;
   int catch_up_next;
   int return_lt;
   bit hold_draft_end;
-  bit cfg_pending = 1'b0;
-  spec_mode_e cfg_mode;
-  logic [2:0] cfg_depth;
-
-  // The host's register writes land between clock edges, so the controller and the model both
-  // see them from the next edge on
-  always @(negedge clk) begin
-    if (cfg_pending) begin
-      run_cfg.mode  = cfg_mode;
-      run_cfg.depth = cfg_depth;
-      cfg_pending   = 1'b0;
-    end
-  end
 
   function automatic void request_cfg(spec_mode_e mode, int depth);
     cfg_pending = 1'b1;
@@ -156,17 +50,6 @@ module tb_fn_spec;
 
   // Token oracle: the target's next token depends on the position and the input token only, so
   // the token stream is fixed by the prompt whatever the mode, the depth or the faults.
-  function automatic int unsigned mix(int unsigned a, int unsigned b, int unsigned c);
-    int unsigned h;
-    h = a * 32'h9E37_79B1 ^ (b + 32'h7F4A_7C15) * 32'h85EB_CA77 ^ c * 32'hC2B2_AE3D;
-    h ^= h >> 15;
-    h *= 32'h2C1B_3C6D;
-    h ^= h >> 12;
-    h *= 32'h297A_2D39;
-    h ^= h >> 15;
-    return h;
-  endfunction
-
   function automatic token_t target_next(int unsigned position, token_t token);
     int unsigned h;
     h = mix(position, 32'(token), salt);
@@ -182,22 +65,6 @@ module tb_fn_spec;
     return token_t'((32'(target_next(position, token)) + 1 + (h >> 16) % 5) % vocabulary);
   endfunction
 
-  token_t stream[$];
-
-  function automatic token_t stream_at(int index);
-    while (stream.size() <= index) begin
-      stream.push_back(target_next(stream.size() - 1, stream[stream.size()-1]));
-    end
-    return stream[index];
-  endfunction
-
-  // History ring of the DMA model
-  logic [31:0] memory[int];
-
-  function automatic int ring_mask();
-    return (1 << ring_log2) - 1;
-  endfunction
-
   // Controller model, written from the specification
   typedef enum {
     KindPrompt,
@@ -206,7 +73,6 @@ module tb_fn_spec;
     KindDraft
   } kind_e;
 
-  bit m_active;
   bit m_stopping;
   bit m_stop_written;
   int m_late_launches[NumCtx];
@@ -226,27 +92,13 @@ module tb_fn_spec;
   bit m_abort[NumCtx];
   bit m_parked[NumCtx];
   bit m_draft_faulted;
-  int m_expect_parked[NumCtx];
 
   // Draft KV cache: the input token each position was last written with, or -1 when an aborted
   // step may have left it half written
   int m_draft_kv[int];
 
   // Pending commit
-  bit pc_valid;
-  int pc_entry;
-  int pc_count;
-  token_t pc_tokens[TokenLanes];
-  int pc_written;
-  int pc_in_flight;
-  int pc_lt;
-  int pc_gen;
-  token_t pc_c;
-  bit pc_stop;
-  int pc_accepted;
-  int pc_depth;
   int expect_commit;
-  int e_lt, e_gen, e_accepted, e_rejected;
 
   // Statistics
   int stat_runs, stat_launches, stat_verifies, stat_accepted, stat_commits, stat_faults;
@@ -394,15 +246,14 @@ module tb_fn_spec;
     m_step[ctx] = step;
   endfunction
 
-  // The argmax each step must produce in its lanes
-  function automatic token_t wanted_token(int ctx, step_t step, int lane);
-    if (lane >= int'(step.tokens)) return token_t'($urandom_range(vocabulary - 1, 0));
-    if (ctx == Target) return target_next(step.position + lane, step.token_ids[lane]);
+  // The argmax a draft step must produce in one lane
+  function automatic token_t draft_result(step_t step, int lane);
     return draft_next(step.position + lane, step.token_ids[lane]);
   endfunction
 
   function automatic void model_retire(int ctx);
     step_t step;
+    int offered;
     step = m_step[ctx];
     m_step_active[ctx] = 1'b0;
     if (ctx == Draft) begin
@@ -425,64 +276,9 @@ module tb_fn_spec;
       return;
     end
 
-    begin
-      token_t results[TokenLanes];
-      token_t candidates[TokenLanes];
-      int offered, room, count, first_eos;
-      for (int lane = 0; lane < int'(step.tokens); lane++) begin
-        results[lane] = target_next(step.position + lane, step.token_ids[lane]);
-      end
-      pc_accepted = 0;
-      pc_depth = 0;
-      if (m_kind[ctx] == KindPrompt) begin
-        candidates[0] = results[step.tokens-1];
-        offered = 1;
-        pc_entry = step.position + step.tokens;
-      end else begin
-        pc_depth = step.tokens - 1;
-        while (pc_accepted < pc_depth && step.token_ids[pc_accepted+1] == results[pc_accepted])
-        pc_accepted++;
-        for (int lane = 0; lane <= pc_accepted; lane++) candidates[lane] = results[lane];
-        offered  = pc_accepted + 1;
-        pc_entry = step.position + 1;
-      end
-      if (run_cfg.max_tokens == 0) room = 8;
-      else if (longint'(run_cfg.max_tokens) <= longint'(m_gen)) room = 0;
-      else room = run_cfg.max_tokens - m_gen < 8 ? run_cfg.max_tokens - m_gen : 8;
-      first_eos = TokenLanes + 1;
-      for (int lane = offered - 1; lane >= 0; lane--) begin
-        if (run_cfg.eos_enable && candidates[lane] == run_cfg.eos_id) first_eos = lane + 1;
-      end
-      count = offered;
-      if (room < count) count = room;
-      if (first_eos < count) count = first_eos;
-
-      for (int lane = 0; lane < count; lane++) begin
-        if (candidates[lane] != stream_at(pc_entry + lane))
-          fail($sformatf(
-               "model: candidate %0d is %0d, the token stream has %0d",
-               lane,
-               candidates[lane],
-               stream_at(
-                   pc_entry + lane
-               )
-               ));
-        pc_tokens[lane] = candidates[lane];
-      end
-      if (count == 0) begin
-        m_stopping = 1'b1;
-        stat_limit_stops++;
-        return;
-      end
-      pc_valid = 1'b1;
-      pc_count = count;
-      pc_written = 0;
-      pc_in_flight = 0;
-      pc_lt = pc_entry + count - 1;
-      pc_gen = m_gen + count;
-      pc_c = candidates[count-1];
-      pc_stop = (run_cfg.max_tokens != 0 && pc_gen >= int'(run_cfg.max_tokens))
-          || (run_cfg.eos_enable && first_eos <= count);
+    if (size_commit(step, m_kind[ctx] == KindPrompt, m_gen, offered) == 0) begin
+      m_stopping = 1'b1;
+      stat_limit_stops++;
     end
   endfunction
 
@@ -528,63 +324,9 @@ module tb_fn_spec;
     end
   endfunction
 
-  // Scheduler model: runs each launched step as beats, a HANDOFF and an END
-  typedef enum {
-    SchedIdle,
-    SchedDelay,
-    SchedBeats,
-    SchedHandoff,
-    SchedWaitCpl,
-    SchedEnd
-  } sched_e;
-
-  sched_e s_phase[NumCtx];
-  int s_delay[NumCtx];
-  step_t s_step[NumCtx];
-  int s_tiles[NumCtx][$];
-  int s_tile_index[NumCtx];
-  int s_tile_offset[NumCtx];
-  token_t s_wanted[NumCtx][TokenLanes];
-  fp32_bits_t s_peak[NumCtx][TokenLanes];
-  lane_max_t s_model[NumCtx][TokenLanes];
-  int s_stale_beats[NumCtx];
-  epoch_t s_stale_epoch[NumCtx];
-  int s_cmd_owner;
+  // Aborts in the scheduler model
   int abort_timer[NumCtx];
   bit abort_retry[NumCtx];
-
-  function automatic void sched_start(int ctx, step_t step);
-    s_step[ctx]  = step;
-    s_phase[ctx] = SchedDelay;
-    s_delay[ctx] = $urandom_range(12, 0);
-    tile_order(vocabulary, $urandom_range(1, 0), s_tiles[ctx]);
-    s_tile_index[ctx]  = 0;
-    s_tile_offset[ctx] = 0;
-    for (int lane = 0; lane < TokenLanes; lane++) begin
-      s_wanted[ctx][lane] = wanted_token(ctx, step, lane);
-      s_peak[ctx][lane]   = random_peak();
-      lane_clear(s_model[ctx][lane]);
-    end
-  endfunction
-
-  function automatic argmax_upd_t sched_beat(int ctx);
-    argmax_upd_t beat;
-    int channel;
-    channel = s_tiles[ctx][s_tile_index[ctx]] * TileChannels + s_tile_offset[ctx];
-    beat.ctx = ctx_t'(ctx);
-    beat.epoch = epoch[ctx];
-    beat.channel = size_t'(channel);
-    for (int lane = 0; lane < TokenLanes; lane++) begin
-      beat.logits[lane] = logit_for(s_peak[ctx][lane], s_wanted[ctx][lane], channel, 2);
-      lane_fold(s_model[ctx][lane], beat.logits[lane], channel);
-    end
-    s_tile_offset[ctx]++;
-    if (s_tile_offset[ctx] == TileChannels || channel + 1 == vocabulary) begin
-      s_tile_offset[ctx] = 0;
-      s_tile_index[ctx]++;
-    end
-    return beat;
-  endfunction
 
   function automatic void sched_kill(int ctx);
     if (s_phase[ctx] == SchedBeats || s_phase[ctx] == SchedDelay) begin
@@ -595,12 +337,7 @@ module tb_fn_spec;
   endfunction
 
   // History client model
-  bit h_busy;
   int h_last_end;
-  int h_timer;
-  hist_rsp_t h_rsp;
-  bit h_commit_part;
-  int h_part_count;
 
   function automatic void hist_accept(hist_req_t request);
     int offset, index, count;
@@ -630,20 +367,7 @@ module tb_fn_spec;
           fail($sformatf("history write at entry %0d, expected %0d", index, first & ring_mask()));
         if (pc_written + pc_in_flight + count > pc_count)
           fail("history write of more tokens than the commit");
-        for (int lane = 0; lane < count && lane < 8; lane++) begin
-          if (request.data[lane] != 32'(stream_at(first + lane)))
-            fail($sformatf(
-                 "history write entry %0d holds %0h, expected %0h",
-                 first + lane,
-                 request.data[lane],
-                 stream_at(
-                     first + lane
-                 )
-                 ));
-        end
-        pc_in_flight += count;
-        h_commit_part = 1'b1;
-        h_part_count  = count;
+        take_commit_write(request, first, count);
         if (!h_rsp.error) begin
           for (int lane = 0; lane < count; lane++)
           memory[(index+lane)&ring_mask()] = request.data[lane];
@@ -668,13 +392,9 @@ module tb_fn_spec;
     if (pc_written == pc_count) commit_due = 1'b1;
   endfunction
 
-  // Run sequencing
-  int cycle = 0;
+  // Relaunch latency
   int restart_from[NumCtx] = '{0, 0};
   int restart_best = 1000;
-  int run_index = 0;
-  int idle_cycles = 0;
-  bit finished = 1'b0;
 
   // Directed run settings
   function automatic void configure_change();
@@ -890,16 +610,7 @@ module tb_fn_spec;
     miss_position = -1;
     hold_draft_end = 1'b0;
     if (mode_change) configure_change();
-
-    stream.delete();
-    memory.delete();
-    for (int index = 0; index <= ring_mask(); index++) memory[index] = $urandom;
-    for (int index = 0; index < prompt_len; index++) begin
-      token_t token;
-      token = token_t'($urandom_range(vocabulary - 1, 0));
-      stream.push_back(token);
-      memory[index&ring_mask()] = 32'(token);
-    end
+    seed_history();
   endfunction
 
   function automatic void model_start();
@@ -994,31 +705,7 @@ module tb_fn_spec;
     if (big) runs = 1;
     if (mode_change) runs = 3;
     stop_deadline = big ? 6_000_000 : 150000;
-    run_cfg = '0;
-    run_cfg.depth = 3'd1;
-    run_cfg.prompt_len = 1;
-    run_cfg.hist_size_log2 = 5'd6;
-    run_start = 1'b0;
-    run_stop = 1'b0;
-    kv_seed_len = '0;
-    bank_valid = '0;
-    launch_ready = 1'b0;
-    end_valid = 1'b0;
-    end_ctx = '0;
-    squash_done = '0;
-    fault_abort = '0;
-    retry_allowed = '0;
-    cmd_valid = 1'b0;
-    cmd = '0;
-    epoch = '0;
-    argmax_valid = 1'b0;
-    argmax = '0;
-    hist_req_ready = 1'b0;
-    hist_rsp_valid = 1'b0;
-    hist_rsp = '0;
-    vocabulary = 16;
-    prompt_len = 1;
-    ring_log2 = 6;
+    drive_idle(6);
     m_active = 1'b0;
     m_abort[0] = 1'b0;
     m_abort[1] = 1'b0;
@@ -1026,17 +713,8 @@ module tb_fn_spec;
     m_parked[1] = 1'b0;
     m_step_active[0] = 1'b0;
     m_step_active[1] = 1'b0;
-    m_expect_parked[0] = 0;
-    m_expect_parked[1] = 0;
-    pc_valid = 1'b0;
     expect_commit = 0;
-    h_busy = 1'b0;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      s_phase[ctx] = SchedIdle;
-      s_stale_beats[ctx] = 0;
-      abort_timer[ctx] = 0;
-      epoch[ctx] = epoch_t'($urandom);
-    end
+    abort_timer = '{0, 0};
     repeat (4) @(posedge clk);
     if (launch_valid || hist_req_valid || cmd_ready || cpl_valid || run_active)
       fail("a valid or ready output is high in reset");
@@ -1051,36 +729,11 @@ module tb_fn_spec;
     end
 
     if (rst_n && !finished) begin
-      int beat_ctx;
       bit fault_now[NumCtx];
-      bit beat_issued;
-      bit end_issued;
-      bit handoff_issued;
-      argmax_upd_t beat;
+      int retired;
 
       // Observe the cycle that just ended
-      if (cpl_valid) begin
-        int ctx;
-        ctx = int'(cpl.ctx);
-        if (s_phase[ctx] == SchedWaitCpl && cpl.epoch == epoch[ctx]) begin
-          for (int lane = 0; lane < int'(s_step[ctx].tokens); lane++) begin
-            if (lane_result(s_model[ctx][lane]) != int'(s_wanted[ctx][lane]))
-              $fatal(
-                  1,
-                  "generator: lane %0d reference %0d, wanted %0d",
-                  lane,
-                  lane_result(
-                      s_model[ctx][lane]
-                  ),
-                  s_wanted[ctx][lane]
-              );
-          end
-          s_phase[ctx] = SchedEnd;
-          s_delay[ctx] = $urandom_range(25, 0);
-        end else if (cpl.epoch == epoch[ctx]) begin
-          fail($sformatf("completion for ctx %0d without a HANDOFF", ctx));
-        end
-      end
+      if (cpl_valid) check_completion('{25, 25});
 
       // Restart latency, from the edge that raises squash done to the edge that sees the relaunch
       if (launch_valid && restart_from[launch.ctx] != 0) begin
@@ -1093,34 +746,17 @@ module tb_fn_spec;
         model_launch(int'(launch.ctx), launch.step);
         if (s_phase[launch.ctx] != SchedIdle)
           fail("launch while the scheduler still runs the context");
-        sched_start(int'(launch.ctx), launch.step);
+        sched_start(int'(launch.ctx), launch.step, 12);
         change_launch(int'(launch.ctx), launch.step);
       end
 
-      if (cmd_valid && cmd_ready) begin
-        cmd_valid <= 1'b0;
-        if (s_phase[s_cmd_owner] == SchedHandoff) s_phase[s_cmd_owner] = SchedWaitCpl;
-      end
-
-      if (hist_req_valid && hist_req_ready) hist_accept(hist_req);
+      take_handshakes();
 
       if (token_commit) begin
         if (expect_commit == 0) begin
           fail("token commit that the model did not expect");
         end else begin
-          if (committed != 32'(e_lt))
-            fail($sformatf("COMMITTED %0d, expected %0d", committed, e_lt));
-          if (generated != 32'(e_gen))
-            fail($sformatf("GENERATED %0d, expected %0d", generated, e_gen));
-          if (kv_len[Target] != 32'(e_lt)) fail("target KV length differs from COMMITTED");
-          if (accepted != 4'(e_accepted) || rejected != 4'(e_rejected))
-            fail($sformatf(
-                 "accepted %0d rejected %0d, expected %0d and %0d",
-                 accepted,
-                 rejected,
-                 e_accepted,
-                 e_rejected
-                 ));
+          check_commit_outputs();
           expect_commit = 0;
         end
         change_commit();
@@ -1130,32 +766,16 @@ module tb_fn_spec;
       if (!token_commit && (accepted != '0 || rejected != '0))
         fail("accepted or rejected outside a commit");
 
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        if (parked[ctx]) begin
-          if (m_expect_parked[ctx] == 0) fail($sformatf("unexpected park of ctx %0d", ctx));
-          m_expect_parked[ctx] = 0;
-        end else if (m_expect_parked[ctx] != 0) begin
-          if (--m_expect_parked[ctx] == 0) fail($sformatf("ctx %0d was not parked", ctx));
-        end
-      end
+      check_parks();
       if (squash_req != '0 || squash_event) fail("squash request outside adaptive parallel mode");
       change_cycle();
 
       if (run_active != (m_active && !run_done) && !(m_active && run_cycles == 0))
         fail($sformatf("run active %0d, model %0d", run_active, m_active));
-      if (run_done) begin
-        if (!m_active) fail("run done outside a run");
-        else check_run_end();
-      end
+      check_run_done();
 
       // Pulses end
-      run_start <= 1'b0;
-      run_stop <= 1'b0;
-      end_valid <= 1'b0;
-      fault_abort <= '0;
-      squash_done <= '0;
-      hist_rsp_valid <= 1'b0;
-      argmax_valid <= 1'b0;
+      end_pulses();
 
       // Faults, before the scheduler acts, so an aborted step never retires
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
@@ -1168,7 +788,7 @@ module tb_fn_spec;
             restart_from[ctx] = abort_retry[ctx] && !m_stopping ? cycle : 0;
             if (!abort_retry[ctx]) begin
               m_parked[ctx] = 1'b1;
-              m_expect_parked[ctx] = 4;
+              expect_parked[ctx] = 4;
               stat_parks++;
             end
           end
@@ -1193,24 +813,7 @@ module tb_fn_spec;
       end
 
       // Scheduler, one END a cycle
-      end_issued = 1'b0;
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        case (s_phase[ctx])
-          SchedDelay: if (s_delay[ctx]-- == 0) s_phase[ctx] = SchedBeats;
-          SchedEnd: begin
-            if (s_delay[ctx] > 0) begin
-              s_delay[ctx]--;
-            end else if (!end_issued && !(ctx == Draft && hold_draft_end)) begin
-              end_valid <= 1'b1;
-              end_ctx   <= ctx_t'(ctx);
-              s_phase[ctx] = SchedIdle;
-              model_retire(ctx);
-              end_issued = 1'b1;
-            end
-          end
-          default: ;
-        endcase
-      end
+      issue_end(hold_draft_end, retired);
 
       // The controller applies a commit in the cycle after the history answer reaches it, after
       // an END of that cycle, so the model does the same here
@@ -1219,54 +822,10 @@ module tb_fn_spec;
         model_commit();
       end
 
-      // Beats of both contexts, with gaps, and a few of old epochs after an abort
-      beat_ctx = $urandom_range(1, 0);
-      beat_issued = 1'b0;
-      for (int attempt = 0; attempt < NumCtx; attempt++) begin
-        int ctx;
-        ctx = (beat_ctx + attempt) % NumCtx;
-        if (!beat_issued && $urandom_range(7, 0) != 0) begin
-          if (s_stale_beats[ctx] > 0 && !fault_now[ctx]) begin
-            argmax_valid <= 1'b1;
-            argmax <= '0;
-            argmax.ctx <= ctx_t'(ctx);
-            argmax.epoch <= s_stale_epoch[ctx];
-            argmax.channel <= size_t'($urandom_range(vocabulary - 1, 0));
-            argmax.logits <= {TokenLanes{PositiveInf}};
-            s_stale_beats[ctx]--;
-            beat_issued = 1'b1;
-          end else if (s_phase[ctx] == SchedBeats && !fault_now[ctx]) begin
-            argmax_valid <= 1'b1;
-            beat = sched_beat(ctx);
-            argmax <= beat;
-            beat_issued = 1'b1;
-            if (s_tile_index[ctx] == s_tiles[ctx].size()) begin
-              s_phase[ctx] = SchedHandoff;
-              s_delay[ctx] = $urandom_range(3, 0);
-            end
-          end
-        end
-      end
-
-      // HANDOFF commands
-      handoff_issued = cmd_valid && !cmd_ready && !cmd_dropped;
+      // Beats and HANDOFF commands
+      issue_beat($urandom_range(1, 0), fault_now);
+      issue_handoff(cmd_valid && !cmd_ready && !cmd_dropped, fault_now);
       cmd_dropped = 1'b0;
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        if (s_phase[ctx] == SchedHandoff && !fault_now[ctx]
-            && !(cmd_valid && !cmd_ready && s_cmd_owner == ctx)) begin
-          if (s_delay[ctx] > 0) begin
-            s_delay[ctx]--;
-          end else if (!handoff_issued) begin
-            cmd_valid <= 1'b1;
-            cmd <= '0;
-            cmd.ctx <= ctx_t'(ctx);
-            cmd.epoch <= epoch[ctx];
-            cmd.opcode <= OpHandoff;
-            s_cmd_owner = ctx;
-            handoff_issued = 1'b1;
-          end
-        end
-      end
 
       // History responses
       if (h_busy) begin
@@ -1279,8 +838,7 @@ module tb_fn_spec;
       end
 
       // Handshake readiness
-      launch_ready   <= $urandom_range(9, 0) < 7;
-      hist_req_ready <= $urandom_range(9, 0) < 6;
+      drive_ready();
 
       // Run sequencing
       if (m_active) begin
@@ -1331,14 +889,9 @@ module tb_fn_spec;
               fail("no relaunch within 2 cycles of squash done");
             if (stat_commits == 0 || (!big && !mode_change && (stat_verifies == 0 || stat_wraps == 0 || stat_faults == 0)))
               fail("coverage: no commits, verifies, ring splits or faults");
-            if (errors == 0) $display("PASS tb_fn_spec");
-            else $display("FAIL tb_fn_spec: %0d mismatches", errors);
-            $finish;
+            finish_test("tb_fn_spec");
           end else begin
-            configure_run();
-            run_start <= 1'b1;
-            model_start();
-            run_index++;
+            start_run();
             idle_cycles = 0;
           end
         end

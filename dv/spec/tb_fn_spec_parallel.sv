@@ -6,8 +6,6 @@ module tb_fn_spec_parallel;
   import fn_regs_pkg::*;
   import spec_tb_pkg::*;
 
-  localparam int Target = 0;
-  localparam int Draft = 1;
   localparam int unsigned WatchdogCycles = 30_000_000;
   localparam int RunCycleLimit = 300_000;
 
@@ -18,141 +16,19 @@ module tb_fn_spec_parallel;
     ScenarioChanges
   } scenario_e;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
-
-  // DUT
-  run_cfg_t run_cfg;
-  logic run_start, run_stop;
-  logic [NumCtx-1:0][31:0] kv_seed_len;
-  logic [NumCtx-1:0] bank_valid;
-  logic load_start, load_done, load_error;
-  logic [3:0] cap_log2;
-  logic launch_valid, launch_ready;
-  launch_t launch;
-  logic end_valid;
-  ctx_t end_ctx;
-  logic [NumCtx-1:0] squash_req, squash_done, fault_abort, retry_allowed, parked;
-  ctx_state_e [NumCtx-1:0] ctx_state;
-  logic hist_fault_valid;
-  ext_addr_t hist_fault_addr;
-  logic cmd_valid, cmd_ready;
-  cmd_t cmd;
-  logic cpl_valid;
-  cpl_t cpl;
-  epoch_t [NumCtx-1:0] epoch;
-  logic argmax_valid;
-  argmax_upd_t argmax;
-  logic hist_req_valid, hist_req_ready;
-  hist_req_t hist_req;
-  logic hist_rsp_valid;
-  hist_rsp_t hist_rsp;
-  logic run_active, run_done;
-  logic [31:0] committed, generated;
-  logic [NumCtx-1:0][31:0] kv_len;
-  logic token_commit;
-  logic [3:0] accepted, rejected;
-  logic squash_event;
-
-  fn_spec dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .run_cfg_i         (run_cfg),
-      .run_start_i       (run_start),
-      .run_stop_i        (run_stop),
-      .kv_seed_len_i     (kv_seed_len),
-      .bank_valid_i      (bank_valid),
-      .draft_load_start_i(load_start),
-      .draft_load_done_i (load_done),
-      .draft_load_error_i(load_error),
-      .draft_cap_log2_i  (cap_log2),
-      .launch_valid_o    (launch_valid),
-      .launch_ready_i    (launch_ready),
-      .launch_o          (launch),
-      .end_valid_i       (end_valid),
-      .end_ctx_i         (end_ctx),
-      .squash_req_o      (squash_req),
-      .squash_done_i     (squash_done),
-      .fault_abort_i     (fault_abort),
-      .retry_allowed_i   (retry_allowed),
-      .parked_o          (parked),
-      .ctx_state_o       (ctx_state),
-      .hist_fault_valid_o(hist_fault_valid),
-      .hist_fault_addr_o (hist_fault_addr),
-      .cmd_valid_i       (cmd_valid),
-      .cmd_ready_o       (cmd_ready),
-      .cmd_i             (cmd),
-      .cpl_valid_o       (cpl_valid),
-      .cpl_o             (cpl),
-      .epoch_i           (epoch),
-      .argmax_valid_i    (argmax_valid),
-      .argmax_i          (argmax),
-      .hist_req_valid_o  (hist_req_valid),
-      .hist_req_ready_i  (hist_req_ready),
-      .hist_req_o        (hist_req),
-      .hist_rsp_valid_i  (hist_rsp_valid),
-      .hist_rsp_i        (hist_rsp),
-      .run_active_o      (run_active),
-      .run_done_o        (run_done),
-      .committed_o       (committed),
-      .generated_o       (generated),
-      .kv_len_o          (kv_len),
-      .token_commit_o    (token_commit),
-      .accepted_o        (accepted),
-      .rejected_o        (rejected),
-      .squash_event_o    (squash_event)
-  );
+  `include "spec_tb_harness.svh"
 
   // Settings
-  int runs;
   scenario_e scenario;
-  int errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-  endfunction
 
   // Per-run settings
-  int vocabulary;
-  int unsigned salt;
-  int accept_percent;
-  int prompt_len;
-  int ring_log2;
   int depth;
   int target_delay;
   int draft_delay;
-  int fault_rate;
-  int run_cycles;
-
-  // RUN_CFG writes of the host land between clock edges
-  bit cfg_pending = 1'b0;
-  spec_mode_e cfg_mode;
-  logic [2:0] cfg_depth;
-
-  always @(negedge clk) begin
-    if (cfg_pending) begin
-      run_cfg.mode  = cfg_mode;
-      run_cfg.depth = cfg_depth;
-      cfg_pending   = 1'b0;
-    end
-  end
 
   // Token oracle. The target's next token depends on the position and the input token only, so
   // the token stream is the target-only stream whatever the drafts do. The draft's also depends
   // on its window floor, as a model with a shorter window would.
-  function automatic int unsigned mix(int unsigned a, int unsigned b, int unsigned c);
-    int unsigned h;
-    h = a * 32'h9E37_79B1 ^ (b + 32'h7F4A_7C15) * 32'h85EB_CA77 ^ c * 32'hC2B2_AE3D;
-    h ^= h >> 15;
-    h *= 32'h2C1B_3C6D;
-    h ^= h >> 12;
-    h *= 32'h297A_2D39;
-    h ^= h >> 15;
-    return h;
-  endfunction
-
   function automatic token_t target_next(int unsigned position, token_t token);
     int unsigned h;
     h = mix(position, 32'(token), salt);
@@ -165,15 +41,6 @@ module tb_fn_spec_parallel;
     h = mix(position, 32'(token), salt ^ 32'h5BD1_E995 ^ (floor * 32'h0100_0193));
     if (h % 100 < accept_percent) return target_next(position, token);
     return token_t'((32'(target_next(position, token)) + 1 + (h >> 16) % 5) % vocabulary);
-  endfunction
-
-  token_t stream[$];
-
-  function automatic token_t stream_at(int index);
-    while (stream.size() <= index) begin
-      stream.push_back(target_next(stream.size() - 1, stream[stream.size()-1]));
-    end
-    return stream[index];
   endfunction
 
   // Run model of dv/model/fn_spec.py in adaptive parallel mode: the target launches it makes,
@@ -285,7 +152,6 @@ module tb_fn_spec_parallel;
   endfunction
 
   // Controller model, from the specification
-  bit m_active;
   bit m_stopping;
   bit m_prompt_done;
   int m_lt;
@@ -306,37 +172,15 @@ module tb_fn_spec_parallel;
   int m_round_depth[int];
 
   // Steps in the scheduler model
-  typedef enum {
-    SchedIdle,
-    SchedDelay,
-    SchedBeats,
-    SchedHandoff,
-    SchedWaitCpl,
-    SchedEnd
-  } sched_e;
-
-  sched_e s_phase[NumCtx];
-  int s_delay[NumCtx];
-  step_t s_step[NumCtx];
   bit s_chain[NumCtx];
   bit s_ignored[NumCtx];
   bit s_garbage[NumCtx];
   bit s_parallel[NumCtx];
-  int s_tiles[NumCtx][$];
-  int s_tile_index[NumCtx];
-  int s_tile_offset[NumCtx];
-  token_t s_wanted[NumCtx][TokenLanes];
-  fp32_bits_t s_peak[NumCtx][TokenLanes];
-  lane_max_t s_model[NumCtx][TokenLanes];
-  int s_stale_beats[NumCtx];
-  epoch_t s_stale_epoch[NumCtx];
-  int s_cmd_owner;
 
   // Aborts in the scheduler model
   int d_timer[NumCtx];
   bit d_fault[NumCtx];
   bit d_retry[NumCtx];
-  int expect_parked[NumCtx];
 
   // Last draft retirement, for a commit that lands in the same cycle
   int r_cycle;
@@ -345,22 +189,11 @@ module tb_fn_spec_parallel;
   bit r_chain;
 
   // Commit in flight
-  bit pc_valid;
-  int pc_entry;
-  int pc_count;
-  int pc_written;
-  int pc_in_flight;
-  int pc_lt;
-  int pc_gen;
-  token_t pc_c;
-  bit pc_stop;
   bit pc_cut;
   bit pc_parallel;
-  int pc_accepted;
-  int pc_depth;
   int commit_at;
   int expect_commit_at;
-  int e_lt, e_gen, e_accepted, e_rejected, e_v;
+  int e_v;
   int squash_expected_at;
   bit squash_allowed;
   int fault_at_commit;
@@ -374,7 +207,6 @@ module tb_fn_spec_parallel;
   int stat_switches, stat_races;
 
   // Statistics
-  int cycle = 0;
   int stat_runs, stat_verifies, stat_squashes, stat_squash_merged, stat_squash_dropped;
   int stat_reject_first, stat_faults, stat_parks, stat_continued, stat_draft_ahead;
   int stat_draft_behind, stat_commits;
@@ -600,44 +432,14 @@ module tb_fn_spec_parallel;
     return_step(ctx, step);
   endfunction
 
-  // Start the step in the scheduler model
-  function automatic void return_step(int ctx, step_t step);
-    int most;
-    s_step[ctx] = step;
-    s_phase[ctx] = SchedDelay;
-    most = ctx == Target ? target_delay : draft_delay;
-    s_delay[ctx] = $urandom_range(most, 0);
-    tile_order(vocabulary, $urandom_range(1, 0), s_tiles[ctx]);
-    s_tile_index[ctx]  = 0;
-    s_tile_offset[ctx] = 0;
-    for (int lane = 0; lane < TokenLanes; lane++) begin
-      if (lane >= int'(step.tokens))
-        s_wanted[ctx][lane] = token_t'($urandom_range(vocabulary - 1, 0));
-      else if (ctx == Target)
-        s_wanted[ctx][lane] = target_next(step.position + lane, step.token_ids[lane]);
-      else s_wanted[ctx][lane] = draft_next(step.position + lane, step.token_ids[lane], step.floor);
-      s_peak[ctx][lane] = random_peak();
-      lane_clear(s_model[ctx][lane]);
-    end
+  // The argmax a draft step must produce in one lane
+  function automatic token_t draft_result(step_t step, int lane);
+    return draft_next(step.position + lane, step.token_ids[lane], step.floor);
   endfunction
 
-  function automatic argmax_upd_t sched_beat(int ctx);
-    argmax_upd_t beat;
-    int channel;
-    channel = s_tiles[ctx][s_tile_index[ctx]] * TileChannels + s_tile_offset[ctx];
-    beat.ctx = ctx_t'(ctx);
-    beat.epoch = epoch[ctx];
-    beat.channel = size_t'(channel);
-    for (int lane = 0; lane < TokenLanes; lane++) begin
-      beat.logits[lane] = logit_for(s_peak[ctx][lane], s_wanted[ctx][lane], channel, 2);
-      lane_fold(s_model[ctx][lane], beat.logits[lane], channel);
-    end
-    s_tile_offset[ctx]++;
-    if (s_tile_offset[ctx] == TileChannels || channel + 1 == vocabulary) begin
-      s_tile_offset[ctx] = 0;
-      s_tile_index[ctx]++;
-    end
-    return beat;
+  // Start the step in the scheduler model
+  function automatic void return_step(int ctx, step_t step);
+    sched_start(ctx, step, ctx == Target ? target_delay : draft_delay);
   endfunction
 
   // The step is stopped where it stands, and a draft step may have written part of its KV
@@ -656,6 +458,7 @@ module tb_fn_spec_parallel;
 
   function automatic void model_retire(int ctx);
     step_t step;
+    int offered, count;
     step = s_step[ctx];
     if (trace)
       $display(
@@ -683,54 +486,13 @@ module tb_fn_spec_parallel;
       return;
     end
 
-    begin
-      token_t results[TokenLanes];
-      token_t candidates[TokenLanes];
-      int offered, room, count, first_eos;
-      for (int lane = 0; lane < int'(step.tokens); lane++)
-      results[lane] = target_next(step.position + lane, step.token_ids[lane]);
-      pc_accepted = 0;
-      pc_depth = 0;
-      pc_parallel = 1'b0;
-      if (!m_prompt_done) begin
-        candidates[0] = results[step.tokens-1];
-        offered = 1;
-        pc_entry = step.position + step.tokens;
-      end else begin
-        pc_depth = step.tokens - 1;
-        pc_parallel = s_parallel[ctx] && pc_depth != 0;
-        while (pc_accepted < pc_depth && step.token_ids[pc_accepted+1] == results[pc_accepted])
-        pc_accepted++;
-        for (int lane = 0; lane <= pc_accepted; lane++) candidates[lane] = results[lane];
-        offered  = pc_accepted + 1;
-        pc_entry = step.position + 1;
-      end
-      if (run_cfg.max_tokens == 0) room = 8;
-      else if (longint'(run_cfg.max_tokens) <= longint'(m_gen)) room = 0;
-      else room = run_cfg.max_tokens - m_gen < 8 ? run_cfg.max_tokens - m_gen : 8;
-      first_eos = TokenLanes + 1;
-      for (int lane = offered - 1; lane >= 0; lane--)
-      if (run_cfg.eos_enable && candidates[lane] == run_cfg.eos_id) first_eos = lane + 1;
-      count = offered;
-      if (room < count) count = room;
-      if (first_eos < count) count = first_eos;
-      for (int lane = 0; lane < count; lane++)
-      if (candidates[lane] != stream_at(pc_entry + lane)) fail("model: candidate off the stream");
-      if (count == 0) begin
-        m_stopping = 1'b1;
-        return;
-      end
-      pc_valid = 1'b1;
-      pc_count = count;
-      pc_cut = count < offered;
-      pc_written = 0;
-      pc_in_flight = 0;
-      pc_lt = pc_entry + count - 1;
-      pc_gen = m_gen + count;
-      pc_c = candidates[count-1];
-      pc_stop = (run_cfg.max_tokens != 0 && pc_gen >= int'(run_cfg.max_tokens))
-          || (run_cfg.eos_enable && first_eos <= count);
+    count = size_commit(step, !m_prompt_done, m_gen, offered);
+    pc_parallel = m_prompt_done && s_parallel[ctx] && pc_depth != 0;
+    if (count == 0) begin
+      m_stopping = 1'b1;
+      return;
     end
+    pc_cut = count < offered;
   endfunction
 
   // The commit lands in the cycle after the history answer reaches the controller, after the
@@ -810,17 +572,6 @@ module tb_fn_spec_parallel;
   endfunction
 
   // History client model
-  logic [31:0] memory[int];
-  bit h_busy;
-  int h_timer;
-  hist_rsp_t h_rsp;
-  bit h_commit_part;
-  int h_part_count;
-
-  function automatic int ring_mask();
-    return (1 << ring_log2) - 1;
-  endfunction
-
   function automatic void hist_accept(hist_req_t request);
     int index, count;
     index = int'(request.addr - run_cfg.hist_base) >>> 2;
@@ -841,21 +592,9 @@ module tb_fn_spec_parallel;
       end
       first = pc_entry + pc_written + pc_in_flight;
       if (index != (first & ring_mask())) fail("history write at the wrong entry");
-      for (int lane = 0; lane < count && lane < 8; lane++) begin
-        if (request.data[lane] != 32'(stream_at(first + lane)))
-          fail($sformatf(
-               "history entry %0d written with %0d, the target-only stream has %0d",
-               first + lane,
-               request.data[lane],
-               stream_at(
-                   first + lane
-               )
-               ));
-        memory[(index+lane)&ring_mask()] = request.data[lane];
-      end
-      pc_in_flight += count;
-      h_commit_part = 1'b1;
-      h_part_count  = count;
+      take_commit_write(request, first, count);
+      for (int lane = 0; lane < count && lane < 8; lane++)
+      memory[(index+lane)&ring_mask()] = request.data[lane];
     end else begin
       for (int lane = 0; lane < 8; lane++)
       h_rsp.data[lane] = lane < count ? memory[(index+lane)&ring_mask()] : $urandom;
@@ -912,16 +651,7 @@ module tb_fn_spec_parallel;
       default: fault_rate = 0;
     endcase
     if (scenario == ScenarioChanges) run_cfg.mode = spec_mode_e'($urandom_range(2, 1));
-
-    stream.delete();
-    memory.delete();
-    for (int index = 0; index <= ring_mask(); index++) memory[index] = $urandom;
-    for (int index = 0; index < prompt_len; index++) begin
-      token_t token;
-      token = token_t'($urandom_range(vocabulary - 1, 0));
-      stream.push_back(token);
-      memory[index&ring_mask()] = 32'(token);
-    end
+    seed_history();
     if (scenario == ScenarioParallel) model_expect();
   endfunction
 
@@ -998,77 +728,25 @@ module tb_fn_spec_parallel;
       "changes": scenario = ScenarioChanges;
       default:   scenario = ScenarioParallel;
     endcase
-    run_cfg = '0;
-    run_cfg.depth = 3'd1;
-    run_cfg.prompt_len = 1;
-    run_cfg.hist_size_log2 = 5'd7;
-    run_start = 1'b0;
-    run_stop = 1'b0;
-    kv_seed_len = '0;
-    bank_valid = '0;
-    load_start = 1'b0;
-    load_done = 1'b0;
-    load_error = 1'b0;
-    cap_log2 = 4'd6;
-    launch_ready = 1'b0;
-    end_valid = 1'b0;
-    end_ctx = '0;
-    squash_done = '0;
-    fault_abort = '0;
-    retry_allowed = '0;
-    cmd_valid = 1'b0;
-    cmd = '0;
-    epoch = '0;
-    argmax_valid = 1'b0;
-    argmax = '0;
-    hist_req_ready = 1'b0;
-    hist_rsp_valid = 1'b0;
-    hist_rsp = '0;
-    vocabulary = 16;
-    prompt_len = 1;
-    ring_log2 = 7;
+    drive_idle(7);
     m_active = 1'b0;
-    m_abort = '{0, 0};
+    m_abort  = '{0, 0};
     m_parked = '{0, 0};
-    pc_valid = 1'b0;
-    h_busy = 1'b0;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      s_phase[ctx] = SchedIdle;
-      s_stale_beats[ctx] = 0;
-      d_timer[ctx] = 0;
-      expect_parked[ctx] = 0;
-      epoch[ctx] = epoch_t'($urandom);
-    end
+    d_timer  = '{0, 0};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
   end
-
-  int idle_cycles = 0;
-  int run_index = 0;
-  bit finished = 1'b0;
 
   always @(posedge clk) begin
     cycle++;
     if (cycle > WatchdogCycles) $fatal(1, "FAIL tb_fn_spec_parallel: watchdog");
 
     if (rst_n && !finished) begin
-      bit beat_issued, end_issued, handoff_issued;
       bit fault_now[NumCtx];
+      int retired;
 
       // Completion of a HANDOFF
-      if (cpl_valid) begin
-        int ctx;
-        ctx = int'(cpl.ctx);
-        if (s_phase[ctx] == SchedWaitCpl && cpl.epoch == epoch[ctx]) begin
-          for (int lane = 0; lane < int'(s_step[ctx].tokens); lane++)
-          if (lane_result(s_model[ctx][lane]) != int'(s_wanted[ctx][lane]))
-            $fatal(1, "generator: lane %0d", lane);
-          s_phase[ctx] = SchedEnd;
-          s_delay[ctx] = $urandom_range(ctx == Target ? target_delay / 4 : draft_delay / 4, 0);
-        end else if (cpl.epoch == epoch[ctx]) begin
-          fail("completion without a HANDOFF");
-        end
-      end
+      if (cpl_valid) check_completion('{target_delay / 4, draft_delay / 4});
 
       // Launches of this cycle
       if (launch_valid && int'(launch.ctx) == Draft && restart_from != 0) begin
@@ -1079,29 +757,14 @@ module tb_fn_spec_parallel;
       if (launch_valid && launch_ready && !fault_abort[launch.ctx])
         model_launch(int'(launch.ctx), launch.step);
 
-      if (cmd_valid && cmd_ready) begin
-        cmd_valid <= 1'b0;
-        if (s_phase[s_cmd_owner] == SchedHandoff) s_phase[s_cmd_owner] = SchedWaitCpl;
-      end
-      if (hist_req_valid && hist_req_ready) hist_accept(hist_req);
+      take_handshakes();
 
       // Commits, squash requests and parks of this cycle
       if (token_commit) begin
         if (cycle != expect_commit_at) begin
           fail("token commit that the model did not expect in this cycle");
         end else begin
-          if (committed != 32'(e_lt))
-            fail($sformatf("COMMITTED %0d, expected %0d", committed, e_lt));
-          if (generated != 32'(e_gen)) fail("GENERATED differs");
-          if (kv_len[Target] != 32'(e_lt)) fail("target KV length differs from COMMITTED");
-          if (accepted != 4'(e_accepted) || rejected != 4'(e_rejected))
-            fail($sformatf(
-                 "accepted %0d rejected %0d, expected %0d and %0d",
-                 accepted,
-                 rejected,
-                 e_accepted,
-                 e_rejected
-                 ));
+          check_commit_outputs();
           if (m_v_known && scenario != ScenarioChanges && kv_len[Draft] != 32'(e_v))
             fail($sformatf(
                  "draft valid length %0d after the commit, expected %0d", kv_len[Draft], e_v));
@@ -1118,28 +781,11 @@ module tb_fn_spec_parallel;
       end else if (squash_expected_at == cycle && scenario != ScenarioChanges) begin
         fail("no squash request for a draft step drafted from a rejected token");
       end
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        if (parked[ctx]) begin
-          if (expect_parked[ctx] == 0) fail($sformatf("unexpected park of ctx %0d", ctx));
-          expect_parked[ctx] = 0;
-        end else if (expect_parked[ctx] != 0 && --expect_parked[ctx] == 0) begin
-          fail($sformatf("ctx %0d was not parked", ctx));
-        end
-      end
-      if (run_done) begin
-        if (!m_active) fail("run done outside a run");
-        else check_run_end();
-      end
+      check_parks();
+      check_run_done();
 
       // Pulses end
-      run_start <= 1'b0;
-      run_stop <= 1'b0;
-      end_valid <= 1'b0;
-      fault_abort <= '0;
-      squash_done <= '0;
-      hist_rsp_valid <= 1'b0;
-      argmax_valid <= 1'b0;
-      load_done <= 1'b0;
+      end_pulses();
 
       // The scheduler takes a squash of a running step, or drops it when the END went out
       fault_now = '{0, 0};
@@ -1222,72 +868,11 @@ module tb_fn_spec_parallel;
         end
       end
 
-      // Scheduler, one END a cycle
-      end_issued = 1'b0;
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        case (s_phase[ctx])
-          SchedDelay: if (s_delay[ctx]-- == 0) s_phase[ctx] = SchedBeats;
-          SchedEnd: begin
-            if (s_delay[ctx] > 0) begin
-              s_delay[ctx]--;
-            end else if (!end_issued) begin
-              end_valid <= 1'b1;
-              end_ctx   <= ctx_t'(ctx);
-              s_phase[ctx] = SchedIdle;
-              model_retire(ctx);
-              end_issued = 1'b1;
-              if (ctx == Target && s_phase[Draft] != SchedIdle) stat_draft_behind++;
-            end
-          end
-          default: ;
-        endcase
-      end
-
-      // Beats of both contexts, with gaps, and a few of old epochs after an abort
-      beat_issued = 1'b0;
-      for (int attempt = 0; attempt < NumCtx; attempt++) begin
-        int ctx;
-        ctx = (cycle + attempt) % NumCtx;
-        if (!beat_issued && $urandom_range(7, 0) != 0) begin
-          if (s_stale_beats[ctx] > 0 && !fault_now[ctx]) begin
-            argmax_valid <= 1'b1;
-            argmax <= '0;
-            argmax.ctx <= ctx_t'(ctx);
-            argmax.epoch <= s_stale_epoch[ctx];
-            argmax.channel <= size_t'($urandom_range(vocabulary - 1, 0));
-            argmax.logits <= {TokenLanes{PositiveInf}};
-            s_stale_beats[ctx]--;
-            beat_issued = 1'b1;
-          end else if (s_phase[ctx] == SchedBeats && !fault_now[ctx]) begin
-            argmax_valid <= 1'b1;
-            argmax <= sched_beat(ctx);
-            beat_issued = 1'b1;
-            if (s_tile_index[ctx] == s_tiles[ctx].size()) begin
-              s_phase[ctx] = SchedHandoff;
-              s_delay[ctx] = $urandom_range(3, 0);
-            end
-          end
-        end
-      end
-
-      // HANDOFF commands
-      handoff_issued = cmd_valid && !cmd_ready;
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        if (s_phase[ctx] == SchedHandoff && !fault_now[ctx]
-            && !(cmd_valid && !cmd_ready && s_cmd_owner == ctx)) begin
-          if (s_delay[ctx] > 0) begin
-            s_delay[ctx]--;
-          end else if (!handoff_issued) begin
-            cmd_valid <= 1'b1;
-            cmd <= '0;
-            cmd.ctx <= ctx_t'(ctx);
-            cmd.epoch <= epoch[ctx];
-            cmd.opcode <= OpHandoff;
-            s_cmd_owner = ctx;
-            handoff_issued = 1'b1;
-          end
-        end
-      end
+      // Scheduler, one END a cycle, then beats and HANDOFF commands
+      issue_end(1'b0, retired);
+      if (retired == Target && s_phase[Draft] != SchedIdle) stat_draft_behind++;
+      issue_beat(cycle, fault_now);
+      issue_handoff(cmd_valid && !cmd_ready, fault_now);
 
       // History responses. The final answer of a commit write lands two cycles later.
       if (h_busy && --h_timer == 0) begin
@@ -1305,8 +890,7 @@ module tb_fn_spec_parallel;
         end
       end
 
-      launch_ready   <= $urandom_range(9, 0) < 7;
-      hist_req_ready <= $urandom_range(9, 0) < 6;
+      drive_ready();
 
       // Host: program loads of the draft, and RUN_CFG changes while a draft step runs
       if (m_active) begin
@@ -1362,14 +946,9 @@ module tb_fn_spec_parallel;
               fail("coverage: no fault met a squash");
             if (scenario == ScenarioSwitch && stat_switches == 0)
               fail("coverage: no program switch");
-            if (errors == 0) $display("PASS tb_fn_spec_parallel");
-            else $display("FAIL tb_fn_spec_parallel: %0d mismatches", errors);
-            $finish;
+            finish_test("tb_fn_spec_parallel");
           end else begin
-            configure_run();
-            run_start <= 1'b1;
-            model_start();
-            run_index++;
+            start_run();
           end
         end
       end
