@@ -405,7 +405,7 @@ module fn_regs_ctx
 
   // Capacity a pending program switch will activate. Shadow writes are refused while an arm is
   // pending, so the shadow value is the armed one until the switch takes it.
-  assign kv_cap_next_o = shadow_q[RegKvCap][3:0];
+  assign kv_cap_next_o  = shadow_q[RegKvCap][3:0];
 
   // Assertions
   `FN_ASSERT(a_take_only_armed, (take & ~armed_q) == '0)
