@@ -365,15 +365,19 @@ module fn_vec_feed
     end
   end
 
-  // SWIGLU keeps g and u in a RAM until the reciprocal is done
-  logic [DelayAddressW-1:0] delay_write_q;
+  // SWIGLU keeps g and u in a RAM until the reciprocal is done. The read pointer runs as a
+  // register of its own, a fixed distance behind the write pointer, because both drive the
+  // address pins of every macro of the RAM.
+  logic [DelayAddressW-1:0] delay_write_q, delay_read_q;
   logic [Lanes-1:0][63:0] delay_in, delay_out;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       delay_write_q <= '0;
+      delay_read_q  <= '0 - DelayAddressW'(SwigluRcpDelay - 1);
     end else begin
       delay_write_q <= delay_write_q + 1'b1;
+      delay_read_q  <= delay_read_q + 1'b1;
     end
   end
 
@@ -393,7 +397,7 @@ module fn_vec_feed
       .write_address_i(delay_write_q),
       .write_data_i(delay_in),
       .read_enable_i(1'b1),
-      .read_address_i(delay_write_q - DelayAddressW'(SwigluRcpDelay - 1)),
+      .read_address_i(delay_read_q),
       .read_data_o(delay_out)
   );
 
@@ -417,6 +421,7 @@ module fn_vec_feed
 
   // Checks
   `FN_ASSERT(converted_select_settled_a, operand_valid_q |-> use_converted_q == (func == VecToFp32))
+  `FN_ASSERT(delay_distance_a, delay_write_q - delay_read_q == DelayAddressW'(SwigluRcpDelay - 1))
   `FN_ASSERT(reserve_bound_a, reserved_q <= queue_free_i)
   `FN_ASSERT(take_only_valid_a, read_pop |-> read_valid)
 
