@@ -182,9 +182,9 @@ made with the target in its first column.
      - 135
      - 0
    * - ``make synth MAIN_BUILD=fn_vec SYN_UNITS=``
-     - 892,186
-     - 136,021
-     - 46
+     - 891,561
+     - 136,024
+     - 122
      - 0
 
 The slacks are those of the netlist as synthesis writes it, with ideal
@@ -235,11 +235,17 @@ Built for the full period and before the changes below, the same runs gave
   removed all of these, for at most 0.15% of area against the same text
   built for the full period.
 
-Built for the full period, the final text still meets the clock in
+Built for the full period, the changed text still met the clock in
 ``fn_sched`` (101 ps) and ``fn_tensor`` (45 ps), and no multiplier path
-fails. ``fn_vec`` misses by 118 ps on 91 endpoints: the three-operand
+failed. ``fn_vec`` missed by 118 ps on 91 endpoints: the three-operand
 position sum of the vector control (-109 ps), the read address of the delay
-line macros (-17 ps) and the transpose select (-1 ps). ``fn_dma`` misses by
+line macros (-17 ps) and the transpose select (-1 ps). The position sum now
+adds two terms, with the token lane folded into the span register. The read
+address was the write pointer less a constant and drove the address pins of
+all sixteen macros, and one build for 90% of the period missed by 94 ps there
+alone, through two unbuffered nets of 87 and 89 fF in an 8-cell path. The
+read pointer is now a register of its own. The vector unit was not built
+again for the full period after these two changes. ``fn_dma`` missed by
 224 ps on 3,176 endpoints, from the abort input to the tracker write enables
 of a read port. Those paths are about 20 cells deep and pass three
 unbuffered nets with fan-outs of 89, 52 and 104, which take about half of
