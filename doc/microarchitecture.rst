@@ -162,8 +162,8 @@ made with the target in its first column.
      - Worst slack (ps)
      - Failing endpoints
    * - ``make synth MAIN_BUILD=fn_regs SYN_UNITS=``
-     - 42,233
-     - 7,243
+     - 42,167
+     - 7,237
      - 245
      - 0
    * - ``make synth MAIN_BUILD=fn_sched SYN_UNITS=``
