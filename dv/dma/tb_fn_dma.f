@@ -3,3 +3,4 @@
 -f rtl/fn_spad.f
 dv/common/fn_lpddr_model.sv
 dv/dma/tb_fn_dma.sv
+formal/props/fn_dma_rd_port_props.sv
