@@ -148,6 +148,7 @@ module tb_fn_spec_argmax;
   int sent_ctx;
   argmax_upd_t beat;
   int cmd_owner;
+  bit handed_off;
   bit finished;
 
   initial begin
@@ -279,7 +280,10 @@ module tb_fn_spec_argmax;
       end
 
       // HANDOFF once the beats are out, sometimes in the cycle of the last beat
+      // cmd_valid changes only at the end of the time step, so a second context in the same
+      // cycle is held back by its own flag. The draws stay the same so the seeds keep their runs.
       if (!cmd_valid) begin
+        handed_off = 1'b0;
         for (int step = 0; step < NumCtx; step++) begin
           int ctx;
           ctx = (step + $urandom_range(1, 0)) % NumCtx;
@@ -288,7 +292,8 @@ module tb_fn_spec_argmax;
                   ctx
               ))) && $urandom_range(
                   3, 0
-              ) == 0) begin
+              ) == 0 && !handed_off) begin
+            handed_off = 1'b1;
             if (sent_ctx == ctx) handoff_same_cycle++;
             cmd_valid <= 1'b1;
             cmd <= '0;
