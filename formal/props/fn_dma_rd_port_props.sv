@@ -7,18 +7,18 @@ module fn_dma_rd_port_props
   import fn_axi_pkg::*;
   import fn_dma_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic                    issue_ready_o,
-    input logic                    issue_i,
-    input rd_burst_t               burst_i,
-    input lp_rd_req_t              req_o,
-    input lp_rd_rsp_t              rsp_i,
-    input logic                    r_ready_o,
-    input logic [SlotsPerPort-1:0] valid_q,
-    input logic [       SlotW-1:0] free_slot,
-    input logic                    r_valid,
-    input lp_r_t                   r
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          issue_ready_o,
+    input logic                          issue_i,
+    input rd_burst_t                     burst_i,
+    input lp_rd_req_t                    req_o,
+    input lp_rd_rsp_t                    rsp_i,
+    input logic                          r_ready_o,
+    input logic       [SlotsPerPort-1:0] valid_q,
+    input logic       [       SlotW-1:0] free_slot,
+    input logic                          r_valid,
+    input lp_r_t                         r
 );
 
   // IDs on the bus, from the AR handshake to the R handshake of the last beat

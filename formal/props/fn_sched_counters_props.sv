@@ -107,12 +107,14 @@ module fn_sched_counters_props
     for (genvar q = 0; q < NumQueues; q++) begin : g_consumer
       `FN_ASSERT(cleared_a, clear_i |=> count_q[p][q] == '0)
       `FN_ASSERT(completion_adds_a,
-                 add[p][q] && !take[p][q] && !wraps[p][q] && !clear_i
-                 |=> count_q[p][q] == $past(count_q[p][q]) + 1'b1)
-      `FN_ASSERT(issue_takes_a,
-                 take[p][q] && !add[p][q] && !clear_i |=> count_q[p][q] == $past(count_q[p][q]) - 1'b1)
-      `FN_ASSERT(meet_holds_a, (add[p][q] == take[p][q] || wraps[p][q]) && !clear_i |=> $stable(
-                 count_q[p][q]))
+                 add[p][q] && !take[p][q] && !wraps[p][q] && !clear_i |=> count_q[p][q] == $past(
+                     count_q[p][q]
+                 ) + 1'b1)
+      `FN_ASSERT(
+          issue_takes_a,
+          take[p][q] && !add[p][q] && !clear_i |=> count_q[p][q] == $past(count_q[p][q]) - 1'b1)
+      `FN_ASSERT(meet_holds_a,
+                 (add[p][q] == take[p][q] || wraps[p][q]) && !clear_i |=> $stable(count_q[p][q]))
       `FN_ASSERT(nonzero_matches_a, nonzero_o[p][q] |-> count_q[p][q] != '0)
       `FN_ASSERT(zero_matches_a, !nonzero_o[p][q] |-> count_q[p][q] == '0)
     end
