@@ -34,11 +34,13 @@ VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
 SLANG_LINT = $(SLANG) -Wextra -Werror --error-limit 0 -f lint/slang.args
 
 # Simulator choice
-ifeq ($(SIM),verilator)
-TEST_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
+VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
   --x-initial unique -j $(VERILATOR_JOBS) -Mdir {dir}/obj -o sim --top-module {top} \
   -f {flist} {sources}
-TEST_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
+VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2
+ifeq ($(SIM),verilator)
+TEST_BUILD = $(VERILATOR_BUILD)
+TEST_RUN = $(VERILATOR_RUN) {plusargs}
 TEST_RANDOM_INIT =
 TEST_OUT = $(BUILD)/test-verilator
 else
@@ -51,12 +53,14 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
-.PHONY: all ci lint model-test test test-one test-long elab elab-all synth pnr model format-check mutants mutants-ci clean help
+.PHONY: all ci lint model-test test test-one test-long coverage formal elab elab-all synth pnr model \
+  format-check mutants mutants-ci clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | elab | synth | pnr | model"
+	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | coverage | formal | elab"
+	@echo "make synth | pnr | model"
 	@echo "make format-check | mutants UNITS=\"unit ...\" | ci | clean"
 	@echo "builds: $(BUILDS)"
 
@@ -111,6 +115,58 @@ LONG_LIST := dv/tests_long.list
 LONG_TIMEOUT ?= 7200
 test-long:
 	$(RUN_TESTS) --list $(LONG_LIST) --timeout $(LONG_TIMEOUT) --out $(TEST_OUT)-long
+
+# Line and branch coverage of the RTL over the test list, in Verilator
+COVERAGE_OUT := $(BUILD)/coverage
+COVERAGE_MIN ?= 90
+COVERAGE_JOBS ?= $(NPROC)
+COVERAGE_TIMEOUT ?= 1800
+VERILATOR_COVERAGE ?= verilator_coverage
+coverage:
+	@rm -rf $(COVERAGE_OUT)
+	@mkdir -p $(COVERAGE_OUT)
+	@status=0; \
+	$(PYTHON) scripts/run_tests.py --jobs $(COVERAGE_JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	  $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
+	  --build '$(VERILATOR_BUILD) --coverage-line --coverage-user' \
+	  --run '$(VERILATOR_RUN) +verilator+coverage+file+{dir}/coverage.s{seed}.dat {plusargs}' \
+	  --out $(COVERAGE_OUT) || status=1; \
+	files=$$(find $(COVERAGE_OUT) -name 'coverage.s*.dat' | sort); \
+	test -n "$$files" || { echo "coverage: no coverage data written"; exit 1; }; \
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_OUT)/merged.dat $$files; \
+	$(PYTHON) scripts/coverage_report.py --min $(COVERAGE_MIN) --waivers dv/coverage_waivers \
+	  --plan dv/cover_points.list --report $(COVERAGE_OUT)/report.txt \
+	  $$(find rtl -name '*.sv' -not -path 'rtl/macros/*' | sort | sed 's/^/--source /') \
+	  $(COVERAGE_OUT)/merged.dat || status=1; \
+	if [ $$status != 0 ]; then echo "coverage: FAILED"; fi; \
+	exit $$status
+
+# Proofs of small blocks, one job file each, every task to its end.
+# The proof engine can hang on a long TMPDIR when TERM is unset, as in CI, so TMPDIR is /tmp.
+SBY ?= sby
+FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS := $(basename $(notdir $(wildcard formal/sby/*.sby)))
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no job files in formal/sby/"; exit 1; }
+	@rm -rf $(BUILD)/formal
+	@mkdir -p $(BUILD)/formal
+	@status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  start=$$(date +%s); \
+	  (cd formal/sby && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$job \
+	    $$job.sby) > $(BUILD)/formal/$$job.log 2>&1 || status=1; \
+	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z0-9_]/p}' formal/sby/$$job.sby); \
+	  kind=$$(awk '$$1 == "mode" { mode = $$2 } $$1 == "depth" { depth = $$2 } \
+	    END { print (mode == "prove") ? "unbounded" : "bounded, depth " depth }' formal/sby/$$job.sby); \
+	  for task in $${tasks:--}; do \
+	    if [ "$$task" = - ]; then folder=$(BUILD)/formal/$$job; else folder=$(BUILD)/formal/$${job}_$$task; fi; \
+	    result=$$(cut -d' ' -f1 $$folder/status 2>/dev/null || echo "NO RESULT"); \
+	    [ "$$result" = PASS ] || status=1; \
+	    printf '%-20s %-7s %-9s %-20s %4d s\n' $$job $$task "$$result" "$$kind" $$(( $$(date +%s) - start )); \
+	  done; \
+	done; \
+	if [ $$status != 0 ]; then echo "formal: FAILED, logs in $(BUILD)/formal"; else echo "formal: every proof passed"; fi; \
+	exit $$status
 
 # Logic checks: the whole design, each unit, and each common module alone
 ELAB_BUILDS := $(if $(wildcard $(COMMON_LIST)),fn_common) $(BUILDS)
@@ -179,7 +235,7 @@ model-%: formal/murphi/%.m
 	@tail -n 5 $(BUILD)/model/$*.log
 
 # Formatting
-FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null))
+FORMAT_FILES = $(sort $(shell find rtl dv formal -name '*.sv' -o -name '*.svh' 2>/dev/null))
 format-check:
 	@test -n "$(FORMAT_FILES)" || { echo "format-check: no sources"; exit 1; }
 	@status=0; \

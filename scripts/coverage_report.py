@@ -1,0 +1,284 @@
+#!/usr/bin/env python3
+"""Sum a merged Verilator coverage file per RTL source and check it against the minimum."""
+import argparse
+import collections
+import os
+import re
+import sys
+
+
+class Point:
+    def __init__(self, fields, count):
+        self.file = fields.get("f", "")
+        self.line = int(fields.get("l", "0"))
+        self.column = fields.get("n", "")
+        self.type = fields.get("t", "")
+        self.comment = fields.get("o", "")
+        self.hierarchy = fields.get("h", "")
+        self.lines = expand(fields.get("S", ""))
+        self.count = count
+
+
+def expand(text):
+    lines = set()
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_points(path):
+    """The file holds one point a line: C '<key>' <count>, keys as \\1name\\2value pairs."""
+    points = []
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            key, _, count = line[3:].rstrip("\n").rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            points.append(Point(fields, int(count)))
+    return points
+
+
+class Waiver:
+    def __init__(self, where, path, lines, kind, reason):
+        self.where = where
+        self.path = path
+        self.lines = lines
+        self.kind = kind
+        self.reason = reason
+        self.used = 0
+        self.hit = []
+
+    def covers_line(self, path, line):
+        return self.kind in ("all", "line") and path == self.path and line in self.lines
+
+    def covers_branch(self, path, line, comment):
+        return (self.kind in ("all", "branch", comment) and path == self.path
+                and line in self.lines)
+
+
+def read_waivers(path):
+    """One exclusion a line: file, lines (12 or 12-14 or 12,20), kind, reason."""
+    waivers, problems = [], []
+    if not os.path.isfile(path):
+        return waivers, [f"{path}: not found"]
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            fields = text.split("#")[0].split(None, 3)
+            where = f"{path}:{number}"
+            if not fields:
+                continue
+            if len(fields) < 4:
+                problems.append(f"{where}: expected <file> <lines> <kind> <reason>")
+                continue
+            if not re.fullmatch(r"\d+(-\d+)?(,\d+(-\d+)?)*", fields[1]):
+                problems.append(f"{where}: bad line range {fields[1]}")
+                continue
+            waivers.append(Waiver(where, fields[0], expand(fields[1]), fields[2], fields[3].strip()))
+    return waivers, problems
+
+
+def read_plan(path):
+    """One test plan cover point a line: point name, then its description."""
+    plan, problems = [], []
+    if not os.path.isfile(path):
+        return plan, [f"{path}: not found"]
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            fields = text.split("#")[0].split(None, 1)
+            if not fields:
+                continue
+            if len(fields) < 2:
+                problems.append(f"{path}:{number}: {fields[0]} has no description")
+                continue
+            plan.append((fields[0], fields[1].strip()))
+    return plan, problems
+
+
+def read_known(path):
+    """Known issues: a name, then its reason."""
+    known = {}
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for text in handle:
+                fields = text.split("#")[0].split(None, 1)
+                if len(fields) == 2:
+                    known[fields[0]] = fields[1].strip()
+    return known
+
+
+def kind_of_source(path):
+    with open(path, errors="replace") as handle:
+        text = re.sub(r"//.*", "", handle.read())
+    if re.search(r"^\s*package\b", text, re.M):
+        return "package"
+    if re.search(r"\b(always\w*|initial|function|task)\b", text):
+        return "procedural"
+    return "continuous"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("data", help="merged coverage file")
+    parser.add_argument("--source", action="append", default=[], help="RTL file to report")
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--report", help="also write the report here")
+    args = parser.parse_args()
+
+    out = []
+    say = out.append
+    problems = []
+    if not os.path.isfile(args.data):
+        print(f"coverage: {args.data} not found")
+        return 1
+    if not args.source:
+        print("coverage: no RTL sources given")
+        return 1
+    points = read_points(args.data)
+    waivers, waiver_problems = read_waivers(args.waivers)
+    plan, plan_problems = read_plan(args.plan)
+    known = read_known(args.known)
+    problems += waiver_problems + plan_problems
+    sources = set(args.source)
+
+    # Lines and branches, merged over every instance of a source
+    line_counts = collections.defaultdict(int)
+    branch_counts = collections.defaultdict(int)
+    user_counts = collections.defaultdict(int)
+    for point in points:
+        if point.file not in sources:
+            continue
+        if point.type in ("line", "branch"):
+            for line in point.lines:
+                line_counts[point.file, line] += point.count
+        # Verilator files case items under lines, but each is a branch of its case
+        if point.type == "branch" or (point.type == "line" and point.comment == "case"):
+            branch_counts[point.file, point.line, point.column, point.comment] += point.count
+        if point.type == "user":
+            user_counts[point.file, point.line, point.comment] += point.count
+
+    # Exclusions
+    waived_lines, waived_branches = set(), set()
+    for (path, line), count in line_counts.items():
+        for waiver in waivers:
+            if waiver.covers_line(path, line):
+                waived_lines.add((path, line))
+                waiver.used += 1
+                if count:
+                    waiver.hit.append(f"line {line}")
+    for key, count in branch_counts.items():
+        path, line, _, comment = key
+        for waiver in waivers:
+            if waiver.covers_branch(path, line, comment):
+                waived_branches.add(key)
+                waiver.used += 1
+                if count:
+                    waiver.hit.append(f"{comment} branch of line {line}")
+    for waiver in waivers:
+        if waiver.path not in sources:
+            problems.append(f"{waiver.where}: {waiver.path} is not an RTL source")
+        elif not waiver.used:
+            problems.append(f"{waiver.where}: matches no coverage point")
+        if waiver.hit:
+            problems.append(f"{waiver.where}: excludes code that ran ({', '.join(waiver.hit[:4])})")
+
+    # Per file
+    rows = []
+    totals = [0, 0, 0, 0]
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for path in sorted(sources):
+        lines = [(line, count) for (file, line), count in line_counts.items()
+                 if file == path and (file, line) not in waived_lines]
+        branches = [(key, count) for key, count in branch_counts.items()
+                    if key[0] == path and key not in waived_branches]
+        if not lines and not branches:
+            kind = kind_of_source(path)
+            if kind == "procedural":
+                problems.append(f"{path}: not measured by any test")
+                rows.append((path, "not measured", "", "", ""))
+            elif kind == "package":
+                rows.append((path, "package", "", "", ""))
+            else:
+                rows.append((path, "assigns only", "", "", ""))
+            continue
+        figures = (sum(1 for _, count in lines if count), len(lines),
+                   sum(1 for _, count in branches if count), len(branches))
+        totals = [total + figure for total, figure in zip(totals, figures)]
+        parts = path.split("/")
+        unit = parts[1] if len(parts) > 2 else "top"
+        units[unit] = [total + figure for total, figure in zip(units[unit], figures)]
+        rows.append((path, f"{figures[0]}/{figures[1]}", f"{percent(*figures[:2]):.1f}",
+                     f"{figures[2]}/{figures[3]}", f"{percent(*figures[2:]):.1f}"))
+    width = max(len(row[0]) for row in rows) if rows else 10
+    say(f"{'file':<{width}}  {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}")
+    for row in rows:
+        say(f"{row[0]:<{width}}  {row[1]:>11} {row[2]:>6}  {row[3]:>11} {row[4]:>6}")
+    say("")
+    say(f"{'unit':<{width}}  {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}")
+    for unit, figures in sorted(units.items()):
+        say(f"{unit:<{width}}  {figures[0]:>5}/{figures[1]:<5} {percent(*figures[:2]):>6.1f}  "
+            f"{figures[2]:>5}/{figures[3]:<5} {percent(*figures[2:]):>6.1f}")
+    line_percent = percent(*totals[:2])
+    branch_percent = percent(*totals[2:])
+    say(f"{'total':<{width}}  {totals[0]:>5}/{totals[1]:<5} {line_percent:>6.1f}  "
+        f"{totals[2]:>5}/{totals[3]:<5} {branch_percent:>6.1f}")
+    say(f"excluded: {len(waived_lines)} lines and {len(waived_branches)} branches "
+        f"by {len(waivers)} entries of {args.waivers}")
+
+    # Cover properties in the RTL
+    say("")
+    say("RTL cover properties")
+    for (path, line, name), count in sorted(user_counts.items()):
+        say(f"  {'hit' if count else 'MISSED':<7} {count:>9}  {name} ({path}:{line})")
+
+    # Test plan cover points, from the testbenches
+    plan_counts = collections.defaultdict(lambda: None)
+    for point in points:
+        if point.type == "user":
+            name = point.comment
+        elif point.type == "covergroup":
+            name = point.hierarchy.split(".")[0]
+        else:
+            continue
+        plan_counts[name] = (plan_counts[name] or 0) + point.count
+    say("")
+    say("Test plan cover points")
+    for name, description in plan:
+        count = plan_counts[name]
+        status = "absent" if count is None else ("hit" if count else "MISSED")
+        if status != "hit" and name in known:
+            say(f"  {'KNOWN':<7} {count or 0:>9}  {name}: {description} [{known[name]}]")
+        else:
+            say(f"  {status:<7} {count or 0:>9}  {name}: {description}")
+            if status != "hit":
+                problems.append(f"cover point {name} "
+                                f"{'in no test' if count is None else 'not hit'}")
+
+    if line_percent < args.min:
+        problems.append(f"line coverage {line_percent:.1f}% is below {args.min:g}%")
+    if branch_percent < args.min:
+        problems.append(f"branch coverage {branch_percent:.1f}% is below {args.min:g}%")
+    say("")
+    for problem in problems:
+        say(f"FAILED  {problem}")
+    say(f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}%, "
+        f"minimum {args.min:g}%: {'FAILED' if problems else 'ok'}")
+
+    text = "\n".join(out) + "\n"
+    sys.stdout.write(text)
+    if args.report:
+        with open(args.report, "w") as handle:
+            handle.write(text)
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
