@@ -4,3 +4,5 @@ dv/common/fn_nms_model.sv
 dv/common/fn_lite_if.sv
 dv/common/fn_host_pkg.sv
 dv/top/tb_fn_npu_abort.sv
+dv/top/fn_npu_cover.sv
+dv/top/fn_regs_ctx_cover.sv
