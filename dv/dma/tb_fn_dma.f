@@ -4,3 +4,4 @@
 dv/common/fn_lpddr_model.sv
 dv/dma/tb_fn_dma.sv
 formal/props/fn_dma_rd_port_props.sv
+formal/props/fn_dma_wr_props.sv
