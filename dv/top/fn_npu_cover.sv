@@ -20,9 +20,8 @@ module fn_npu_cover
   localparam int unsigned Slots = 1 << $bits(m_axi_lpw_req_o.aw.id.slot);
 
   // Register port
-  logic read_taken, write_taken, lite_busy_q;
+  logic write_taken, lite_busy_q;
 
-  assign read_taken  = s_axil_req_i.ar_valid && s_axil_rsp_o.ar_ready;
   assign write_taken = s_axil_req_i.aw_valid && s_axil_rsp_o.aw_ready;
 
   always_ff @(posedge clk_i) begin
@@ -34,9 +33,10 @@ module fn_npu_cover
     end
   end
 
+  // The port takes the write first and the read after it, so the read is only presented
   cp_reg_read_write_same_cycle :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    read_taken && write_taken && s_axil_req_i.ar.addr == s_axil_req_i.aw.addr);
+    write_taken && s_axil_req_i.ar_valid && s_axil_req_i.ar.addr == s_axil_req_i.aw.addr);
 
   cp_reset_in_flight :
   cover property (@(negedge rst_ni) lite_busy_q);
