@@ -455,16 +455,45 @@ it, and the specification now says that it does not abort the running step.
 Cover points
 ~~~~~~~~~~~~
 
-* Rejection at position 0 while the parallel draft has codebook reads and KV
-  writes in flight.
-* A register write while a layer runs, taken at the next layer marker.
-* An AXI error in one context while the other verifies.
-* All-accept runs long enough to wrap the KV ring.
-* Uneven overlap of the upper and lower rotation passes.
-* Reads and writes of one register in the same cycle.
-* A reset with a register transaction in flight.
-* Out-of-order and interleaved read beats across IDs, refresh stalls and
-  write responses out of order.
+Each cover point of the plan is a cover property in the testbenches.
+``dv/top/fn_npu_cover.sv`` is bound into ``fn_npu`` in every top-level
+testbench and watches its ports and context states.
+``dv/top/fn_regs_ctx_cover.sv`` is bound into each context's register set, in
+the top-level testbenches and in the register port's own testbench.
+``dv/cover_points.list`` names the property of each point, and ``make
+coverage`` reports how often each was hit (see `Coverage`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Property
+   * - Rejection at position 0 while the parallel draft has codebook reads
+       and KV writes in flight
+     - ``cp_reject_pos0_inflight``, waits for adaptive parallel mode
+   * - A register write while a layer runs, taken at the next layer marker
+     - ``cp_arm_at_layer_marker``
+   * - An AXI error in one context while the other verifies
+     - ``cp_axi_error_other_running``, an SLVERR or DECERR read beat of one
+       context while the other is running. No context verifies at the top
+       level until the decompressor is built.
+   * - All-accept runs long enough to wrap the KV ring
+     - ``cp_all_accept_ring_wrap``, waits for speculative decoding at the top
+       level
+   * - Uneven overlap of the upper and lower rotation passes
+     - ``cp_rotation_uneven_overlap``, waits for the rotation unit
+   * - Reads and writes of one register in the same cycle
+     - ``cp_reg_read_write_same_cycle``
+   * - A reset with a register transaction in flight
+     - ``cp_reset_in_flight``
+   * - Out-of-order and interleaved read beats across IDs, refresh stalls and
+       write responses out of order
+     - ``cp_read_interleaved`` (one per read port) and
+       ``cp_write_response_reordered``. Refresh stalls are checked by the
+       memory model's own test and have no cover property.
+
+The three points that wait for a unit are listed in ``dv/known_issues.list``,
+so the coverage check reports them as known rather than failing on them.
 
 Verilator runs
 --------------
@@ -503,6 +532,249 @@ keep to three rules so that a testbench checks the same thing in both:
   first clock edge, where the assertions already sample. The top-level
   testbenches start reset high and drop it before that edge. Checks of X
   (``$isunknown``) never fire in Verilator and count only in the simulator.
+
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the RTL in
+Verilator. It builds every test of ``dv/tests.list`` as ``make test
+SIM=verilator`` does, with ``--coverage-line --coverage-user`` added (toggle
+coverage is not collected), runs all its seeds with
+``+verilator+coverage+file``, merges the runs with ``verilator_coverage
+--write`` into ``build/coverage/merged.dat`` and sums the result per source
+file of ``rtl/`` with ``scripts/coverage_report.py``. The testbenches and the
+macro models in ``rtl/macros`` are not counted. The report is printed and
+kept in ``build/coverage/report.txt``.
+
+The target fails when the lines or the branches of the whole RTL are below
+90% (``COVERAGE_MIN``), and also when a test fails, when a module with
+procedural code has no coverage data, when an exclusion matches nothing or
+covers code that ran, and when a cover point of the plan is neither hit nor
+listed in ``dv/known_issues.list``. ``COVERAGE_JOBS`` sets the builds and runs
+at a time, and ``COVERAGE_TIMEOUT`` (1,800 s) the limit of each, because the
+instrumented decoding run with the 64-slot KV ring takes more than ten minutes
+on a busy machine.
+
+We count as follows:
+
+* A line counts once per source file, however many instances the file has,
+  and is covered when any instance ran it. The lines are those that Verilator
+  attaches to its statement blocks and branch bodies.
+* The branches are Verilator's if and else arms, both arms of every
+  conditional operator in procedural code, and every case item, which
+  Verilator files under lines.
+* Verilator never counts a branch or case item whose body is a ``return``
+  statement, which we checked on a small function, so such a branch shows as
+  missed even when it runs. This costs 16 lines and 13 branches (the operand
+  size lookup of ``fn_sched_decode``, the first pass of ``fn_vec_ctrl`` and
+  the zero case of the order keys in ``fn_fp32_max`` and ``fn_spec_argmax``),
+  which are left in the figures as missed. Functions in packages are not
+  instrumented at all, and the packages are listed without figures.
+  ``fn_npu.sv`` holds only instances and assignments.
+
+Exclusions are kept in ``dv/coverage_waivers``, one a line with the file, the
+lines, the kind (``line``, ``branch``, ``all``, or one branch kind such as
+``case``) and a reason. Only code that cannot run
+goes there, never code that the tests do not reach. There are four: the
+mask function of ``fn_regs_ctx``, which sets localparams and so runs only at
+elaboration, and three case defaults whose case lists every value.
+
+The figures below come from one run of ``make coverage`` on the whole test
+list, in which all 109 runs passed. Every unit is above 90% of lines and of
+branches on its own. Two files are below 90% of branches, ``fn_sched_decode``
+(83.7%) and ``fn_fp32_max`` (87.5%), both from their ``return`` branches. The
+per-file figures are in the report.
+
+.. list-table:: Line and branch coverage per unit (``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - %
+     - Branches
+     - %
+   * - common
+     - 398/400
+     - 99.5
+     - 99/100
+     - 99.0
+   * - dma
+     - 1,078/1,082
+     - 99.6
+     - 309/315
+     - 98.1
+   * - fault
+     - 93/93
+     - 100.0
+     - 18/18
+     - 100.0
+   * - regs
+     - 424/428
+     - 99.1
+     - 197/201
+     - 98.0
+   * - sched
+     - 754/767
+     - 98.3
+     - 211/219
+     - 96.3
+   * - spad
+     - 49/49
+     - 100.0
+     - 6/6
+     - 100.0
+   * - spec
+     - 585/592
+     - 98.8
+     - 188/192
+     - 97.9
+   * - tensor
+     - 711/717
+     - 99.2
+     - 206/207
+     - 99.5
+   * - vec
+     - 908/911
+     - 99.7
+     - 323/326
+     - 99.1
+   * - Total
+     - 5,000/5,039
+     - 99.2
+     - 1,557/1,584
+     - 98.3
+
+Besides the ``return`` branches above, the tests do not reach these:
+
+* sched: a window longer than the size field in ``fn_sched_decode`` and the
+  fault for reserved operand bits in ``fn_sched_fetch``.
+* spec: a commit check with a count of zero and a run depth of zero in
+  ``fn_spec``, and an abort that drops a planned history read in
+  ``fn_spec_ctx``.
+* dma: the empty-window and zero-length cases of the read and write
+  generators, which the step programs never issue.
+* tensor: MATMUL with more than two words per k in ``fn_tensor``, an abort
+  while the issue stage waits for its scales, and one stage of the drain's
+  value delay.
+* regs: the rotation registers and the fourth layer size, which no test
+  writes.
+
+.. list-table:: Test plan cover points (``make coverage``)
+   :header-rows: 1
+
+   * - Property
+     - Hits
+     - Where
+   * - ``cp_arm_at_layer_marker``
+     - 4
+     - ``tb_fn_regs`` only. No top-level test arms a layer size while a
+       layer runs.
+   * - ``cp_axi_error_other_running``
+     - 126
+     - the abort testbench
+   * - ``cp_reg_read_write_same_cycle``
+     - 0
+     - not hit in this run, where the property asked for the read and the
+       write to be taken in one cycle, which the register port never does.
+       It now asks for a read presented in the cycle its write is taken, as
+       ``tb_fn_npu_regs`` drives it.
+   * - ``cp_reset_in_flight``
+     - 20
+     - ``tb_fn_npu_reset`` and the MAC busy test
+   * - ``cp_read_interleaved``
+     - 2,465,081
+     - every top-level testbench
+   * - ``cp_write_response_reordered``
+     - 14,395
+     - every top-level testbench
+   * - ``cp_reject_pos0_inflight``, ``cp_all_accept_ring_wrap``,
+       ``cp_rotation_uneven_overlap``
+     - 0
+     - known issues, their units are not built
+
+The run took 47 minutes with three builds and runs at a time
+(``COVERAGE_JOBS=3 VERILATOR_JOBS=3``) while other work kept the shared 8-core
+machine at a load of 35 to 55. Most of it goes to the instrumented builds of
+the top-level testbenches and to the decoding run with the 64-slot KV ring.
+
+The first run found a testbench fault. ``tb_fn_spec_argmax`` could hand off
+both contexts in one cycle, which left one of them waiting for good, and the
+different random draws of the instrumented build hit it with seed 3. The
+testbench now hands off one context a cycle and draws the same numbers as
+before, so every seed that passed runs as it did.
+
+Formal proofs
+-------------
+
+``make formal`` runs every job file in ``formal/sby`` with SymbiYosys. Yosys
+reads the RTL with ``read_slang`` and ``FORMAL`` defined, and the target fails
+unless every task ends in PASS, so an error, an undecided result or a job past
+``FORMAL_TIMEOUT`` (600 s) fails it.
+
+The properties of a block live in a checker module in ``formal/props`` that is
+bound into the block. With ``FORMAL`` defined the checker holds the proof form
+of each property, an immediate assertion of one expression, together with
+reset held in the first cycle and the assumptions on the block's inputs.
+Otherwise it holds the same properties as concurrent SVA with implications,
+which run in the simulator whenever the checker is in a test's file list. The
+FIFO and the skid buffer are compared with a reference queue kept in the
+checker, which shows that nothing is lost, duplicated or reordered. The
+arbiter checker counts the grants accepted for others while a request waits.
+The tracker checkers keep the set of IDs between the address handshake and
+the last response, and assume that the memory answers only those.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Sizes
+     - Properties
+     - SVA form runs in
+   * - ``fn_fifo``
+     - 4 bits wide, depth 2 and 4
+     - valid exactly while the reference holds data, head in order, count
+       equal to the reference, ready while there is room, nothing accepted
+       while full
+     - ``tb_fn_fifo``
+   * - ``fn_skid``
+     - 4 bits wide
+     - valid exactly while the reference holds data, head in order, ready
+       exactly while the skid register is free
+     - ``tb_fn_fifo``
+   * - ``fn_arb_rr``
+     - 3, 4 and 5 requesters
+     - at most one grant, granted only to a requester, a grant whenever one
+       requests, grant index agrees, a waiting request is granted after at
+       most N - 1 accepted grants to others
+     - ``tb_fn_arb_rr``
+   * - ``fn_sched_counters``
+     - 4 x 4 counters of 4 bits, as built
+     - clear, completion adds one, issue takes one, an issue and a completion
+       of one counter in the same cycle leave it unchanged, a full counter
+       holds and raises ``overflow_o`` unless cleared, ``overflow_o`` only on
+       such a wrap, ``nonzero_o`` and ``all_zero_o`` agree with the counts
+     - ``tb_fn_sched``
+   * - ``fn_dma_rd_port``
+     - 16 trackers, as built
+     - no AR carries an ID that is outstanding, a new burst takes an idle
+       tracker, every outstanding ID holds its tracker, every read beat
+       finds a valid tracker
+     - ``tb_fn_dma``
+   * - ``fn_dma_wr``
+     - 16 trackers, as built
+     - no AW carries an ID that is outstanding, a new burst takes an idle
+       tracker, every outstanding ID holds its tracker
+     - ``tb_fn_dma``
+
+Every proof is unbounded (the ``abc pdr`` engine), so none has a depth, and
+all of them pass. Each property was also shown to fail on a planted fault
+before it was kept, for example a read pointer that skips an entry, a priority
+that no longer rotates, a counter that adds on a meet, and a tracker freed
+before its last beat. The checkers run in the simulator and in Verilator in
+the tests named above, all of which pass.
+
+``make formal`` takes about 15 seconds on a quiet machine and about a minute
+on the shared one under full load, the two tracker proofs being the longest.
 
 Mutants
 -------

@@ -66,7 +66,10 @@ apart, so its reports give every unit's cells, area and worst paths, and `make m
 squash protocol. `make test-long` runs the tests of `dv/tests_long.list`, which
 take too long for CI, such as decoding 40 tokens. `make test SIM=verilator` runs
 the list of `make test` in Verilator (see "Verilator runs" in
-`doc/verification.rst`). The tools behind each step and their versions are listed in
+`doc/verification.rst`). `make coverage` measures line and branch coverage of
+the RTL over that list in Verilator, with the test plan's cover points, and
+`make formal` runs the SymbiYosys proofs of `formal/sby` (see "Coverage" and
+"Formal proofs" in `doc/verification.rst`). Neither is in `make ci` yet. The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
 `.ci/run` installs into `build/venv`.
 
@@ -84,12 +87,14 @@ of the requirements.
 | Restart after a rejection | within 100 cycles | not measured, adaptive parallel mode is not built | |
 | Draft decompression rate, 1,024 x 1,024 layer | 90% of 128 weights per cycle | not measured, the decompressor is not built | |
 | Rotation error against float64 | at least 70 dB | above 70 dB in the reference model with an uneven overlap, the rotation unit is not built | `make model-test` |
+| Line and branch coverage of the RTL over the test list | at least 90% each | 99.2% of lines and 98.3% of branches, every unit above 96% | `make coverage` |
 | Full-design synthesis, ASAP7 slow corner, 2.6 ns | no negative slack | -608 ps worst and -2,042,740 ps total before layout repair, met by the synthesis estimate of the layout (9 ps). 1,842,224 cells, 924,082 um² with the RAM macros | `make synth` |
 
 ## Known issues
 
 Every failing test, missed target and feature not yet built, with its reason.
-No test in `dv/tests.list` fails, so `dv/known_issues.list` is empty.
+No test in `dv/tests.list` fails. `dv/known_issues.list` holds the three
+test plan cover points whose units are not built.
 
 | Item | Reason |
 |---|---|
@@ -99,7 +104,7 @@ No test in `dv/tests.list` fails, so `dv/known_issues.list` is empty.
 | Speculative decoding at the top level | waits for the decompressor: sequential mode is tested in the speculation controller's own testbench and in the reference model only |
 | Synthesis timing | the netlist misses 2.6 ns before layout repair, mostly in the FP32 multiplier's first stage inside the vector unit and the tensor drain, the DMA read alignment select and the scheduler's operand check ("Timing and area" in `doc/microarchitecture.rst`). The full design was not synthesized again after the last timing fixes |
 | Layout and equivalence (`make pnr`) | the layout flow and the equivalence check of the netlist are not set up yet |
-| Coverage and formal targets | not set up yet. They join CI once every unit runs at the top level |
+| Coverage and formal targets | `make coverage` and `make formal` run but are not in CI yet. They join it once every unit runs at the top level |
 | Vector unit area | 821,584 cells, most of it one exp and one reciprocal datapath per lane, which the numerics need at 16 elements per cycle |
 | Mutants | 27 of the 30 are drawn. Three wait for the decompressor and the rotation unit |
 | CI time | 9 to 11 minutes on a shared 8-core machine, against the aim of ten. The decode tests and the mutant equivalence proofs take most of it |
