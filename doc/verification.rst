@@ -721,7 +721,9 @@ FIFO and the skid buffer are compared with a reference queue kept in the
 checker, which shows that nothing is lost, duplicated or reordered. The
 arbiter checker counts the grants accepted for others while a request waits.
 The tracker checkers keep the set of IDs between the address handshake and
-the last response, and assume that the memory answers only those.
+the last response, and assume that the memory answers only those. The
+blocks' own assertions stay out of the proofs, because ``read_slang`` defines
+``SYNTHESIS``, which turns the assertion macros off.
 
 .. list-table::
    :header-rows: 1
