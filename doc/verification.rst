@@ -673,11 +673,11 @@ Besides the ``return`` branches above, the tests do not reach these:
      - 126
      - the abort testbench
    * - ``cp_reg_read_write_same_cycle``
-     - 0
-     - not hit in this run, where the property asked for the read and the
-       write to be taken in one cycle, which the register port never does.
-       It now asks for a read presented in the cycle its write is taken, as
-       ``tb_fn_npu_regs`` drives it.
+     - 0, now 2
+     - ``tb_fn_npu_regs``, once a seed. In the run above the property asked
+       for the read and the write to be taken in one cycle, which the
+       register port never does. It now asks for a read presented in the cycle
+       its write is taken, and the next run hit it.
    * - ``cp_reset_in_flight``
      - 20
      - ``tb_fn_npu_reset`` and the MAC busy test
