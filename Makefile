@@ -120,7 +120,7 @@ test-long:
 COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= $(NPROC)
-COVERAGE_TIMEOUT ?= 1800
+COVERAGE_TIMEOUT ?= 3600
 VERILATOR_COVERAGE ?= verilator_coverage
 coverage:
 	@rm -rf $(COVERAGE_OUT)

@@ -551,9 +551,10 @@ The target fails when the lines or the branches of the whole RTL are below
 procedural code has no coverage data, when an exclusion matches nothing or
 covers code that ran, and when a cover point of the plan is neither hit nor
 listed in ``dv/known_issues.list``. ``COVERAGE_JOBS`` sets the builds and runs
-at a time, and ``COVERAGE_TIMEOUT`` (1,800 s) the limit of each, because the
-instrumented decoding run with the 64-slot KV ring takes more than ten minutes
-on a busy machine.
+at a time, and ``COVERAGE_TIMEOUT`` (3,600 s) the limit of each build and
+run. It is this long because the instrumented build of the abort testbench
+took more than 30 minutes when the shared machine was fully loaded, and the
+decoding run with the 64-slot KV ring more than ten.
 
 We count as follows:
 
