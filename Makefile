@@ -206,7 +206,7 @@ elab-%:
 # Synthesis of the whole design at the slow corner
 SYN_OUT := $(BUILD)/synth
 SYN_MACRO_LIBS ?= $(addprefix $(SYN_LIB_DIR)/,fakeram7_256x256.lib fakeram7_64x256.lib fakeregfile_128x64.lib)
-SYN_UNITS ?= fn_regs fn_sched fn_dma fn_spad fn_tensor fn_vec fn_spec fn_fault fn_vqdec
+SYN_UNITS ?= fn_regs fn_sched fn_dma fn_spad fn_tensor fn_vec fn_rot fn_spec fn_fault fn_vqdec
 synth:
 	@mkdir -p $(SYN_OUT)
 	$(FLIST) $(PREFIX_ARGS) rtl/$(MAIN_BUILD).f -o $(SYN_OUT)/files.f

@@ -251,18 +251,61 @@ of a read port. Those paths are about 20 cells deep and pass three
 unbuffered nets with fan-outs of 89, 52 and 104, which take about half of
 the time and which layout buffers.
 
-Not covered here:
+The whole design was synthesized once more with every unit in it, the
+decompressor and the rotation unit included (``make synth``, slow corner,
+2.6 ns, built for 90% of the period). It has 2,249,568 cells, of them 438,423
+registers, and 1,014,795 um² with the RAM macros. The worst slack is -227 ps
+over 5,432 failing endpoints (-366,891 ps in total), and the layout estimate of
+synthesis meets the clock with 225 ps to spare. The rotation unit was not kept
+apart in that run and counts with the top level.
 
-* The whole design has not been synthesized since these changes. Its last
-  run, which also predates the registered request of the register port, gave
-  -608 ps over 12,443 failing endpoints.
-* The scratchpad grant depends on the requests of all lanes in the same cycle,
-  so a DMA pointer reaches the macro enables of a bank through the arbiter
-  (-73 ps in the whole design). Only a registered request stage in front of
-  the banks breaks this chain, and that changes the lane protocol and its
-  write-to-read ordering.
-* ``fn_spec`` was not synthesized again. Its step planning registers the gaps
-  together with the lengths they came from, and alone it had 147 ps of slack.
+.. list-table:: Whole design, ``make synth``, instances kept apart
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Failing endpoints
+     - Worst slack (ps)
+   * - ``u_dma``
+     - 97,333
+     - 2,015
+     - -203
+   * - ``u_spad``
+     - 289,336
+     - 80
+     - -111
+   * - ``u_tensor``
+     - 517,237
+     - 2
+     - -43
+   * - ``u_vec``
+     - 902,748
+     - 1,930
+     - -115
+   * - ``u_vqdec``
+     - 53,955
+     - 528
+     - -227
+   * - ``u_regs``, ``u_sched``, ``u_spec``, ``u_fault``
+     - 41,745, 78,419, 22,431, 1,193
+     - 0
+     - 39, 92, 167, 890
+
+The failing paths fall into two groups, which stay open:
+
+* The scratchpad grant. Every failing endpoint of ``u_dma``, ``u_spad`` and
+  ``u_vec`` starts at the read pointer of a DMA read port's lane FIFO. The
+  DMA write request goes through the bank arbitration in the same cycle, and
+  the grant reaches the macro address pins, the vector writer's staging
+  registers and the DMA write trackers. This is logic depth across three
+  units, not load. Only a registered request stage in front of the banks
+  breaks it, and that changes the lane protocol and its write-to-read
+  ordering.
+* Unbuffered fan-out in the decompressor. The worst path, from the stream's
+  read register to the codebook end position of the read manager, spends
+  657 ps in one inverter driving 25 loads (96 fF) and about 300 ps more in two
+  nets of fan-out 75 and 89, which layout buffers. Its logic alone fits the
+  period.
 
 The vector unit is the largest logic block. The figures in this paragraph
 were taken with the earlier form of the FP32 multiplier. Synthesized alone, a
