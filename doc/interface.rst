@@ -683,11 +683,13 @@ KVB stream of K
   KVLOAD K streams the window [s, e) with s = max(F, P - W + 1) and e = P +
   n, in tiles of 128 positions. For each tile and each channel d it writes
   four words: the 128 slots of positions s + 128t to s + 128t + 127 (positions
-  at or past e are don't-care). Only the 32-byte beats that hold at least one
-  window position are read from memory. The rest of such a beat may hold
-  slots outside the window, including rejected entries. Those bytes land in
-  don't-care lanes and never reach a result, which is what "never read" means
-  for a K entry. V rows are read exactly over the window.
+  at or past e are don't-care). The 32-byte beats read from memory are those
+  that hold any of the tile's 128 positions, so in the last tile they may go
+  past e, and a beat may hold slots outside the window, including rejected
+  entries. Those bytes land in don't-care lanes and never reach a result,
+  which is what "never read" means for a K entry. Reading whole tile rows
+  costs at most three beats per channel and window, and keeps the stream's
+  words in step with its reads. V rows are read exactly over the window.
 
 KVB stream of V
   KVLOAD V streams the rows of the same window, one position after another,
