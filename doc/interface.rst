@@ -688,8 +688,8 @@ KVB stream of K
   past e, and a beat may hold slots outside the window, including rejected
   entries. Those bytes land in don't-care lanes and never reach a result,
   which is what "never read" means for a K entry. Reading whole tile rows
-  costs at most three beats per channel and window, and keeps the stream's
-  words in step with its reads. V rows are read exactly over the window.
+  keeps the stream's words in step with its reads. V rows are read exactly
+  over the window.
 
 KVB stream of V
   KVLOAD V streams the rows of the same window, one position after another,
