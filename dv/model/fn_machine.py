@@ -385,6 +385,9 @@ class Machine:
         import fn_vector
         config = self.config[ctx]
         length = self.size(ctx, ins["length"], step)
+        problem = rotation_problem(config, length)
+        if problem:
+            raise ModelFault(3, pc, problem)
         rows = fp.fp16_to_fp32(self.read_rows(ins["src"], length, isa.ELEM_FP16))
         rotated = rotate_int(rows.T, config).T
         fn_vector.quantize_to(self, ins["dest"], rotated)
@@ -490,24 +493,48 @@ def hmat(rows, m):
 
 
 def _pass_int(values, k, m, hm):
-    """One pass on [8, b * blocks] FP32 values, exactly as the rotation numerics define."""
-    b = m << k
-    out = np.zeros_like(values, dtype=np.float32)
-    h = hadamard(1 << k)
+    """One pass on [tokens, b * blocks] FP32 values, exactly as the rotation numerics define."""
+    size = 1 << k
+    v = fp.daz(values).astype(np.float64)
+    magnitude = np.abs(v)
+    nonzero = magnitude != 0
+    live = nonzero.any(axis=1)
+    exponents = np.where(nonzero, np.frexp(magnitude)[1] - 1, -1000)
+    exponent = np.where(live, exponents.max(axis=1), 0).astype(np.int64)
+    a = np.rint(np.ldexp(v, (20 - exponent)[:, None])).astype(np.int64)
+    runs = a.reshape(v.shape[0], -1, m, size) @ hadamard(size)
+    y = (hm @ runs).reshape(v.shape)
+    y32 = y.astype(np.float64).astype(np.float32)
     factor = np.float32(1.0 / math.sqrt(m * (1 << (k % 2))))
-    for lane in range(values.shape[0]):
-        v = fp.daz(values[lane]).astype(np.float64)
-        nonzero = v != 0
-        if not nonzero.any():
-            continue
-        exponent = int(np.max(np.frexp(np.abs(v[nonzero]))[1])) - 1
-        a = np.rint(np.ldexp(v, 20 - exponent)).astype(np.int64)
-        blocks = a.reshape(-1, m, 1 << k)
-        y = np.einsum("ra,naj,ij->nri", hm, blocks, h).reshape(-1)
-        y32 = y.astype(np.float64).astype(np.float32)
-        scaled = fp.mul(y32, factor)
-        out[lane] = fp.scale_pow2(scaled, exponent - 20 - (k // 2))
-    return out
+    out = fp.scale_pow2(fp.mul(y32, factor), (exponent - 20 - k // 2)[:, None])
+    out[~live] = 0
+    return out.astype(np.float32)
+
+
+def rotation_n(config):
+    """Channels of the rotated vector: ROT_N, where 0 means 16,384."""
+    return config.rot_n or 16384
+
+
+def pass_width(setting):
+    k, m, blocks = setting
+    return blocks * (m << k)
+
+
+def rotation_problem(config, length):
+    """Why decode refuses a ROTATE of this length under these settings, or None."""
+    n = rotation_n(config)
+    upper = pass_width(config.rot_upper)
+    lower = pass_width(config.rot_lower)
+    if length != n:
+        return f"length {length} differs from ROT_N {n}"
+    if n % 64:
+        return f"n = {n} is not a multiple of 64"
+    if upper > n or lower > n:
+        return f"pass of {max(upper, lower)} channels outside n = {n}"
+    if upper + lower < n:
+        return f"passes of {upper} and {lower} channels leave part of n = {n} unrotated"
+    return None
 
 
 def rotate_int(values, config):
@@ -536,5 +563,5 @@ def rotate_float64(values, config):
         matrix = np.kron(hmat(rows, m), hadamard(1 << k)).astype(np.float64) / math.sqrt(b)
         span = slice(0, width) if upper else slice(n - width, n)
         part = out[:, span].reshape(out.shape[0], blocks, b)
-        out[:, span] = np.einsum("rc,tnc->tnr", matrix, part).reshape(out.shape[0], width)
+        out[:, span] = (part @ matrix.T).reshape(out.shape[0], width)
     return out

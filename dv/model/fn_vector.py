@@ -92,9 +92,8 @@ def softmax(x, scale, start, position, floor, capacity):
 
 def quantize(x):
     """Per-token absmax quantization; returns INT8 rows and the FP16 scale bits."""
-    amax = np.zeros(8, dtype=np.float32)
-    for row in fp.fabs(x):
-        amax = fp.vmax(amax, row)
+    # Keys of non-negative values order as their bits, so the order-free max is the largest pattern
+    amax = fp.from_bits(fp.bits(fp.daz(fp.fabs(x))).max(axis=0, initial=0)).astype(np.float32)
     sc = fp.mul(amax, fp.INV_127)
     h = fp.fp32_to_fp16(sc)
     inv = fp.rcp(fp.fp16_to_fp32(h))
