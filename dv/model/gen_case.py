@@ -26,6 +26,9 @@ TENSORS = [("x", "hidden", isa.ELEM_FP32), ("qkv", "qkv", isa.ELEM_FP32),
            ("h", "ffn", isa.ELEM_FP32), ("hq", "ffn", "quantized"),
            ("d", "hidden", isa.ELEM_FP32), ("xq", "hidden", "quantized")]
 
+# Added for a rotated target: the FP16 input of ROTATE and the FP32 rows it leaves in work
+ROTATED_TENSORS = [("h16", "ffn", isa.ELEM_FP16), ("work", "ffn", isa.ELEM_FP32)]
+
 
 def host_writes(layouts, mode, depth, max_tokens, prompt_len):
     writes = []
@@ -81,7 +84,7 @@ def tensor_lines(machine, layout, step, window):
     sizes = {"hidden": s.hidden, "qkv": 3 * s.hidden, "gu": 2 * s.ffn, "ffn": s.ffn,
              "window": window}
     lines = []
-    for name, size, elem in TENSORS:
+    for name, size, elem in TENSORS + (ROTATED_TENSORS if layout.model.rotated else []):
         rows = sizes[size]
         base = layout.tb[name]
         words = row_bytes(rows, isa.ELEM_INT8 if elem == "quantized" else elem, step.n)

@@ -324,7 +324,9 @@ def test_rotate_instruction_quantizes_the_rotation():
     bits = token_vectors(rng, n)
     machine.write_rows(0, bits.T, isa.ELEM_FP16)
     machine.run_step(0, rotate_program(n), fm.Step([0] * 8, 0, 0))
-    q, h = fv.quantize(fm.rotate_int(fp.fp16_to_fp32(bits), machine.config[0]).T)
+    rotated = fm.rotate_int(fp.fp16_to_fp32(bits), machine.config[0]).T
+    q, h = fv.quantize(rotated)
+    assert (fp.bits(machine.read_rows(4096, n, isa.ELEM_FP32)) == fp.bits(rotated)).all()
     assert (machine.read_rows(2048, n, isa.ELEM_INT8) == q).all()
     assert (machine.words(2048 + n // 4, 1).view(np.uint16)[:8] == h).all()
     assert (machine.words(2048 + n // 4, 1).view(np.uint16)[8:] == 0).all()
