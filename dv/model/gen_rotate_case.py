@@ -437,6 +437,21 @@ def arm_case(folder, rng, depth, max_tokens):
     return 0
 
 
+def unused_operand_program():
+    """COPY leaves src_b unused at 0, below the context's TB window."""
+    return [
+        isa.encode("LOAD2D", signal=CMP, base=0, offset=SOURCE[0], tb_addr=TB_WORK[0],
+                   row_words=N_MAX // 2, rows=1),
+        isa.encode("VECTOR", wait=LD, func=isa.VEC_FUNCS["COPY"], src_a=TB_WORK[0], src_b=0,
+                   dest=TB_TOKENS, length=isa.size_imm(N_MAX), elem=isa.ELEM_FP16),
+        isa.encode("ROTATE", signal=ST, src=TB_TOKENS, dest=TB_DEST[0], work=TB_WORK[0],
+                   length=isa.size_imm(N_MAX)),
+        store(TB_DEST[0], OUTPUT[0], N_MAX // 4 + 1),
+        isa.encode("HANDOFF", kind=0),
+        isa.encode("END"),
+    ]
+
+
 FAULTS = [
     ("length above ROT_N", 1792, 1856, (6, 28, 1), (6, 28, 0)),
     ("length below ROT_N", 1792, 1728, (6, 28, 1), (6, 28, 0)),
@@ -445,6 +460,7 @@ FAULTS = [
     ("lower pass past n", 1792, 1792, (1, 1, 0), (6, 1, 29)),
     ("n not a multiple of 64", 1800, 1800, (2, 1, 225), (2, 1, 225)),
     ("legal", 1792, 1792, (6, 5, 3), (5, 12, 3)),
+    ("legal with src_b outside the window", 1792, 1792, (6, 28, 1), (6, 28, 0)),
 ]
 
 
@@ -453,8 +469,12 @@ def fault_case(folder, rng, number):
     what, n, length, upper, lower = FAULTS[number]
     settings = Settings(n, upper, lower, rng)
     case = Case(folder)
-    code = fault_program(length)
+    window = "window" in what
+    code = unused_operand_program() if window else fault_program(length)
     case.load(0, code, settings)
+    if window:
+        case.host.insert(len(case.host) - 2, ("W", CTX_BANK[0] + 0x034, TB_DEST[0]))
+        case.machine.config[0].tb_win_base = TB_DEST[0]
     prompt = [int(t) for t in rng.integers(1, 1000, 8)]
     case.run_settings(0, 1, 1, prompt)
     case.source(SOURCE[0], channel_rows(rng, N_MAX).tobytes())
@@ -477,7 +497,7 @@ def fault_case(folder, rng, number):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
-    parser.add_argument("--test", choices=["overlap", "overlap_m5", "arm", "fault"],
+    parser.add_argument("--test", choices=["overlap", "overlap_m5", "arm", "fault", "window"],
                         required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--steps", type=int, default=3, help="prompt steps of the overlap case")
@@ -497,10 +517,12 @@ def main():
     if args.test == "arm":
         return arm_case(args.out, rng, args.depth, args.tokens)
     status = 0
-    for number in range(len(FAULTS)):
+    numbers = [number for number, item in enumerate(FAULTS)
+               if ("window" in item[0]) == (args.test == "window")]
+    for number in numbers:
         status |= fault_case(os.path.join(args.out, f"run{number}"), rng, number)
     with open(os.path.join(args.out, "runs.txt"), "w") as handle:
-        handle.writelines(f"run{number}\n" for number in range(len(FAULTS)))
+        handle.writelines(f"run{number}\n" for number in numbers)
     return status
 
 

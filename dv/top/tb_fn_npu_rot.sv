@@ -19,7 +19,8 @@ module tb_fn_npu_rot;
   localparam logic [11:0] CtxFaultInfo = 12'h078;
   localparam logic [11:0] CtxFaultAddrLo = 12'h07C;
   localparam logic [11:0] CtxFaultAddrHi = 12'h080;
-  localparam logic [11:0] CtxStatus = 12'h084;
+  localparam logic [11:0] CtxRotN = 12'h090;
+  localparam logic [11:0] CtxRotUpper = 12'h094;
   localparam int unsigned IrqDone = 0;
   localparam int unsigned IrqFault0 = 1;
   localparam int unsigned IrqParked0 = 3;
@@ -434,6 +435,17 @@ module tb_fn_npu_rot;
                      what, ": arm-taken bit before the arm"});
     foreach (phase.addr[i]) host.write_ok(phase.addr[i], phase.data[i]);
     host.write_ok(CtxBank[phase.ctx] + CtxArm, 32'h1);
+
+    // A shadow write while pending is refused, and the last written values read back
+    foreach (phase.addr[i]) begin
+      if (phase.addr[i] == CtxBank[phase.ctx] + CtxRotUpper) begin
+        host.write_expect(phase.addr[i], phase.data[i] ^ 32'h0001_0000, RespSlverr, '1, {
+                          what, ": ROT_UPPER written while pending"});
+      end
+      if (phase.addr[i] >= CtxBank[phase.ctx] + CtxRotN) begin
+        host.read_expect(phase.addr[i], phase.data[i], '1, RespOkay, {what, ": read-back"});
+      end
+    end
     for (int i = 0; i < PendingChecks; i++) begin
       host.read_expect(CtxBank[phase.ctx] + CtxArm, 32'h1, 32'h1, RespOkay, {
                        what, ": pending while the read is held"});
@@ -557,8 +569,27 @@ module tb_fn_npu_rot;
       return;
     end
 
-    wait_irq(32'h1 << IrqDone, "done", seen);
-    if (seen[IrqFault0] || seen[IrqFault0+1]) fail($sformatf("fault interrupt 0x%02h", seen));
+    wait_irq(32'h7, "done", seen);
+    if (seen[IrqFault0] || seen[IrqFault0+1]) begin
+      logic [31:0] info;
+      logic [31:0] addr;
+      for (int c = 0; c < 2; c++) begin
+        host.read_value(CtxBank[c] + CtxFaultInfo, info);
+        host.read_value(CtxBank[c] + CtxFaultAddrLo, addr);
+        if (info[31]) begin
+          fail($sformatf(
+               "context %0d faulted with cause %0d, FAULT_ADDR 0x%08h, in %s",
+               c,
+               info[3:0],
+               addr,
+               dir
+               ));
+        end
+      end
+      host.write_ok(RegRunCtrl, 32'h2);
+      if (!seen[IrqDone]) wait_irq(32'h1 << IrqDone, "done after STOP", seen);
+      return;
+    end
     host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
     host.read_expect(RegGenerated, expected_generated, '1, RespOkay, "GENERATED at done");
     host.read_expect(RegSteps, expected_steps, '1, RespOkay, "STEPS at done");
