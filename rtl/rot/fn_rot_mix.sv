@@ -39,7 +39,8 @@ module fn_rot_mix
   block_word_t staging_q, staging_next, buffer_read;
   logic [BlockRowW-1:0] load_step_q;
   logic load_word_end, load_block_end, buffer_write;
-  logic loaded_q;
+  logic write_q, write_last_q, loaded_q;
+  logic [BlockWordW-1:0] write_address_q;
 
   assign load_block_end = load_valid_i && (BlockRowW'(load_step_q + 1'b1) << 1) >= rows_i;
   assign load_word_end  = load_valid_i && (load_step_q[BeatW-1:0] == BeatW'(WordSteps - 1));
@@ -56,6 +57,21 @@ module fn_rot_mix
     if (load_valid_i) begin
       staging_q <= staging_next;
     end
+    write_address_q <= BlockWordW'(load_step_q >> 3);
+  end
+
+  // The buffer takes a word the cycle after its last rows, straight from the staging register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      write_last_q <= 1'b0;
+    end else if (clear_i) begin
+      write_q <= 1'b0;
+      write_last_q <= 1'b0;
+    end else begin
+      write_q <= buffer_write;
+      write_last_q <= load_block_end;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -65,9 +81,13 @@ module fn_rot_mix
     end else if (clear_i || start_i) begin
       load_step_q <= '0;
       loaded_q <= 1'b0;
-    end else if (load_valid_i) begin
-      load_step_q <= load_block_end ? '0 : load_step_q + 1'b1;
-      loaded_q <= load_block_end;
+    end else begin
+      if (load_valid_i) begin
+        load_step_q <= load_block_end ? '0 : load_step_q + 1'b1;
+      end
+      if (write_last_q) begin
+        loaded_q <= 1'b1;
+      end
     end
   end
 
@@ -161,27 +181,35 @@ module fn_rot_mix
     end
   end
 
+  // Term, read and select stages. The buffer addresses drive every macro column, so they come
+  // straight from registers that load every cycle.
+  logic term_valid_q, term_last_q;
+  logic [BlockWordW-1:0] term_address_q;
+  logic [3:0] term_offset_q;
+  logic [WordRows-1:0] term_negate_q;
+  logic [5:0] term_rows_q;
+  logic [GroupW-1:0] term_group_q;
+
   fn_ram_1r1w #(
       .WIDTH($bits(block_word_t)),
       .DEPTH(BlockWords)
   ) u_buffer (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .write_enable_i(buffer_write),
-      .write_address_i(BlockWordW'(load_step_q >> 3)),
-      .write_data_i(staging_next),
-      .read_enable_i(issue),
-      .read_address_i(read_address),
+      .write_enable_i(write_q),
+      .write_address_i(write_address_q),
+      .write_data_i(staging_q),
+      .read_enable_i(term_valid_q),
+      .read_address_i(term_address_q),
       .read_data_o(buffer_read)
   );
 
-  // Read stage and select stage
-  logic read_valid_q, read_first_q, read_last_q;
+  logic read_valid_q, read_last_q;
   logic [3:0] read_offset_q;
   logic [WordRows-1:0] read_negate_q;
   logic [5:0] read_rows_q;
   logic [GroupW-1:0] read_group_q;
-  logic select_valid_q, select_first_q, select_last_q;
+  logic select_valid_q, select_last_q;
   logic [WordRows-1:0] select_negate_q;
   logic [5:0] select_rows_q;
   logic [GroupW-1:0] select_group_q;
@@ -189,28 +217,37 @@ module fn_rot_mix
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      term_valid_q   <= 1'b0;
       read_valid_q   <= 1'b0;
       select_valid_q <= 1'b0;
     end else if (clear_i) begin
+      term_valid_q   <= 1'b0;
       read_valid_q   <= 1'b0;
       select_valid_q <= 1'b0;
     end else begin
-      read_valid_q   <= issue;
+      term_valid_q   <= issue;
+      read_valid_q   <= term_valid_q;
       select_valid_q <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    term_address_q <= read_address;
     if (issue) begin
-      read_first_q  <= term_q == '0;
-      read_last_q   <= issue_last_term;
-      read_offset_q <= read_offset;
-      read_negate_q <= term_negate;
-      read_rows_q   <= group_rows;
-      read_group_q  <= group_q;
+      term_last_q   <= issue_last_term;
+      term_offset_q <= read_offset;
+      term_negate_q <= term_negate;
+      term_rows_q   <= group_rows;
+      term_group_q  <= group_q;
+    end
+    if (term_valid_q) begin
+      read_last_q   <= term_last_q;
+      read_offset_q <= term_offset_q;
+      read_negate_q <= term_negate_q;
+      read_rows_q   <= term_rows_q;
+      read_group_q  <= term_group_q;
     end
     if (read_valid_q) begin
-      select_first_q  <= read_first_q;
       select_last_q   <= read_last_q;
       select_negate_q <= read_negate_q;
       select_rows_q   <= read_rows_q;
@@ -223,7 +260,8 @@ module fn_rot_mix
     end
   end
 
-  assign last_in_flight = (read_valid_q && read_last_q) || (select_valid_q && select_last_q);
+  assign last_in_flight = (term_valid_q && term_last_q) || (read_valid_q && read_last_q) ||
+      (select_valid_q && select_last_q);
 
   // Accumulate
   acc_value_t [WordRows-1:0][Tokens-1:0] acc_q, acc_next, out_q;
@@ -235,16 +273,19 @@ module fn_rot_mix
   always_comb begin
     for (int row = 0; row < WordRows; row++) begin
       for (int token = 0; token < Tokens; token++) begin
-        acc_value_t base, term;
-        base = select_first_q ? '0 : acc_q[row][token];
+        acc_value_t term;
         term = AccW'(select_q[row][token]);
-        acc_next[row][token] = select_negate_q[row] ? base - term : base + term;
+        acc_next[row][token] = select_negate_q[row] ? acc_q[row][token] - term :
+            acc_q[row][token] + term;
       end
     end
   end
 
+  // A group's last term leaves the sums zero for the next group
   always_ff @(posedge clk_i) begin
-    if (select_valid_q) begin
+    if (clear_i || start_i || (select_valid_q && select_last_q)) begin
+      acc_q <= '0;
+    end else if (select_valid_q) begin
       acc_q <= acc_next;
     end
     if (select_valid_q && select_last_q) begin
@@ -286,13 +327,15 @@ module fn_rot_mix
   end
   assign out_row_o = BlockRowW'({out_group_q, 4'd0}) + BlockRowW'({out_beat_q, 1'b0});
 
-  assign reads_done_o = !running_q && !read_valid_q && !select_valid_q;
+  assign reads_done_o = !running_q && !term_valid_q && !read_valid_q && !select_valid_q;
   assign idle_o = reads_done_o && !out_full_q;
 
   // Checks
   `FN_ASSERT(no_load_while_running_a, load_valid_i |-> !running_q)
   `FN_ASSERT(output_free_on_fill_a, select_valid_q && select_last_q |-> !out_full_q)
   `FN_ASSERT(order_in_range_a, running_q |-> m_i inside {[6'd1 : 6'd32]})
-  `FN_ASSERT_HANDSHAKE(out_hs_a, out_valid_o, out_ready_i, {out_o, out_row_o})
+  // An abort clears a waiting output, so the handshake rules hold outside clears only
+  `FN_ASSERT(out_hold_a, out_valid_o && !out_ready_i && !clear_i |=> out_valid_o)
+  `FN_ASSERT(out_stable_a, out_valid_o && !out_ready_i && !clear_i |=> $stable({out_o, out_row_o}))
 
 endmodule
