@@ -61,8 +61,8 @@ window load of the same head, so the append is ordered before the read.
 ``gen_case.py --no-rotate`` builds the target without rotation. QUANTIZE of
 the SwiGLU output takes the place of TOFP16 and ROTATE ahead of the down
 projection, whose weights are then stored unrotated, and the program has 416
-instructions. The decoding tests use this target until the rotation unit is
-built. The rotated target stays the default.
+instructions. The decoding tests ran on it until the rotation unit was built.
+They now use the rotated target, which is the default.
 
 Model checks
 ~~~~~~~~~~~~
@@ -71,6 +71,32 @@ Model checks
 (ties to even, flush on the exact value, zero signs, canonical NaN, overflow,
 conversion edges) and the table functions against float64 within the
 specification's bound of 2^-22 on 20,000 random inputs each.
+
+``test_rotation.py`` checks the rotation. A scalar reading of the rotation
+numerics in plain Python integers, with butterflies for the FWHT and one sum
+per row of Hm, must give the model's FP32 rows bit for bit on seven settings,
+among them odd orders m with random ±1 matrices. Against a float64 rotation of
+the same FP16 input the model must stay 70 dB above the error:
+
+* for every block shape with m in {1, 2, 12, 20, 28, 32} and k from 1 to 6
+  that fits n = 64, 512, 1,792, 4,096, 14,336 and 16,384 in at most 255
+  blocks,
+* for overlaps of 0, 2, 62, 64, 66 and n at each size, three pairs of
+  settings each, preferring pairs whose block sizes differ,
+* for tokens of FP16 subnormals only, of ±65,504 only, and of both mixed.
+
+Every case draws eight tokens: normal, heavy-tailed with outliers, zero,
+subnormal, maximum values, maximum values mixed with subnormals, a single
+value, and one whose first half is zero. Hm is a Hadamard matrix (Sylvester,
+Paley I for 12 and 20, Paley II for 28) with random row and column signs. A
+zero token must come out as +0 everywhere and quantize to zeros with scale 0.
+The lowest figure of all cases is 90.4 dB, at n = 16,384 with an overlap of 2.
+Every block size m x 2^k is even because k is at least 1, so an overlap is
+always even, and 2, 62 and 66 take the place of odd overlaps next to 0, 64 and
+the full one. The tests also run ROTATE through a step program, with its work
+rows and scale word, and check that a length other than ROT_N, an n that is
+not a multiple of 64, and passes that leave n or do not cover it fault with
+cause 3 at the instruction's index. The model checks take about 15 seconds.
 
 ``gen_case.py`` runs the target-only and the speculative runs through the
 model, checks that they give the same token stream, and reports the agreement
@@ -270,7 +296,7 @@ Tests
        of the idle target ends
      - yes
    * - ``tb_fn_npu_decode``
-     - target-only decoding of the unrotated target, a five-token prompt and
+     - target-only decoding of the rotated target, a five-token prompt and
        three generated tokens: the token stream, the TB tensors of every step
        and the KV rings against the model, the order of every commit,
        COMMITTED, GENERATED and STATUS at done, no fault recorded
@@ -288,9 +314,46 @@ Tests
      - 40 generated tokens after a 30-token prompt at KV_CAP_LOG2 6, so the
        windows slide from position 48 on and the ring wraps at 64
      - ``make test-long``
-   * - decode, sequential
-     - the same with the VQ draft at depth 3, plus the rejected-entry monitor
-     - waits for the datapath
+   * - ``tb_fn_npu_decode_seq``
+     - the decode test in sequential mode with the exact VQ copy as the draft
+       at depth 3, plus the rejected-entry monitor
+     - yes
+   * - ``tb_fn_npu_rotate_overlap``
+     - three prompt steps of eight tokens rotated with an upper pass of 11
+       blocks of 2^3 x 12 and a lower pass of 2 blocks of 2^5 x 20 over n =
+       1,792, whose overlap (channels 512 to 1,055) cuts a block of each: INT8
+       rows, scale word and work rows against the model, and the work rows at
+       least 70 dB above the error of a float64 rotation (see `Rotation runs`_)
+     - yes
+   * - ``tb_fn_npu_rotate_overlap_m5``
+     - the same with 3 blocks of 2^6 x 5 and 3 blocks of 2^5 x 12, so the
+       overlap is one upper block and cuts the first lower block, with a random
+       ±1 matrix of order 5
+     - yes
+   * - ``tb_fn_npu_rotate_full``
+     - one ROTATE of n = 16,384, written as ROT_N = 0, with 12 blocks of 2^6
+       x 20 and 2 blocks of 2^5 x 28 overlapping over channels 14,592 to
+       15,359, checked like the overlap tests on the eight kinds of token
+     - yes
+   * - ``tb_fn_npu_rotate_arm``
+     - rotation settings of the target armed while a draft step is held and
+       again while the target is held between two ROTATEs of one step, in a
+       sequential run: pending and SLVERR on a shadow write while held, read
+       back of the written values, still pending while the draft runs its next
+       step, arm taken with its interrupt, and every ROTATE of either context
+       against the model with the settings of its step
+     - yes
+   * - ``tb_fn_npu_rotate_fault``
+     - six ROTATEs that decode must refuse (length above and below ROT_N,
+       passes that do not cover n, an upper and a lower pass past n, and n =
+       1,800), each a run from reset that must fault the target with cause 3,
+       epoch 0 and the ROTATE's index in FAULT_ADDR, park it, write no output
+       and end on STOP, then a legal ROTATE with its output checked
+     - yes
+   * - ``tb_fn_npu_window_unused_operand``
+     - a VECTOR COPY whose unused ``src_b`` of 0 lies below TB_WIN_BASE,
+       followed by a ROTATE, which must run without a fault
+     - yes
    * - decode, parallel
      - adaptive parallel mode with the random draft (low acceptance) and the
        exact VQ copy (long all-accept runs that wrap a 128-slot KV ring)
@@ -320,7 +383,8 @@ accepts, and at the END of each target step it compares the token lanes below
 n of these regions with the model's TB after the same step: ``x``, ``qkv``,
 ``k8``, ``v8``, ``scores``, ``p8``, ``attn``, ``aq``, ``o``, ``gu``, ``h``,
 ``hq``, ``d`` and ``xq`` of the TB map in ``fn_decoder.py``, with the scale
-words of the quantized ones. Score and probability rows are compared over the
+words of the quantized ones, and for the rotated target also ``h16`` and
+``work``, the FP16 input of ROTATE and the FP32 rows it leaves in work. Score and probability rows are compared over the
 window only. At done every ring slot that holds one of the last C committed
 positions is compared byte for byte. Every token commit (a change of
 GENERATED) must come after an END of the target and after the OKAY of the
@@ -417,6 +481,65 @@ and never holds R ready low. The layer is therefore limited by read bandwidth,
 as the budget in :doc:`microarchitecture` expects. The test prints these port
 figures as ``MEASURE`` lines.
 
+Rotation runs
+~~~~~~~~~~~~~
+
+``dv/top/tb_fn_npu_rot.sv`` runs the ROTATE tests through the ports alone. At
+the start of the run it calls ``gen_rotate_case.py`` with the options of
+``+case_args``, which writes the memory image, the register writes, the
+expected store words and, for the armed test, the reads to hold and the
+settings to arm. Every program stores its ROTATE output (and the work rows
+where they are checked) to LPDDR. The testbench counts the writes of each
+word, so the j-th write of a word is compared with the model's j-th step of
+the context that owns it.
+
+The overlap tests gather a token row of 1,792 FP16 values per position and
+transpose them into channel rows, so each of the 24 tokens of three prompt
+steps is different: the eight kinds of the model checks, drawn anew for every
+step. For every token the testbench sums the square of the float64 rotation
+and of its difference from the FP32 work rows, and fails when the ratio is
+below 70 dB. It prints the lowest figure as ``MEASURE rotation_db_worst``.
+The work rows equal the model bit for bit, so the figure is the model's. The
+full-size test loads 16,384 channel rows of the eight kinds with LOAD2D and
+runs one prompt step, with the whole TB as its window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Lowest figure
+     - Cycles
+   * - ``tb_fn_npu_rotate_overlap``
+     - 1
+     - 104.32 dB
+     - 29,830
+   * - ``tb_fn_npu_rotate_overlap_m5``
+     - 2
+     - 104.31 dB
+     - 26,499
+   * - ``tb_fn_npu_rotate_full``
+     - 1
+     - 101.94 dB
+     - 79,607
+
+The armed test runs in sequential mode at depth 7 with MAX_TOKENS 33, so the
+target runs a prompt step and four verifies of eight tokens and the draft 32
+steps. Each target step loads its 1,792 channel rows, gathers one word by
+position, runs a ROTATE whose length is LSIZE0 and stores it, then gathers a
+second word by position from another area and runs and stores a second
+ROTATE. The
+draft ROTATEs 512 channels with its own settings in every step. The settings
+go from n = 1,792 with one block of 2^6 x 28 to n = 1,728 with 14 blocks of
+2^3 x 12 and one of 2^5 x 20, and then to n = 1,792 with 3 blocks of 2^4 x 32
+and 2 of 2^6 x 4. The first change is armed while the GATHER of the first
+draft step after the first verify is held, so it must be taken at the second
+verify. The second is armed while the second GATHER of the third verify is
+held, so the second ROTATE of that step must still use the old settings and
+the fourth verify the new ones. LSIZE0 is armed with ROT_N, and both are
+layer or step registers that a program without a layer marker takes at the
+step start.
+
 Squash and abort
 ~~~~~~~~~~~~~~~~
 
@@ -460,7 +583,8 @@ Cover points
 * A register write while a layer runs, taken at the next layer marker.
 * An AXI error in one context while the other verifies.
 * All-accept runs long enough to wrap the KV ring.
-* Uneven overlap of the upper and lower rotation passes.
+* Uneven overlap of the upper and lower rotation passes
+  (``tb_fn_npu_rotate_overlap``).
 * Reads and writes of one register in the same cycle.
 * A reset with a register transaction in flight.
 * Out-of-order and interleaved read beats across IDs, refresh stalls and
@@ -591,7 +715,9 @@ follow these readings:
 * INT4 weights are two's complement.
 * With a scale table, the table address is taken from the ``scale`` field.
   The test programs do not use this mode.
-* ROTATE takes n from ROT_N, and the test programs set ``length`` equal to it.
+* ROTATE results are compared for the token lanes below the step's token
+  count, because the specification does not say that ROTATE computes the
+  other lanes the way VECTOR does.
 * KVLOAD of keys streams whole 128-position tiles, so key reads past the
   window end are allowed. The rejected-entry monitor checks value rings only.
 * The restart budget of 100 cycles holds also when the restarted step needs

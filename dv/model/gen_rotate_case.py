@@ -25,7 +25,7 @@ PROGRAM = (0x1000_0000, 0x1001_0000)
 SOURCE = (0x1100_0000, 0x1180_0000)
 GATE = (0x1200_0000, 0x1201_0000, 0x1202_0000)
 OUTPUT = (0x1400_0000, 0x1401_0000, 0x1500_0000)
-OUTPUT_WORK = 0x1410_0000
+OUTPUT_WORK = 0x1480_0000
 POSITION_PITCH_LOG2 = 12
 
 # Scratchpad, target below 16,384 and draft above
@@ -165,6 +165,54 @@ def overlap_program(n, work):
     return code + [isa.encode("HANDOFF", kind=0), isa.encode("END")]
 
 
+def full_size_program(n):
+    """One ROTATE of n = 16,384 channel rows, moved in rows of 2,048 words."""
+    rows = 2048
+    source, dest, work = 0, n // 2, n // 2 + n // 4 + 512
+    return [
+        isa.encode("LOAD2D", signal=CMP, base=0, offset=SOURCE[0], tb_addr=source,
+                   row_words=rows, rows=n // 2 // rows, ext_stride=rows * WORD, tb_stride=rows),
+        isa.encode("ROTATE", wait=LD, signal=ST, src=source, dest=dest, work=work,
+                   length=isa.size_imm(n)),
+        isa.encode("STORE2D", wait=CMP, base=0, offset=OUTPUT[0], tb_addr=dest, row_words=rows,
+                   rows=n // 4 // rows + 1, ext_stride=rows * WORD, tb_stride=rows),
+        isa.encode("STORE2D", base=0, offset=OUTPUT_WORK, tb_addr=work, row_words=rows,
+                   rows=n // rows, ext_stride=rows * WORD, tb_stride=rows),
+        isa.encode("HANDOFF", kind=0),
+        isa.encode("END"),
+    ], dest, work
+
+
+def full_size_case(folder, rng):
+    """n = 16,384, written as ROT_N = 0, with passes of 12 blocks of 2^6 x 20 and 2 blocks of
+    2^5 x 28 overlapping over channels 14,592 to 15,359."""
+    n = 16384
+    settings = Settings(n, (6, 20, 12), (5, 28, 2), rng)
+    case = Case(folder)
+    code, dest, work = full_size_program(n)
+    case.load(0, code, settings, window=(0, 32768))
+    prompt = [int(t) for t in rng.integers(1, 1000, 8)]
+    case.run_settings(0, 1, 1, prompt)
+    rows = channel_rows(rng, n)
+    case.source(SOURCE[0], rows.tobytes())
+    case.machine.run_step(0, code, fm.Step(prompt, 0, 0))
+    case.quantized_check(0, dest, OUTPUT[0], n, 8)
+    case.rows_check(0, work, OUTPUT_WORK, n, 8, isa.ELEM_FP32)
+    x = fp.fp16_to_fp32(rows.T)
+    model = fm.rotate_int(x, case.machine.config[0])
+    assert (fp.bits(case.machine.read_rows(work, n, isa.ELEM_FP32).T) == fp.bits(model)).all()
+    reference = fm.rotate_float64(x, case.machine.config[0])
+    for channel in range(n):
+        values = " ".join(f"{int(np.float64(v).view(np.uint64)):016x}"
+                          for v in reference[:, channel])
+        case.expect.append(f"ref 0 {OUTPUT_WORK + WORD * channel:x} ff {values}")
+    live = np.any(x != 0, axis=1)
+    worst = float(snr_db(reference[live], model[live]).min())
+    print(f"{settings}: model {worst:.2f} dB")
+    case.write(f"committed 8\ngenerated 1\nsteps 1\ncycles 600000\nsnr_min {TARGET_DB}\n")
+    return 0 if worst >= TARGET_DB else 1
+
+
 def arm_target_program():
     """Two ROTATEs of one step, with a read between them that the testbench can hold."""
     length = isa.size_ind(0)
@@ -224,21 +272,21 @@ class Case:
         self.phases = []
         self.spans = []
 
-    def load(self, ctx, code, settings):
+    def load(self, ctx, code, settings, window=None):
+        window = window or TB_WINDOW[ctx]
         assert isa.check_balance(code) == [[0] * 4 for _ in range(4)]
         data = isa.program_bytes(code)
         self.machine.lpddr.write_block(PROGRAM[ctx], data)
         self.spans.append((PROGRAM[ctx], len(data)))
         bank = CTX_BANK[ctx]
         writes = [(bank + 0x000, PROGRAM[ctx]), (bank + 0x004, 0), (bank + 0x008, len(code)),
-                  (bank + 0x034, TB_WINDOW[ctx][0]), (bank + 0x038, TB_WINDOW[ctx][1]),
+                  (bank + 0x034, window[0]), (bank + 0x038, window[1]),
                   (bank + 0x074, 0)]
         writes += settings.writes(ctx)
         self.host += [("W", addr, value) for addr, value in writes]
         self.host += [("W", bank + 0x00C, 1), ("P", bank + 0x00C, 1, 0)]
         settings.config(self.machine.config[ctx])
-        self.machine.config[ctx].tb_win_base, self.machine.config[ctx].tb_win_limit = \
-            TB_WINDOW[ctx]
+        self.machine.config[ctx].tb_win_base, self.machine.config[ctx].tb_win_limit = window
 
     def run_settings(self, mode, depth, max_tokens, prompt):
         self.host += [("W", 0x00C, mode | depth << 4), ("W", 0x010, max_tokens),
@@ -471,10 +519,7 @@ def fault_case(folder, rng, number):
     case = Case(folder)
     window = "window" in what
     code = unused_operand_program() if window else fault_program(length)
-    case.load(0, code, settings)
-    if window:
-        case.host.insert(len(case.host) - 2, ("W", CTX_BANK[0] + 0x034, TB_DEST[0]))
-        case.machine.config[0].tb_win_base = TB_DEST[0]
+    case.load(0, code, settings, window=(TB_DEST[0], TB_WINDOW[0][1]) if window else None)
     prompt = [int(t) for t in rng.integers(1, 1000, 8)]
     case.run_settings(0, 1, 1, prompt)
     case.source(SOURCE[0], channel_rows(rng, N_MAX).tobytes())
@@ -497,8 +542,8 @@ def fault_case(folder, rng, number):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
-    parser.add_argument("--test", choices=["overlap", "overlap_m5", "arm", "fault", "window"],
-                        required=True)
+    parser.add_argument("--test", choices=["overlap", "overlap_m5", "full", "arm", "fault",
+                                           "window"], required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--steps", type=int, default=3, help="prompt steps of the overlap case")
     parser.add_argument("--work", action="store_true",
@@ -514,6 +559,8 @@ def main():
     if args.test == "overlap_m5":
         settings = Settings(1792, (6, 5, 3), (5, 12, 3), rng)
         return overlap_case(args.out, rng, settings, args.steps, args.work)
+    if args.test == "full":
+        return full_size_case(args.out, rng)
     if args.test == "arm":
         return arm_case(args.out, rng, args.depth, args.tokens)
     status = 0
