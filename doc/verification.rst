@@ -718,6 +718,9 @@ follow these readings:
 * ROTATE results are compared for the token lanes below the step's token
   count, because the specification does not say that ROTATE computes the
   other lanes the way VECTOR does.
+* An operand that the instruction does not use, such as ``src_b`` of COPY or
+  ``dest_addr`` of a MATMUL into the argmax, is not held to the TB window,
+  because the window rule names the words an instruction reads or writes.
 * KVLOAD of keys streams whole 128-position tiles, so key reads past the
   window end are allowed. The rejected-entry monitor checks value rings only.
 * The restart budget of 100 cycles holds also when the restarted step needs
