@@ -1,5 +1,4 @@
-// Top-level ROTATE runs: overlapping passes, settings armed between and inside steps, and
-// the decode checks of ROTATE, one test per +test=NAME
+// Top-level ROTATE runs of generated cases, one test per +test=NAME
 `timescale 1ns / 1ps
 
 module tb_fn_npu_rot;
