@@ -1,8 +1,7 @@
 // Felting-NPU top level.
 // The register port, scheduler, DMA, scratchpad, engines, speculation controller and fault unit
 // are connected here and nowhere else. The external reset is synchronized once and every unit
-// sees the synchronized reset. The decompressor is not built yet, so its queue and engine ports
-// are held idle and never accept a command.
+// sees the synchronized reset.
 
 `include "fn_assert.svh"
 
@@ -58,6 +57,7 @@ module fn_npu
   logic [NumCtx-1:0][31:0] kv_seed_len;
   logic [NumCtx-1:0][31:0] wdog_limit;
   logic [NumCtx-1:0][7:0] retry_budget;
+  logic [NumCtx-1:0][3:0] kv_cap_next;
   logic run_active;
   logic run_done;
   logic [31:0] committed;
@@ -142,6 +142,10 @@ module fn_npu
   logic draft_valid;
   logic draft_ready;
   draft_beat_t draft_beat;
+  logic [NumCtx-1:0] vqdec_busy;
+  logic nms_fault_valid;
+  fault_t nms_fault;
+  logic nms_stale_error;
 
   // Speculation controller and fault unit
   logic [NumCtx-1:0] fault_abort;
@@ -189,6 +193,7 @@ module fn_npu
       .kv_seed_len_o    (kv_seed_len),
       .wdog_limit_o     (wdog_limit),
       .retry_budget_o   (retry_budget),
+      .kv_cap_next_o    (kv_cap_next),
       .run_active_i     (run_active),
       .run_done_i       (run_done),
       .committed_i      (committed),
@@ -208,7 +213,7 @@ module fn_npu
     assign ctx_status[ctx].epoch = epoch[ctx];
     assign ctx_status[ctx].kv_len = kv_len[ctx];
     assign ring_reset[ctx] = step_start[ctx] || abort[ctx];
-    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || rot_busy[ctx];
+    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || rot_busy[ctx] || vqdec_busy[ctx];
   end
 
   // Command scheduler
@@ -402,6 +407,33 @@ module fn_npu
       .spad_wr_o          (spad_req[LaneVecWrite1:LaneVecWrite0])
   );
 
+  // Draft decompressor
+  fn_vqdec u_vqdec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .m_axi_nm_req_o (m_axi_nm_req_o),
+      .m_axi_nm_rsp_i (m_axi_nm_rsp_i),
+      .epoch_i        (epoch),
+      .abort_i        (abort),
+      .busy_o         (vqdec_busy),
+      .cmd_valid_i    (dwl_cmd_valid),
+      .cmd_ready_o    (dwl_cmd_ready),
+      .cmd_i          (dwl_cmd),
+      .cpl_valid_o    (dwl_cpl_valid),
+      .cpl_o          (dwl_cpl),
+      .draft_valid_o  (draft_valid),
+      .draft_ready_i  (draft_ready),
+      .draft_o        (draft_beat),
+      .spad_wr_valid_o(spad_req_valid[LaneDraftWrite1:LaneDraftWrite0]),
+      .spad_wr_ready_i(spad_req_ready[LaneDraftWrite1:LaneDraftWrite0]),
+      .spad_wr_o      (spad_req[LaneDraftWrite1:LaneDraftWrite0]),
+      .fault_valid_o  (nms_fault_valid),
+      .fault_o        (nms_fault),
+      .stale_error_o  (nms_stale_error),
+      .cb_read_o      (perf_events.cb_read),
+      .weights_o      (perf_events.weights)
+  );
+
   // Speculation controller
   fn_spec u_spec (
       .clk_i             (clk_i),
@@ -411,6 +443,10 @@ module fn_npu
       .run_stop_i        (run_stop),
       .kv_seed_len_i     (kv_seed_len),
       .bank_valid_i      (bank_valid),
+      .draft_load_start_i(prog_load_valid[1] && prog_load_ready[1]),
+      .draft_load_done_i (prog_load_done[1]),
+      .draft_load_error_i(prog_load_error[1]),
+      .draft_cap_log2_i  (kv_cap_next[1]),
       .launch_valid_o    (launch_valid),
       .launch_ready_i    (launch_ready),
       .launch_o          (launch),
@@ -464,6 +500,9 @@ module fn_npu
       .dma_fault_valid_i  (dma_fault_valid),
       .dma_fault_i        (dma_fault),
       .dma_stale_error_i  (dma_stale_error),
+      .nms_fault_valid_i  (nms_fault_valid),
+      .nms_fault_i        (nms_fault),
+      .nms_stale_error_i  (nms_stale_error),
       .hist_fault_valid_i (hist_fault_valid),
       .hist_fault_addr_i  (hist_fault_addr),
       .host_abort_i       (ctx_abort),
@@ -488,22 +527,10 @@ module fn_npu
   );
 
   assign perf_events.mac_busy = mac_busy;
-  assign perf_events.weights = '0;
-  assign perf_events.cb_read = 1'b0;
   assign perf_events.accepted = accepted;
   assign perf_events.rejected = rejected;
   assign perf_events.squash = squash_event;
   assign perf_events.step = end_valid;
-
-  // Draft decompressor, not built: no DWL command is taken and no weight is sent
-  assign dwl_cmd_ready = '0;
-  assign dwl_cpl_valid = '0;
-  assign dwl_cpl = '0;
-  assign draft_valid = 1'b0;
-  assign draft_beat = '0;
-  assign m_axi_nm_req_o = '0;
-  assign spad_req_valid[LaneDraftWrite1:LaneDraftWrite0] = '0;
-  assign spad_req[LaneDraftWrite1:LaneDraftWrite0] = '0;
 
   // Rotation unit
   fn_rot u_rot (

@@ -122,7 +122,7 @@ module tb_fn_vqdec;
         "python3 dv/vqdec/gen_vqdec_case.py %s --seed %0d%s",
         case_dir,
         seed,
-        test_name == "rate" ? " --rate" : ""
+        test_name == "random" ? "" : {" --", test_name}
     );
     status = $system(command);
     if (status != 0) $fatal(1, "case generator exited with %0d", status);
@@ -230,6 +230,7 @@ module tb_fn_vqdec;
   logic [255:0] tb_mem[int];
   int unsigned consumed = 0;
   int unsigned flushed = 0;
+  bit handshake_before = 1'b0;
   int unsigned cb_reads = 0;
   longint unsigned weight_count = 0;
   int unsigned stale_errors = 0;
@@ -420,7 +421,8 @@ module tb_fn_vqdec;
           consumed++;
         end
       end
-      if (weights != ((draft_valid && draft_ready) ? 8'd128 : 8'd0)) fail("weights count");
+      if (weights != (handshake_before ? 8'd128 : 8'd0)) fail("weights count");
+      handshake_before = draft_valid && draft_ready;
       weight_count += weights;
       if (cb_read) cb_reads++;
       if (stale_error) stale_errors++;
@@ -618,9 +620,12 @@ module tb_fn_vqdec;
       target = consumed + matrices[matrix].beats;
       while (consumed < target) @(posedge clk_i);
       rate = real'(matrices[matrix].beats) / real'(cycle - start);
-      $display("MEASURE vqdec_rate_span%0d %0.4f (%0d beats in %0d cycles)",
-               1 << matrices[matrix].span_log2, rate, matrices[matrix].beats, cycle - start);
-      if (rate < RateTarget) fail($sformatf("rate %0.4f below %0.2f", rate, RateTarget));
+      $display("MEASURE vqdec_rate_g%0d_span%0d %0.4f (%0d beats in %0d cycles)",
+               matrices[matrix].lanes, 1 << matrices[matrix].span_log2, rate,
+               matrices[matrix].beats, cycle - start);
+      if (test_name == "rate" && rate < RateTarget) begin
+        fail($sformatf("rate %0.4f below %0.2f", rate, RateTarget));
+      end
       drain();
       if (cb_reads - reads_before != matrices[matrix].books) begin
         fail($sformatf(
@@ -653,7 +658,7 @@ module tb_fn_vqdec;
       end
     join_none
 
-    if (test_name == "rate") begin
+    if (test_name inside {"rate", "sweep"}) begin
       measure_rate();
     end else begin
       fork
@@ -680,8 +685,20 @@ module tb_fn_vqdec;
       cb_reads = 0;
       matrix_cpl = 0;
       books_started = 0;
+      // The tensor engine stops taking weights while the copies of context 0 must still finish
+      draft_ready_pct = 0;
       fork
-        run_context0(10, 1'b0);
+        begin
+          int unsigned waited = 0;
+          run_context0(10, 1'b0);
+          while (expect_cpl[0].size() != 0 && waited < 20000) begin
+            @(posedge clk_i);
+            waited++;
+          end
+          if (expect_cpl[0].size() != 0) fail("copies of context 0 wait for the draft stream");
+          if (draft_valid !== 1'b1) fail("the draft stream was not held up");
+          draft_ready_pct = 80;
+        end
         foreach (matrices[matrix]) begin
           automatic job_t job = draft_job(matrix);
           run_job(1, job);

@@ -213,12 +213,23 @@ module fn_vqdec_books
   assign slot_set_index_o = handover_slot_q;
 
   // Codebooks are counted as their last word is written
-  assign cb_read_o = book_done && !flush_i;
+  logic cb_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cb_read_q <= 1'b0;
+    end else begin
+      cb_read_q <= book_done && !flush_i;
+    end
+  end
+
+  assign cb_read_o = cb_read_q;
 
   // Checks
   `FN_ASSERT(landed_once_a, beat_valid_i |-> !landed_q[beat_position_i])
   `FN_ASSERT(matrix_end_ends_row_a, last_word && beat_end_q |-> row_done)
   `FN_ASSERT(write_to_free_slot_a, |write_q |-> !slot_ready_i[address_q[LaneAddrW-1]])
+  `FN_ASSERT(flush_idles_writer_a, flush_i |=> !active_q && write_q == '0)
   `FN_ASSERT_KNOWN(read_known_a, read)
 
 endmodule
