@@ -404,25 +404,36 @@ about 200,000 cycles whatever its token count.
    :header-rows: 1
 
    * - Test
-     - Target steps
+     - Steps
      - Cycles
      - Run time
    * - ``tb_fn_npu_decode``
      - 3
-     - 598,673
-     - 112 s
+     - 664,497
+     - 249 s
+   * - ``tb_fn_npu_decode_seq``
+     - 2 target, 4 draft
+     - 1,223,797
+     - 339 s
    * - ``tb_fn_npu_decode_kv64``
      - 9
-     - 1,845,286
-     - 231 s
+     - 2,041,191
+     - 782 s
    * - ``tb_fn_npu_decode_long``
      - 40
-     - 8,050,663
-     - 781 s
+     - 8,921,615
+     - 1,446 s
    * - ``tb_fn_npu_decode_long_kv64``
      - 43
      - 8,837,743
      - 866 s
+
+The rotated target adds four ROTATEs to a step, which take the step from
+about 200,000 to 222,000 cycles. The figures above are of the rotated target
+except for ``tb_fn_npu_decode_long_kv64``, which was measured on the unrotated
+one. The rotated runs were made while the machine was busy with other
+simulations, so their run times are about twice those of a quiet machine, and
+``tb_fn_npu_decode_kv64`` then exceeds the ten minutes of a test run.
 
 The run times include about 45 s of case generation for the CI tests and about
 four minutes for the long ones, where the model takes some 6 s per target step.
@@ -431,8 +442,9 @@ thread while the machine is quiet, and at half that when it is busy, as it was
 for part of these runs. ``make test-long`` took 14.5 minutes for both long
 tests in parallel.
 
-The unrotated target agrees with the float64 decoder on the first 4 of the 40
-tokens of ``tb_fn_npu_decode_long`` and on the first 21 of
+The rotated target agrees with the float64 decoder on the first 25 of the 40
+tokens of ``tb_fn_npu_decode_long``, where the unrotated one agreed on the
+first 4. The unrotated target agreed on the first 21 of
 ``tb_fn_npu_decode_long_kv64``. After the first difference the two decoders
 continue from different histories, so later tokens are not compared.
 
