@@ -384,11 +384,11 @@ n of these regions with the model's TB after the same step: ``x``, ``qkv``,
 ``k8``, ``v8``, ``scores``, ``p8``, ``attn``, ``aq``, ``o``, ``gu``, ``h``,
 ``hq``, ``d`` and ``xq`` of the TB map in ``fn_decoder.py``, with the scale
 words of the quantized ones, and for the rotated target also ``h16`` and
-``work``, the FP16 input of ROTATE and the FP32 rows it leaves in work. Score and probability rows are compared over the
-window only. At done every ring slot that holds one of the last C committed
-positions is compared byte for byte. Every token commit (a change of
-GENERATED) must come after an END of the target and after the OKAY of the
-history write that holds the committed token.
+``work``, the FP16 input of ROTATE and the FP32 rows it leaves in work. Score
+and probability rows are compared over the window only. At done every ring
+slot that holds one of the last C committed positions is compared byte for
+byte. Every token commit (a change of GENERATED) must come after an END of the
+target and after the OKAY of the history write that holds the committed token.
 
 The decoding tests start ``fn_npu`` from a random state, as silicon does. The
 TB words of the don't-care lanes are read before they are ever written, and
