@@ -425,15 +425,14 @@ about 200,000 cycles whatever its token count.
      - 1,446 s
    * - ``tb_fn_npu_decode_long_kv64``
      - 43
-     - 8,837,743
-     - 866 s
+     - 9,770,905
+     - 1,823 s
 
 The rotated target adds four ROTATEs to a step, which take the step from
-about 200,000 to 222,000 cycles. The figures above are of the rotated target
-except for ``tb_fn_npu_decode_long_kv64``, which was measured on the unrotated
-one. The rotated runs were made while the machine was busy with other
-simulations, so their run times are about twice those of a quiet machine, and
-``tb_fn_npu_decode_kv64`` then exceeds the ten minutes of a test run.
+about 200,000 to 222,000 cycles. These runs were made while the machine was
+busy with other simulations, so their run times are about twice those of a
+quiet machine, and ``tb_fn_npu_decode_kv64`` then exceeds the ten minutes of
+a test run.
 
 The run times include about 45 s of case generation for the CI tests and about
 four minutes for the long ones, where the model takes some 6 s per target step.
@@ -443,9 +442,9 @@ for part of these runs. ``make test-long`` took 14.5 minutes for both long
 tests in parallel.
 
 The rotated target agrees with the float64 decoder on the first 25 of the 40
-tokens of ``tb_fn_npu_decode_long``, where the unrotated one agreed on the
-first 4. The unrotated target agreed on the first 21 of
-``tb_fn_npu_decode_long_kv64``. After the first difference the two decoders
+tokens of ``tb_fn_npu_decode_long`` and on the first 10 of
+``tb_fn_npu_decode_long_kv64``, where the unrotated target agreed on the first
+4 and 21. After the first difference the two decoders
 continue from different histories, so later tokens are not compared.
 
 MAC busy
