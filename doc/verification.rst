@@ -437,9 +437,9 @@ a test run.
 The run times include about 45 s of case generation for the CI tests and about
 four minutes for the long ones, where the model takes some 6 s per target step.
 The simulator itself runs ``fn_npu`` at about 17,000 cycles per second on one
-thread while the machine is quiet, and at half that when it is busy, as it was
-for part of these runs. ``make test-long`` took 14.5 minutes for both long
-tests in parallel.
+thread while the machine is quiet, and at half that when it is busy. On a
+quiet machine ``make test-long`` took 14.5 minutes for both long tests of the
+unrotated target in parallel.
 
 The rotated target agrees with the float64 decoder on the first 25 of the 40
 tokens of ``tb_fn_npu_decode_long`` and on the first 10 of
