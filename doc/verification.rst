@@ -465,12 +465,12 @@ decompresses about 15.7 million weights, takes at least 123,000 cycles.
      - 1,823 s
    * - ``tb_fn_npu_decode_seq_vq``
      - 3 (and 8 of the draft)
-     - 2,151,562
-     - 370 s
+     - 2,322,306
+     - 367 s
    * - ``tb_fn_npu_decode_seq_random``
      - 3 (and 7 of the draft)
-     - 1,951,723
-     - 480 s
+     - 2,101,264
+     - 295 s
 
 The rotated target adds four ROTATEs to a step, which take the step from
 about 200,000 to 222,000 cycles. These runs were made while the machine was
@@ -496,15 +496,13 @@ compares them with the run model where it gives them, which is in
 target-only and sequential runs. In adaptive parallel mode they depend on
 timing and are only printed, with the acceptance rate.
 
-The sequential tests fail at present, and are listed as known issues. Decode
-checks the unused ``src_b`` of the draft's first TRANSPOSE (zero) against the
-draft's TB window, which starts at word 16,384, faults the draft with cause 4
-and parks it, and the run goes on target-only. With the unused operands moved
-into the draft's window in a copy of the generator, both runs pass. The exact
-VQ copy had all 6 drafts accepted and the random draft all 6 rejected, and
-ACCEPTED, REJECTED, SQUASHES (0) and STEPS (11 and 10) agreed with the run
-model. The table gives the cycles and times of those runs, made while the
-machine ran about five times as many jobs as it has cores.
+The sequential tests run the rotated target and pass. The exact VQ copy has
+all 6 drafts accepted and the random draft all 6 rejected, and ACCEPTED,
+REJECTED, SQUASHES (0) and STEPS (11 and 10) agree with the run model. They
+failed at first because decode held the unused ``src_b`` of the draft's first
+TRANSPOSE (zero) to the draft's TB window, which starts at word 16,384, and
+faulted the draft with cause 4. ``tb_fn_npu_window_unused_operand`` now checks
+that rule on its own.
 
 Draft read errors
 ~~~~~~~~~~~~~~~~~
