@@ -527,15 +527,15 @@ the run stays target-only while the draft is faulted, and are only printed,
 except that a draft parked in the prompt never drafts, so ACCEPTED must be
 zero.
 
-The prompt-phase tests meet the same decode fault first, and pass with the
-copy of the generator. In both, the 300th burst came at cycle 59,978 at NMS
+The four tests pass since decode leaves unused operands out of the window
+check. In both prompt-phase tests the 300th burst came at cycle 59,978 at NMS
 address 0x01041C00 and the fault interrupt 249 cycles later. FAULT_INFO held
 cause 10 (SLVERR) or 11 (DECERR) with epoch 0, FAULT_ADDR the burst's
 address, and CTX_STATUS epoch 1. With RETRY_BUDGET 1 the draft ran again and
 read 19,200 more NMS bursts, and the run accepted 3 drafts. With RETRY_BUDGET
 0 the draft was parked (IRQ bits 0, 2, 4 and 5 seen), read nothing more, and
 the four commits after the park held one token each. The verify-phase tests
-in adaptive parallel mode also pass with the copy of the generator. The 300th
+run in adaptive parallel mode. The 300th
 burst in a verify came at cycle 985,765 and the fault interrupt 134 cycles
 later, with epoch 0 and CTX_STATUS epoch 1 as before. With RETRY_BUDGET 1 the
 draft read 29,040 more NMS bursts and the run accepted 6 drafts (2,504,418
