@@ -61,8 +61,8 @@ window load of the same head, so the append is ordered before the read.
 ``gen_case.py --no-rotate`` builds the target without rotation. QUANTIZE of
 the SwiGLU output takes the place of TOFP16 and ROTATE ahead of the down
 projection, whose weights are then stored unrotated, and the program has 416
-instructions. The decoding tests use this target until the rotation unit is
-built. The rotated target stays the default.
+instructions. The decoding tests ran on it until the rotation unit was built.
+They now use the rotated target, which is the default.
 
 Model checks
 ~~~~~~~~~~~~
@@ -71,6 +71,32 @@ Model checks
 (ties to even, flush on the exact value, zero signs, canonical NaN, overflow,
 conversion edges) and the table functions against float64 within the
 specification's bound of 2^-22 on 20,000 random inputs each.
+
+``test_rotation.py`` checks the rotation. A scalar reading of the rotation
+numerics in plain Python integers, with butterflies for the FWHT and one sum
+per row of Hm, must give the model's FP32 rows bit for bit on seven settings,
+among them odd orders m with random ±1 matrices. Against a float64 rotation of
+the same FP16 input the model must stay 70 dB above the error:
+
+* for every block shape with m in {1, 2, 12, 20, 28, 32} and k from 1 to 6
+  that fits n = 64, 512, 1,792, 4,096, 14,336 and 16,384 in at most 255
+  blocks,
+* for overlaps of 0, 2, 62, 64, 66 and n at each size, three pairs of
+  settings each, preferring pairs whose block sizes differ,
+* for tokens of FP16 subnormals only, of ±65,504 only, and of both mixed.
+
+Every case draws eight tokens: normal, heavy-tailed with outliers, zero,
+subnormal, maximum values, maximum values mixed with subnormals, a single
+value, and one whose first half is zero. Hm is a Hadamard matrix (Sylvester,
+Paley I for 12 and 20, Paley II for 28) with random row and column signs. A
+zero token must come out as +0 everywhere and quantize to zeros with scale 0.
+The lowest figure of all cases is 90.4 dB, at n = 16,384 with an overlap of 2.
+Every block size m x 2^k is even because k is at least 1, so an overlap is
+always even, and 2, 62 and 66 take the place of odd overlaps next to 0, 64 and
+the full one. The tests also run ROTATE through a step program, with its work
+rows and scale word, and check that a length other than ROT_N, an n that is
+not a multiple of 64, and passes that leave n or do not cover it fault with
+cause 3 at the instruction's index. The model checks take about 15 seconds.
 
 ``gen_case.py`` runs the target-only and the speculative runs through the
 model, checks that they give the same token stream, and reports the agreement
@@ -278,7 +304,7 @@ Tests
        of the idle target ends
      - yes
    * - ``tb_fn_npu_decode``
-     - target-only decoding of the unrotated target, a five-token prompt and
+     - target-only decoding of the rotated target, a five-token prompt and
        three generated tokens: the token stream, the TB tensors of every step
        and the KV rings against the model, the order of every commit,
        COMMITTED, GENERATED and STATUS at done, no fault recorded
@@ -296,6 +322,42 @@ Tests
      - 40 generated tokens after a 30-token prompt at KV_CAP_LOG2 6, so the
        windows slide from position 48 on and the ring wraps at 64
      - ``make test-long``
+   * - ``tb_fn_npu_rotate_overlap``
+     - three prompt steps of eight tokens rotated with an upper pass of 11
+       blocks of 2^3 x 12 and a lower pass of 2 blocks of 2^5 x 20 over n =
+       1,792, whose overlap (channels 512 to 1,055) cuts a block of each: INT8
+       rows, scale word and work rows against the model, and the work rows at
+       least 70 dB above the error of a float64 rotation (see `Rotation runs`_)
+     - yes
+   * - ``tb_fn_npu_rotate_overlap_m5``
+     - the same with 3 blocks of 2^6 x 5 and 3 blocks of 2^5 x 12, so the
+       overlap is one upper block and cuts the first lower block, with a random
+       ±1 matrix of order 5
+     - yes
+   * - ``tb_fn_npu_rotate_full``
+     - one ROTATE of n = 16,384, written as ROT_N = 0, with 12 blocks of 2^6
+       x 20 and 2 blocks of 2^5 x 28 overlapping over channels 14,592 to
+       15,359, checked like the overlap tests on the eight kinds of token
+     - yes
+   * - ``tb_fn_npu_rotate_arm``
+     - rotation settings of the target armed while a draft step is held and
+       again while the target is held between two ROTATEs of one step, in a
+       sequential run: pending and SLVERR on a shadow write while held, read
+       back of the written values, still pending while the draft runs its next
+       step, arm taken with its interrupt, and every ROTATE of either context
+       against the model with the settings of its step
+     - yes
+   * - ``tb_fn_npu_rotate_fault``
+     - six ROTATEs that decode must refuse (length above and below ROT_N,
+       passes that do not cover n, an upper and a lower pass past n, and n =
+       1,800), each a run from reset that must fault the target with cause 3,
+       epoch 0 and the ROTATE's index in FAULT_ADDR, park it, write no output
+       and end on STOP, then a legal ROTATE with its output checked
+     - yes
+   * - ``tb_fn_npu_window_unused_operand``
+     - a VECTOR COPY whose unused ``src_b`` of 0 lies below TB_WIN_BASE,
+       followed by a ROTATE, which must run without a fault
+     - yes
    * - ``tb_fn_npu_perf_draft_layer``
      - a 1,024 x 1,024 draft layer (G = 32, span 2^7) decompressed in a step
        of eight tokens and in one of one token, at 90% or more of 128 weights
@@ -359,11 +421,12 @@ accepts, and at the END of each target step it compares the token lanes below
 n of these regions with the model's TB after the same step: ``x``, ``qkv``,
 ``k8``, ``v8``, ``scores``, ``p8``, ``attn``, ``aq``, ``o``, ``gu``, ``h``,
 ``hq``, ``d`` and ``xq`` of the TB map in ``fn_decoder.py``, with the scale
-words of the quantized ones. Score and probability rows are compared over the
-window only. At done every ring slot that holds one of the last C committed
-positions is compared byte for byte. Every token commit (a change of
-GENERATED) must come after an END of the target and after the OKAY of the
-history write that holds the committed token.
+words of the quantized ones, and for the rotated target also ``h16`` and
+``work``, the FP16 input of ROTATE and the FP32 rows it leaves in work. Score
+and probability rows are compared over the window only. At done every ring
+slot that holds one of the last C committed positions is compared byte for
+byte. Every token commit (a change of GENERATED) must come after an END of the
+target and after the OKAY of the history write that holds the committed token.
 
 The decoding tests start ``fn_npu`` from a random state, as silicon does. The
 TB words of the don't-care lanes are read before they are ever written, and
@@ -381,44 +444,51 @@ decompresses about 15.7 million weights, takes at least 123,000 cycles.
    :header-rows: 1
 
    * - Test
-     - Target steps
+     - Steps
      - Cycles
      - Run time
    * - ``tb_fn_npu_decode``
      - 3
-     - 598,673
-     - 112 s
+     - 664,497
+     - 249 s
    * - ``tb_fn_npu_decode_kv64``
      - 9
-     - 1,845,286
-     - 231 s
+     - 2,041,191
+     - 782 s
    * - ``tb_fn_npu_decode_long``
      - 40
-     - 8,050,663
-     - 781 s
+     - 8,921,615
+     - 1,446 s
    * - ``tb_fn_npu_decode_long_kv64``
      - 43
-     - 8,837,743
-     - 866 s
+     - 9,770,905
+     - 1,823 s
    * - ``tb_fn_npu_decode_seq_vq``
      - 3 (and 8 of the draft)
-     - 2,151,562
-     - 370 s
+     - 2,322,306
+     - 367 s
    * - ``tb_fn_npu_decode_seq_random``
      - 3 (and 7 of the draft)
-     - 1,951,723
-     - 480 s
+     - 2,101,264
+     - 295 s
+
+The rotated target adds four ROTATEs to a step, which take the step from
+about 200,000 to 222,000 cycles. These runs were made while the machine was
+busy with other simulations, so their run times are about twice those of a
+quiet machine, and ``tb_fn_npu_decode_kv64`` then exceeds the ten minutes of
+a test run.
 
 The run times include about 45 s of case generation for the CI tests and about
 four minutes for the long ones, where the model takes some 6 s per target step.
 The simulator itself runs ``fn_npu`` at about 17,000 cycles per second on one
-thread while the machine is quiet, and at half that when it is busy, as it was
-for part of these runs. ``make test-long`` took 14.5 minutes for both long
-tests in parallel.
+thread while the machine is quiet, and at half that when it is busy. On a
+quiet machine ``make test-long`` took 14.5 minutes for both long tests of the
+unrotated target in parallel.
 
-The unrotated target agrees with the float64 decoder on the first 4 of the 40
-tokens of ``tb_fn_npu_decode_long`` and on the first 21 of
-``tb_fn_npu_decode_long_kv64``. After the first difference the two decoders
+The rotated target agrees with the float64 decoder on the first 25 of the 40
+tokens of ``tb_fn_npu_decode_long`` and on the first 10 of
+``tb_fn_npu_decode_long_kv64``, where the unrotated target agreed on the first
+4 and 21. After the first difference the two decoders
 continue from different histories, so later tokens are not compared.
 
 At done the testbench also reads ACCEPTED, REJECTED, SQUASHES and STEPS and
@@ -426,15 +496,13 @@ compares them with the run model where it gives them, which is in
 target-only and sequential runs. In adaptive parallel mode they depend on
 timing and are only printed, with the acceptance rate.
 
-The sequential tests fail at present, and are listed as known issues. Decode
-checks the unused ``src_b`` of the draft's first TRANSPOSE (zero) against the
-draft's TB window, which starts at word 16,384, faults the draft with cause 4
-and parks it, and the run goes on target-only. With the unused operands moved
-into the draft's window in a copy of the generator, both runs pass. The exact
-VQ copy had all 6 drafts accepted and the random draft all 6 rejected, and
-ACCEPTED, REJECTED, SQUASHES (0) and STEPS (11 and 10) agreed with the run
-model. The table gives the cycles and times of those runs, made while the
-machine ran about five times as many jobs as it has cores.
+The sequential tests run the rotated target and pass. The exact VQ copy has
+all 6 drafts accepted and the random draft all 6 rejected, and ACCEPTED,
+REJECTED, SQUASHES (0) and STEPS (11 and 10) agree with the run model. They
+failed at first because decode held the unused ``src_b`` of the draft's first
+TRANSPOSE (zero) to the draft's TB window, which starts at word 16,384, and
+faulted the draft with cause 4. ``tb_fn_npu_window_unused_operand`` now checks
+that rule on its own.
 
 Draft read errors
 ~~~~~~~~~~~~~~~~~
@@ -459,15 +527,15 @@ the run stays target-only while the draft is faulted, and are only printed,
 except that a draft parked in the prompt never drafts, so ACCEPTED must be
 zero.
 
-The prompt-phase tests meet the same decode fault first, and pass with the
-copy of the generator. In both, the 300th burst came at cycle 59,978 at NMS
+The four tests pass since decode leaves unused operands out of the window
+check. In both prompt-phase tests the 300th burst came at cycle 59,978 at NMS
 address 0x01041C00 and the fault interrupt 249 cycles later. FAULT_INFO held
 cause 10 (SLVERR) or 11 (DECERR) with epoch 0, FAULT_ADDR the burst's
 address, and CTX_STATUS epoch 1. With RETRY_BUDGET 1 the draft ran again and
 read 19,200 more NMS bursts, and the run accepted 3 drafts. With RETRY_BUDGET
 0 the draft was parked (IRQ bits 0, 2, 4 and 5 seen), read nothing more, and
 the four commits after the park held one token each. The verify-phase tests
-in adaptive parallel mode also pass with the copy of the generator. The 300th
+run in adaptive parallel mode. The 300th
 burst in a verify came at cycle 985,765 and the fault interrupt 134 cycles
 later, with epoch 0 and CTX_STATUS epoch 1 as before. With RETRY_BUDGET 1 the
 draft read 29,040 more NMS bursts and the run accepted 6 drafts (2,504,418
@@ -518,6 +586,64 @@ with 10% R backpressure, keeps 15.8 of its 16 bursts outstanding on average
 and never holds R ready low. The layer is therefore limited by read bandwidth,
 as the budget in :doc:`microarchitecture` expects. The test prints these port
 figures as ``MEASURE`` lines.
+
+Rotation runs
+~~~~~~~~~~~~~
+
+``dv/top/tb_fn_npu_rot.sv`` runs the ROTATE tests through the ports alone. At
+the start of the run it calls ``gen_rotate_case.py`` with the options of
+``+case_args``, which writes the memory image, the register writes, the
+expected store words and, for the armed test, the reads to hold and the
+settings to arm. Every program stores its ROTATE output (and the work rows
+where they are checked) to LPDDR. The testbench counts the writes of each
+word, so the j-th write of a word is compared with the model's j-th step of
+the context that owns it.
+
+The overlap tests gather a token row of 1,792 FP16 values per position and
+transpose them into channel rows, so each of the 24 tokens of three prompt
+steps is different: the eight kinds of the model checks, drawn anew for every
+step. For every token the testbench sums the square of the float64 rotation
+and of its difference from the FP32 work rows, and fails when the ratio is
+below 70 dB. It prints the lowest figure as ``MEASURE rotation_db_worst``.
+The work rows equal the model bit for bit, so the figure is the model's. The
+full-size test loads 16,384 channel rows of the eight kinds with LOAD2D and
+runs one prompt step, with the whole TB as its window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Lowest figure
+     - Cycles
+   * - ``tb_fn_npu_rotate_overlap``
+     - 1
+     - 104.32 dB
+     - 29,830
+   * - ``tb_fn_npu_rotate_overlap_m5``
+     - 2
+     - 104.31 dB
+     - 26,499
+   * - ``tb_fn_npu_rotate_full``
+     - 1
+     - 101.94 dB
+     - 79,607
+
+The armed test runs in sequential mode at depth 7 with MAX_TOKENS 33, so the
+target runs a prompt step and four verifies of eight tokens and the draft 32
+steps. Each target step loads its 1,792 channel rows, gathers one word by
+position, runs a ROTATE whose length is LSIZE0 and stores it, then gathers a
+second word by position from another area and runs and stores a second
+ROTATE. The draft rotates 512 channels with its own settings in every step.
+The settings go from n = 1,792 with one block of 2^6 x 28 to n = 1,728 with 14
+blocks of 2^3 x 12 and one of 2^5 x 20, and then to n = 1,792 with 3 blocks of
+2^4 x 32 and 2 of 2^6 x 4. The first change is armed while the GATHER of the first
+draft step after the first verify is held, so it must be taken at the second
+verify. The second is armed while the second GATHER of the third verify is
+held, so the second ROTATE of that step must still use the old settings and
+the fourth verify the new ones. LSIZE0 is armed with ROT_N, and both are
+layer or step registers that a program without a layer marker takes at the
+step start.
 
 Decompression rate
 ~~~~~~~~~~~~~~~~~~
@@ -648,7 +774,7 @@ coverage`` reports how often each was hit (see `Coverage`_).
      - ``cp_all_accept_ring_wrap``, waits for speculative decoding at the top
        level
    * - Uneven overlap of the upper and lower rotation passes
-     - ``cp_rotation_uneven_overlap``, waits for the rotation unit
+     - ``cp_rotation_uneven_overlap`` (``tb_fn_npu_rotate_overlap``)
    * - Reads and writes of one register in the same cycle
      - ``cp_reg_read_write_same_cycle``
    * - A reset with a register transaction in flight
@@ -1033,7 +1159,12 @@ follow these readings:
 * INT4 weights are two's complement.
 * With a scale table, the table address is taken from the ``scale`` field.
   The test programs do not use this mode.
-* ROTATE takes n from ROT_N, and the test programs set ``length`` equal to it.
+* ROTATE results are compared for the token lanes below the step's token
+  count, because the specification does not say that ROTATE computes the
+  other lanes the way VECTOR does.
+* An operand that the instruction does not use, such as ``src_b`` of COPY or
+  ``dest_addr`` of a MATMUL into the argmax, is not held to the TB window,
+  because the window rule names the words an instruction reads or writes.
 * KVLOAD of keys streams whole 128-position tiles, so key reads past the
   window end are allowed. The rejected-entry monitor checks value rings only.
 * The restart budget of 100 cycles holds also when the restarted step needs
