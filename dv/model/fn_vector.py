@@ -18,10 +18,24 @@ def reduce_rows(values, positions=None):
     count = values.shape[0]
     keys = np.arange(count) if positions is None else np.asarray(positions)
     partials = np.zeros((16, values.shape[1]), dtype=np.float32)
-    for row in range(count):
-        j = int(keys[row]) % 16
-        partials[j] = fp.add(partials[j], values[row])
+    # Every partial takes its rows in row order, one row of each partial per pass
+    slots = np.asarray(keys, dtype=np.int64) % 16
+    order = [np.flatnonzero(slots == j) for j in range(16)]
+    for turn in range(max(len(rows) for rows in order) if count else 0):
+        chosen = [j for j in range(16) if turn < len(order[j])]
+        rows = [order[j][turn] for j in chosen]
+        partials[chosen] = fp.add(partials[chosen], values[rows])
     return fp.combine_partials(partials)
+
+
+def max_rows(values, start):
+    """Running max of the vector unit from start over the rows of [R, 8], per lane."""
+    out = np.asarray(start, dtype=np.float32).copy()
+    if values.shape[0] == 0:
+        return fp.daz(out)
+    keys = fp.order_key(values)
+    best = values[np.argmax(keys, axis=0), np.arange(values.shape[1])]
+    return fp.vmax(out, best)
 
 
 def reduce_rows_fast(values):
@@ -50,15 +64,18 @@ def rmsnorm(x, gamma, epsilon):
 def rope(x, block, head_dim):
     count = x.shape[0]
     half = head_dim // 2
+    pairs = np.arange(count // 2)
+    f = (2 * pairs % head_dim) // 2
+    cos = np.asarray(block)[f]
+    sin = np.asarray(block)[half + f]
+    if cos.ndim == 1:
+        cos = cos[:, None]
+        sin = sin[:, None]
+    x0 = x[0::2][:len(pairs)]
+    x1 = x[1::2][:len(pairs)]
     y = np.zeros_like(x)
-    for pair in range(count // 2):
-        f = (2 * pair % head_dim) // 2
-        cos = block[f]
-        sin = block[half + f]
-        x0 = x[2 * pair]
-        x1 = x[2 * pair + 1]
-        y[2 * pair] = fp.add(fp.mul(x0, cos), fp.neg(fp.mul(x1, sin)))
-        y[2 * pair + 1] = fp.add(fp.mul(x0, sin), fp.mul(x1, cos))
+    y[0::2][:len(pairs)] = fp.add(fp.mul(x0, cos), fp.neg(fp.mul(x1, sin)))
+    y[1::2][:len(pairs)] = fp.add(fp.mul(x0, sin), fp.mul(x1, cos))
     return y
 
 
@@ -79,9 +96,7 @@ def softmax(x, scale, start, position, floor, capacity):
     for lane in range(8):
         p = position + lane
         kept = (q >= max(floor, p - span + 1)) & (q <= p)
-        m = np.float32(-np.inf)
-        for value in z[kept, lane]:
-            m = fp.vmax(m, value)
+        m = max_rows(z[kept, lane][:, None], [-np.inf])[0]
         d = fp.add(z[:, lane], fp.neg(m))
         e = np.where(kept, fp.exp(d), np.float32(0.0)).astype(np.float32)
         total = reduce_rows(e[:, None], q)[0]
@@ -92,9 +107,7 @@ def softmax(x, scale, start, position, floor, capacity):
 
 def quantize(x):
     """Per-token absmax quantization; returns INT8 rows and the FP16 scale bits."""
-    amax = np.zeros(8, dtype=np.float32)
-    for row in fp.fabs(x):
-        amax = fp.vmax(amax, row)
+    amax = max_rows(fp.fabs(x), np.zeros(x.shape[1], dtype=np.float32))
     sc = fp.mul(amax, fp.INV_127)
     h = fp.fp32_to_fp16(sc)
     inv = fp.rcp(fp.fp16_to_fp32(h))
