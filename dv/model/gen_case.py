@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Writes a decoding test case for the top-level testbench and checks it against float64."""
 import argparse
+import math
 import os
 import sys
 
@@ -13,6 +14,8 @@ import fn_spec  # noqa: E402
 
 HIST_BASE = 0x0800_0000
 HIST_SIZE_LOG2 = 10
+SECOND_DRAFT_LPDDR = 0x5000_0000
+SECOND_DRAFT_NMS = 0x0200_0000
 
 # A step streams about 10 MB of weights in some 200,000 cycles, and the run limit allows twice that
 CYCLES_PER_STEP = 400_000
@@ -27,27 +30,35 @@ TENSORS = [("x", "hidden", isa.ELEM_FP32), ("qkv", "qkv", isa.ELEM_FP32),
            ("d", "hidden", isa.ELEM_FP32), ("xq", "hidden", "quantized")]
 
 
-def host_writes(layouts, mode, depth, max_tokens, prompt_len):
+def context_config(layout):
+    """Register writes of the layout's context bank, without ARM."""
+    config = [
+        (0x000, layout.program & 0xFFFF_FFFF), (0x004, layout.program >> 32),
+        (0x008, len(layout.code)),
+        (0x020, layout.kv_base & 0xFFFF_FFFF), (0x024, layout.kv_base >> 32),
+        (0x028, layout.capacity_log2), (0x034, layout.tb_base), (0x038, layout.tb_limit),
+    ]
+    stream = layout.nms_base_register if layout.draft is not None \
+        else layout.lpddr_base_register
+    for number, value in ((2, stream), (3, layout.lpddr_base_register)):
+        config += [(0x040 + 8 * (number - 2), value & 0xFFFF_FFFF),
+                   (0x044 + 8 * (number - 2), value >> 32)]
+    s = layout.model.shape
+    if layout.model.rotated:
+        config += [(0x090, s.ffn), (0x094, s.rot_k | (s.rot_m - 1) << 8 | 1 << 16),
+                   (0x098, s.rot_k | (s.rot_m - 1) << 8)]
+        config += [(0x100 + 4 * row, value) for row, value in
+                   enumerate(fd.hmat_rows(layout.model.hmat))]
+    return config
+
+
+def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0):
     writes = []
     for layout in layouts:
         bank = 0x200 if layout.ctx == 0 else 0x400
-        config = [
-            (0x000, layout.program & 0xFFFF_FFFF), (0x004, layout.program >> 32),
-            (0x008, len(layout.code)),
-            (0x020, layout.kv_base & 0xFFFF_FFFF), (0x024, layout.kv_base >> 32),
-            (0x028, layout.capacity_log2), (0x034, layout.tb_base), (0x038, layout.tb_limit),
-        ]
-        stream = layout.nms_base_register if layout.draft is not None \
-            else layout.lpddr_base_register
-        for number, value in ((2, stream), (3, layout.lpddr_base_register)):
-            config += [(0x040 + 8 * (number - 2), value & 0xFFFF_FFFF),
-                       (0x044 + 8 * (number - 2), value >> 32)]
-        s = layout.model.shape
-        if layout.model.rotated:
-            config += [(0x090, s.ffn), (0x094, s.rot_k | (s.rot_m - 1) << 8 | 1 << 16),
-                       (0x098, s.rot_k | (s.rot_m - 1) << 8)]
-            config += [(0x100 + 4 * row, value) for row, value in
-                       enumerate(fd.hmat_rows(layout.model.hmat))]
+        config = context_config(layout)
+        if seed:
+            config.append((0x02C, seed))
         writes += [("W", bank + offset, value) for offset, value in config]
         writes += [("W", bank + 0x00C, 1), ("P", bank + 0x00C, 1, 0)]
     writes += [("W", 0x00C, mode | depth << 4), ("W", 0x010, max_tokens),
@@ -116,6 +127,59 @@ def kv_lines(machine, layout, committed):
     return lines
 
 
+def monitor_lines(layouts):
+    """Tables and KV rings of each model, for the testbench's port monitor."""
+    lines = []
+    for number, layout in enumerate(layouts):
+        s = layout.model.shape
+        lines.append(f"model {number} {layout.ctx} {layout.gammas:x} {layout.rope:x} "
+                     f"{int(math.log2(s.head_dim * 4))} {layout.embedding:x} "
+                     f"{int(math.log2(s.hidden * 4))} {layout.capacity} {s.head_dim}")
+        for layer in range(s.layers):
+            for head in range(s.heads):
+                for kind in (0, 1):
+                    base = layout.kv_base + layout.ring(layer, head, kind)
+                    lines.append(f"ring {number} {kind} {base:x}")
+    return lines
+
+
+def second_draft(machine, target_layout, kind, seed, capacity_log2, rotated, rope_rows):
+    """A draft of the other kind in its own LPDDR, NMS and KV areas, for model switches."""
+    target = target_layout.model
+    if kind == "vq":
+        model = target
+        weights = fd.perturbed_copy(target, 0.0, seed)
+    else:
+        model = fd.Model(fd.Shape(vocab=target.shape.vocab), seed, rotated=rotated)
+        model.k_scale = target.k_scale
+        model.v_scale = target.v_scale
+        fd.calibrate(model, list(range(1, 17)), 1 << capacity_log2)
+        weights = fd.perturbed_copy(model, 0.0, seed)
+    layout = fd.Layout(model, 1, SECOND_DRAFT_LPDDR, SECOND_DRAFT_NMS, 16384, capacity_log2,
+                       draft=weights)
+    layout.lpddr_base_register = layout.program
+    layout.nms_base_register = SECOND_DRAFT_NMS
+    fd.write_model(machine, layout, rope_rows)
+    layout.code = fd.step_program(layout)
+    machine.lpddr.write_block(layout.program, isa.program_bytes(layout.code))
+    return layout
+
+
+class SeededRun(fn_spec.Run):
+    """A run whose contexts start from KV_SEED_LEN, so prompt steps begin at the seed."""
+
+    def __init__(self, *args, seed=0, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.seed = seed
+
+    def _prompt(self, ctx):
+        last = None
+        for start in range(self.seed, self.prompt_len, 8):
+            chunk = self.history[start:min(start + 8, self.prompt_len)]
+            last = self._launch(ctx, chunk, start)[-1]
+        return last
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
@@ -131,6 +195,13 @@ def main():
     parser.add_argument("--no-rotate", action="store_true",
                         help="target without ROTATE: QUANTIZE before the down projection and "
                         "its weights stored unrotated")
+    parser.add_argument("--kv-seed", type=int, default=0,
+                        help="KV_SEED_LEN of both contexts; the model fills the rings up to it")
+    parser.add_argument("--second-draft", action="store_true",
+                        help="also write a draft of the other kind for model switches")
+    parser.add_argument("--no-float", action="store_true", help="skip the float64 comparison")
+    parser.add_argument("--no-spec-run", action="store_true",
+                        help="run only target-only decoding in the model")
     parser.add_argument("--tensor-steps", type=int, default=-1,
                         help="target steps whose TB tensors are checked, all by default")
     args = parser.parse_args()
@@ -154,7 +225,21 @@ def main():
         return out
     draft = fd.step_function(machine, draft_layout)
 
-    # The image holds the models before any step has run
+    layouts = [target_layout, draft_layout]
+    if args.second_draft:
+        layouts.append(second_draft(machine, target_layout,
+                                    "random" if args.draft == "vq" else "vq", args.seed + 2,
+                                    args.kv_cap_log2, not args.no_rotate,
+                                    args.prompt + args.tokens + 8))
+
+    # Seeded rings hold what prompt steps up to the seed write, for both contexts
+    seed = min(args.kv_seed, args.prompt - 1)
+    recording = False
+    for function in (target_only, draft) if seed else ():
+        for start in range(0, seed, 8):
+            function(prompt[start:min(start + 8, seed)], start, 0)
+
+    # The image holds the models and seeded rings before any run step
     os.makedirs(args.out, exist_ok=True)
     for index, token in enumerate(prompt):
         machine.lpddr.write_block(HIST_BASE + 4 * index, int(token).to_bytes(4, "little"))
@@ -164,24 +249,26 @@ def main():
         handle.write(machine.nms.image(64))
 
     recording = args.mode == 0
-    reference = fn_spec.Run(target, None, prompt, mode=0, max_tokens=args.tokens)
+    reference = SeededRun(target, None, prompt, mode=0, max_tokens=args.tokens, seed=seed)
     expected = reference.run()
     speculative = reference
     streamed = expected
-    if args.mode != 0:
+    if args.mode != 0 and not args.no_spec_run:
         # Adaptive parallel steps depend on timing, so only sequential runs are recorded
         recording = args.mode == 1
-        speculative = fn_spec.Run(target, draft, prompt, mode=args.mode, depth=args.depth,
-                                  max_tokens=args.tokens)
+        speculative = SeededRun(target, draft, prompt, mode=args.mode, depth=args.depth,
+                                max_tokens=args.tokens, seed=seed)
         streamed = speculative.run()
     recording = False
     kv = kv_lines(machine, target_layout, len(streamed) - 1) if args.mode != 2 else []
 
     cache = {}
     float_tokens = list(prompt)
-    last = fd.reference_step(target_layout.model, cache, prompt, 0, target_layout.capacity)[-1]
-    float_tokens.append(last)
-    while len(float_tokens) - len(prompt) < args.tokens:
+    if not args.no_float:
+        last = fd.reference_step(target_layout.model, cache, prompt, 0,
+                                 target_layout.capacity)[-1]
+        float_tokens.append(last)
+    while not args.no_float and len(float_tokens) - len(prompt) < args.tokens:
         position = len(float_tokens) - 1
         float_tokens.append(fd.reference_step(target_layout.model, cache,
                                               [float_tokens[-1]], position,
@@ -189,16 +276,25 @@ def main():
     generated = expected[len(prompt):]
     agree = sum(a == b for a, b in zip(generated, float_tokens[len(prompt):]))
     print(f"target-only tokens {generated}")
-    print(f"float64 tokens     {float_tokens[len(prompt):]}")
-    print(f"agreement with float64: {agree} of {len(generated)}")
+    if not args.no_float:
+        print(f"float64 tokens     {float_tokens[len(prompt):]}")
+        print(f"agreement with float64: {agree} of {len(generated)}")
     print(f"speculative stream equals target-only: {streamed == expected}")
     print(f"accepted {speculative.accepted}, rejected {speculative.rejected}, "
           f"draft steps {len(speculative.steps[1])}, target steps {len(speculative.steps[0])}")
 
     with open(os.path.join(args.out, "host.txt"), "w") as handle:
         for write in host_writes((target_layout, draft_layout), args.mode, args.depth,
-                                 args.tokens, len(prompt)):
+                                 args.tokens, len(prompt), seed):
             handle.write(" ".join(write[:1] + tuple(f"{v:x}" for v in write[1:])) + "\n")
+    with open(os.path.join(args.out, "monitor.txt"), "w") as handle:
+        handle.write(f"hist {HIST_BASE:x} {HIST_SIZE_LOG2}\nprompt {len(prompt)}\n")
+        handle.write(f"seed 0 {seed}\nseed 1 {seed}\n")
+        handle.writelines(f"{line}\n" for line in monitor_lines(layouts))
+    for number, layout in enumerate(layouts[1:], 1):
+        with open(os.path.join(args.out, f"draft{number}.txt"), "w") as handle:
+            handle.writelines(f"{0x400 + offset:x} {value:x}\n"
+                              for offset, value in context_config(layout))
     with open(os.path.join(args.out, "expect.txt"), "w") as handle:
         handle.write(f"committed {len(expected) - 1}\ngenerated {len(expected) - len(prompt)}\n")
         handle.write(f"depth {args.depth}\nhist {HIST_BASE:x} {HIST_SIZE_LOG2}\n")
