@@ -49,6 +49,11 @@ module fn_nms_model
     int remaining;
   } error_range_t;
 
+  typedef struct {
+    addr_t lo;
+    addr_t hi;
+  } hold_range_t;
+
   // Knobs
   int unsigned latency_min = MinLatency;
   int unsigned latency_max = MaxLatency;
@@ -59,6 +64,7 @@ module fn_nms_model
   bit reorder = 1'b1;
   bit trace = 1'b0;
   error_range_t error_ranges[$];
+  hold_range_t hold_ranges[$];
 
   word_t mem[addr_t];
   int unsigned read_count[addr_t];
@@ -116,6 +122,24 @@ module fn_nms_model
   task automatic clear_error_ranges();
     error_ranges.delete();
   endtask
+
+  // Bursts touching [lo, hi) get no read data until the range is released
+  task automatic add_hold_range(addr_t lo, addr_t hi);
+    hold_range_t range;
+    range.lo = lo;
+    range.hi = hi;
+    hold_ranges.push_back(range);
+  endtask
+
+  task automatic release_hold_range(addr_t lo, addr_t hi);
+    for (int i = hold_ranges.size() - 1; i >= 0; i--) begin
+      if (hold_ranges[i].lo == lo && hold_ranges[i].hi == hi) hold_ranges.delete(i);
+    end
+  endtask
+
+  function automatic int unsigned outstanding();
+    return rd_q.size();
+  endfunction
 
   // Memory access
 
@@ -206,6 +230,14 @@ module fn_nms_model
     return RespOkay;
   endfunction
 
+  function automatic bit held(addr_t addr, int unsigned beats);
+    addr_t last = addr + beats * BeatBytes;
+    foreach (hold_ranges[i]) begin
+      if (addr < hold_ranges[i].hi && last > hold_ranges[i].lo) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void protocol_error(string what);
     protocol_errors++;
     $error("%s: %s", Name, what);
@@ -286,7 +318,7 @@ module fn_nms_model
       if (!interleave) begin
         foreach (rd_q[i]) begin
           if (rd_q[i].sent != 0) begin
-            candidates.push_back(i);
+            if (!held(rd_q[i].addr, rd_q[i].beats)) candidates.push_back(i);
             continuing = 1'b1;
             break;
           end
@@ -295,7 +327,7 @@ module fn_nms_model
       if (!continuing) begin
         foreach (rd_q[i]) begin
           bit older_same_id = 1'b0;
-          if (rd_q[i].ready_at > cycle) begin
+          if (held(rd_q[i].addr, rd_q[i].beats) || rd_q[i].ready_at > cycle) begin
             if (!reorder) break;
             continue;
           end
