@@ -132,9 +132,10 @@ def monitor_lines(layouts):
     lines = []
     for number, layout in enumerate(layouts):
         s = layout.model.shape
-        lines.append(f"model {number} {layout.ctx} {layout.gammas:x} {layout.rope:x} "
+        lines.append(f"model {number} {layout.ctx} {layout.gammas:x} "
+                     f"{(s.layers + 1) * s.hidden * 4} {layout.rope:x} "
                      f"{int(math.log2(s.head_dim * 4))} {layout.embedding:x} "
-                     f"{int(math.log2(s.hidden * 4))} {layout.capacity} {s.head_dim}")
+                     f"{int(math.log2(s.hidden * 4))} {s.vocab} {layout.capacity} {s.head_dim}")
         for layer in range(s.layers):
             for head in range(s.heads):
                 for kind in (0, 1):
@@ -291,6 +292,17 @@ def main():
         handle.write(f"hist {HIST_BASE:x} {HIST_SIZE_LOG2}\nprompt {len(prompt)}\n")
         handle.write(f"seed 0 {seed}\nseed 1 {seed}\n")
         handle.writelines(f"{line}\n" for line in monitor_lines(layouts))
+    with open(os.path.join(args.out, "regions.txt"), "w") as handle:
+        s = target_layout.model.shape
+        first = min(target_layout.streams.values())
+        handle.write(f"streams {first:x} {target_layout.kv_base:x}\n")
+        handle.write(f"last_layer {target_layout.streams[(s.layers - 1, 'qkv')]:x}\n")
+        handle.write(f"lm {target_layout.streams['lm']:x}\n")
+        for number, layout in enumerate(layouts):
+            handle.write(f"kv {number} {layout.kv_base:x} {layout.end:x}\n")
+            if layout.draft is not None:
+                handle.write(f"nms {number} {min(layout.nms.values()):x} "
+                             f"{layout.nms_base_register + 0x0100_0000:x}\n")
     for number, layout in enumerate(layouts[1:], 1):
         with open(os.path.join(args.out, f"draft{number}.txt"), "w") as handle:
             handle.writelines(f"{0x400 + offset:x} {value:x}\n"

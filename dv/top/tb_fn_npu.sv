@@ -117,6 +117,21 @@ module tb_fn_npu;
       .rd_rsp_o(nm_rsp)
   );
 
+  fn_npu_monitor u_monitor (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .lite_req_i(lite.req),
+      .lite_rsp_i(lite.rsp),
+      .rd0_req_i (lpr0_req),
+      .rd0_rsp_i (lpr0_rsp),
+      .rd1_req_i (lpr1_req),
+      .rd1_rsp_i (lpr1_rsp),
+      .wr_req_i  (lpw_req),
+      .wr_rsp_i  (lpw_rsp),
+      .nm_req_i  (nm_req),
+      .nm_rsp_i  (nm_rsp)
+  );
+
   fn_host_bfm host;
 
   function automatic void fail(string what);
@@ -1014,6 +1029,7 @@ module tb_fn_npu;
       if (errors != 0) return;
     end
     load_case();
+    u_monitor.load_case(case_dir);
     load_checks("tensors.txt", 1'b1, tensor_checks);
     load_checks("kv.txt", 1'b0, kv_checks);
     if (tensor_checks.size() == 0 || kv_checks.size() == 0) fail("no tensor or KV checks in case");
@@ -1078,8 +1094,10 @@ module tb_fn_npu;
       default:  fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
-    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors;
+    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors +
+        int'(u_monitor.violations);
     u_lpddr.report();
+    u_monitor.report();
     if (errors == 0) $display("PASS tb_fn_npu");
     else $display("FAIL tb_fn_npu: %0d errors in test %s", errors, test_name);
     $finish;

@@ -136,6 +136,21 @@ module tb_fn_npu_abort;
       .rd_rsp_o(nm_rsp)
   );
 
+  fn_npu_monitor u_monitor (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .lite_req_i(lite.req),
+      .lite_rsp_i(lite.rsp),
+      .rd0_req_i (lpr_req[0]),
+      .rd0_rsp_i (lpr_rsp[0]),
+      .rd1_req_i (lpr_req[1]),
+      .rd1_rsp_i (lpr_rsp[1]),
+      .wr_req_i  (lpw_req),
+      .wr_rsp_i  (lpw_rsp),
+      .nm_req_i  (nm_req),
+      .nm_rsp_i  (nm_rsp)
+  );
+
   fn_host_bfm host;
 
   function automatic void fail(string what);
@@ -812,6 +827,8 @@ module tb_fn_npu_abort;
 
   task automatic configure(int mode, int depth, int prompt, int max_tokens);
     prompt_len = prompt;
+    u_monitor.set_history(HistBase, HistSizeLog2, prompt);
+    u_monitor.new_run();
     for (int i = 0; i < prompt; i++) u_lpddr.write_byte(HistBase + i * 4, 8'(100 + i));
     reg_write(RegHistBaseLo, lo32(HistBase));
     reg_write(RegHistBaseHi, hi32(HistBase));
@@ -1738,8 +1755,10 @@ module tb_fn_npu_abort;
     repeat (20) @(posedge clk);
     if (w_waiting.size() != 0) fail($sformatf("%0d W beats without an AW", w_waiting.size()));
     $display("%s: %0d cycles", test_name, cycle - start);
-    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors;
+    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors +
+        int'(u_monitor.violations);
     u_lpddr.report();
+    u_monitor.report();
     if (errors == 0) $display("PASS tb_fn_npu_abort");
     else $display("FAIL tb_fn_npu_abort: %0d errors in test %s", errors, test_name);
     $finish;

@@ -90,6 +90,21 @@ module tb_fn_npu_perf;
       .rd_rsp_o(nm_rsp)
   );
 
+  fn_npu_monitor u_monitor (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .lite_req_i(lite.req),
+      .lite_rsp_i(lite.rsp),
+      .rd0_req_i (lpr_req[0]),
+      .rd0_rsp_i (lpr_rsp[0]),
+      .rd1_req_i (lpr_req[1]),
+      .rd1_rsp_i (lpr_rsp[1]),
+      .wr_req_i  (lpw_req),
+      .wr_rsp_i  (lpw_rsp),
+      .nm_req_i  (nm_req),
+      .nm_rsp_i  (nm_rsp)
+  );
+
   fn_host_bfm host;
 
   function automatic void fail(string what);
@@ -393,8 +408,10 @@ module tb_fn_npu_perf;
     repeat (4) @(posedge clk);
     run_layer();
     repeat (20) @(posedge clk);
-    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors;
+    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors +
+        int'(u_monitor.violations);
     u_lpddr.report();
+    u_monitor.report();
     if (errors == 0) $display("PASS tb_fn_npu_perf");
     else $display("FAIL tb_fn_npu_perf: %0d errors", errors);
     $finish;
