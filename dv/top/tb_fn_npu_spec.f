@@ -1,0 +1,7 @@
+-f rtl/fn_npu.f
+dv/common/fn_lpddr_model.sv
+dv/common/fn_nms_model.sv
+dv/common/fn_lite_if.sv
+dv/common/fn_host_pkg.sv
+dv/top/fn_npu_monitor.sv
+dv/top/tb_fn_npu_spec.sv

@@ -1,0 +1,1223 @@
+// Top-level speculative decoding runs of fn_npu, one scenario per run chosen by +scenario=NAME
+`timescale 1ns / 1ps
+
+module tb_fn_npu_spec;
+  import fn_axi_pkg::*;
+  import fn_host_pkg::*;
+
+  // Registers
+  localparam logic [11:0] RegRunCtrl = 12'h008;
+  localparam logic [11:0] RegRunCfg = 12'h00C;
+  localparam logic [11:0] RegCommitted = 12'h028;
+  localparam logic [11:0] RegGenerated = 12'h02C;
+  localparam logic [11:0] RegStatus = 12'h030;
+  localparam logic [11:0] RegIrqStatus = 12'h034;
+  localparam logic [11:0] RegIrqEnable = 12'h038;
+  localparam logic [11:0] RegLastRestart = 12'h044;
+  localparam logic [11:0] RegCyclesLo = 12'h050;
+  localparam logic [11:0] RegCbReadsLo = 12'h068;
+  localparam logic [11:0] RegAccepted = 12'h070;
+  localparam logic [11:0] RegRejected = 12'h074;
+  localparam logic [11:0] RegSquashes = 12'h078;
+  localparam logic [11:0] RegSteps = 12'h07C;
+  localparam logic [11:0] CtxBank[2] = '{12'h200, 12'h400};
+  localparam logic [11:0] CtxArm = 12'h00C;
+  localparam logic [11:0] CtxRetryBudget = 12'h074;
+  localparam logic [11:0] CtxFaultInfo = 12'h078;
+  localparam logic [11:0] CtxFaultAddrLo = 12'h07C;
+  localparam logic [11:0] CtxStatus = 12'h084;
+
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqFault0 = 1;
+  localparam int unsigned IrqParked0 = 3;
+  localparam int unsigned StateSquashing = 2;
+  localparam int unsigned CauseSlverr = 10;
+  localparam int unsigned ModeTarget = 0;
+  localparam int unsigned ModeParallel = 2;
+  localparam int unsigned RestartBudget = 100;
+  localparam int unsigned RetryBudget = 255;
+  localparam addr_t NmsAll = 40'hFF_FFFF_FFFF;
+
+  logic clk = 1'b0;
+  // Reset starts high and falls before the first clock edge, so the asynchronous resets see an
+  // edge also when the simulator starts every variable at 0 or 1
+  logic rst_n = 1'b1;
+  initial #0.1 rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog_limit = 8_000_000;
+  int errors = 0;
+  string scenario = "none";
+
+  // 384 MHz
+  always #1.302 clk = ~clk;
+
+  fn_lite_if lite (.clk(clk));
+  lp_rd_req_t lpr_req[2];
+  lp_rd_rsp_t lpr_rsp[2];
+  lp_wr_req_t lpw_req;
+  lp_wr_rsp_t lpw_rsp;
+  nm_rd_req_t nm_req;
+  nm_rd_rsp_t nm_rsp;
+  logic irq;
+
+  assign lite.irq   = irq;
+  assign lite.rst_n = rst_n;
+
+  fn_npu u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .s_axil_req_i    (lite.req),
+      .s_axil_rsp_o    (lite.rsp),
+      .m_axi_lpr0_req_o(lpr_req[0]),
+      .m_axi_lpr0_rsp_i(lpr_rsp[0]),
+      .m_axi_lpr1_req_o(lpr_req[1]),
+      .m_axi_lpr1_rsp_i(lpr_rsp[1]),
+      .m_axi_lpw_req_o (lpw_req),
+      .m_axi_lpw_rsp_i (lpw_rsp),
+      .m_axi_nm_req_o  (nm_req),
+      .m_axi_nm_rsp_i  (nm_rsp),
+      .irq_o           (irq)
+  );
+
+  fn_lpddr_model u_lpddr (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .rd0_req_i(lpr_req[0]),
+      .rd0_rsp_o(lpr_rsp[0]),
+      .rd1_req_i(lpr_req[1]),
+      .rd1_rsp_o(lpr_rsp[1]),
+      .wr_req_i (lpw_req),
+      .wr_rsp_o (lpw_rsp)
+  );
+
+  fn_nms_model u_nms (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .rd_req_i(nm_req),
+      .rd_rsp_o(nm_rsp)
+  );
+
+  fn_npu_monitor u_monitor (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .lite_req_i(lite.req),
+      .lite_rsp_i(lite.rsp),
+      .rd0_req_i (lpr_req[0]),
+      .rd0_rsp_i (lpr_rsp[0]),
+      .rd1_req_i (lpr_req[1]),
+      .rd1_rsp_i (lpr_rsp[1]),
+      .wr_req_i  (lpw_req),
+      .wr_rsp_i  (lpw_rsp),
+      .nm_req_i  (nm_req),
+      .nm_rsp_i  (nm_rsp)
+  );
+
+  fn_host_bfm host;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("%0d: %s", cycle, what);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog_limit) begin
+      $display("FAIL tb_fn_npu_spec: watchdog after %0d cycles in scenario %s", cycle, scenario);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Case
+
+  string case_dir;
+  int unsigned expected_committed;
+  int unsigned expected_generated;
+  int unsigned prompt_len;
+  addr_t target_streams_lo;
+  addr_t target_streams_hi;
+  addr_t last_layer_stream;
+  addr_t lm_stream;
+  addr_t kv_lo[4];
+  addr_t kv_hi[4];
+  addr_t nms_lo[4];
+  addr_t nms_hi[4];
+  int unsigned models = 0;
+
+  task automatic make_case(string options);
+    string command = {"python3 dv/model/gen_case.py ", case_dir};
+    int status;
+    foreach (options[i]) begin
+      if (options[i] == ",") options[i] = " ";
+    end
+    command = {command, " ", options};
+    $display("%s", command);
+    status = $system(command);
+    if (status != 0) fail($sformatf("case generator exited with %0d", status));
+  endtask
+
+  task automatic load_case();
+    int fd;
+    string key;
+    string line;
+    longint unsigned a;
+    longint unsigned b;
+    longint unsigned c;
+    if (u_lpddr.load_image({case_dir, "/lpddr.img"}) < 0) fail("no LPDDR image");
+    if (u_nms.load_image({case_dir, "/nms.img"}) < 0) fail("no NMS image");
+    fd = $fopen({case_dir, "/expect.txt"}, "r");
+    if (fd == 0) begin
+      fail("no expect.txt");
+      return;
+    end
+    while ($fscanf(
+        fd, "%s", key
+    ) == 1) begin
+      if (key == "committed") void'($fscanf(fd, "%d", expected_committed));
+      else if (key == "generated") void'($fscanf(fd, "%d", expected_generated));
+      else void'($fgets(line, fd));
+    end
+    $fclose(fd);
+    prompt_len = expected_committed + 1 - expected_generated;
+    fd = $fopen({case_dir, "/regions.txt"}, "r");
+    if (fd == 0) begin
+      fail("no regions.txt");
+      return;
+    end
+    while ($fscanf(
+        fd, "%s", key
+    ) == 1) begin
+      case (key)
+        "streams": void'($fscanf(fd, "%h %h", target_streams_lo, target_streams_hi));
+        "last_layer": void'($fscanf(fd, "%h", last_layer_stream));
+        "lm": void'($fscanf(fd, "%h", lm_stream));
+        "kv": begin
+          void'($fscanf(fd, "%d %h %h", a, b, c));
+          kv_lo[a] = b;
+          kv_hi[a] = c;
+          if (a + 1 > models) models = a + 1;
+        end
+        "nms": begin
+          void'($fscanf(fd, "%d %h %h", a, b, c));
+          nms_lo[a] = b;
+          nms_hi[a] = c;
+        end
+        default: fail({"unknown key in regions.txt: ", key});
+      endcase
+    end
+    $fclose(fd);
+    u_monitor.load_case(case_dir);
+  endtask
+
+  task automatic apply_host_writes();
+    int fd;
+    string kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+    fd = $fopen({case_dir, "/host.txt"}, "r");
+    if (fd == 0) begin
+      fail("no host.txt");
+      return;
+    end
+    while ($fscanf(
+        fd, "%s %h %h", kind, addr, data
+    ) == 3) begin
+      if (kind == "W") begin
+        host.write_ok(addr, data);
+      end else if (kind == "P") begin
+        logic [31:0] expected;
+        bit met;
+        void'($fscanf(fd, "%h", expected));
+        host.poll(addr, data, expected, 200000, met);
+        if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Arms the registers of a draft model written by the case generator (draft1.txt, draft2.txt)
+  task automatic arm_draft(int number, output bit armed);
+    int fd;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] arm;
+    armed = 1'b0;
+    host.read_value(CtxBank[1] + CtxArm, arm);
+    if (arm[0]) return;
+    fd = $fopen({case_dir, $sformatf("/draft%0d.txt", number)}, "r");
+    if (fd == 0) begin
+      fail($sformatf("no draft%0d.txt", number));
+      return;
+    end
+    while ($fscanf(
+        fd, "%h %h", addr, data
+    ) == 2) begin
+      host.write_ok(addr, data);
+    end
+    $fclose(fd);
+    host.write_ok(CtxBank[1] + CtxArm, 32'h1);
+    armed = 1'b1;
+  endtask
+
+  // Port activity that the scenarios wait for
+
+  longint unsigned target_tail_at = 0;
+  int target_tail_step = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        if (lpr_req[p].ar_valid && lpr_rsp[p].ar_ready && lpr_req[p].ar.id.ctx == 1'b0 &&
+            lpr_req[p].ar.id.client == ClientData && lpr_req[p].ar.addr >= last_layer_stream &&
+            lpr_req[p].ar.addr < target_streams_hi &&
+            target_tail_step != u_monitor.step_of(
+                0
+            )) begin
+          target_tail_step = u_monitor.step_of(0);
+          target_tail_at   = cycle;
+        end
+      end
+    end
+  end
+
+  function automatic bit target_verifying();
+    int id = u_monitor.step_of(0);
+    return id != 0 && u_monitor.step_position(
+        id
+    ) >= int'(prompt_len) && u_monitor.step_tokens(
+        id
+    ) >= 2;
+  endfunction
+
+  function automatic bit draft_running();
+    return u_monitor.step_of(1) != 0 && u_monitor.step_position(u_monitor.step_of(1)) >= 0;
+  endfunction
+
+  function automatic int draft_model();
+    int id = u_monitor.step_of(1);
+    return id == 0 ? 1 : u_monitor.st_model[id];
+  endfunction
+
+  // Run state and results
+
+  bit done = 1'b0;
+  int unsigned faults[2] = '{0, 0};
+  bit fault_expected[2] = '{1'b0, 1'b0};
+  logic [31:0] fault_info[2];
+  logic [31:0] squashes_seen = '0;
+  bit restart_pending = 1'b0;
+  int restart_step = 0;
+  longint unsigned restart_seen_at = 0;
+  int unsigned restarts_read = 0;
+  int unsigned restart_worst = 0;
+  int unsigned port_restarts = 0;
+  longint port_restart_worst = -1;
+  int unsigned hold_attempts = 0;
+  int unsigned hold_hits = 0;
+  int unsigned injected[2] = '{0, 0};
+  int unsigned config_changes = 0;
+  int unsigned switch_arms = 0;
+
+  task automatic service_irq();
+    logic [31:0] seen;
+    logic [31:0] fault_addr;
+    host.read_value(RegIrqStatus, seen);
+    seen &= 32'h1F;
+    if (seen == 0) return;
+    host.write_ok(RegIrqStatus, seen);
+    for (int c = 0; c < 2; c++) begin
+      if (seen[IrqFault0+c]) begin
+        faults[c]++;
+        host.read_value(CtxBank[c] + CtxFaultInfo, fault_info[c]);
+        host.read_value(CtxBank[c] + CtxFaultAddrLo, fault_addr);
+        $display("%0d: fault of context %0d, FAULT_INFO 0x%08h, FAULT_ADDR_LO 0x%08h", cycle, c,
+                 fault_info[c], fault_addr);
+        if (!fault_expected[c])
+          fail($sformatf("fault of context %0d, FAULT_INFO 0x%08h", c, fault_info[c]));
+        else if (fault_info[c][3:0] != CauseSlverr) begin
+          fail($sformatf("context %0d fault cause %0d, injected SLVERR", c, fault_info[c][3:0]));
+        end
+      end
+      if (seen[IrqParked0+c]) begin
+        fail($sformatf("context %0d parked", c));
+        done = 1'b1;
+      end
+    end
+    if (seen[IrqDone]) done = 1'b1;
+  endtask
+
+  // LAST_RESTART of every squash, read once the restarted draft step has begun
+  longint unsigned next_restart_check = 0;
+
+  task automatic follow_restarts();
+    logic [31:0] value;
+    if (cycle < next_restart_check) return;
+    next_restart_check = cycle + 256;
+    if (restart_pending && u_monitor.step_of(
+            1
+        ) != restart_step && cycle > restart_seen_at + 200) begin
+      host.read_value(RegLastRestart, value);
+      restart_pending = 1'b0;
+      restarts_read++;
+      if (value > restart_worst) restart_worst = value;
+      if (value > RestartBudget) begin
+        fail($sformatf(
+             "LAST_RESTART %0d cycles after squash %0d, over %0d",
+             value,
+             squashes_seen,
+             RestartBudget
+             ));
+      end
+    end
+    host.read_value(RegSquashes, value);
+    if (value != squashes_seen) begin
+      squashes_seen   = value;
+      restart_pending = 1'b1;
+      restart_step    = u_monitor.step_of(1);
+      restart_seen_at = cycle;
+    end
+  endtask
+
+  // Scenarios
+
+  // Holds the draft's KV write responses, and with nms set its NMS data, from the target's last
+  // layer until the draft is seen squashing, then measures the restart at the ports
+  int hold_step = 0;
+
+  task automatic hold_scenario(bit nms);
+    int model;
+    int step;
+    int state;
+    bit squashed;
+    bit both;
+    logic [31:0] status;
+    logic [31:0] generated;
+    logic [31:0] generated_now;
+    longint unsigned committed_at;
+    longint unsigned start;
+    longint unsigned released;
+    longint last_response;
+    if (target_tail_step == hold_step || !target_verifying() || !draft_running()) return;
+    if (cycle > target_tail_at + 2000) return;
+    hold_step = target_tail_step;
+    model = draft_model();
+    hold_attempts++;
+    u_lpddr.add_hold_range(kv_lo[model], kv_hi[model], 1'b0, 1'b1);
+    if (nms) u_nms.add_hold_range(0, NmsAll);
+    host.read_value(CtxBank[1] + CtxStatus, status);
+    host.read_value(RegGenerated, generated);
+    step = u_monitor.step_of(1);
+    start = cycle;
+    committed_at = 0;
+    squashed = 1'b0;
+    both = 1'b0;
+    while (!squashed && cycle - start < 400_000) begin
+      logic [31:0] now;
+      host.read_value(CtxBank[1] + CtxStatus, now);
+      state = int'(now[2:0]);
+      if (now[15:8] != status[15:8] || state == StateSquashing) begin
+        squashed = 1'b1;
+        both = u_monitor.outstanding_kv_writes(1) != 0 && (!nms || u_nms.outstanding() != 0);
+      end else if (nms && cycle - start > 60_000) begin
+        // The draft may hold the tensor engine on a held stream, so the NMS gives way in time
+        break;
+      end else if (committed_at == 0) begin
+        host.read_value(RegGenerated, generated_now);
+        if (generated_now != generated) committed_at = cycle;
+      end else if (cycle - committed_at > 5000) begin
+        // The verify kept the draft, which now waits on its held writes
+        break;
+      end
+    end
+    if (squashed && both) hold_hits++;
+    $display("%0d: hold %0d from %0d: %s, %0d KV writes and %0d NMS reads open", cycle,
+             hold_attempts, start, squashed ? "squash seen" : "no squash",
+             u_monitor.outstanding_kv_writes(1), u_nms.outstanding());
+    repeat ($urandom_range(40)) @(posedge clk);
+    released = cycle;
+    if (nms) u_nms.release_hold_range(0, NmsAll);
+    u_lpddr.release_hold_range(kv_lo[model], kv_hi[model]);
+    if (!squashed) return;
+
+    // First request of the restarted step against the last write response of the squashed one
+    while (u_monitor.step_of(1) == step && cycle - released < 20_000) @(posedge clk);
+    if (u_monitor.step_of(1) == step) return;
+    last_response = u_monitor.step_previous_response(u_monitor.step_of(1));
+    if (last_response >= longint'(released)) begin
+      longint gap = u_monitor.step_start(u_monitor.step_of(1)) - last_response;
+      port_restarts++;
+      if (gap > port_restart_worst) port_restart_worst = gap;
+      $display(
+          "%0d: restarted draft step asks for its first data %0d cycles after the last write response",
+          cycle, gap);
+    end
+  endtask
+
+  // One SLVERR on a draft read or KV write while the target verifies, or on a target read while
+  // the draft runs a step
+  bit error_armed = 1'b0;
+
+  task automatic error_scenario(string which);
+    int model;
+    if (error_armed) return;
+    case (which)
+      "draft_read": begin
+        if (!target_verifying() || !draft_running()) return;
+        model = draft_model();
+        u_nms.add_error_range(nms_lo[model], nms_hi[model], RespSlverr, 1);
+        fault_expected[1] = 1'b1;
+      end
+      "draft_write": begin
+        if (!target_verifying() || !draft_running()) return;
+        model = draft_model();
+        u_lpddr.add_error_range(kv_lo[model], kv_hi[model], RespSlverr, 1'b0, 1'b1, 1);
+        fault_expected[1] = 1'b1;
+      end
+      "target_read": begin
+        if (!target_verifying() || !draft_running()) return;
+        u_lpddr.add_error_range(target_streams_lo, target_streams_hi, RespSlverr, 1'b1, 1'b0, 1);
+        fault_expected[0] = 1'b1;
+      end
+      default: fail({"unknown error scenario ", which});
+    endcase
+    error_armed = 1'b1;
+    $display("%0d: SLVERR armed on the %s, target step at %0d, draft step at %0d", cycle, which,
+             u_monitor.step_position(u_monitor.step_of(0)), u_monitor.step_position(
+             u_monitor.step_of(1)));
+  endtask
+
+  // Random mode, depth and draft model between steps, and SLVERR on either context
+  longint unsigned next_change = 0;
+  int armed_draft = 1;
+
+  task automatic random_scenario();
+    int pick;
+    bit armed;
+    int model;
+    if (cycle < next_change) return;
+    next_change = cycle + $urandom_range(150_000, 30_000);
+    pick = $urandom_range(9);
+    if (pick < 4) begin
+      int mode = $urandom_range(2);
+      int depth = $urandom_range(7, 1);
+      host.write_ok(RegRunCfg, mode | depth << 4);
+      config_changes++;
+      $display("%0d: RUN_CFG mode %0d depth %0d", cycle, mode, depth);
+    end else if (pick < 6) begin
+      arm_draft(3 - armed_draft, armed);
+      if (armed) begin
+        armed_draft = 3 - armed_draft;
+        switch_arms++;
+        $display("%0d: draft model %0d armed", cycle, armed_draft);
+      end
+    end else begin
+      case (pick)
+        6: begin
+          model = draft_model();
+          u_nms.add_error_range(nms_lo[model], nms_hi[model], RespSlverr, 1);
+          injected[1]++;
+        end
+        7: begin
+          model = draft_model();
+          u_lpddr.add_error_range(kv_lo[model], kv_hi[model], RespSlverr, 1'b0, 1'b1, 1);
+          injected[1]++;
+        end
+        8: begin
+          u_lpddr.add_error_range(target_streams_lo, target_streams_hi, RespSlverr, 1'b1, 1'b0, 1);
+          injected[0]++;
+        end
+        default: begin
+          u_lpddr.add_error_range(kv_lo[0], kv_hi[0], RespSlverr, 1'b0, 1'b1, 1);
+          injected[0]++;
+        end
+      endcase
+      $display("%0d: SLVERR armed, choice %0d", cycle, pick);
+    end
+  endtask
+
+  // Register writes during a layer: small step programs of LAYER, two loads, two copies and a
+  // store per layer, whose stored words show the layer size and KV base each layer used
+
+  localparam addr_t ProgBase = 40'h00_0010_0000;
+  localparam addr_t HistBase = 40'h00_0020_0000;
+  localparam addr_t SourceBase = 40'h00_0100_0000;
+  localparam addr_t AreaBase = 40'h00_0200_0000;
+  localparam addr_t AreaCtxStride = 40'h00_0100_0000;
+  localparam addr_t AreaStride = 40'h00_0001_0000;
+  localparam addr_t LayerBytes = 40'h800;
+  localparam addr_t BackgroundOffset = 40'h8000;
+  localparam addr_t NewProgramOffset = 40'h8000;
+  localparam int unsigned LayerWords = 64;
+  localparam int unsigned TargetLayers = 12;
+  localparam int unsigned OldDraftLayers = 4;
+  localparam int unsigned NewDraftLayers = 3;
+  localparam logic [11:0] CtxProgBaseLo = 12'h000;
+  localparam logic [11:0] CtxProgBaseHi = 12'h004;
+  localparam logic [11:0] CtxProgLen = 12'h008;
+  localparam logic [11:0] CtxLsize0 = 12'h010;
+  localparam logic [11:0] CtxLsize1 = 12'h014;
+  localparam logic [11:0] CtxKvBaseLo = 12'h020;
+  localparam logic [11:0] CtxKvBaseHi = 12'h024;
+  localparam logic [11:0] CtxTbWinBase = 12'h034;
+  localparam logic [11:0] CtxTbWinLimit = 12'h038;
+  localparam logic [11:0] CtxBase2Lo = 12'h040;
+  localparam logic [11:0] CtxRotN = 12'h090;
+  localparam logic [11:0] RegMaxTokens = 12'h010;
+  localparam logic [11:0] RegHistBaseLo = 12'h018;
+  localparam logic [11:0] RegHistBaseHi = 12'h01C;
+  localparam logic [11:0] RegHistSizeLog2 = 12'h020;
+  localparam logic [11:0] RegPromptLen = 12'h024;
+  localparam int unsigned IrqArmTaken0 = 6;
+  localparam int unsigned TbCtx[2] = '{'h1000, 'h3000};
+
+  function automatic addr_t source_base(int c);
+    return SourceBase + c * AreaCtxStride;
+  endfunction
+
+  function automatic addr_t area(int c, int g);
+    return AreaBase + c * AreaCtxStride + g * AreaStride;
+  endfunction
+
+  // Normal FP32 values, so a copy moves them unchanged whatever the flush rules
+  function automatic fn_pkg::word_t pattern(addr_t addr);
+    fn_pkg::word_t word;
+    for (int lane = 0; lane < 8; lane++) begin
+      word[lane*32+:32] = 32'h3F00_0000 | ((addr[31:5] * 8 + lane) & 32'h007F_FFFF);
+    end
+    return word;
+  endfunction
+
+  function automatic fn_pkg::instr_t instr(fn_pkg::opcode_e op, logic [3:0] wait_mask,
+                                           logic [3:0] signal_mask,
+                                           logic [fn_pkg::OperandW-1:0] operands);
+    fn_pkg::instr_t ins;
+    ins.opcode = op;
+    ins.wait_mask = wait_mask;
+    ins.signal_mask = signal_mask;
+    ins.operands = operands;
+    return ins;
+  endfunction
+
+  function automatic fn_pkg::instr_t move(fn_pkg::opcode_e op, int base, logic [31:0] offset,
+                                          int tb, logic [3:0] wait_mask, logic [3:0] signal_mask);
+    fn_pkg::move_ops_t ops;
+    ops = '0;
+    ops.base = 4'(base);
+    ops.offset = offset;
+    ops.tb_addr = fn_pkg::tb_addr_t'(tb);
+    ops.row_words = 12'(LayerWords);
+    ops.rows = 12'd1;
+    return instr(op, wait_mask, signal_mask, ops);
+  endfunction
+
+  // A copy of FP32 rows whose length is an immediate or a layer size register
+  function automatic fn_pkg::instr_t copy(int from, int to, bit indirect, int length,
+                                          logic [3:0] wait_mask, logic [3:0] signal_mask);
+    fn_pkg::vector_ops_t ops;
+    ops = '0;
+    ops.func = fn_pkg::VecCopy;
+    ops.src_a = fn_pkg::tb_addr_t'(from);
+    // Unused by COPY, and kept inside the window so the program does not lean on that
+    ops.src_b = fn_pkg::tb_addr_t'(from);
+    ops.dest = fn_pkg::tb_addr_t'(to);
+    ops.length.indirect = indirect;
+    ops.length.value = fn_pkg::size_t'(length);
+    ops.elem = fn_pkg::ElemFp32;
+    return instr(fn_pkg::OpVector, wait_mask, signal_mask, ops);
+  endfunction
+
+  // Per layer: background and source loads, the background copied whole, then the source over
+  // it for LSIZE0 rows, and the result stored at br1 + store_offset + layer x 2 KB. Each store
+  // lets the next layer load, so no counter runs past two.
+  function automatic void layer_program(int c, int layers, logic [31:0] store_offset,
+                                        ref fn_pkg::instr_t prog[$]);
+    localparam logic [3:0] Ld = 4'b0001;
+    localparam logic [3:0] Cmp = 4'b0100;
+    localparam logic [3:0] St = 4'b1000;
+    prog.delete();
+    for (int l = 0; l < layers; l++) begin
+      int tb = TbCtx[c] + l * 'h100;
+      prog.push_back(instr(fn_pkg::OpLayer, 4'h0, 4'h0, '0));
+      prog.push_back(
+          move(
+          fn_pkg::OpLoad2d, 2, 32'(BackgroundOffset + l * LayerBytes), tb, l == 0 ? 4'h0 : St, Cmp
+          ));
+      prog.push_back(move(fn_pkg::OpLoad2d, 2, 32'(l * LayerBytes), tb + 'h40, 4'h0, Cmp));
+      prog.push_back(copy(tb, tb + 'h80, 1'b0, LayerWords, Ld, 4'h0));
+      prog.push_back(copy(tb + 'h40, tb + 'h80, 1'b1, 0, Ld, St));
+      prog.push_back(move(
+                     fn_pkg::OpStore2d,
+                     1,
+                     store_offset + 32'(l * LayerBytes),
+                     tb + 'h80,
+                     Cmp,
+                     l == layers - 1 ? 4'h0 : Ld
+                     ));
+    end
+    prog.push_back(instr(fn_pkg::OpHandoff, 4'h0, 4'h0, '0));
+    prog.push_back(instr(fn_pkg::OpEnd, 4'h0, 4'h0, '0));
+  endfunction
+
+  task automatic write_program(addr_t base, fn_pkg::instr_t prog[$]);
+    for (int i = 0; i < prog.size(); i += 2) begin
+      fn_pkg::word_t word;
+      word[127:0]   = prog[i];
+      word[255:128] = (i + 1 < prog.size()) ? prog[i+1] : '0;
+      u_lpddr.write_word(base + (i / 2) * 32, word);
+    end
+  endtask
+
+  // Stored words at the ports: which step, area, program and size each layer used
+  typedef struct {
+    int ctx;
+    int area;
+    bit new_program;
+    int layers;
+    longint unsigned first_aw;
+    longint unsigned last_aw;
+    logic [LayerWords-1:0] copied[16];
+    bit seen[16];
+  } store_step_t;
+  store_step_t store_steps[$];
+  int open_step[2] = '{-1, -1};
+  typedef struct {
+    int ctx;
+    addr_t addr;
+    int beats;
+  } store_aw_t;
+  store_aw_t store_aws[$];
+  lp_w_t store_w[$];
+  int store_beat = 0;
+  bit watch_stores = 1'b0;
+  int taken_area = 0;
+
+  function automatic void store_word(int c, addr_t addr, fn_pkg::word_t data);
+    addr_t offset = addr - area(c, 0);
+    int g = int'(offset / AreaStride);
+    addr_t in_area = offset % AreaStride;
+    bit new_program = in_area >= NewProgramOffset;
+    int l = int'((in_area % NewProgramOffset) / LayerBytes);
+    int w = int'((in_area % LayerBytes) / 32);
+    int s;
+    if (addr < area(c, 0) || g > 255 || l >= 16) begin
+      fail($sformatf("context %0d stores 0x%010h outside its areas", c, addr));
+      return;
+    end
+    if (l == 0 && w == 0 || open_step[c] < 0) begin
+      store_step_t step;
+      step.ctx = c;
+      step.area = g;
+      step.new_program = new_program;
+      step.layers = 0;
+      step.first_aw = cycle;
+      foreach (step.seen[i]) begin
+        step.seen[i]   = 1'b0;
+        step.copied[i] = '0;
+      end
+      store_steps.push_back(step);
+      open_step[c] = store_steps.size() - 1;
+    end
+    s = open_step[c];
+    if (c == 0 && g < taken_area) begin
+      fail($sformatf("target stores to area %0d after the arm of area %0d was taken", g, taken_area
+           ));
+    end
+    if (store_steps[s].area != g || store_steps[s].new_program != new_program) begin
+      fail($sformatf(
+           "context %0d step %0d stores to area %0d%s after area %0d%s",
+           c,
+           s,
+           g,
+           new_program ? " (new program)" : "",
+           store_steps[s].area,
+           store_steps[s].new_program ? " (new program)" : ""
+           ));
+    end
+    store_steps[s].last_aw = cycle;
+    if (!store_steps[s].seen[l]) store_steps[s].layers++;
+    store_steps[s].seen[l] = 1'b1;
+    if (data === pattern(source_base(c) + l * LayerBytes + w * 32)) begin
+      store_steps[s].copied[l][w] = 1'b1;
+    end else if (data !== pattern(
+            source_base(c) + BackgroundOffset + l * LayerBytes + w * 32
+        )) begin
+      fail($sformatf(
+           "context %0d stores %h at 0x%010h, neither source nor background", c, data, addr));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && watch_stores) begin
+      if (lpw_req.aw_valid && lpw_rsp.aw_ready) begin
+        store_aw_t aw;
+        aw.ctx   = int'(lpw_req.aw.id.ctx);
+        aw.addr  = lpw_req.aw.id.client == ClientData ? lpw_req.aw.addr : '0;
+        aw.beats = int'(lpw_req.aw.len) + 1;
+        store_aws.push_back(aw);
+      end
+      if (lpw_req.w_valid && lpw_rsp.w_ready) store_w.push_back(lpw_req.w);
+      while (store_aws.size() != 0 && store_w.size() != 0) begin
+        lp_w_t beat;
+        beat = store_w.pop_front();
+        if (store_aws[0].addr != '0) begin
+          store_word(store_aws[0].ctx, store_aws[0].addr + store_beat * 32, beat.data);
+        end
+        store_beat++;
+        if (store_beat == store_aws[0].beats) begin
+          store_beat = 0;
+          void'(store_aws.pop_front());
+        end
+      end
+    end
+  end
+
+  function automatic int layer_size(int s, int l);
+    logic [LayerWords-1:0] bits = store_steps[s].copied[l];
+    int size = $countones(bits);
+    if (bits != (({LayerWords{1'b1}} << size) ^ {LayerWords{1'b1}})) begin
+      fail($sformatf(
+           "context %0d step %0d layer %0d copied words %h, not a prefix",
+           store_steps[s].ctx,
+           s,
+           l,
+           bits
+           ));
+    end
+    return size;
+  endfunction
+
+  task automatic arm_target(int size, int g, int rot_n);
+    host.write_ok(CtxBank[0] + CtxLsize0, size);
+    host.write_ok(CtxBank[0] + CtxKvBaseLo, area(0, g) & 32'hFFFF_FFFF);
+    host.write_ok(CtxBank[0] + CtxKvBaseHi, area(0, g) >> 32);
+    host.write_ok(CtxBank[0] + CtxRotN, rot_n);
+    host.write_ok(CtxBank[0] + CtxArm, 32'h1);
+  endtask
+
+  task automatic setup_context(int c, addr_t prog, int length, int size, int g);
+    bit met;
+    host.write_ok(CtxBank[c] + CtxProgBaseLo, prog & 32'hFFFF_FFFF);
+    host.write_ok(CtxBank[c] + CtxProgBaseHi, prog >> 32);
+    host.write_ok(CtxBank[c] + CtxProgLen, length);
+    host.write_ok(CtxBank[c] + CtxLsize0, size);
+    host.write_ok(CtxBank[c] + CtxKvBaseLo, area(c, g) & 32'hFFFF_FFFF);
+    host.write_ok(CtxBank[c] + CtxKvBaseHi, area(c, g) >> 32);
+    host.write_ok(CtxBank[c] + CtxTbWinBase, TbCtx[c]);
+    host.write_ok(CtxBank[c] + CtxTbWinLimit, TbCtx[c] + 'h1000);
+    host.write_ok(CtxBank[c] + CtxBase2Lo, source_base(c) & 32'hFFFF_FFFF);
+    host.write_ok(CtxBank[c] + CtxBase2Lo + 4, source_base(c) >> 32);
+    host.write_ok(CtxBank[c] + CtxRetryBudget, 0);
+    host.write_ok(CtxBank[c] + CtxArm, 32'h1);
+    host.poll(CtxBank[c] + CtxArm, 32'h1, 32'h0, 20000, met);
+    if (!met) fail($sformatf("first arm of context %0d still pending", c));
+  endtask
+
+  task automatic start_run(int mode, int depth, int max_tokens);
+    host.write_ok(RegHistBaseLo, HistBase & 32'hFFFF_FFFF);
+    host.write_ok(RegHistBaseHi, HistBase >> 32);
+    host.write_ok(RegHistSizeLog2, 10);
+    host.write_ok(RegPromptLen, 1);
+    host.write_ok(RegMaxTokens, max_tokens);
+    host.write_ok(RegRunCfg, mode | depth << 4);
+    host.write_ok(RegIrqStatus, 32'hFF);
+    host.write_ok(RegIrqEnable, 32'h1F);
+    u_monitor.set_history(HistBase, 10, 1);
+    u_monitor.new_run();
+    done = 1'b0;
+    host.write_ok(RegRunCtrl, 32'h1);
+  endtask
+
+  task automatic wait_done(int timeout, string what);
+    longint unsigned start = cycle;
+    while (!done && cycle - start < timeout) begin
+      if (irq === 1'b1) service_irq();
+      repeat (8) @(posedge clk);
+    end
+    if (!done) fail({what, ": run did not finish"});
+  endtask
+
+  // Layer and step registers of the target armed in the middle of its steps
+  task automatic registers_target();
+    fn_pkg::instr_t prog[$];
+    int sizes[$];
+    int arm_step[$];
+    int arm_layers[$];
+    int size = 16;
+    int g = 0;
+    logic [31:0] arm;
+    logic [31:0] value;
+    resp_e resp;
+    layer_program(0, TargetLayers, 32'h0, prog);
+    write_program(ProgBase, prog);
+    sizes.push_back(size);
+    setup_context(0, ProgBase, prog.size(), size, 0);
+    start_run(ModeTarget, 1, 7);
+    while (!done && g < 5) begin
+      int s;
+      int new_size;
+      bit pending_seen;
+      longint unsigned start;
+
+      // In the middle of a step, once its third layer has been stored
+      while (!done && !(open_step[0] >= 0 && store_steps[open_step[0]].layers >= 3 &&
+                        store_steps[open_step[0]].layers < TargetLayers)) begin
+        if (irq === 1'b1) service_irq();
+        @(posedge clk);
+      end
+      if (done) break;
+      s = open_step[0];
+      new_size = $urandom_range(LayerWords, 1);
+      g++;
+      arm_target(new_size, g, 64 * $urandom_range(32, 1));
+      sizes.push_back(new_size);
+      arm_step.push_back(s);
+      arm_layers.push_back(store_steps[s].layers);
+
+      // Pending holds until the next step start, and a shadow write meanwhile is refused
+      host.read_value(CtxBank[0] + CtxArm, arm);
+      pending_seen = arm[0];
+      host.write(CtxBank[0] + CtxLsize1, 32'h5, resp);
+      if (arm[0] && resp != RespSlverr) fail("LSIZE1 written while the arm was pending");
+      start = cycle;
+      do begin
+        host.read_value(CtxBank[0] + CtxArm, arm);
+        if (arm[0]) pending_seen = 1'b1;
+        if (irq === 1'b1) service_irq();
+      end while (arm[0] && cycle - start < 200_000);
+      if (arm[0]) fail("arm of the target never taken");
+      if (!pending_seen) fail("arm of the target never read as pending");
+      // Pending clears at the step start that takes the new base, so old stores are over
+      taken_area = g;
+      host.read_expect(CtxBank[0] + CtxLsize1, 32'h0, 32'h3_FFFF, RespOkay,
+                       "LSIZE1 after refused write");
+      host.read_expect(CtxBank[0] + CtxLsize0, new_size, 32'h3_FFFF, RespOkay, "LSIZE0 read back");
+      host.read_value(RegIrqStatus, value);
+      if (!value[IrqArmTaken0]) fail("arm-taken interrupt of the target not set");
+      host.write_ok(RegIrqStatus, 32'h1 << IrqArmTaken0);
+    end
+    wait_done(400_000, "registers, target");
+
+    // A step keeps the base it started with. A size armed during a step changes at one layer
+    // marker of that step, after the layers already stored, or else at the next step start.
+    begin
+      int armed = 0;
+      int target_steps = 0;
+      foreach (store_steps[s]) begin
+        int want = sizes[armed];
+        int switched_at = -1;
+        if (store_steps[s].ctx != 0) continue;
+        target_steps++;
+        if (store_steps[s].layers != TargetLayers) begin
+          fail($sformatf("target step %0d stored %0d layers", s, store_steps[s].layers));
+        end
+        if (store_steps[s].area != armed) begin
+          fail($sformatf(
+               "target step %0d stored to area %0d, its KV base is area %0d",
+               s,
+               store_steps[s].area,
+               armed
+               ));
+        end
+        for (int l = 0; l < int'(TargetLayers); l++) begin
+          int used = layer_size(s, l);
+          if (used != want && armed < arm_step.size() && arm_step[armed] == s &&
+              switched_at < 0 && used == sizes[armed+1] && l >= arm_layers[armed]) begin
+            switched_at = l;
+            want = used;
+          end
+          if (used != want) begin
+            fail($sformatf(
+                 "target step %0d layer %0d copied %0d rows, expected %0d", s, l, used, want));
+          end
+        end
+        $display("target step %0d: area %0d, size %0d%s", s, store_steps[s].area, want,
+                 switched_at < 0 ? "" : $sformatf(", armed size from layer %0d", switched_at));
+        if (armed < arm_step.size() && arm_step[armed] == s) armed++;
+      end
+      if (armed != g) fail($sformatf("%0d arms, %0d reached the stores", g, armed));
+      if (target_steps < g + 1) fail($sformatf("%0d target steps for %0d arms", target_steps, g));
+    end
+  endtask
+
+  // A draft model switch (program, layer size and KV base armed together) while the target runs
+  task automatic registers_draft();
+    fn_pkg::instr_t prog[$];
+    int first;
+    int old_steps = 0;
+    int new_steps = 0;
+    bit met;
+    logic [31:0] arm;
+    longint unsigned armed_at;
+    longint unsigned taken_at = 0;
+    first = store_steps.size();
+    for (int c = 0; c < 2; c++) open_step[c] = -1;
+    layer_program(1, OldDraftLayers, 32'h0, prog);
+    write_program(ProgBase + 'h1_0000, prog);
+    setup_context(1, ProgBase + 'h1_0000, prog.size(), 8, 0);
+    layer_program(1, NewDraftLayers, 32'(NewProgramOffset), prog);
+    write_program(ProgBase + 'h2_0000, prog);
+    start_run(ModeParallel, 2, 10);
+
+    // Armed once the draft has run a step and while the target stores
+    while (!done && !(old_steps_seen() >= 1 && open_step[0] >= 0 &&
+                      store_steps[open_step[0]].layers >= 2 &&
+                      store_steps[open_step[0]].layers < TargetLayers)) begin
+      if (irq === 1'b1) service_irq();
+      @(posedge clk);
+    end
+    armed_at = cycle;
+    host.write_ok(CtxBank[1] + CtxProgBaseLo, (ProgBase + 'h2_0000) & 32'hFFFF_FFFF);
+    host.write_ok(CtxBank[1] + CtxProgBaseHi, (ProgBase + 'h2_0000) >> 32);
+    host.write_ok(CtxBank[1] + CtxProgLen, prog.size());
+    host.write_ok(CtxBank[1] + CtxLsize0, 40);
+    host.write_ok(CtxBank[1] + CtxKvBaseLo, area(1, 1) & 32'hFFFF_FFFF);
+    host.write_ok(CtxBank[1] + CtxKvBaseHi, area(1, 1) >> 32);
+    host.write_ok(CtxBank[1] + CtxArm, 32'h1);
+    host.read_value(CtxBank[1] + CtxArm, arm);
+    if (!arm[0]) fail("draft switch not pending right after its arm");
+    do begin
+      host.read_value(CtxBank[1] + CtxArm, arm);
+      if (irq === 1'b1) service_irq();
+    end while (arm[0] && !done && cycle - armed_at < 400_000);
+    if (arm[0]) fail("draft switch never taken");
+    taken_at = cycle;
+    wait_done(600_000, "registers, draft");
+
+    // Every draft step is wholly the old model or wholly the new one, old ones first
+    for (int s = first; s < store_steps.size(); s++) begin
+      int want_size;
+      int want_layers;
+      if (store_steps[s].ctx != 1) continue;
+      want_size   = store_steps[s].new_program ? 40 : 8;
+      want_layers = store_steps[s].new_program ? NewDraftLayers : OldDraftLayers;
+      if (store_steps[s].new_program) new_steps++;
+      else begin
+        old_steps++;
+        if (new_steps != 0) fail($sformatf("draft step %0d runs the old program after the new", s));
+      end
+      if (store_steps[s].area != (store_steps[s].new_program ? 1 : 0)) begin
+        fail($sformatf(
+             "draft step %0d of the %s program stores to area %0d",
+             s,
+             store_steps[s].new_program ? "new" : "old",
+             store_steps[s].area
+             ));
+      end
+      if (store_steps[s].layers != want_layers) begin
+        fail($sformatf(
+             "draft step %0d stored %0d layers, its program has %0d",
+             s,
+             store_steps[s].layers,
+             want_layers
+             ));
+      end
+      for (int l = 0; l < want_layers; l++) begin
+        int used = layer_size(s, l);
+        if (used != want_size) begin
+          fail($sformatf(
+               "draft step %0d (%s program) layer %0d copied %0d rows, expected %0d",
+               s,
+               store_steps[s].new_program ? "new" : "old",
+               l,
+               used,
+               want_size
+               ));
+        end
+      end
+      if (store_steps[s].new_program && store_steps[s].first_aw < armed_at) begin
+        fail($sformatf("draft step %0d of the new program stored before the arm", s));
+      end
+    end
+    $display(
+        "registers, draft: %0d old-program and %0d new-program steps, switch taken %0d cycles after its arm",
+        old_steps, new_steps, taken_at - armed_at);
+    if (old_steps == 0 || new_steps == 0) fail("the draft did not run both programs");
+  endtask
+
+  function automatic int old_steps_seen();
+    int count = 0;
+    foreach (store_steps[s])
+    if (store_steps[s].ctx == 1 && store_steps[s].layers == OldDraftLayers) count++;
+    return count;
+  endfunction
+
+  task automatic test_registers();
+    for (int c = 0; c < 2; c++) begin
+      for (int l = 0; l < 16; l++) begin
+        for (int w = 0; w < int'(LayerWords); w++) begin
+          addr_t a = source_base(c) + l * LayerBytes + w * 32;
+          u_lpddr.write_word(a, pattern(a));
+          a = source_base(c) + BackgroundOffset + l * LayerBytes + w * 32;
+          u_lpddr.write_word(a, pattern(a));
+        end
+      end
+    end
+    u_lpddr.write_word(HistBase, '0);
+    u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+    watch_stores = 1'b1;
+    registers_target();
+    registers_draft();
+  endtask
+
+  // Run
+
+  task automatic run_case();
+    string case_args;
+    logic [31:0] value;
+    logic [31:0] low;
+    longint unsigned start;
+    logic [31:0] accepted;
+    logic [31:0] rejected;
+    logic [31:0] steps;
+    longint unsigned cycles;
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      fail("no +case=DIR");
+      return;
+    end
+    if ($value$plusargs("case_args=%s", case_args)) make_case(case_args);
+    if (errors != 0) return;
+    load_case();
+    if (errors != 0) return;
+    u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+    apply_host_writes();
+    for (int c = 0; c < 2; c++) host.write_ok(CtxBank[c] + CtxRetryBudget, RetryBudget);
+    if (scenario == "random") begin
+      fault_expected = '{1'b1, 1'b1};
+      armed_draft = 1;
+    end
+    host.write_ok(RegIrqEnable, 32'h1F);
+    host.write_ok(RegRunCtrl, 32'h1);
+    start = cycle;
+    while (!done) begin
+      if (irq === 1'b1) service_irq();
+      follow_restarts();
+      case (scenario)
+        "none": ;
+        "hold_kv": hold_scenario(1'b0);
+        "hold_kv_nms": hold_scenario(1'b1);
+        "error_draft_read": error_scenario("draft_read");
+        "error_draft_write": error_scenario("draft_write");
+        "error_target_read": error_scenario("target_read");
+        "random": random_scenario();
+        default: begin
+          fail({"unknown scenario ", scenario});
+          return;
+        end
+      endcase
+      repeat (16) @(posedge clk);
+    end
+
+    // Results
+    host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
+    host.read_expect(RegGenerated, expected_generated, '1, RespOkay, "GENERATED at done");
+    host.read_expect(RegStatus, 32'h2, 32'h3, RespOkay, "STATUS at done");
+    if (u_lpddr.compare_image({case_dir, "/history.img"}) != 0) begin
+      fail("token history differs from target-only decoding");
+    end
+    if (u_monitor.tokens_checked != expected_generated) begin
+      fail($sformatf(
+           "monitor checked %0d tokens of %0d", u_monitor.tokens_checked, expected_generated));
+    end
+    for (int c = 0; c < 2; c++) begin
+      host.read_value(CtxBank[c] + CtxFaultInfo, value);
+      if (!fault_expected[c] && value[31])
+        fail($sformatf("context %0d FAULT_INFO 0x%08h", c, value));
+      if (fault_expected[c] && scenario != "random" && faults[c] == 0) begin
+        fail($sformatf("no fault of context %0d after the injected SLVERR", c));
+      end
+      if (fault_expected[c] && scenario != "random" && value[31] && value[3:0] != CauseSlverr) begin
+        fail($sformatf("context %0d FAULT_INFO 0x%08h, expected cause %0d", c, value, CauseSlverr));
+      end
+    end
+    host.read_value(RegAccepted, accepted);
+    host.read_value(RegRejected, rejected);
+    host.read_value(RegSquashes, value);
+    host.read_value(RegSteps, steps);
+    host.read_value(RegCyclesLo, low);
+    cycles = low;
+    $display("MEASURE accepted %0d", accepted);
+    $display("MEASURE rejected %0d", rejected);
+    $display("MEASURE acceptance %0.3f",
+             accepted + rejected == 0 ? 0.0 : real'(accepted) / real'(accepted + rejected));
+    $display("MEASURE squashes %0d", value);
+    $display("MEASURE steps %0d", steps);
+    $display("MEASURE cycles %0d", cycle - start);
+    $display("MEASURE draft_steps %0d", u_monitor.steps_seen[1]);
+    $display("MEASURE restart_worst_register %0d over %0d squashes", restart_worst, restarts_read);
+    if (port_restarts != 0) begin
+      $display("MEASURE restart_worst_ports %0d over %0d held squashes", port_restart_worst,
+               port_restarts);
+    end
+    $display("MEASURE positions target %0d draft %0d", u_monitor.max_position[0],
+             u_monitor.max_position[1]);
+
+    // What each scenario has to have shown
+    if ($test$plusargs("expect_parallel") && u_monitor.steps_seen[1] == 0) begin
+      fail("the draft never ran a step");
+    end
+    if ($test$plusargs("expect_all_accept")) begin
+      if (rejected != 0) fail($sformatf("%0d drafts rejected with the exact VQ copy", rejected));
+      if (accepted == 0) fail("no draft accepted");
+    end
+    if ($test$plusargs("expect_squashes") && (value == 0 || rejected == 0)) begin
+      fail($sformatf("%0d squashes and %0d rejections with the random draft", value, rejected));
+    end
+    if ($value$plusargs("expect_wrap=%d", low)) begin
+      for (int c = 0; c < 2; c++) begin
+        if (u_monitor.max_position[c] < int'(low)) begin
+          fail($sformatf(
+               "context %0d reached position %0d, the ring wraps at %0d",
+               c,
+               u_monitor.max_position[c],
+               low
+               ));
+        end
+      end
+    end
+    if (scenario == "hold_kv_nms" && hold_hits == 0) begin
+      fail($sformatf("no squash with KV writes and NMS reads open in %0d holds", hold_attempts));
+    end
+    if (scenario == "hold_kv") begin
+      if (port_restarts == 0)
+        fail($sformatf("no squash with KV writes open in %0d holds", hold_attempts));
+      if (restarts_read == 0) fail("no restart measured");
+      if (port_restart_worst > RestartBudget) begin
+        fail($sformatf(
+             "restarted draft asked for data %0d cycles after the last write response",
+             port_restart_worst
+             ));
+      end
+    end
+    if (scenario == "random") begin
+      $display(
+          "MEASURE random %0d configuration changes, %0d draft switches armed, %0d model switches seen, SLVERR armed %0d target %0d draft, faults %0d target %0d draft",
+          config_changes, switch_arms, u_monitor.switches, injected[0], injected[1], faults[0],
+          faults[1]);
+      if (faults[0] + faults[1] == 0) fail("no fault in the random run");
+      if (u_monitor.switches == 0) fail("no draft model switch reached the ports");
+    end
+  endtask
+
+  initial begin
+    int unsigned value;
+    void'($value$plusargs("scenario=%s", scenario));
+    if ($value$plusargs("cycles=%d", value)) watchdog_limit = value;
+    host = new(lite, "host");
+    host.idle();
+    u_lpddr.set_refresh(0, 0);
+    repeat (10) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    if (scenario == "registers") test_registers();
+    else run_case();
+    repeat (20) @(posedge clk);
+    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors +
+        int'(u_monitor.violations);
+    u_lpddr.report();
+    u_nms.report();
+    u_monitor.report();
+    if (errors == 0) $display("PASS tb_fn_npu_spec");
+    else $display("FAIL tb_fn_npu_spec: %0d errors in scenario %s", errors, scenario);
+    $finish;
+  end
+
+endmodule
