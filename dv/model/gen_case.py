@@ -303,6 +303,9 @@ def main():
             if layout.draft is not None:
                 handle.write(f"nms {number} {min(layout.nms.values()):x} "
                              f"{layout.nms_base_register + 0x0100_0000:x}\n")
+                for layer in range(s.layers):
+                    handle.write(f"nms_wo {number} {layer} {layout.nms[(layer, 'wo')]:x} "
+                                 f"{layout.nms[(layer, 'gu')]:x}\n")
     for number, layout in enumerate(layouts[1:], 1):
         with open(os.path.join(args.out, f"draft{number}.txt"), "w") as handle:
             handle.writelines(f"{0x400 + offset:x} {value:x}\n"

@@ -50,6 +50,9 @@ module fn_npu_monitor
   int unsigned tokens_checked = 0;
   int unsigned token_errors = 0;
   int unsigned commits = 0;
+  int history_last = -1;
+  longint unsigned history_at = 0;
+  localparam int unsigned HistoryQuiet = 64;
 
   // Counter faults: a well-formed program never ends or overflows with a counter out of step
   bit [15:0] causes_allowed = 16'hFFFF & ~(16'(1) << CauseCounterOverflow) &
@@ -149,6 +152,7 @@ module fn_npu_monitor
   // A new run rewrites the history from its prompt on
   task automatic new_run();
     committed = -1;
+    history_last = -1;
     history.delete();
   endtask
 
@@ -379,8 +383,8 @@ module fn_npu_monitor
     end
   endfunction
 
-  // Entries at positions from p on are rejected for the model, from now
-  function automatic void reject(int ctx, int model, int p);
+  // Entries at positions from p on are rejected for the model, from cycle when
+  function automatic void reject(int ctx, int model, int p, longint unsigned when);
     int key = ctx * MaxModels + model;
     if (reject_from.exists(key) && reject_from[key] >= 0 && reject_from[key] <= p) return;
     reject_from[key] = p;
@@ -388,7 +392,7 @@ module fn_npu_monitor
     for (int r = 0; r < int'(m_rings[model]); r++) begin
       for (int s = 0; s < m_cap[model]; s++) begin
         int k = m_slot_base[model] + r * m_cap[model] + s;
-        if (slot_pos[k] >= p && slot_rejected[k] < 0) slot_rejected[k] = longint'(cycle);
+        if (slot_pos[k] >= p && slot_rejected[k] < 0) slot_rejected[k] = longint'(when);
       end
     end
   endfunction
@@ -457,28 +461,28 @@ module fn_npu_monitor
     if (st_n[id] == 1 && st_tokens[id] == 1) begin
       token_at[key][st_p[id]] = st_token[id];
       if (history.exists(st_p[id]) && history[st_p[id]] != st_token[id]) begin
-        reject(ctx, m, st_p[id]);
+        reject(ctx, m, st_p[id], cycle);
       end
     end
     if (st_p[id] + st_n[id] - 1 > max_position[ctx]) max_position[ctx] = st_p[id] + st_n[id] - 1;
   endfunction
 
   // Commits reject the target's unverified entries and the draft's entries whose tokens differ
-  function automatic void on_commit(int length);
+  function automatic void on_commit(int length, longint unsigned when);
     int old = committed;
     int id = current_step[0];
     committed = length;
     commits++;
     if (id != 0 && st_final[id] && st_model[id] >= 0 && st_p[id] + st_n[id] - 1 >= length &&
         st_p[id] < length) begin
-      reject(0, st_model[id], length);
+      reject(0, st_model[id], length, when);
     end
     for (int m = 0; m < int'(n_models); m++) begin
       int key = 1 * MaxModels + m;
       if (m_ctx[m] != 1 || !token_at.exists(key)) continue;
       for (int p = (old < 0 ? 0 : old + 1); p <= length; p++) begin
         if (token_at[key].exists(p) && history.exists(p) && token_at[key][p] != history[p]) begin
-          reject(1, m, p);
+          reject(1, m, p, when);
           break;
         end
       end
@@ -746,17 +750,18 @@ module fn_npu_monitor
     aw_t   entry = aw_order[0];
     addr_t beat_addr = entry.addr + w_beat * 32;
     if (entry.client == ClientHistory && history_on) begin
-      int last = -1;
       for (int lane = 0; lane < 8; lane++) begin
         if (w.strb[lane*4+:4] != 4'h0) begin
           int index = int'(((beat_addr + lane * 4 - hist_base) >> 2) & ((64'(1) << hist_log2) - 1));
           if (w.strb[lane*4+:4] != 4'hF)
             violation("token", $sformatf("partial history entry %0d", index));
           on_history_entry(index, int'(w.data[lane*32+:32]));
-          if (index > last) last = index;
+          if (index > history_last) history_last = index;
         end
       end
-      if (last > committed) on_commit(last);
+
+      // A commit may take several bursts, so it is judged once the history writes pause
+      history_at = cycle;
     end else if (entry.model >= 0) begin
       int m = entry.model;
       int id = entry.step;
@@ -875,6 +880,10 @@ module fn_npu_monitor
       end
       if (nm_rsp_i.r_valid && nm_req_i.r_ready && nm_rsp_i.r.last && nms_outstanding != 0) begin
         nms_outstanding--;
+      end
+
+      if (history_last > committed && cycle - history_at >= HistoryQuiet) begin
+        on_commit(history_last, history_at);
       end
 
       if (lite_req_i.ar_valid && lite_rsp_i.ar_ready) lite_reads.push_back(lite_req_i.ar.addr);

@@ -36,7 +36,6 @@ module tb_fn_npu_spec;
   localparam int unsigned ModeParallel = 2;
   localparam int unsigned RestartBudget = 100;
   localparam int unsigned RetryBudget = 255;
-  localparam addr_t NmsAll = 40'hFF_FFFF_FFFF;
 
   logic clk = 1'b0;
   // Reset starts high and falls before the first clock edge, so the asynchronous resets see an
@@ -141,6 +140,8 @@ module tb_fn_npu_spec;
   addr_t kv_hi[4];
   addr_t nms_lo[4];
   addr_t nms_hi[4];
+  addr_t nms_wo_lo[4][4];
+  addr_t nms_wo_hi[4][4];
   int unsigned models = 0;
 
   task automatic make_case(string options);
@@ -200,6 +201,12 @@ module tb_fn_npu_spec;
           void'($fscanf(fd, "%d %h %h", a, b, c));
           nms_lo[a] = b;
           nms_hi[a] = c;
+        end
+        "nms_wo": begin
+          longint unsigned layer;
+          void'($fscanf(fd, "%d %d %h %h", a, layer, b, c));
+          nms_wo_lo[a][layer] = b;
+          nms_wo_hi[a][layer] = c;
         end
         default: fail({"unknown key in regions.txt: ", key});
       endcase
@@ -300,6 +307,7 @@ module tb_fn_npu_spec;
   // Run state and results
 
   bit done = 1'b0;
+  bit abandoned = 1'b0;
   int unsigned faults[2] = '{0, 0};
   bit fault_expected[2] = '{1'b0, 1'b0};
   logic [31:0] fault_info[2];
@@ -337,9 +345,11 @@ module tb_fn_npu_spec;
           fail($sformatf("context %0d fault cause %0d, injected SLVERR", c, fault_info[c][3:0]));
         end
       end
+      // A park ends the test here, as the run would go on without what it tests
       if (seen[IrqParked0+c]) begin
         fail($sformatf("context %0d parked", c));
         done = 1'b1;
+        abandoned = 1'b1;
       end
     end
     if (seen[IrqDone]) done = 1'b1;
@@ -379,17 +389,69 @@ module tb_fn_npu_spec;
 
   // Scenarios
 
-  // Holds the draft's KV write responses, and with nms set its NMS data, from the target's last
-  // layer until the draft is seen squashing, then measures the restart at the ports
+  // Holds the write responses of the draft's value appends of head 0 from the target's last layer
+  // until the draft is seen squashing, then measures the restart at the ports. Only one ring per
+  // layer is held, because held bursts take write IDs that the target needs too. With nms set
+  // the NMS data of the draft's attention output matrices is held as well, so the prefetch for
+  // the matrix after attention is in flight while the draft waits on its append. A draft that
+  // was already past its append waits on held stream data inside the shared tensor engine and
+  // keeps the target out, so the NMS data is let go after a while.
+  localparam int unsigned Layers = 4;
+  localparam int unsigned Heads = 8;
+  localparam int unsigned NmsHoldLimit = 80_000;
+  localparam int unsigned HoldLimit = 400_000;
+
+  function automatic addr_t held_ring(int model, int layer);
+    return u_monitor.m_kv_lo[model] + (layer * Heads * 2 + 1) * u_monitor.m_ring_bytes[model];
+  endfunction
+
+  task automatic hold_appends(int model, bit hold);
+    for (int l = 0; l < int'(Layers); l++) begin
+      addr_t lo = held_ring(model, l);
+      addr_t hi = lo + u_monitor.m_ring_bytes[model];
+      if (hold) u_lpddr.add_hold_range(lo, hi, 1'b0, 1'b1);
+      else u_lpddr.release_hold_range(lo, hi);
+    end
+  endtask
+
+  // The layer whose appends the draft has made is past its prefetch, so it is left alone
+  task automatic hold_prefetch(int model, int skip, bit hold);
+    for (int l = 0; l < int'(Layers); l++) begin
+      if (l == skip) continue;
+      if (hold) u_nms.add_hold_range(nms_wo_lo[model][l], nms_wo_hi[model][l]);
+      else u_nms.release_hold_range(nms_wo_lo[model][l], nms_wo_hi[model][l]);
+    end
+  endtask
+
+  int draft_append_layer = -1;
+  int draft_append_step = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && lpw_req.aw_valid && lpw_rsp.aw_ready && lpw_req.aw.id.ctx == 1'b1 &&
+        lpw_req.aw.id.client == ClientData) begin
+      int model;
+      model = draft_model();
+      if (lpw_req.aw.addr >= u_monitor.m_kv_lo[model] &&
+          lpw_req.aw.addr < u_monitor.m_kv_hi[model]) begin
+        draft_append_layer = int'((lpw_req.aw.addr - u_monitor.m_kv_lo[model]) /
+                                  u_monitor.m_ring_bytes[model] / (Heads * 2));
+        draft_append_step = u_monitor.step_of(1);
+      end
+    end
+  end
+
   int hold_step = 0;
 
   task automatic hold_scenario(bit nms);
     int model;
+    int skip;
     int step;
     int state;
     bit squashed;
     bit both;
+    bit nms_held;
     logic [31:0] status;
+    logic [31:0] now;
     logic [31:0] generated;
     logic [31:0] generated_now;
     longint unsigned committed_at;
@@ -401,8 +463,10 @@ module tb_fn_npu_spec;
     hold_step = target_tail_step;
     model = draft_model();
     hold_attempts++;
-    u_lpddr.add_hold_range(kv_lo[model], kv_hi[model], 1'b0, 1'b1);
-    if (nms) u_nms.add_hold_range(0, NmsAll);
+    skip = draft_append_step == u_monitor.step_of(1) ? draft_append_layer : -1;
+    hold_appends(model, 1'b1);
+    if (nms) hold_prefetch(model, skip, 1'b1);
+    nms_held = nms;
     host.read_value(CtxBank[1] + CtxStatus, status);
     host.read_value(RegGenerated, generated);
     step = u_monitor.step_of(1);
@@ -410,16 +474,15 @@ module tb_fn_npu_spec;
     committed_at = 0;
     squashed = 1'b0;
     both = 1'b0;
-    while (!squashed && cycle - start < 400_000) begin
-      logic [31:0] now;
+    while (!squashed && cycle - start < HoldLimit) begin
       host.read_value(CtxBank[1] + CtxStatus, now);
       state = int'(now[2:0]);
       if (now[15:8] != status[15:8] || state == StateSquashing) begin
         squashed = 1'b1;
         both = u_monitor.outstanding_kv_writes(1) != 0 && (!nms || u_nms.outstanding() != 0);
-      end else if (nms && cycle - start > 60_000) begin
-        // The draft may hold the tensor engine on a held stream, so the NMS gives way in time
-        break;
+      end else if (nms_held && cycle - start > NmsHoldLimit) begin
+        hold_prefetch(model, skip, 1'b0);
+        nms_held = 1'b0;
       end else if (committed_at == 0) begin
         host.read_value(RegGenerated, generated_now);
         if (generated_now != generated) committed_at = cycle;
@@ -434,8 +497,8 @@ module tb_fn_npu_spec;
              u_monitor.outstanding_kv_writes(1), u_nms.outstanding());
     repeat ($urandom_range(40)) @(posedge clk);
     released = cycle;
-    if (nms) u_nms.release_hold_range(0, NmsAll);
-    u_lpddr.release_hold_range(kv_lo[model], kv_hi[model]);
+    if (nms_held) hold_prefetch(model, skip, 1'b0);
+    hold_appends(model, 1'b0);
     if (!squashed) return;
 
     // First request of the restarted step against the last write response of the squashed one
@@ -540,6 +603,7 @@ module tb_fn_npu_spec;
   localparam addr_t ProgBase = 40'h00_0010_0000;
   localparam addr_t HistBase = 40'h00_0020_0000;
   localparam addr_t SourceBase = 40'h00_0100_0000;
+  localparam addr_t SourceCtxStride = 40'h00_0080_0000;
   localparam addr_t AreaBase = 40'h00_0200_0000;
   localparam addr_t AreaCtxStride = 40'h00_0100_0000;
   localparam addr_t AreaStride = 40'h00_0001_0000;
@@ -570,7 +634,7 @@ module tb_fn_npu_spec;
   localparam int unsigned TbCtx[2] = '{'h1000, 'h3000};
 
   function automatic addr_t source_base(int c);
-    return SourceBase + c * AreaCtxStride;
+    return SourceBase + c * SourceCtxStride;
   endfunction
 
   function automatic addr_t area(int c, int g);
@@ -1107,6 +1171,7 @@ module tb_fn_npu_spec;
     end
 
     // Results
+    if (abandoned) return;
     host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
     host.read_expect(RegGenerated, expected_generated, '1, RespOkay, "GENERATED at done");
     host.read_expect(RegStatus, 32'h2, 32'h3, RespOkay, "STATUS at done");
