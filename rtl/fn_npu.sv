@@ -1,8 +1,7 @@
 // Felting-NPU top level.
 // The register port, scheduler, DMA, scratchpad, engines, speculation controller and fault unit
 // are connected here and nowhere else. The external reset is synchronized once and every unit
-// sees the synchronized reset. The rotation unit is not built yet, so its engine port is held
-// idle and never accepts a command.
+// sees the synchronized reset.
 
 `include "fn_assert.svh"
 
@@ -58,6 +57,7 @@ module fn_npu
   logic [NumCtx-1:0][31:0] kv_seed_len;
   logic [NumCtx-1:0][31:0] wdog_limit;
   logic [NumCtx-1:0][7:0] retry_budget;
+  logic [NumCtx-1:0][3:0] kv_cap_next;
   logic run_active;
   logic run_done;
   logic [31:0] committed;
@@ -135,6 +135,7 @@ module fn_npu
   logic dma_stale_error;
   logic [NumCtx-1:0] tensor_busy;
   logic [NumCtx-1:0] vec_busy;
+  logic [NumCtx-1:0] rot_busy;
   logic argmax_valid;
   argmax_upd_t argmax;
   logic mac_busy;
@@ -192,6 +193,7 @@ module fn_npu
       .kv_seed_len_o    (kv_seed_len),
       .wdog_limit_o     (wdog_limit),
       .retry_budget_o   (retry_budget),
+      .kv_cap_next_o    (kv_cap_next),
       .run_active_i     (run_active),
       .run_done_i       (run_done),
       .committed_i      (committed),
@@ -211,7 +213,7 @@ module fn_npu
     assign ctx_status[ctx].epoch = epoch[ctx];
     assign ctx_status[ctx].kv_len = kv_len[ctx];
     assign ring_reset[ctx] = step_start[ctx] || abort[ctx];
-    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || vqdec_busy[ctx];
+    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || rot_busy[ctx] || vqdec_busy[ctx];
   end
 
   // Command scheduler
@@ -444,7 +446,7 @@ module fn_npu
       .draft_load_start_i(prog_load_valid[1] && prog_load_ready[1]),
       .draft_load_done_i (prog_load_done[1]),
       .draft_load_error_i(prog_load_error[1]),
-      .draft_cap_log2_i  (ctx_cfg[1].kv_cap_log2),
+      .draft_cap_log2_i  (kv_cap_next[1]),
       .launch_valid_o    (launch_valid),
       .launch_ready_i    (launch_ready),
       .launch_o          (launch),
@@ -530,12 +532,28 @@ module fn_npu
   assign perf_events.squash = squash_event;
   assign perf_events.step = end_valid;
 
-  // Rotation unit, not built: no ROTATE is taken
-  assign cmp_cmd_ready[EngineRotate] = 1'b0;
-  assign cmp_cpl_valid[EngineRotate] = 1'b0;
-  assign cmp_cpl[EngineRotate] = '0;
-  assign spad_req_valid[LaneRotWrite1:LaneRotRead0] = '0;
-  assign spad_req[LaneRotWrite1:LaneRotRead0] = '0;
+  // Rotation unit
+  fn_rot u_rot (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .cmd_valid_i        (cmp_cmd_valid[EngineRotate]),
+      .cmd_ready_o        (cmp_cmd_ready[EngineRotate]),
+      .cmd_i              (cmp_cmd[EngineRotate]),
+      .cpl_valid_o        (cmp_cpl_valid[EngineRotate]),
+      .cpl_o              (cmp_cpl[EngineRotate]),
+      .epoch_i            (epoch),
+      .abort_i            (abort),
+      .busy_o             (rot_busy),
+      .ctx_cfg_i          (ctx_cfg),
+      .spad_rd_valid_o    (spad_req_valid[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_ready_i    (spad_req_ready[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_o          (spad_req[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_rsp_valid_i(spad_rsp_valid[LaneRotRead1:LaneRotRead0]),
+      .spad_rd_rsp_i      (spad_rsp[LaneRotRead1:LaneRotRead0]),
+      .spad_wr_valid_o    (spad_req_valid[LaneRotWrite1:LaneRotWrite0]),
+      .spad_wr_ready_i    (spad_req_ready[LaneRotWrite1:LaneRotWrite0]),
+      .spad_wr_o          (spad_req[LaneRotWrite1:LaneRotWrite0])
+  );
 
   // Assertions
   `FN_ASSERT_KNOWN(a_irq_known, irq_o)

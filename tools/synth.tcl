@@ -48,7 +48,14 @@ set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
 
-# Build
+# Build against 90% of the period by the layout estimate. At the full period gatesyn
+# spends all the time that estimate leaves on area, and builds wide sums as ripple chains
+# that fail results.rpt, which times the netlist without the repair the estimate counts on.
+set aim 0.9
+if {[info exists ::env(SYN_AIM)] && $::env(SYN_AIM) ne ""} {
+  set aim $::env(SYN_AIM)
+}
+set_layout_estimate -figures [list aim $aim]
 synthesize -stages $out_dir/stages
 
 # Results
@@ -61,6 +68,15 @@ report_tns > $out_dir/tns.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+
+# Failing endpoints of the whole block, one line each
+report_checks -slack_max 0 -path_count 1000000 -format end > $out_dir/failing.rpt
+set handle [open $out_dir/failing.rpt]
+set failing_count [regexp -all -line {^Endpoint .*, slack -} [read $handle]]
+close $handle
+set handle [open $out_dir/results.rpt a]
+puts $handle "failing endpoints $failing_count"
+close $handle
 
 # Worst endpoints of each kept instance
 if {$units ne ""} {

@@ -370,7 +370,6 @@ module tb_fn_spec_parallel;
   // Program switch
   bit w_pending;
   bit w_race;
-  int w_done_cycle;
   int w_verifies;
   int stat_switches, stat_races;
 
@@ -907,7 +906,11 @@ module tb_fn_spec_parallel;
         draft_delay  = $urandom_range(60, 0);
       end
     endcase
-    fault_rate = scenario == ScenarioFaults ? $urandom_range(6000, 1500) : 0;
+    case (scenario)
+      ScenarioFaults: fault_rate = $urandom_range(6000, 1500);
+      ScenarioSwitch: fault_rate = $urandom_range(20000, 8000);
+      default: fault_rate = 0;
+    endcase
     if (scenario == ScenarioChanges) run_cfg.mode = spec_mode_e'($urandom_range(2, 1));
 
     stream.delete();
@@ -1315,8 +1318,7 @@ module tb_fn_spec_parallel;
                 400, 0
             ) == 0) begin
           load_done <= 1'b1;
-          w_pending = 1'b1;
-          w_done_cycle = cycle;
+          w_pending  = 1'b1;
           w_verifies = stat_verifies;
         end
         // The draft plans only while it is idle in a drafting mode, so RUN_CFG written while a

@@ -27,9 +27,11 @@ module fn_vqdec_gen
   typedef enum logic [3:0] {
     StateIdle,
     StateSetup,
+    StateBookStart,
     StateCopyPlan,
     StateRowLimit,
     StateRowHalf,
+    StateRowLeft,
     StateRowBeats,
     StateBookPlan,
     StateIndexPlan,
@@ -74,19 +76,20 @@ module fn_vqdec_gen
   logic [HalfW-1:0] row_end_beat;
 
   // Pointer sums, formed from flops alone so that the state only selects them
-  addr_t book_start, book_next, index_next, copy_next;
+  addr_t book_start_q, book_next, index_next, copy_next;
   tb_addr_t tb_next;
+  logic [HalfW-1:0] row_left_q, tile_next_q, index_left_next;
 
-  assign book_start = index_addr_q + addr_t'(book_offset_q);
   assign book_next = book_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
   assign index_next = index_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
   assign copy_next = copy_addr_q + (addr_t'(burst_q.beats) << BeatBytesLog2);
   assign tb_next = tb_q + (tb_addr_t'(burst_q.beats) << 1);
+  assign index_left_next = index_left_q - HalfW'(burst_q.beats);
 
   assign draft_ops = draft_load_ops_t'(cmd_i.operands);
   assign copy_ops = nms_copy_ops_t'(cmd_i.operands);
   assign row_sum = RowSumW'(k_start_q) + span_q;
-  assign row_end_beat = (row_half_q + HalfW'(1)) >> 1;
+  assign row_end_beat = row_half_q >> 1;
 
   function automatic logic [2:0] lanes_log2(logic [5:0] lanes);
     case (lanes)
@@ -115,10 +118,12 @@ module fn_vqdec_gen
   always_comb begin
     state_d = state_q;
     case (state_q)
-      StateSetup: state_d = is_draft_q ? StateRowLimit : StateCopyPlan;
+      StateSetup: state_d = is_draft_q ? StateBookStart : StateCopyPlan;
+      StateBookStart: state_d = StateRowLimit;
       StateCopyPlan: state_d = copy_left_q == '0 ? StateDone : StateOffer;
       StateRowLimit: state_d = StateRowHalf;
-      StateRowHalf: state_d = StateRowBeats;
+      StateRowHalf: state_d = StateRowLeft;
+      StateRowLeft: state_d = StateRowBeats;
       StateRowBeats: state_d = StateBookPlan;
       StateBookPlan: state_d = StateOffer;
       StateIndexPlan: state_d = index_left_q == '0 ? StateRowNext : StateOffer;
@@ -190,6 +195,23 @@ module fn_vqdec_gen
     end
   end
 
+  // Wide sums of the walk, each in an adder of its own and registered a cycle ahead of its use.
+  // The row's sums settle in the cycles RowHalf and RowLeft, and the tile sum while the row runs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      book_start_q <= '0;
+      row_left_q   <= '0;
+      row_half_q   <= '0;
+      tile_next_q  <= '0;
+    end else begin
+      book_start_q <= index_addr_q + addr_t'(book_offset_q);
+      row_left_q   <= row_end_beat - index_beat_q;
+      // Indices up to the row end, plus one so that the halving rounds up to whole beats
+      row_half_q   <= tile_half_q + HalfW'(row_end_q) + HalfW'(1);
+      tile_next_q  <= tile_half_q + HalfW'(k_size_q);
+    end
+  end
+
   // Matrix walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,7 +220,6 @@ module fn_vqdec_gen
       tile_q <= '0;
       k_start_q <= '0;
       tile_half_q <= '0;
-      row_half_q <= '0;
       index_beat_q <= '0;
       row_end_q <= '0;
       last_in_tile_q <= 1'b0;
@@ -207,8 +228,8 @@ module fn_vqdec_gen
       book_left_q <= '0;
     end else begin
       case (state_q)
+        StateBookStart: book_addr_q <= book_start_q;
         StateSetup: begin
-          book_addr_q <= book_start;
           tile_last_q <= 11'((n_size_q - SizeW'(1)) >> 7);
           tile_q <= '0;
           k_start_q <= '0;
@@ -220,9 +241,8 @@ module fn_vqdec_gen
           row_end_q <= row_sum >= RowSumW'(k_size_q) ? k_size_q : SizeW'(row_sum);
           last_row_q <= row_sum >= RowSumW'(k_size_q) && tile_q == tile_last_q;
         end
-        StateRowHalf: row_half_q <= tile_half_q + HalfW'(row_end_q);
         StateRowBeats: begin
-          index_left_q <= row_end_beat - index_beat_q;
+          index_left_q <= row_left_q;
           index_beat_q <= row_end_beat;
           book_left_q  <= row_books_q;
         end
@@ -233,7 +253,7 @@ module fn_vqdec_gen
                 book_addr_q <= book_next;
                 book_left_q <= book_left_q - 9'(burst_q.beats);
               end
-              KindIndex: index_left_q <= index_left_q - HalfW'(burst_q.beats);
+              KindIndex: index_left_q <= index_left_next;
               default:   ;
             endcase
           end
@@ -242,7 +262,7 @@ module fn_vqdec_gen
           if (last_in_tile_q) begin
             tile_q <= tile_q + 11'd1;
             k_start_q <= '0;
-            tile_half_q <= tile_half_q + HalfW'(k_size_q);
+            tile_half_q <= tile_next_q;
           end else begin
             k_start_q <= SizeW'(row_sum);
           end

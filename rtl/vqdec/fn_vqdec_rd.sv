@@ -91,8 +91,7 @@ module fn_vqdec_rd
   logic ar_free, issue;
   ctx_t pick, priority_q;
   burst_t burst;
-  nm_ar_t ar_q;
-  logic   ar_valid_q;
+  nm_ar_t ar;
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_can_issue
     logic room;
@@ -106,8 +105,7 @@ module fn_vqdec_rd
     assign can_issue[ctx] = burst_valid_i[ctx] && !abort_i[ctx] && room;
   end
 
-  assign ar_free = !ar_valid_q || m_axi_nm_rsp_i.ar_ready;
-  assign pick = (can_issue[0] && can_issue[1]) ? priority_q : ctx_t'(can_issue[1]);
+  assign pick  = (can_issue[0] && can_issue[1]) ? priority_q : ctx_t'(can_issue[1]);
   assign issue = |can_issue && any_free && ar_free;
   assign burst = burst_i[pick];
 
@@ -116,34 +114,57 @@ module fn_vqdec_rd
     burst_take_o[pick] = issue;
   end
 
+  // Round robin between the contexts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_q <= '0;
       priority_q <= '0;
-    end else begin
-      if (issue) begin
-        ar_valid_q <= 1'b1;
-        ar_q.id <= NmIdW'(free_slot);
-        ar_q.addr <= burst.addr;
-        ar_q.len <= 8'(burst.beats - BeatCountW'(1));
-        ar_q.size <= NmBeatSize;
-        ar_q.burst <= BurstIncr;
-        ar_q.cache <= NmCache;
-        ar_q.prot <= '0;
-        priority_q <= ~pick;
-      end else if (m_axi_nm_rsp_i.ar_ready) begin
-        ar_valid_q <= 1'b0;
-      end
+    end else if (issue) begin
+      priority_q <= ~pick;
     end
   end
 
-  assign m_axi_nm_req_o.ar = ar_q;
-  assign m_axi_nm_req_o.ar_valid = ar_valid_q;
+  // The AR channel leaves through a skid register, so the issue never waits for ar_ready
+  always_comb begin
+    ar = '0;
+    ar.id = NmIdW'(free_slot);
+    ar.addr = burst.addr;
+    ar.len = 8'(burst.beats - BeatCountW'(1));
+    ar.size = NmBeatSize;
+    ar.burst = BurstIncr;
+    ar.cache = NmCache;
+    ar.prot = '0;
+  end
 
-  // Codebook walk ends are marked at issue
-  assign book_end_o = issue && burst.kind == KindBook && burst.matrix_end;
-  assign book_end_position_o = (BookPtrW - 1)'(book_reserve_q + BookPtrW'(burst.beats) - BookPtrW'(1));
+  fn_skid #(
+      .WIDTH($bits(nm_ar_t))
+  ) u_ar_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue),
+      .in_ready_o (ar_free),
+      .in_data_i  (ar),
+      .out_valid_o(m_axi_nm_req_o.ar_valid),
+      .out_ready_i(m_axi_nm_rsp_i.ar_ready),
+      .out_data_o (m_axi_nm_req_o.ar)
+  );
+
+  // Codebook walk ends are marked one cycle after issue, long before the beat can land
+  logic book_end_q;
+  logic [BookPtrW-2:0] book_end_position_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      book_end_q <= 1'b0;
+      book_end_position_q <= '0;
+    end else begin
+      book_end_q <= issue && burst.kind == KindBook && burst.matrix_end && !draft_flush_i;
+      book_end_position_q <=
+          (BookPtrW - 1)'(book_reserve_q + BookPtrW'(burst.beats) - BookPtrW'(1));
+    end
+  end
+
+  assign book_end_o = book_end_q;
+  assign book_end_position_o = book_end_position_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,7 +210,7 @@ module fn_vqdec_rd
 
   assign slot = r.id[TrackerW-1:0];
   assign entry = trackers_q[slot];
-  assign stale = entry.stale || entry.epoch != epoch_i[entry.ctx] || abort_i[entry.ctx];
+  assign stale = entry.stale || entry.epoch != epoch_i[entry.ctx];
   assign failed = r.resp inside {RespSlverr, RespDecerr};
   assign is_copy = entry.kind == KindCopy;
   assign lane_room[0] = 32'(lane_count[0]) < CopyQueueDepth;
@@ -212,7 +233,7 @@ module fn_vqdec_rd
       fifo_kind_q <= KindIndex;
       fifo_position_q <= '0;
     end else begin
-      fifo_write_q <= fifo_write;
+      fifo_write_q <= fifo_write && !abort_i[entry.ctx];
       fifo_kind_q <= entry.kind;
       fifo_position_q <= entry.position + (IndexPtrW - 1)'(entry.beat);
     end
@@ -313,8 +334,10 @@ module fn_vqdec_rd
   copy_word_t [1:0] out_q;
   logic [1:0] lane_taken;
 
-  assign lane_push[0] = r_pop && is_copy && !stale;
-  assign lane_push[1] = r_pop && is_copy && !stale && second_word;
+  // A beat that meets the abort of its context is dropped here too, so the drop does not rely on
+  // the epoch changing in the abort cycle
+  assign lane_push[0] = r_pop && is_copy && !stale && !abort_i[entry.ctx];
+  assign lane_push[1] = lane_push[0] && second_word;
   assign lane_word[0] = '{
           ctx: entry.ctx,
           epoch: entry.epoch,
@@ -378,16 +401,26 @@ module fn_vqdec_rd
   // Words of each context's command not yet in place
   logic [NumCtx-1:0][PendingW-1:0] pending_q;
 
+  // Words of an issued burst are added one cycle later, to keep the issue decision and the adder
+  // in separate cycles
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_pending
     localparam ctx_t Ctx = ctx_t'(ctx);
     logic [PendingW-1:0] added, removed;
+    logic added_valid_q;
+    logic [BeatCountW:0] added_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        added_valid_q <= 1'b0;
+        added_q <= '0;
+      end else begin
+        added_valid_q <= issue && pick == Ctx && !abort_i[ctx];
+        added_q <= (BeatCountW + 1)'({burst.beats, 1'b0} - (BeatCountW + 1)'(burst.half_last));
+      end
+    end
 
     always_comb begin
-      added = '0;
-      if (issue && pick == Ctx) begin
-        added = PendingW'(burst.beats) << 1;
-        if (burst.half_last) added = added - PendingW'(1);
-      end
+      added   = added_valid_q ? PendingW'(added_q) : '0;
       removed = '0;
       if (fifo_write && entry.ctx == Ctx) removed = PendingW'(2);
       for (int lane = 0; lane < 2; lane++) begin
@@ -407,7 +440,7 @@ module fn_vqdec_rd
       end
     end
 
-    assign pending_zero_o[ctx] = pending_q[ctx] == '0;
+    assign pending_zero_o[ctx] = pending_q[ctx] == '0 && !added_valid_q;
     `FN_ASSERT(pending_no_underflow_a, !abort_i[ctx] |-> pending_q[ctx] + added >= removed)
     assign lane_busy_o[ctx] = (out_valid_q[0] && out_q[0].ctx == Ctx) ||
         (out_valid_q[1] && out_q[1].ctx == Ctx);
