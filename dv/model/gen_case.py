@@ -296,8 +296,6 @@ def main():
         s = target_layout.model.shape
         first = min(target_layout.streams.values())
         handle.write(f"streams {first:x} {target_layout.kv_base:x}\n")
-        handle.write(f"last_layer {target_layout.streams[(s.layers - 1, 'qkv')]:x}\n")
-        handle.write(f"lm {target_layout.streams['lm']:x}\n")
         for number, layout in enumerate(layouts):
             handle.write(f"kv {number} {layout.kv_base:x} {layout.end:x}\n")
             if layout.draft is not None:

@@ -134,8 +134,6 @@ module tb_fn_npu_spec;
   int unsigned prompt_len;
   addr_t target_streams_lo;
   addr_t target_streams_hi;
-  addr_t last_layer_stream;
-  addr_t lm_stream;
   addr_t kv_lo[4];
   addr_t kv_hi[4];
   addr_t nms_lo[4];
@@ -189,8 +187,6 @@ module tb_fn_npu_spec;
     ) == 1) begin
       case (key)
         "streams": void'($fscanf(fd, "%h %h", target_streams_lo, target_streams_hi));
-        "last_layer": void'($fscanf(fd, "%h", last_layer_stream));
-        "lm": void'($fscanf(fd, "%h", lm_stream));
         "kv": begin
           void'($fscanf(fd, "%d %h %h", a, b, c));
           kv_lo[a] = b;
@@ -208,7 +204,7 @@ module tb_fn_npu_spec;
           nms_wo_lo[a][layer] = b;
           nms_wo_hi[a][layer] = c;
         end
-        default: fail({"unknown key in regions.txt: ", key});
+        default:   fail({"unknown key in regions.txt: ", key});
       endcase
     end
     $fclose(fd);
@@ -267,21 +263,25 @@ module tb_fn_npu_spec;
 
   // Port activity that the scenarios wait for
 
+  // The target's last append of a step (value ring of the last head in the last layer) has had
+  // its response, so from here on the target writes nothing until its history write
   longint unsigned target_tail_at = 0;
   int target_tail_step = 0;
+  int target_tail_id = -1;
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      for (int p = 0; p < 2; p++) begin
-        if (lpr_req[p].ar_valid && lpr_rsp[p].ar_ready && lpr_req[p].ar.id.ctx == 1'b0 &&
-            lpr_req[p].ar.id.client == ClientData && lpr_req[p].ar.addr >= last_layer_stream &&
-            lpr_req[p].ar.addr < target_streams_hi &&
-            target_tail_step != u_monitor.step_of(
-                0
-            )) begin
-          target_tail_step = u_monitor.step_of(0);
-          target_tail_at   = cycle;
-        end
+    if (rst_n && u_monitor.n_models != 0) begin
+      addr_t last_ring;
+      last_ring = u_monitor.m_kv_hi[0] - u_monitor.m_ring_bytes[0];
+      if (lpw_req.aw_valid && lpw_rsp.aw_ready && lpw_req.aw.id.ctx == 1'b0 &&
+          lpw_req.aw.id.client == ClientData && lpw_req.aw.addr >= last_ring &&
+          lpw_req.aw.addr < u_monitor.m_kv_hi[0]) begin
+        target_tail_id = int'(lpw_req.aw.id);
+      end
+      if (lpw_rsp.b_valid && lpw_req.b_ready && int'(lpw_rsp.b.id) == target_tail_id) begin
+        target_tail_id   = -1;
+        target_tail_step = u_monitor.step_of(0);
+        target_tail_at   = cycle;
       end
     end
   end
@@ -389,8 +389,8 @@ module tb_fn_npu_spec;
 
   // Scenarios
 
-  // Holds the write responses of the draft's value appends of head 0 from the target's last layer
-  // until the draft is seen squashing, then measures the restart at the ports. Only one ring per
+  // Holds the write responses of the draft's value appends of head 0 from the target's last
+  // append of a verify until the draft is seen squashing, then measures the restart at the ports. Only one ring per
   // layer is held, because held bursts take write IDs that the target needs too. With nms set
   // the NMS data of the draft's attention output matrices is held as well, so the prefetch for
   // the matrix after attention is in flight while the draft waits on its append. A draft that
@@ -423,6 +423,15 @@ module tb_fn_npu_spec;
     end
   endtask
 
+  addr_t nms_recent[$];
+
+  always @(posedge clk) begin
+    if (rst_n && nm_req.ar_valid && nm_rsp.ar_ready) begin
+      nms_recent.push_back(nm_req.ar.addr);
+      if (nms_recent.size() > 6) void'(nms_recent.pop_front());
+    end
+  end
+
   int draft_append_layer = -1;
   int draft_append_step = 0;
 
@@ -445,6 +454,7 @@ module tb_fn_npu_spec;
   task automatic hold_scenario(bit nms);
     int model;
     int skip;
+    longint unsigned nms_before;
     int step;
     int state;
     bit squashed;
@@ -466,7 +476,8 @@ module tb_fn_npu_spec;
     skip = draft_append_step == u_monitor.step_of(1) ? draft_append_layer : -1;
     hold_appends(model, 1'b1);
     if (nms) hold_prefetch(model, skip, 1'b1);
-    nms_held = nms;
+    nms_held   = nms;
+    nms_before = u_monitor.nms_bursts;
     host.read_value(CtxBank[1] + CtxStatus, status);
     host.read_value(RegGenerated, generated);
     step = u_monitor.step_of(1);
@@ -492,9 +503,14 @@ module tb_fn_npu_spec;
       end
     end
     if (squashed && both) hold_hits++;
-    $display("%0d: hold %0d from %0d: %s, %0d KV writes and %0d NMS reads open", cycle,
-             hold_attempts, start, squashed ? "squash seen" : "no squash",
-             u_monitor.outstanding_kv_writes(1), u_nms.outstanding());
+    if (nms && squashed && !both) begin
+      foreach (nms_recent[i]) $display("  recent NMS read at 0x%010h", nms_recent[i]);
+    end
+    $display(
+        "%0d: hold %0d from %0d (draft step at %0d, layer %0d appended): %s, %0d KV writes and %0d of %0d NMS reads open",
+        cycle, hold_attempts, start, u_monitor.step_position(step), skip,
+        squashed ? "squash seen" : "no squash", u_monitor.outstanding_kv_writes(1),
+        u_nms.outstanding(), u_monitor.nms_bursts - nms_before);
     repeat ($urandom_range(40)) @(posedge clk);
     released = cycle;
     if (nms_held) hold_prefetch(model, skip, 1'b0);
@@ -549,6 +565,7 @@ module tb_fn_npu_spec;
   endtask
 
   // Random mode, depth and draft model between steps, and SLVERR on either context
+  localparam int unsigned ErrorsPerContext = 2;
   longint unsigned next_change = 0;
   int armed_draft = 1;
 
@@ -557,8 +574,11 @@ module tb_fn_npu_spec;
     bit armed;
     int model;
     if (cycle < next_change) return;
-    next_change = cycle + $urandom_range(150_000, 30_000);
+    next_change = cycle + $urandom_range(150_000, 40_000);
     pick = $urandom_range(9);
+
+    // Every fault reruns a step, so each context gets a few errors and then configuration changes
+    if (pick >= 6 && injected[pick>=8?0 : 1] >= ErrorsPerContext) pick = 0;
     if (pick < 4) begin
       int mode = $urandom_range(2);
       int depth = $urandom_range(7, 1);
