@@ -53,7 +53,9 @@ suite exercises the case yet.
      - One argmax state per context, selected by the context carried with the
        drain.
      - ``tb_fn_spec_argmax`` (both contexts interleaved), ``tb_fn_npu_decode``
-       (target LM head through the drain, context 0 only)
+       (target LM head through the drain, context 0 only),
+       ``tb_fn_npu_parallel_vq`` (both LM heads on the shared engine, every
+       draft accepted)
    * - R5
      - After a fault, a mid-step squash, a sequential all-accept, a switch
        from target-only mode or a draft model switch, the draft's length counts
@@ -63,8 +65,12 @@ suite exercises the case yet.
        of the last retired draft input. Catch-up steps replay committed
        tokens. A model switch sets the window floor to Lt - W.
      - ``tb_fn_spec`` (catch-up steps), ``tb_fn_spec_mode_change`` (clamp at a
-       rejection, return from target-only mode). The draft model switch and
-       its window floor are not built yet, so that case is not covered.
+       rejection, return from target-only mode), and at the top level the KV
+       monitor of ``tb_fn_npu_parallel_random`` (clamps and mid-step
+       squashes), ``tb_fn_npu_axi_error_draft_read`` and
+       ``tb_fn_npu_axi_error_draft_write`` (restart after a fault),
+       ``tb_fn_npu_random_changes`` (switches from target-only mode and of the
+       draft model, with the window floor of every switch)
    * - R6
      - A K append returns SLVERR after the controller committed, a stale
        burst's SLVERR aborts the healthy restarted step, and a squash and a
@@ -77,7 +83,12 @@ suite exercises the case yet.
      - ``tb_fn_npu_decode`` (every commit after the target's END and the
        history write's OKAY, in clean runs),
        ``tb_fn_npu_sq05_store_slverr``, ``tb_fn_npu_sq03_stale_error``,
-       ``tb_fn_npu_sq03_merge``
+       ``tb_fn_npu_sq03_merge``, ``tb_fn_npu_axi_error_draft_write`` (SLVERR
+       on a KV append while the target verifies),
+       ``tb_fn_npu_reject0_inflight`` and ``tb_fn_npu_restart_target`` (no
+       write of a squashed step answered after the restart, checked by the
+       port monitor), ``tb_fn_npu_random_changes`` (SLVERR on both contexts
+       among squashes)
    * - R7
      - A new draft program base either mixes old and new instructions in one
        step or makes the restart wait for a 16 KB program load.
@@ -85,7 +96,8 @@ suite exercises the case yet.
      - Two program banks per context. A new program loads into the idle bank
        and takes effect at the first launch after the load completes.
      - ``tb_fn_sched`` (program reload during a step),
-       ``tb_fn_npu_sq04_prog_load``
+       ``tb_fn_npu_sq04_prog_load``, ``tb_fn_npu_reg_write_layer`` (no draft
+       step mixes the two programs)
    * - R8
      - Re-arming to change a rotation overlap copies a stale seed length over
        the running KV length, and an arm during layer 1 moves the KV base at
@@ -151,14 +163,17 @@ suite exercises the case yet.
        bursts, each only when its ring has room. A matmul on a ring issues
        only after its paired stream has issued.
      - ``tb_fn_dma_s1`` (each context's loads finish while the other's
-       stream waits on its full ring)
+       stream waits on its full ring), ``tb_fn_npu_parallel_vq`` and
+       ``tb_fn_npu_parallel_random`` (both contexts stream through the shared
+       engines at the top level)
    * - S2
      - An ST instruction posts completion at its last write beat, the fabric
        holds the write, and the LD that waits on it reads stale KV slots.
      - high
      - A store completes, and signals its children, only after every write
        response has returned OKAY.
-     - ``tb_fn_npu_sq05_store_load``
+     - ``tb_fn_npu_sq05_store_load``, and in every decoding test the port
+       monitor's check that no KV read overlaps an append without its response
    * - S3
      - A draft model switch armed while the old model runs applies the new
        layer sizes to the rest of the old step, or runs the old program with
@@ -167,7 +182,8 @@ suite exercises the case yet.
      - An armed set that includes the program registers becomes active as a
        whole, layer sizes included, at the first launch after the new program
        has loaded.
-     - ``tb_fn_regs`` (draft program switch)
+     - ``tb_fn_regs`` (draft program switch), ``tb_fn_npu_reg_write_layer``
+       (program, size and KV base armed together while the target runs)
    * - S4
      - A rejection sets Lt to 101 while the draft has processed up to 107, the
        host then selects target-only mode until Lt reaches 107, and on return
@@ -176,7 +192,8 @@ suite exercises the case yet.
      - high
      - The draft's valid length is a register that only retired draft steps
        raise and that every rejection or mismatch clamps to the new Lt.
-     - ``tb_fn_spec_mode_change``
+     - ``tb_fn_spec_mode_change``, ``tb_fn_npu_random_changes`` (target-only
+       mode and back at random, every draft read checked by the port monitor)
    * - S5
      - A squash bumps the draft's epoch while a background program load is
        half done. The load's remaining data is dropped and the bank is either
@@ -185,4 +202,5 @@ suite exercises the case yet.
      - Program fetches use their own client tag, exempt from epochs and from
        the squash's burst drop. A bank is valid only when every burst of its
        load returned OKAY.
-     - ``tb_fn_npu_sq04_prog_load``
+     - ``tb_fn_npu_sq04_prog_load``, ``tb_fn_npu_random_changes`` (draft
+       program loads across squashes)

@@ -120,24 +120,57 @@ reset.
 Invariant monitors
 ~~~~~~~~~~~~~~~~~~
 
+``dv/top/fn_npu_monitor.sv`` watches the ports of ``fn_npu`` and is
+instantiated in every top-level testbench (``tb_fn_npu``, ``tb_fn_npu_abort``,
+``tb_fn_npu_perf`` and ``tb_fn_npu_spec``). It sees the AXI ports and the
+register reads that the testbench makes, and nothing inside the block. A
+decoding case tells it the expected token stream and, for the target and each
+draft model, the addresses of the gamma, rope and embedding tables and of the
+KV rings (``monitor.txt`` in the case folder). Every violation is counted and
+fails the test, and each kind is printed a few times.
+
+The KV check follows each step at the ports. A step begins when its context
+first asks for its model's gamma table. Its positions P to P + n - 1 are the
+rows of its rope GATHER (one 256-byte row per position), and the token of a
+one-token step is the row of its embedding GATHER. Every append W beat gives
+the ring slots it writes the position and step that wrote them. For example, a
+verify of [c, d1, d2] at Lt = 40 that commits 42 (d1 accepted, d2 rejected)
+rejects the target's entry at 42, and a draft step at 42 whose token is d2
+rejects the draft's entries from 42 on. An entry is rejected from the commit
+that shows it wrong until it is written again by a step that starts at or below
+it, so a step already running keeps reading what it wrote.
+
 .. list-table::
    :header-rows: 1
 
    * - Invariant
      - Monitor
    * - The speculative token stream equals target-only decoding.
-     - Every token-history write on the write port is compared, as its W beat
-       passes, with the model's target-only stream. At done the history region
-       is compared with the expected image.
+     - Every token-history entry is compared with the model's target-only
+       stream as its W beat passes. Prompt entries are never written, and no
+       history write starts while a target data write has no response. At done
+       the testbench compares the history region with the expected image.
    * - No rejected KV entry is read.
-     - History writes show each commit. Value-ring slots from the new
-       committed length to the end of the verify are marked rejected, a write
-       to a slot clears the mark, and a data-client read of a marked slot
-       fails.
-   * - Every counter is zero at END.
-     - There is no counter register, so the check is that no fault is
-       recorded (FAULT_INFO valid clear, no fault interrupt) after a clean
-       run, because a non-zero counter at END faults with cause 8.
+     - Every LPDDR read of a ring is checked against the reading step. A
+       position must lie in the window [max(F, P - W + 1), P + n). A position
+       below P must still hold that position and must not have been rejected
+       before the step began. A position from P on must be the step's own
+       append, and its write must have had its response. A K beat must hold
+       at least one window position, and its other bytes are free. A V row
+       must be a window position. A step that runs another draft model's
+       tables is a model switch, which empties that model's rings and must
+       start at F = max(0, Lt - W).
+   * - A squash never lets a write of discarded work land after the restart.
+     - Every data write of a step has its response before the same context's
+       next step asks for its first data.
+   * - Every well-formed program returns all counters to zero.
+     - The register map has no field that shows the counters (see `Open
+       points`_). A counter out of step at END faults with cause 8, and one
+       that overflows with cause 7, so the monitor reads every FAULT_INFO
+       response on the register port and fails on those causes. The
+       testbenches read FAULT_INFO at every fault interrupt and at the end of
+       the run. A squash clears the counters, so a counter left out of step
+       by a squash shows as cause 8 at the context's next END.
 
 Tests
 -----
@@ -291,17 +324,61 @@ Tests
    * - decode, sequential
      - the same with the VQ draft at depth 3, plus the rejected-entry monitor
      - waits for the datapath
-   * - decode, parallel
-     - adaptive parallel mode with the random draft (low acceptance) and the
-       exact VQ copy (long all-accept runs that wrap a 128-slot KV ring)
-     - waits for the datapath
+   * - ``tb_fn_npu_parallel_vq``
+     - adaptive parallel decoding with the exact VQ copy at depth 3, six
+       tokens after a five-token prompt: the token stream against target-only
+       decoding, no draft rejected, the port monitors
+     - yes
+   * - ``tb_fn_npu_parallel_random``
+     - the same with the random draft at depth 2: rejections at position 0,
+       squashes, LAST_RESTART of every squash at most 100
+     - yes
+   * - ``tb_fn_npu_parallel_wrap_kv64``
+     - the exact VQ copy with KV_CAP_LOG2 6 and the rings of both contexts
+       seeded to position 57, so all-accept runs at depth 3 carry both
+       contexts past position 64 and wrap the ring
+     - yes
+   * - ``tb_fn_npu_reject0_inflight``
+     - the random draft. From the response of the target's last append in
+       each verify, the write responses of the draft's value appends of head
+       0 and the NMS data of its attention output matrices are held until the
+       draft is seen squashing. At least one squash must find KV writes and
+       codebook reads outstanding.
+     - yes
+   * - ``tb_fn_npu_restart_target``
+     - the same with the value append responses held alone. The restarted draft
+       step asks for its first data at most 100 cycles after the last write
+       response of the squashed step, and LAST_RESTART is at most 100.
+     - yes
+   * - ``tb_fn_npu_axi_error_draft_read``
+     - SLVERR on one draft NMS read while the target verifies: cause 10 for
+       the draft alone, the token stream unchanged, no fault of the target
+     - yes
+   * - ``tb_fn_npu_axi_error_draft_write``
+     - the same with SLVERR on a draft KV append
+     - yes
+   * - ``tb_fn_npu_axi_error_target_read``
+     - SLVERR on a target weight read while the draft runs a step: cause 10
+       for the target alone, its relaunch, no fault of the draft
+     - yes
+   * - ``tb_fn_npu_random_changes``
+     - mode (target-only, sequential, adaptive parallel), depth 1 to 7 and
+       draft model (the VQ copy or the random draft, program, KV base and
+       sizes armed together) changed at random between steps, with SLVERR
+       injected on both contexts, against target-only decoding and the
+       window floor of every switch
+     - yes
+   * - ``tb_fn_npu_reg_write_layer``
+     - LSIZE0, KV_BASE and ROT_N of the target armed after the third layer of
+       a step has stored: the size changes at one layer marker of that step or
+       at the next step start, the base at the next step start, pending holds
+       until then and refuses shadow writes. Then a draft program, LSIZE0 and
+       KV_BASE armed together while the target runs: every draft step is
+       wholly the old or wholly the new model.
+     - yes
    * - context abort
      - CTX_ABORT of the draft while the target verifies, then a launch right
        after, with the token stream unchanged and FAULT_INFO cause 13
-     - waits for the datapath
-   * - AXI error
-     - SLVERR on a draft burst while the target verifies, fault of the draft
-       alone, tokens continuing
      - waits for the datapath
 
 Decoding tests are added to the test list once their path runs end to end.
@@ -453,14 +530,51 @@ token ids it already holds, in 10 cycles. A failed program load raised the
 arm-taken interrupt and recorded no fault, so the register port now records
 it, and the specification now says that it does not abort the running step.
 
+Speculative runs
+~~~~~~~~~~~~~~~~
+
+``dv/top/tb_fn_npu_spec.sv`` runs decoding cases of ``gen_case.py`` in
+adaptive parallel mode, one scenario per ``+scenario=NAME``. The expected
+token stream is always target-only decoding of the case, because the steps of
+adaptive parallel mode depend on timing and the stream does not. The case
+generator is therefore called with ``--no-spec-run``, which runs only
+target-only decoding in the model, and ``--no-float``. Three more options serve
+these runs:
+
+* ``--kv-seed=S`` fills the rings of both contexts with what prompt steps up
+  to position S write and sets KV_SEED_LEN of both contexts to S, so a run
+  starts a few positions short of a ring wrap without simulating the prompt.
+* ``--second-draft`` adds the draft of the other kind (the random draft next
+  to the VQ copy, or the reverse) in its own LPDDR, NMS and KV areas.
+  ``draft1.txt`` and ``draft2.txt`` hold the register writes that switch the
+  draft to each model.
+* ``regions.txt`` lists the target's weight streams, the start of its last
+  layer and every model's KV and NMS areas, which the scenarios hold or fail.
+
+The memory model runs at its defaults, both contexts have RETRY_BUDGET 255,
+and the testbench services the done, fault and park interrupts. A fault fails
+the run unless the scenario injected an SLVERR, and then it must have cause 10.
+After every squash counted in SQUASHES, LAST_RESTART is read once the
+restarted draft step has begun and must be at most 100.
+
+``tb_fn_npu_reg_write_layer`` runs small step programs instead of a decoder.
+Each layer loads a background block and a source block, copies the background
+whole and then LSIZE0 rows of the source over it, and stores the result at
+``br1`` (KV_BASE) plus 2 KB per layer. The testbench reads every stored word
+at the write port, so each layer shows the size and base it ran with.
+
 Cover points
 ~~~~~~~~~~~~
 
 * Rejection at position 0 while the parallel draft has codebook reads and KV
-  writes in flight.
-* A register write while a layer runs, taken at the next layer marker.
-* An AXI error in one context while the other verifies.
-* All-accept runs long enough to wrap the KV ring.
+  writes in flight (``tb_fn_npu_reject0_inflight``).
+* A register write while a layer runs, taken at the next layer marker
+  (``tb_fn_npu_reg_write_layer``).
+* An AXI error in one context while the other verifies
+  (``tb_fn_npu_axi_error_draft_read``, ``tb_fn_npu_axi_error_draft_write``,
+  ``tb_fn_npu_axi_error_target_read``).
+* All-accept runs long enough to wrap the KV ring
+  (``tb_fn_npu_parallel_wrap_kv64``).
 * Uneven overlap of the upper and lower rotation passes.
 * Reads and writes of one register in the same cycle.
 * A reset with a register transaction in flight.
@@ -593,8 +707,20 @@ follow these readings:
 * With a scale table, the table address is taken from the ``scale`` field.
   The test programs do not use this mode.
 * ROTATE takes n from ROT_N, and the test programs set ``length`` equal to it.
-* KVLOAD of keys streams whole 128-position tiles, so key reads past the
-  window end are allowed. The rejected-entry monitor checks value rings only.
+* KVLOAD of keys reads only the 32-byte beats that hold a window position,
+  as the K stream layout of the specification says. The port monitor checks
+  every K beat and every V row.
+* A context with KV_SEED_LEN S runs its prompt steps from position S on, eight
+  positions at a time. Results do not depend on the step shape, so the model
+  fills the seeded rings with prompt steps from position 0.
+* A draft model switch is seen at the ports as a draft step that reads
+  another model's gamma table. The decoding cases give every draft model its
+  own tables and KV rings, so the monitor can tell the models apart.
+* No register shows the dependency counters, so the monitors can only see a
+  counter out of step through a cause 7 or 8 fault or a hang. A read-only
+  field in CTX_STATUS (bit 18 set while every ``cnt[p][q]`` of the context is
+  zero) would let the testbenches check the counters after every END and
+  every squash, and is proposed for the register map.
 * The restart budget of 100 cycles holds also when the restarted step needs
   a token-history read.
 * Whether a host abort uses a retry is not stated. The tests give budgets

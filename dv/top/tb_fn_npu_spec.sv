@@ -480,7 +480,6 @@ module tb_fn_npu_spec;
     nms_before = u_monitor.nms_bursts;
     host.read_value(CtxBank[1] + CtxStatus, status);
     host.read_value(RegGenerated, generated);
-    step = u_monitor.step_of(1);
     start = cycle;
     committed_at = 0;
     squashed = 1'b0;
@@ -490,6 +489,7 @@ module tb_fn_npu_spec;
       state = int'(now[2:0]);
       if (now[15:8] != status[15:8] || state == StateSquashing) begin
         squashed = 1'b1;
+        step = u_monitor.step_of(1);
         both = u_monitor.outstanding_kv_writes(1) != 0 && (!nms || u_nms.outstanding() != 0);
       end else if (nms_held && cycle - start > NmsHoldLimit) begin
         hold_prefetch(model, skip, 1'b0);
@@ -1265,7 +1265,7 @@ module tb_fn_npu_spec;
       if (port_restarts == 0)
         fail($sformatf("no squash with KV writes open in %0d holds", hold_attempts));
       if (restarts_read == 0) fail("no restart measured");
-      if (port_restart_worst > RestartBudget) begin
+      if (port_restart_worst > longint'(RestartBudget)) begin
         fail($sformatf(
              "restarted draft asked for data %0d cycles after the last write response",
              port_restart_worst
