@@ -852,7 +852,9 @@ module fn_npu_monitor
     end
   endfunction
 
+  // Cycles count from the first edge, as the testbenches count them
   always @(posedge clk_i) begin
+    cycle++;
     if (!rst_ni) begin
       // Bursts in flight end with the reset, as they do in the memory models
       lite_reads.delete();
@@ -862,7 +864,6 @@ module fn_npu_monitor
       w_beat = 0;
       nms_outstanding = 0;
     end else begin
-      cycle++;
       if (rd0_req_i.ar_valid) on_read_request(rd0_req_i.ar);
       if (rd1_req_i.ar_valid) on_read_request(rd1_req_i.ar);
       if (rd0_req_i.ar_valid && rd0_rsp_i.ar_ready) on_read(rd0_req_i.ar);
