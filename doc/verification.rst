@@ -325,7 +325,7 @@ Tests
      - the same with the VQ draft at depth 3, plus the rejected-entry monitor
      - waits for the datapath
    * - ``tb_fn_npu_parallel_vq``
-     - adaptive parallel decoding with the exact VQ copy at depth 3, six
+     - adaptive parallel decoding with the exact VQ copy at depth 3, five
        tokens after a five-token prompt: the token stream against target-only
        decoding, no draft rejected, the port monitors
      - yes
@@ -556,6 +556,104 @@ and the testbench services the done, fault and park interrupts. A fault fails
 the run unless the scenario injected an SLVERR, and then it must have cause 10.
 After every squash counted in SQUASHES, LAST_RESTART is read once the
 restarted draft step has begun and must be at most 100.
+
+The runs below were made with the simulator on seed 1 (seed 2 for the restart
+test) while the machine carried other simulations, so the run times (case
+generation included) vary by half either way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Run time
+     - Accepted, rejected
+     - Squashes
+     - Result
+   * - ``tb_fn_npu_parallel_vq``
+     - 1,512,000
+     - 166 s
+     - 3, 0
+     - 0
+     - K beats outside the window
+   * - ``tb_fn_npu_parallel_random``
+     - 1,896,451
+     - 216 s
+     - 0, 4
+     - 2
+     - K beats outside the window
+   * - ``tb_fn_npu_parallel_wrap_kv64``
+     - 2,361,489
+     - 427 s
+     - 6, 0
+     - 0
+     - pass, both contexts reach position 65
+   * - ``tb_fn_npu_reject0_inflight``
+     - 1,914,804
+     - 207 s
+     - 0, 4
+     - 2
+     - no squash with codebook reads open, K beats
+   * - ``tb_fn_npu_restart_target``
+     - 1,915,214
+     - 311 s
+     - 0, 4
+     - 2
+     - K beats outside the window
+   * - ``tb_fn_npu_axi_error_draft_read``
+     - 1,887,457
+     - 280 s
+     - 0, 4
+     - 1
+     - K beats outside the window
+   * - ``tb_fn_npu_axi_error_draft_write``
+     - 1,894,679
+     - 208 s
+     - 0, 4
+     - 1
+     - K beats outside the window
+   * - ``tb_fn_npu_axi_error_target_read``
+     - 1,897,937
+     - 262 s
+     - 0, 4
+     - 2
+     - K beats outside the window
+   * - ``tb_fn_npu_random_changes``
+     - 3,090,805
+     - 275 s
+     - 1, 0
+     - 0
+     - draft fault with cause 6, K beats
+   * - ``tb_fn_npu_reg_write_layer``
+     - about 60,000
+     - 15 s
+     - 
+     - 
+     - pass (seeds 1 and 2)
+
+Every run gave the target-only token stream. The exact VQ copy had every draft
+accepted and the random draft none, as the model predicts. The restart after a
+squash, with a held value append outstanding, took 11 cycles by LAST_RESTART
+in every squash of every run, and the restarted draft asked for its first data
+20 cycles after the last write response at the ports.
+
+Three failures come from the RTL and are listed in ``dv/known_issues.list``:
+
+* KVLOAD of keys reads all four beats of a 128-position tile row, also beats
+  that hold no window position. For example, the prompt step at P = 0 with
+  n = 5 and C = 128 reads bytes 32 to 127 of every key row, which hold no
+  entry. The same reads fail ``tb_fn_npu_decode``, ``tb_fn_npu_decode_kv64``
+  and ``tb_fn_npu_decode_rotate`` now that the monitor runs there too. With
+  C = 64 and windows of 48 positions every beat holds a window position, so
+  ``tb_fn_npu_parallel_wrap_kv64`` passes.
+* While the draft waits on a held value append, it requests no NMS data for
+  its next matrix (no NMS read in the 80,000 cycles after the last read of the
+  QKV matrix), so no squash finds codebook reads and KV writes outstanding
+  together. Holding the data of the current matrix instead stalls the draft's
+  MATMUL inside the shared tensor engine, and the target's verify with it.
+* A draft program switch armed right after START, before the draft's first
+  launch, faults the draft with cause 6 (program end) at index 0 when that
+  launch takes the new bank.
 
 ``tb_fn_npu_reg_write_layer`` runs small step programs instead of a decoder.
 Each layer loads a background block and a source block, copies the background
