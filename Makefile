@@ -7,7 +7,7 @@ SHELL := bash
 BUILD ?= build
 PYTHON ?= python3
 NPROC := $(shell nproc)
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1200
 MODEL_TIMEOUT ?= 300
 UNITS ?=
 

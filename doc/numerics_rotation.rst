@@ -26,7 +26,8 @@ A pass on token t is computed exactly as follows.
 3. Each value becomes the integer a_c = round_half_even(v_c x 2^(20 - e_t)),
    so |a_c| <= 2^21.
 4. The FWHT and the order-m stage are computed exactly in integers. The
-   results fit in 33 bits, signed.
+   results fit in 34 bits, signed, because a block of 2,048 values can sum
+   to 2^32.
 5. Each result y_c is converted to FP32 (round to nearest even), multiplied by
    the FP32 constant r = fp32(1 / sqrt(m x 2^(k mod 2))) (RNE from the float64
    value, FP32 multiply rule), and scaled by 2^(e_t - 20 - floor(k / 2)) with
