@@ -123,8 +123,10 @@ suite exercises the case yet.
      - Normalization is an exact power-of-two shift times an FP32 residual
        factor, with block floating-point mantissas of at least 18 bits plus
        growth bits.
-     - ``dv/model/tests`` (the specified rotation stays above 70 dB with an
-       uneven overlap, in the model only). The rotation unit is not built yet.
+     - ``tb_fn_rot`` (blocks of 2^6 x 12 and 2^5 x 28 among others, worst
+       104.4 dB), ``tb_fn_npu_rotate_overlap`` and
+       ``tb_fn_npu_rotate_overlap_m5`` (uneven overlaps at the top level,
+       104.3 dB), and ``dv/model/tests`` for the model
    * - R11
      - One matmul per tile starts its NMS index fetch only at issue, so each
        tile pays a full NMS latency and the 1,024 x 1,024 draft layer reaches
@@ -133,8 +135,10 @@ suite exercises the case yet.
      - One DLOAD per matrix prefetches codebooks and indices into a FIFO sized
        for 256 cycles of latency, and the next matrix's first codebooks load
        into the idle slot.
-     - covered by ``tb_fn_vqdec_rate``: 0.958 and 0.972 of full rate at spans
-       128 and 1,024 with NMS latencies of 32 to 256 cycles
+     - ``tb_fn_vqdec_rate`` (0.958 and 0.972 of full rate at spans 128 and
+       1,024 with NMS latencies of 32 to 256 cycles) and
+       ``tb_fn_npu_perf_draft_layer`` at the top level (0.936 with 8 tokens,
+       0.948 with 1)
    * - R12
      - For an 8B model the FP32 gate and up outputs of 14,336 channels take
        896 KB, and one head's scores at C = 65,536 take 2 MB.

@@ -41,6 +41,17 @@ LPDDR <-| fn_dma    | | fn_vqdec |  | fn_tensor  fn_vec  fn_rot |
 - DMA with two 256-bit LPDDR read managers and one write manager, 16 bursts of
   512 B outstanding each, 2-D moves, gathers, weight and KV streams into rings
   and KV ring appends.
+- Draft decompressor with a 512-bit NMS read manager (16 bursts of 1 KB),
+  codebooks double-buffered in 32 lane RAMs, 32 lookups and 128 INT4 weights
+  per cycle, and NMS-to-TB copies.
+- Rotation unit: block floating point with 20 fraction bits, a 2^1 to 2^6
+  FWHT, an order-m stage (m up to 32) from a loaded ±1 matrix, two overlapped
+  passes over up to 16,384 channels and per-token INT8 quantization.
+- Speculation controller with target-only, sequential and adaptive parallel
+  drafting (draft depth 1 to 7), squash requests, KV rollback and the draft's
+  window floor on a draft model switch.
+- Fault unit with a watchdog and a retry budget per context. An abort, squash
+  or fault restarts one context while the other keeps running.
 - Shadow registers armed per context, with layer, step and program classes.
 
 The interface, registers, instruction set and numerics are specified in
@@ -57,10 +68,11 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on every build), `make test`
-(every test in `dv/tests.list` in the simulator, with fixed seeds), `make elab`
-(synthesis logic checks for latches, loops and driver faults) and the mutants of
-the units listed in `dv/mutants_units.list`. `make synth` synthesizes the whole
+It runs `make lint` (Verilator `-Wall` and slang on every build), `make
+model-test` (the reference model's own tests), `make test` (every test in
+`dv/tests.list` in the simulator, with fixed seeds), `make elab` (synthesis
+logic checks for latches, loops and driver faults), `make formal` and the
+mutants of the units listed in `dv/mutants_units.list`. `make synth` synthesizes the whole
 design at the ASAP7 slow corner with the RAM macros timed and each unit kept
 apart, so its reports give every unit's cells, area and worst paths, and `make model` runs the Murphi models of the
 squash protocol. `make test-long` runs the tests of `dv/tests_long.list`, which
@@ -69,7 +81,8 @@ the list of `make test` in Verilator (see "Verilator runs" in
 `doc/verification.rst`). `make coverage` measures line and branch coverage of
 the RTL over that list in Verilator, with the test plan's cover points, and
 `make formal` runs the SymbiYosys proofs of `formal/sby` (see "Coverage" and
-"Formal proofs" in `doc/verification.rst`). Neither is in `make ci` yet. The tools behind each step and their versions are listed in
+"Formal proofs" in `doc/verification.rst`). `make ci` runs the proofs too, but
+not yet the coverage (see the known issues). The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
 `.ci/run` installs into `build/venv`.
 
@@ -80,31 +93,36 @@ of the requirements.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| MAC busy, 8-token verify of a 1,024 x 4,096 W4 layer, 400 ns latency, 10% backpressure | at least 85% | 85.7% over the layer (85.4% to 85.9% over three seeds), 81.7% over the whole run | `make test` (`tb_fn_npu_perf_verify_layer`) |
+| MAC busy, 8-token verify of a 1,024 x 4,096 W4 layer, 400 ns latency, 10% backpressure | at least 85% | 85.5% over the layer on seed 1 after the last timing changes (85.4% to 85.9% over three seeds before them) | `make test` (`tb_fn_npu_perf_verify_layer`) |
 | 2 MB weight stream into the WB, same memory model | at least 57 B per cycle | 57.6 to 57.8 B per cycle while it flows, 57.0 to 57.2 over the whole command | `make test` (`tb_fn_dma`) |
-| Target-only decoding of the test target, 40 generated tokens, tokens and tensors against the reference model | bit-exact | bit-exact, also with a 64-slot KV ring that wraps | `make test-long` (`tb_fn_npu_decode_long`, `tb_fn_npu_decode_long_kv64`) |
+| Draft decompression of a 1,024 x 1,024 layer at the top level, G = 32, NMS latency 32 to 256 cycles | 90% of 128 weights per cycle, one codebook read per block per step | span 128: 93.6% with 8 tokens and 94.8% with 1 token; span 1,024: 94.8% and 94.4%. Exactly one read of each codebook per step (64 and 8) on the NMS port and in CB_READS | `make test` (`tb_fn_npu_perf_draft_layer`, `tb_fn_npu_perf_draft_layer_span1024`) |
+| Draft decompression, unit alone, same layer | same | 95.8% at span 128, 97.2% at span 1,024 | `make test` (`tb_fn_vqdec_rate`) |
+| Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 11 cycles from squash done to first issue (LAST_RESTART) in every squash, first read of the restarted draft 20 cycles after the last write response | `make test` (`tb_fn_npu_restart_target`) |
 | Relaunch after an abort, from squash done to first issue | within 100 cycles | 10 to 11 cycles | `make test` (`tb_fn_npu_abort_*`) |
-| Restart after a rejection | within 100 cycles | not measured, adaptive parallel mode is not built | |
-| Draft decompression rate, 1,024 x 1,024 layer | 90% of 128 weights per cycle | 95.8% at span 128 and 97.2% at span 1,024 (G = 32), NMS latency 32 to 256 cycles | `make test` (`tb_fn_vqdec_rate`) |
-| Rotation error against float64 | at least 70 dB | above 70 dB in the reference model with an uneven overlap, the rotation unit is not built | `make model-test` |
-| Line and branch coverage of the RTL over the test list | at least 90% each | 99.2% of lines and 98.3% of branches, every unit above 96% | `make coverage` |
-| Full-design synthesis, ASAP7 slow corner, 2.6 ns | no negative slack | -608 ps worst and -2,042,740 ps total before layout repair, met by the synthesis estimate of the layout (9 ps). 1,842,224 cells, 924,082 um² with the RAM macros | `make synth` |
+| Rotation output before quantization against float64 | at least 70 dB | 104.4 dB worst over the unit's cases, 101.9 dB worst at the top level (n = 16,384) | `make test` (`tb_fn_rot`, `tb_fn_npu_rotate_full`) |
+| ROTATE of the test target's 1,792-channel FFN activation, 8 tokens | no longer than the 512 x 1,792 MATMUL after it (about 8,000 cycles) | 5,995 cycles | `make test` (`tb_fn_rot`) |
+| Speculative decoding, token stream against target-only decoding | bit-exact | bit-exact in sequential mode (rotated target) and adaptive parallel mode, with acceptance 100% for the VQ copy of the target and 0% for the random draft, as the model predicts | `make test` (`tb_fn_npu_decode_seq_vq`, `tb_fn_npu_decode_seq_random`, `tb_fn_npu_parallel_*`) |
+| Target-only decoding of the rotated test target, 40 generated tokens, tokens and tensors against the reference model | bit-exact | bit-exact, also with a 64-slot KV ring that wraps | `make test-long` (`tb_fn_npu_decode_long`, `tb_fn_npu_decode_long_kv64`) |
+| Line and branch coverage of the RTL over the test list | at least 90% each | 99.2% of lines and 98.3% of branches, measured before the decompressor and the rotation unit were added | `make coverage` |
+| Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs) | every proof decided | 9 of 9 proved, unbounded | `make formal` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 30 drawn: 26 killed, 4 proved equivalent, 0 waived | `make mutants-ci` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -227 ps worst over 5,432 failing endpoints before layout repair, met by the synthesis estimate of the layout (225 ps). 2,249,568 cells, 1,014,795 um² with the RAM macros | `make synth` |
 
 ## Known issues
 
 Every failing test, missed target and feature not yet built, with its reason.
-No test in `dv/tests.list` fails. `dv/known_issues.list` holds the three
-test plan cover points whose units are not built.
+The failing tests are also in `dv/known_issues.list`, which `make test` reads.
 
 | Item | Reason |
 |---|---|
-| Draft decompressor (`fn_vqdec`) | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
-| Rotation unit (`fn_rot`) | not built yet, so a ROTATE never issues. The decode tests use a target without rotation (`gen_case.py --no-rotate`) |
-| Adaptive parallel mode, squash requests and the draft window floor | not built in `fn_spec`. A run in that mode runs target-only, and a draft program switch does not move the window floor |
-| Speculative decoding at the top level | a decode case in sequential mode (`gen_case.py --mode=1`) faults the draft at decode with cause 4 (TB window) on its fifth instruction, a VECTOR transpose whose unused `src_b` is 0, below the draft's TB window, so no DLOAD is reached. Sequential mode is tested in the speculation controller's own testbench and in the reference model only |
-| Synthesis timing | the netlist misses 2.6 ns before layout repair, mostly in the FP32 multiplier's first stage inside the vector unit and the tensor drain, the DMA read alignment select and the scheduler's operand check ("Timing and area" in `doc/microarchitecture.rst`). The full design was not synthesized again after the last timing fixes |
+| `tb_fn_npu_random_changes` fails | a draft program switch armed right after START, before the draft's first launch, faults the draft with cause 6 (program end) at index 0 when that launch takes the new bank. Not yet debugged |
+| `tb_fn_npu_reject0_inflight` fails | while the draft waits on a held KV append it requests no NMS data for its next matrix, so the test never finds codebook reads and KV writes outstanding together at the squash. The test needs another way to hold both; rejection at position 0 with KV writes outstanding is covered by `tb_fn_npu_restart_target` |
+| Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout and equivalence (`make pnr`) | the layout flow and the equivalence check of the netlist are not set up yet |
-| Coverage and formal targets | `make coverage` and `make formal` run but are not in CI yet. They join it once every unit runs at the top level |
-| Vector unit area | 821,584 cells, most of it one exp and one reciprocal datapath per lane, which the numerics need at 16 elements per cycle |
-| Mutants | 27 of the 30 are drawn. Three wait for the decompressor and the rotation unit |
-| CI time | 9 to 11 minutes on a shared 8-core machine, against the aim of ten. The decode tests and the mutant equivalence proofs take most of it |
+| Coverage in CI | `make coverage` runs every test again in Verilator and takes 20 to 45 minutes on this machine, so it is not in `make ci`. Its last full run predates the decompressor and the rotation unit |
+| Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25. The 1,792-channel ROTATE still fits its MATMUL (`doc/uarch/rot.rst`) |
+| Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
+| TB window check of VECTOR | decode holds each VECTOR operand to the TB window by its first word only, not by the rows the function reads or writes |
+| Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
+| Vector unit area | about 900,000 cells, most of it one exp and one reciprocal datapath per lane, which the numerics need at 16 elements per cycle |
+| CI time | see the last line of `.ci/run`'s output; the decode tests take most of it |
