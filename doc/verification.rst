@@ -1217,7 +1217,11 @@ Besides the ``return`` branches above, the tests do not reach these:
    * - ``cp_reject_pos0_inflight``, ``cp_all_accept_ring_wrap``,
        ``cp_rotation_uneven_overlap``
      - 0
-     - known issues, their units are not built
+     - not hit in that run, which predates the decompressor, the rotation
+       unit and adaptive parallel mode at the top level. The ring wrap and
+       the uneven overlap are now run by ``tb_fn_npu_parallel_wrap_kv64`` and
+       ``tb_fn_npu_rotate_overlap``, and the rejection point stays a known
+       issue with ``tb_fn_npu_reject0_inflight``
 
 The run took 47 minutes with three builds and runs at a time
 (``COVERAGE_JOBS=3 VERILATOR_JOBS=3``) while other work kept the shared 8-core
@@ -1358,14 +1362,21 @@ or, for at most two rows, a waiver with a reason.
    * - fault
      - ``tb_fn_fault``
      - 2
-   * - vqdec, rot
-     - not built yet
-     - 3
+   * - rot
+     - ``tb_fn_rot``
+     - 1
+   * - vqdec
+     - ``tb_fn_vqdec``
+     - 2
 
-Of the 27 rows drawn, 23 are killed by their tests and four are proved
-equivalent (M002, M018, M021 and M026), so none is waived. The last three are
-drawn once the decompressor and the rotation unit are built. Four draws did
-not build and were replaced (M011, M016, M023 and M028).
+Of the 30 rows drawn, 26 are killed by their tests and four are proved
+equivalent (M002, M018, M021 and M026), so none is waived. The last three were
+drawn as data faults, because the first 27 already held 18 control faults.
+Five draws did not build and were replaced (M011, M016, M023, M028 and the
+first draw of M033). M034 survived its first run: holding the codebook writer
+active through a flush only delays the next codebook by up to eight cycles, so
+an assertion now states that a flush leaves the writer idle at once, and it
+catches the fault.
 
 Some kills needed new checks. The scheduler testbench checks its work and
 progress flags, which feed the fault unit's watchdog, against the issues and
