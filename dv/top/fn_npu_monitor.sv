@@ -510,13 +510,13 @@ module fn_npu_monitor
     int capacity = m_cap[m];
     int span = capacity - int'(SpareSlots);
     int start = st_p[id] - span + 1;
-    int cover;
+    int covered;
     if (start < st_floor[id]) start = st_floor[id];
     if (start < 0) start = 0;
-    cover = ((st_p[id] + st_n[id] - start + 127) / 128) * 128;
-    if (cover >= capacity) return 1'b1;
+    covered = ((st_p[id] + st_n[id] - start + 127) / 128) * 128;
+    if (covered >= capacity) return 1'b1;
     for (int s = first; s < first + 32 && s < capacity; s++) begin
-      if ((((s - start) % capacity) + capacity) % capacity < cover) return 1'b1;
+      if ((((s - start) % capacity) + capacity) % capacity < covered) return 1'b1;
     end
     return 1'b0;
   endfunction
