@@ -125,4 +125,4 @@ The failing tests are also in `dv/known_issues.list`, which `make test` reads.
 | TB window check of VECTOR | decode holds each VECTOR operand to the TB window by its first word only, not by the rows the function reads or writes |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | about 900,000 cells, most of it one exp and one reciprocal datapath per lane, which the numerics need at 16 elements per cycle |
-| CI time | see the last line of `.ci/run`'s output; the decode tests take most of it |
+| CI time | 13 min 36 s for `.ci/run` in a clean clone on this 8-core machine (test 476 s, mutants 160 s, lint 140 s), inside the half hour that applies now that every unit runs at the top level. Coverage would add 20 to 45 minutes |
