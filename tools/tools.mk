@@ -29,8 +29,14 @@ syn_run = SYN_THREADS=$(NPROC) SYN_UNITS="$(SYN_UNITS)" SYN_AIM=$(SYN_AIM) gates
 syn_check = ! grep 'SDC-002' $(1)/synth.log && \
   awk '/^worst slack/ { found = 1; bad = ($$3 < 0) } END { exit !found || bad }' $(1)/results.rpt
 
-# Equivalence check of a netlist against its reference, from a job file
-eq_run = eqcheck --config $(1)
+# Equivalence check of a netlist against the RTL of its top
+# $(1) top, $(2) flat file list, $(3) netlist, $(4) synthesis stages folder, $(5) run folder
+EQ_BUDGET ?= 1800
+eq_run = tools/eq_check.sh $(1) $(2) $(3) $(4) $(5) $(EQ_BUDGET) $(SYN_SLOW_LIBS) -- $(SYN_MACRO_LIBS)
 
 # Router, in the stock layout flow in place of OpenROAD
 ROUTER_EXE = $(shell command -v laypnr)
+
+# Gate-level simulation of a netlist with the cell models: timing paths and checks off
+GATESIM_BUILD = $(SIM_BUILD) -nospecify
+GATESIM_RUN = $(SIM_RUN) -nospecify

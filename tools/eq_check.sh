@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# Equivalence of one netlist with its RTL: eq_check.sh TOP FILES.f NETLIST STAGES OUT BUDGET LIB... [-- MACRO_LIB...]
+set -euo pipefail
+
+top=$1
+file_list=$2
+netlist=$3
+stages=$4
+out=$5
+budget=$6
+shift 6
+libs=()
+macro_libs=()
+while [ $# -gt 0 ]; do
+  if [ "$1" = -- ]; then
+    shift
+    macro_libs=("$@")
+    break
+  fi
+  libs+=("$1")
+  shift
+done
+
+# eqcheck refuses inputs in its working folder and paths through links, so the
+# inputs are copied one folder below a real run folder.
+rm -rf "$out"
+mkdir -p "$out/in"
+out=$(realpath "$out")
+
+# Reference
+gatesyn ref --top "$top" $(printf -- '--lib %s ' "${macro_libs[@]}") \
+  --findings "$out/in/findings.txt" -o "$out/in/ref.v" -f "$file_list" > "$out/ref.log" 2>&1
+cp "$netlist" "$out/in/net.v"
+if [ -d "$stages" ]; then
+  cp -r "$stages" "$out/in/stages"
+fi
+
+# An x of the RTL (an out-of-range read, say) may be any value in the netlist,
+# so where the reference holds one the job takes it as a don't-care.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$out/in/findings.txt"; then
+  golden_x=dont_care
+fi
+
+# Job
+quoted_libs=$(printf "'%s', " "${libs[@]}")
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  echo "liberty_files: [${quoted_libs%, }]"
+  echo "mode: replace"
+  echo "golden_x: $golden_x"
+  echo "coarse_cells: true"
+  echo "clock: ['clk_i']"
+  if [ -d "$out/in/stages" ]; then
+    echo "hints: ['in/stages']"
+  fi
+  echo "budget_wall_s: $budget"
+  echo "threads: ${EQ_THREADS:-1}"
+  echo "report_json: report.json"
+} > "$out/job.yaml"
+
+# Only exit 0 is a pass: 1 is a difference and 2 no answer within the budget.
+cd "$out"
+status=0
+eqcheck --config job.yaml > eq.log 2>&1 || status=$?
+grep -m1 'Verdict' eq.log || tail -n 5 eq.log
+exit $status
