@@ -53,7 +53,7 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
-.PHONY: all ci lint model-test test test-one test-long coverage formal elab elab-all synth pnr model \
+.PHONY: all ci lint model-test test test-one test-long coverage formal elab elab-all synth pnr eq gatesim model \
   format-check mutants mutants-ci clean help
 
 all: lint test elab
@@ -215,9 +215,80 @@ synth:
 	cat $(SYN_OUT)/results.rpt
 	$(call syn_check,$(SYN_OUT))
 
-pnr:
-	@echo "pnr: the layout flow is not set up yet (no layout config in syn/)"
-	@exit 1
+# Each unit synthesized on its own, for layout, equivalence and gate-level simulation
+UNIT_SYN_OUT := $(BUILD)/synth
+synth-%:
+	@mkdir -p $(UNIT_SYN_OUT)/$*
+	$(FLIST) $(PREFIX_ARGS) rtl/$*.f -o $(UNIT_SYN_OUT)/$*/files.f
+	$(call syn_run,$*,$(UNIT_SYN_OUT)/$*/files.f,syn/fn_npu.sdc,$(UNIT_SYN_OUT)/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
+	  > $(UNIT_SYN_OUT)/$*/synth.log 2>&1
+	cat $(UNIT_SYN_OUT)/$*/results.rpt
+	$(call syn_check,$(UNIT_SYN_OUT)/$*)
+
+# A unit that misses timing in synthesis is still laid out, since layout repair may close it.
+netlist-%:
+	@test -f $(UNIT_SYN_OUT)/$*/$*.v || $(MAKE) --no-print-directory synth-$* \
+	  || { test -f $(UNIT_SYN_OUT)/$*/$*.v && echo "netlist: $* missed timing in synthesis"; }
+
+# Layout: the stock flow, one run per unit in its own folder, with the router in place of OpenROAD
+PNR_DESIGNS ?= fn_regs fn_spec fn_fault fn_sched fn_dma fn_vqdec fn_rot fn_spad fn_tensor
+PNR_OUT := $(BUILD)/pnr
+PNR_CORES ?= 4
+pnr: $(addprefix pnr-,$(PNR_DESIGNS))
+	$(PYTHON) scripts/layout_report.py $(addprefix $(PNR_OUT)/,$(PNR_DESIGNS))
+
+pnr-%: netlist-%
+	@test -f syn/$*/config.mk || { echo "pnr: no syn/$*/config.mk"; exit 1; }
+	@rm -rf $(PNR_OUT)/$*
+	@mkdir -p $(PNR_OUT)/$*
+	@echo "pnr: $* in $(PNR_OUT)/$*, log in $(PNR_OUT)/$*/flow.log"
+	cd $(PNR_OUT)/$* && MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/$*/config.mk) WORK_HOME=$(abspath $(PNR_OUT)/$*) \
+	  OPENROAD_EXE=$(ROUTER_EXE) SYNTH_NETLIST_FILES=$(abspath $(UNIT_SYN_OUT)/$*/$*.v) \
+	  NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1
+	$(PYTHON) scripts/layout_report.py $(PNR_OUT)/$*
+
+# Equivalence of each unit's synthesized netlist, and of its routed netlist where
+# layout has written one, with the RTL. Only a proof counts: a difference, no
+# answer within EQ_BUDGET seconds or a missing netlist fails.
+EQ_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
+EQ_ROUTED_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
+EQ_OUT := $(BUILD)/eq
+eq:
+	@mkdir -p $(EQ_OUT)
+	@status=0; report=""; \
+	for target in $(addprefix eq-,$(EQ_UNITS)) $(addprefix eq-routed-,$(EQ_ROUTED_UNITS)); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$target > $(EQ_OUT)/$$target.log 2>&1; then result=proved; \
+	  else result=FAILED; status=1; fi; \
+	  report+="$$(printf '%-22s %-7s %5d s' $$target $$result $$(( $$(date +%s) - start )))"$$'\n'; \
+	done; \
+	printf '%s' "$$report" | tee $(EQ_OUT)/summary.txt; \
+	exit $$status
+
+.NOTINTERMEDIATE: netlist-%
+
+eq-routed-%:
+	@test -f $(PNR_OUT)/$*/results/asap7/$*/base/6_final.v || { echo "eq: no routed netlist of $*, run make pnr-$*"; exit 1; }
+	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(PNR_OUT)/$*/results/asap7/$*/base/6_final.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/routed/$*)
+
+eq-%: netlist-%
+	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(UNIT_SYN_OUT)/$*/$*.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/synth/$*)
+
+# Gate-level simulation: each control unit's own testbench on its synthesized
+# netlist with the PDK's cell models, from unknown state, one seed each
+GATESIM_UNITS ?= fn_sched fn_spec fn_fault fn_regs fn_vqdec
+GATESIM_OUT := $(BUILD)/gatesim
+GATESIM_TIMEOUT ?= 3600
+GATESIM_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATESIM_CELLS = $(sort $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v)) $(GATESIM_CELL_DIR)/empty.v
+gatesim: $(addprefix netlist-,$(GATESIM_UNITS))
+	@mkdir -p $(GATESIM_OUT)
+	$(PYTHON) scripts/gatesim.py --out $(GATESIM_OUT) $(addprefix --cell ,$(GATESIM_CELLS)) \
+	  $(foreach unit,$(GATESIM_UNITS),$(unit)=$(UNIT_SYN_OUT)/$(unit)/$(unit).v)
+	$(PYTHON) scripts/run_tests.py --list $(GATESIM_OUT)/tests.list --jobs $(NPROC) \
+	  --timeout $(GATESIM_TIMEOUT) $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
+	  --build '$(GATESIM_BUILD)' --run '$(GATESIM_RUN)' --out $(GATESIM_OUT)/runs
 
 # Murphi models, each with its own time limit
 MODELS := $(wildcard formal/murphi/*.m)

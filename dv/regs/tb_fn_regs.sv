@@ -445,6 +445,9 @@ module tb_fn_regs;
     read_check(RegMacBusyLo, 32'd100);
     read_check(RegMacBusyHi, 32'd0);
     read_check(RegWeightsLo, 32'd12800);
+    // A netlist has no counter register by this name to force, so the wrap is
+    // checked in RTL only
+`ifndef FN_GATE_LEVEL
     @(negedge clk_i);
     force dut.u_perf.low_q[0] = 32'hFFFF_FFF0;
     @(negedge clk_i);
@@ -456,6 +459,7 @@ module tb_fn_regs;
     read(RegCyclesLo, data, RespOkay);
     check("cycles low after wrap", 64'(data), 64'd16);
     read_check(RegCyclesHi, 32'd1);
+`endif
 
     // Restart latency is kept until the next one or a clear
     @(negedge clk_i);
