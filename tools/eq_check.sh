@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Equivalence of one netlist with its RTL: eq_check.sh TOP FILES.f NETLIST STAGES OUT BUDGET LIB... [-- MACRO_LIB...]
+# Equivalence of one netlist with its RTL: eq_check.sh TOP FILES.f NETLIST STAGES OUT BUDGET LIB... [-- MACRO_MODEL...]
 set -euo pipefail
 
 top=$1
@@ -10,11 +10,11 @@ out=$5
 budget=$6
 shift 6
 libs=()
-macro_libs=()
+macro_models=()
 while [ $# -gt 0 ]; do
   if [ "$1" = -- ]; then
     shift
-    macro_libs=("$@")
+    macro_models=("$@")
     break
   fi
   libs+=("$1")
@@ -27,12 +27,24 @@ rm -rf "$out"
 mkdir -p "$out/in"
 out=$(realpath "$out")
 
-# Reference
-gatesyn ref --top "$top" $(printf -- '--lib %s ' "${macro_libs[@]}") \
-  --findings "$out/in/findings.txt" -o "$out/in/ref.v" -f "$file_list" > "$out/ref.log" 2>&1
+# Reference, with each RAM macro a box named after its model file
+boxes=()
+for model in "${macro_models[@]}"; do
+  boxes+=(--blackbox "$(basename "$model" .sv)")
+done
+gatesyn ref --top "$top" "${boxes[@]}" --findings "$out/in/findings.txt" -o "$out/in/ref.v" \
+  -f "$file_list" "${macro_models[@]}" > "$out/ref.log" 2>&1
 cp "$netlist" "$out/in/net.v"
 if [ -d "$stages" ]; then
   cp -r "$stages" "$out/in/stages"
+
+  # The stages name the macros without defining them, and eqcheck drops every
+  # stage it cannot read, so each copy gets the box modules of the reference.
+  if grep -q '^module' "$out/in/ref.v.boxes"; then
+    for stage in "$out"/in/stages/*.v; do
+      cat "$out/in/ref.v.boxes" >> "$stage"
+    done
+  fi
 fi
 
 # An x of the RTL (an out-of-range read, say) may be any value in the netlist,

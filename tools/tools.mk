@@ -30,9 +30,10 @@ syn_check = ! grep 'SDC-002' $(1)/synth.log && \
   awk '/^worst slack/ { found = 1; bad = ($$3 < 0) } END { exit !found || bad }' $(1)/results.rpt
 
 # Equivalence check of a netlist against the RTL of its top
-# $(1) top, $(2) flat file list, $(3) netlist, $(4) synthesis stages folder, $(5) run folder
+# $(1) top, $(2) flat file list, $(3) netlist, $(4) synthesis stages folder, $(5) run folder,
+# $(6) models of the RAM macros, which become boxes
 EQ_BUDGET ?= 1800
-eq_run = tools/eq_check.sh $(1) $(2) $(3) $(4) $(5) $(EQ_BUDGET) $(SYN_SLOW_LIBS) -- $(SYN_MACRO_LIBS)
+eq_run = tools/eq_check.sh $(1) $(2) $(3) $(4) $(5) $(EQ_BUDGET) $(SYN_SLOW_LIBS) -- $(6)
 
 # Router, in the stock layout flow in place of OpenROAD
 ROUTER_EXE = $(shell command -v laypnr)
