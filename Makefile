@@ -217,6 +217,7 @@ synth:
 
 # Each unit synthesized on its own, for layout, equivalence and gate-level simulation
 UNIT_SYN_OUT := $(BUILD)/synth
+synth-%: SYN_UNITS :=
 synth-%:
 	@mkdir -p $(UNIT_SYN_OUT)/$*
 	$(FLIST) $(PREFIX_ARGS) rtl/$*.f -o $(UNIT_SYN_OUT)/$*/files.f
@@ -235,7 +236,7 @@ PNR_DESIGNS ?= fn_regs fn_spec fn_fault fn_sched fn_dma fn_vqdec fn_rot fn_spad 
 PNR_OUT := $(BUILD)/pnr
 PNR_CORES ?= 4
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))
-	$(PYTHON) scripts/layout_report.py $(addprefix $(PNR_OUT)/,$(PNR_DESIGNS))
+	$(PYTHON) scripts/layout_report.py --signoff $(addprefix $(PNR_OUT)/,$(PNR_DESIGNS))
 
 pnr-%: netlist-%
 	@test -f syn/$*/config.mk || { echo "pnr: no syn/$*/config.mk"; exit 1; }
@@ -254,6 +255,7 @@ pnr-%: netlist-%
 EQ_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
 EQ_ROUTED_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
 EQ_OUT := $(BUILD)/eq
+EQ_MACRO_MODELS = $(shell $(FLIST) --files $(MACRO_LIST))
 eq:
 	@mkdir -p $(EQ_OUT)
 	@status=0; report=""; \
@@ -270,10 +272,10 @@ eq:
 
 eq-routed-%:
 	@test -f $(PNR_OUT)/$*/results/asap7/$*/base/6_final.v || { echo "eq: no routed netlist of $*, run make pnr-$*"; exit 1; }
-	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(PNR_OUT)/$*/results/asap7/$*/base/6_final.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/routed/$*)
+	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(PNR_OUT)/$*/results/asap7/$*/base/6_final.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/routed/$*,$(EQ_MACRO_MODELS))
 
 eq-%: netlist-%
-	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(UNIT_SYN_OUT)/$*/$*.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/synth/$*)
+	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(UNIT_SYN_OUT)/$*/$*.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/synth/$*,$(EQ_MACRO_MODELS))
 
 # Gate-level simulation: each control unit's own testbench on its synthesized
 # netlist with the PDK's cell models, from unknown state, one seed each

@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Print the sign-off figures of layout runs, one table row per design and corner."""
+import json
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+SIDES = ("setup", "hold")
+NUMBER = r"-?[0-9]+(?:\.[0-9]*)?(?:e[-+]?[0-9]+)?"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing {path}")
+    with open(path, errors="replace") as handle:
+        return handle.read().splitlines()
+
+
+def endpoint_slacks(path):
+    """Slacks of an endpoint report (report_checks -format end)."""
+    slacks = []
+    for line in read(path):
+        text = line.strip()
+        if not text or set(text) <= set("-") or text.startswith(("Endpoint", "Corner:", "Scene:")):
+            continue
+        if text.startswith("No paths found"):
+            continue
+        match = re.match(rf"^\S+\s+({NUMBER})\s+({NUMBER})\s+({NUMBER})(\s+\((VIOLATED|MET)\))?$", text)
+        if not match:
+            raise ReportError(f"{path}: unparsed line: {line}")
+        slacks.append(float(match.group(3)))
+    return slacks
+
+
+def power(path, corner):
+    """Total power of one corner from the final report, in watts."""
+    lines = read(path)
+    in_corner = False
+    for line in lines:
+        if line.strip() == f"Corner: {corner}":
+            in_corner = True
+        elif in_corner and line.startswith("Total"):
+            match = re.match(rf"^Total\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+({NUMBER})\s", line)
+            if not match:
+                raise ReportError(f"{path}: unparsed line: {line}")
+            return float(match.group(1))
+    raise ReportError(f"{path}: no power total for corner {corner}")
+
+
+def metrics(path, keys):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing {path}")
+    with open(path) as handle:
+        data = json.load(handle)
+    missing = [key for key in keys if key not in data]
+    if missing:
+        raise ReportError(f"{path}: no {' '.join(missing)}")
+    return [data[key] for key in keys]
+
+
+def design(run):
+    """Figures of one run folder of the stock flow."""
+    logs = os.path.join(run, "logs", "asap7")
+    names = os.listdir(logs) if os.path.isdir(logs) else []
+    if len(names) != 1:
+        raise ReportError(f"{run}: expected one design under {logs}")
+    name = names[0]
+    logs = os.path.join(logs, name, "base")
+    reports = os.path.join(run, "reports", "asap7", name, "base")
+
+    figures = {"design": name}
+    for corner in CORNERS:
+        for side in SIDES:
+            prefix = os.path.join(reports, f"signoff_{corner}_{side}")
+            worst = endpoint_slacks(prefix + "_worst.rpt")
+            failing = endpoint_slacks(prefix + "_failing.rpt")
+            if not worst:
+                raise ReportError(f"{prefix}_worst.rpt: no path")
+            if any(slack >= 0 for slack in failing):
+                raise ReportError(f"{prefix}_failing.rpt: lists a path that meets timing")
+            figures[corner, side] = (min(worst), sum(failing), len(failing))
+        figures[corner, "power"] = power(os.path.join(reports, "6_finish.rpt"), corner)
+
+    cells, macros, area, utilization = metrics(
+        os.path.join(logs, "6_report.json"),
+        ["finish__design__instance__count__stdcell", "finish__design__instance__count__macros",
+         "finish__design__instance__area", "finish__design__instance__utilization"])
+    (drc,) = metrics(os.path.join(logs, "5_2_route.json"), ["detailedroute__route__drc_errors"])
+    figures.update(cells=cells, macros=macros, area=area, utilization=utilization, drc=drc)
+    return figures
+
+
+def main():
+    signoff = "--signoff" in sys.argv[1:]
+    runs = [word for word in sys.argv[1:] if word != "--signoff"]
+    if not runs:
+        print("usage: layout_report.py [--signoff] RUN_FOLDER...", file=sys.stderr)
+        return 2
+    status = 0
+    header = (f"{'design':<10} {'corner':<6} {'setup ws':>9} {'setup tns':>11} {'fail':>6} "
+              f"{'hold ws':>8} {'hold tns':>10} {'fail':>6} {'power mW':>9} "
+              f"{'cells':>9} {'macros':>6} {'area um2':>10} {'util %':>6} {'drc':>5}")
+    print(header)
+    for run in runs:
+        try:
+            figures = design(run)
+        except (ReportError, ValueError, OSError) as error:
+            print(f"{os.path.basename(run.rstrip('/')):<10} FAILED: {error}")
+            status = 1
+            continue
+        for corner in CORNERS:
+            setup, hold = figures[corner, "setup"], figures[corner, "hold"]
+            if signoff and (setup[0] < 0 or hold[0] < 0 or figures["drc"] > 0):
+                status = 1
+            print(f"{figures['design']:<10} {corner:<6} {setup[0]:9.1f} {setup[1]:11.1f} {setup[2]:6d} "
+                  f"{hold[0]:8.1f} {hold[1]:10.1f} {hold[2]:6d} {figures[corner, 'power'] * 1e3:9.2f} "
+                  f"{figures['cells']:9d} {figures['macros']:6d} {figures['area']:10.0f} "
+                  f"{figures['utilization'] * 100:6.1f} {figures['drc']:5d}")
+    if signoff:
+        print("times in ps; a negative slack, a DRC fault, a missing report or an unparsed line fails")
+    else:
+        print("times in ps; a missing report or an unparsed line fails")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
