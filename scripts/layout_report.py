@@ -26,24 +26,28 @@ def endpoint_slacks(path):
     slacks = []
     for line in read(path):
         text = line.strip()
-        if not text or set(text) <= set("-") or text.startswith(("Endpoint", "Corner:", "Scene:")):
+        if not text or set(text) <= set("-") or text == "No paths found.":
             continue
-        if text.startswith("No paths found"):
+        if re.match(r"^(min|max)_delay/(hold|setup) group \S+$", text):
             continue
-        match = re.match(rf"^\S+\s+({NUMBER})\s+({NUMBER})\s+({NUMBER})(\s+\((VIOLATED|MET)\))?$", text)
+        if re.match(r"^Required\s+Actual$", text) or re.match(r"^Endpoint\s+Delay\s+Delay\s+Slack$", text):
+            continue
+        match = re.match(rf"^\S+( \(\S+\))?\s+({NUMBER})\s+({NUMBER})\s+({NUMBER}) \((VIOLATED|MET)\)$", text)
         if not match:
             raise ReportError(f"{path}: unparsed line: {line}")
-        slacks.append(float(match.group(3)))
+        slacks.append(float(match.group(4)))
     return slacks
 
 
 def power(path, corner):
     """Total power of one corner from the final report, in watts."""
     lines = read(path)
-    in_corner = False
+    in_power = in_corner = False
     for line in lines:
-        if line.strip() == f"Corner: {corner}":
-            in_corner = True
+        if line.strip().endswith("report_power"):
+            in_power = True
+        elif in_power and line.strip().startswith("Corner:"):
+            in_corner = line.strip() == f"Corner: {corner}"
         elif in_corner and line.startswith("Total"):
             match = re.match(rf"^Total\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+({NUMBER})\s", line)
             if not match:
