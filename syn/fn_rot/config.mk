@@ -1,0 +1,11 @@
+export DESIGN_NAME = fn_rot
+export DESIGN_NICKNAME = fn_rot
+include $(dir $(DESIGN_CONFIG))../layout.mk
+export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
+
+# Block buffer of the order-m stage
+export ADDITIONAL_LEFS = $(call FAKERAM_LEF,fakeregfile_128x64)
+export ADDITIONAL_LIBS = $(call FAKERAM_LIB,fakeregfile_128x64)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
