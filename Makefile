@@ -60,7 +60,7 @@ all: lint test elab
 
 help:
 	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | coverage | formal | elab"
-	@echo "make synth | pnr | model"
+	@echo "make synth | synth-UNIT | pnr | pnr-UNIT | eq | eq-UNIT | eq-routed-UNIT | gatesim | model"
 	@echo "make format-check | mutants UNITS=\"unit ...\" | ci | clean"
 	@echo "builds: $(BUILDS)"
 
@@ -227,6 +227,7 @@ synth-%:
 	$(call syn_check,$(UNIT_SYN_OUT)/$*)
 
 # A unit that misses timing in synthesis is still laid out, since layout repair may close it.
+.NOTINTERMEDIATE: netlist-%
 netlist-%:
 	@test -f $(UNIT_SYN_OUT)/$*/$*.v || $(MAKE) --no-print-directory synth-$* \
 	  || { test -f $(UNIT_SYN_OUT)/$*/$*.v && echo "netlist: $* missed timing in synthesis"; }
@@ -267,8 +268,6 @@ eq:
 	done; \
 	printf '%s' "$$report" | tee $(EQ_OUT)/summary.txt; \
 	exit $$status
-
-.NOTINTERMEDIATE: netlist-%
 
 eq-routed-%:
 	@test -f $(PNR_OUT)/$*/results/asap7/$*/base/6_final.v || { echo "eq: no routed netlist of $*, run make pnr-$*"; exit 1; }
