@@ -324,6 +324,135 @@ each shared by the eight tokens 67,099. The vector unit as a whole takes
 944,898 cells and 145,180 um² in the first form and 821,584 cells and
 127,178 um² in the second (which also registers the lane settings).
 
+Layout
+------
+
+Each unit is placed and routed on its own by the stock OpenROAD-flow-scripts
+flow for ASAP7, with the router in place of OpenROAD and the netlist of
+``make synth-UNIT`` as the flow's input (``make pnr-UNIT``, or ``make pnr``
+for the list in ``PNR_DESIGNS``). Every unit has a ``config.mk`` and a
+``constraint.sdc`` under ``syn/UNIT``, and the settings they share are in
+``syn/layout.mk``. The flow runs in ``build/pnr/UNIT``.
+
+The SDC has one clock, ``clk_i``, at 2,604 ps (384 MHz) with 50 ps of setup
+and 20 ps of hold uncertainty. Every data input has a maximum delay of 30% of
+the period and a minimum of 5%, and every output a maximum of 30% and a
+minimum of 2%. Inputs are driven by a ``BUFx2`` cell and outputs carry 2 fF.
+Synthesis leaves the reset net without buffers, so the SDC cuts the paths from
+``rst_ni`` and only the data pins are timed up to placement. A hook of the flow
+(``syn/layout/reset_timing.tcl``) takes the cut back from clock tree synthesis
+on, and from then the recovery and removal checks of the reset pins count.
+
+Timing is analysed at two corners, WC (slow cells, 0.63 V, 100 °C), which
+drives the repair, and BC (fast cells, 0.77 V, 25 °C), which matters for hold.
+The RAM macros are the PDK's ``fakeram7_256x256`` (program banks of
+``fn_sched``) and ``fakeregfile_128x64`` (lane RAMs of ``fn_vqdec``, staging
+RAMs of ``fn_dma`` and the drain RAMs of ``fn_tensor``). They are placed by the
+flow with a halo of 2 um and have no layout in the GDS. ``fn_regs`` and
+``fn_dma`` need 5,739 and 9,527 port pins, which set the die size, so their
+utilization is 30% and 25%, against 40% to 50% elsewhere.
+
+``scripts/layout_report.py`` reads the reports of each run and prints the
+worst slack, total negative slack and failing endpoints of setup and hold at
+both corners, the cells, area and utilization, the router's DRC count and the
+power at each corner. It fails on a missing report or a line it cannot read,
+and with ``--signoff`` (as ``make pnr`` calls it) also on a negative slack or a
+DRC fault.
+
+The table gives the units that reached GDS, at both corners. Power is at the
+flow's default switching activity, not that of a test, and the cell count
+includes tap cells, buffers and the clock tree.
+
+.. list-table:: ``make pnr-UNIT``, routed, 2.6 ns
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Setup worst slack (ps)
+     - Hold worst slack (ps)
+     - Failing endpoints
+     - Power (mW)
+   * - ``fn_regs``
+     - WC
+     - 406.7
+     - 60.4
+     - 0
+     - 7.53
+   * - ``fn_regs``
+     - BC
+     - 700.5
+     - 17.3
+     - 0
+     - 12.20
+   * - ``fn_fault``
+     - WC
+     - 700.4
+     - 60.0
+     - 0
+     - 0.23
+   * - ``fn_fault``
+     - BC
+     - 848.1
+     - 17.2
+     - 0
+     - 0.38
+
+.. list-table:: ``make pnr-UNIT``, size and routing
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Utilization
+     - DRC faults
+     - Run time
+   * - ``fn_regs``
+     - 57,072
+     - 8,261
+     - 34.3%
+     - 0
+     - 87 min
+   * - ``fn_fault``
+     - 1,817
+     - 220
+     - 56.1%
+     - 0
+     - 29 min
+
+Both meet the clock at both corners with no failing endpoint, reset recovery
+and removal included, on the first run of the settings above. The run times
+are those of a shared 8-core machine whose load stayed between 90 and 120 and
+whose memory was full, on which the router got a small share of a core. The
+other units did not reach GDS:
+
+.. list-table:: Units not laid out
+   :header-rows: 1
+
+   * - Unit
+     - Stage reached
+   * - ``fn_sched``
+     - clock tree synthesis, stopped after 101 minutes for lack of time
+   * - ``fn_spec``
+     - clock tree synthesis, stopped after 23 minutes for lack of time
+   * - ``fn_vqdec``, ``fn_dma``
+     - not started, waiting behind ``fn_sched``
+   * - ``fn_rot``
+     - synthesis stopped by the kernel for lack of memory after 27 minutes
+   * - ``fn_spad``
+     - synthesis stopped after 27 minutes, still in its first step, to leave
+       the machine to runs that could finish
+   * - ``fn_tensor`` (522,727 cells)
+     - floorplan: the router was stopped by the kernel for lack of memory after
+       12 minutes (peak 2.4 GB), and the run was not repeated
+   * - ``fn_vec``
+     - left out, because its netlist changes with a redesign of the unit on
+       another branch
+   * - ``fn_npu``
+     - not tried, as its units did not finish alone
+
+The settings of ``fn_rot`` and ``fn_spad`` were written from the RAM sizes of
+their RTL and have not been run.
+
 Unit pages
 ----------
 

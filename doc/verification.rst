@@ -1317,6 +1317,135 @@ the tests named above, all of which pass.
 ``make formal`` takes about 15 seconds on a quiet machine and about a minute
 on the shared one under full load, the two tracker proofs being the longest.
 
+Equivalence
+-----------
+
+``make eq`` proves with the equivalence checker that each control unit's
+synthesized netlist (``make synth-UNIT``) does what its RTL does, and then does
+the same for the routed netlist that layout writes (``6_final.v`` of
+``make pnr-UNIT``). The RTL is read as a word-level reference in which the RAM
+macros are black boxes, so the macros are compared at their pins. Registers
+may be merged, copied or moved, and every power-up state of the netlist must
+act as some power-up state of the RTL once both have seen the same inputs.
+The intermediate netlists of synthesis guide the search but are not trusted.
+
+An x in the RTL, such as a read past the end of a non-power-of-two array
+(``fn_spec_hist``, line 138), may be any value in the netlist, so the check
+of such a unit lets any value stand for it. Only a proof counts: a difference,
+a refused input or no answer within ``EQ_BUDGET`` (1,800 s) fails the target,
+and a unit without a routed netlist fails its ``eq-routed-UNIT`` step.
+
+.. list-table:: ``make eq``, synthesized netlists
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+     - Time (s)
+   * - ``fn_spec``
+     - 22,277
+     - proved
+     - 96
+   * - ``fn_fault``
+     - 1,183
+     - proved
+     - 14
+   * - ``fn_regs``
+     - 42,167
+     - proved
+     - 808
+   * - ``fn_sched``
+     - 78,647
+     - proved, 8 macros compared at their pins
+     - 1,724
+   * - ``fn_vqdec``
+     - 53,964
+     - no answer within 1,800 s (fails)
+     - 1,800
+   * - ``fn_dma``
+     - 96,408
+     - stopped for lack of time after about 630 s without an answer (fails)
+     - 630
+
+.. list-table:: ``make eq-routed-UNIT``, routed netlists
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Time (s)
+   * - ``fn_fault``
+     - proved
+     - 29
+   * - ``fn_regs``
+     - no answer within 1,500 s (fails)
+     - 1,515
+
+The other control units had no routed netlist, so their ``eq-routed-UNIT``
+steps fail. The times were taken on a shared machine under a load of 90 to
+120 on 8 cores, where the checker got a small share of one core, so the
+budget ran out on ``fn_vqdec`` and the routed ``fn_regs`` after far less work
+than on a quiet machine. The first ``fn_sched`` run had no answer within
+1,800 s either, because the synthesis stages it reads as hints named the RAM
+macros without defining them and were all dropped. The check now appends the
+box modules to each stage, and the second run was proved.
+
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs the unit testbenches of the five control units on their
+synthesized netlists, one seed each (seed 1). The simulator reads the netlist
+with the PDK's RVT cell models and its empty fill and tap cells, with timing
+paths and checks off, so every register starts unknown and only reset can
+clear it. ``scripts/gatesim.py`` writes each file list: the unit's packages,
+the netlist, the testbench without the unit's RTL and a checker from
+``dv/gatesim`` that is bound into the netlist. Binds into the unit's
+submodules, such as the cover module of ``fn_regs_ctx``, are left out because
+the flat netlist has no such modules.
+
+The checker samples the unit's control outputs (valid, ready, busy, abort,
+fault and state flags) on every clock edge from the first edge after reset
+was applied and released, and fails the run on any unknown bit. It also
+fails if reset never came. Data outputs are not checked, because data
+registers have no reset. The checker was shown to fire on a copy of the
+``fn_spec`` netlist in which no register is reset.
+
+.. list-table:: ``make gatesim``, synthesized netlists from unknown state
+   :header-rows: 1
+
+   * - Test
+     - Cycles checked after reset
+     - Result
+     - Run time (s)
+   * - ``tb_fn_sched_gates``
+     - 43,814
+     - pass
+     - 14.5
+   * - ``tb_fn_spec_gates``
+     - 185,254
+     - pass
+     - 10.8
+   * - ``tb_fn_fault_gates``
+     - 40,001
+     - pass
+     - 1.6
+   * - ``tb_fn_regs_gates``
+     - 707
+     - pass
+     - 1.5
+   * - ``tb_fn_vqdec_gates``
+     - 110,965
+     - pass
+     - 38.5
+
+``tb_fn_regs`` checks the wrap of the cycle counter by forcing a register of
+the RTL, which the netlist does not have under that name. With
+``FN_GATE_LEVEL`` defined, as ``make gatesim`` does, that check is left out.
+The routed netlists and the whole design were not simulated at gate level.
+A short top-level decode on the netlist of the whole design was not run. It
+needs the whole-design synthesis, which takes 10 to 18 minutes and up to
+13 GB, and while these runs were made the shared machine had less than 2 GB
+of memory free and the kernel was stopping processes for lack of it.
+
 Mutants
 -------
 

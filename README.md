@@ -81,7 +81,13 @@ the list of `make test` in Verilator (see "Verilator runs" in
 `doc/verification.rst`). `make coverage` measures line and branch coverage of
 the RTL over that list in Verilator, with the test plan's cover points, and
 `make formal` runs the SymbiYosys proofs of `formal/sby` (see "Coverage" and
-"Formal proofs" in `doc/verification.rst`). `make ci` runs the proofs too, but
+"Formal proofs" in `doc/verification.rst`). Outside CI, `make synth-UNIT`
+synthesizes one unit alone, `make pnr` (or `make pnr-UNIT`) lays each unit out
+in the stock ASAP7 flow with the router and prints its sign-off figures
+("Layout" in `doc/microarchitecture.rst`), `make eq` proves the control units'
+netlists equal to their RTL, and `make gatesim` runs the control units'
+testbenches on their netlists ("Equivalence" and "Gate-level simulation" in
+`doc/verification.rst`). `make ci` runs the proofs too, but
 not yet the coverage (see the known issues). The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
 `.ci/run` installs into `build/venv`.
@@ -106,6 +112,10 @@ of the requirements.
 | Line and branch coverage of the RTL over the test list | at least 90% each | 99.2% of lines and 98.3% of branches, measured before the decompressor and the rotation unit were added | `make coverage` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs) | every proof decided | 9 of 9 proved, unbounded | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 30 drawn: 26 killed, 4 proved equivalent, 0 waived | `make mutants-ci` |
+| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 406.7 ps (WC) and 700.5 ps (BC), worst hold slack 60.4 ps (WC) and 17.3 ps (BC), 0 DRC faults. 57,072 cells, 8,261 um², 34.3% utilization, 7.53 mW (WC) and 12.20 mW (BC) at the flow's default activity | `make pnr-fn_regs` |
+| Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 700.4 ps (WC) and 848.1 ps (BC), worst hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults. 1,817 cells, 220 um², 56.1% utilization, 0.23 mW (WC) and 0.38 mW (BC) | `make pnr-fn_fault` |
+| Equivalence of the control units' synthesized netlists with the RTL | every unit proved | 4 of 6 proved: `fn_spec` (96 s), `fn_fault` (14 s), `fn_regs` (808 s), `fn_sched` (1,724 s). `fn_vqdec` had no answer within 1,800 s, and `fn_dma` was stopped without one. Routed netlists: `fn_fault` proved (29 s), `fn_regs` no answer within 1,500 s | `make eq` |
+| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1) | `make gatesim` |
 | Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -227 ps worst over 5,432 failing endpoints before layout repair, met by the synthesis estimate of the layout (225 ps). 2,249,568 cells, 1,014,795 um² with the RAM macros | `make synth` |
 
 ## Known issues
@@ -118,7 +128,12 @@ The failing tests are also in `dv/known_issues.list`, which `make test` reads.
 | `tb_fn_npu_random_changes` fails | a draft program switch armed right after START, before the draft's first launch, faults the draft with cause 6 (program end) at index 0 when that launch takes the new bank. Not yet debugged |
 | `tb_fn_npu_reject0_inflight` fails | while the draft waits on a held KV append it requests no NMS data for its next matrix, so the test never finds codebook reads and KV writes outstanding together at the squash. The test needs another way to hold both; rejection at position 0 with KV writes outstanding is covered by `tb_fn_npu_restart_target` |
 | Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`) |
-| Layout and equivalence (`make pnr`) | the layout flow and the equivalence check of the netlist are not set up yet |
+| Layout of the other units | only `fn_regs` and `fn_fault` reached GDS (both met at WC and BC). The runs shared an 8-core machine whose load stayed at 90 to 120 with its memory full, so `fn_regs` took 87 minutes. `fn_sched` reached clock tree synthesis after 101 minutes and `fn_spec` clock tree synthesis after 23 minutes when they were stopped at 22:15 for lack of time. `fn_vqdec` and `fn_dma` were not started. `fn_rot`'s synthesis was stopped by the kernel for lack of memory after 27 minutes, and `fn_spad`'s was stopped after 27 minutes in its first step. Their layout settings are written but have not run ("Layout" in `doc/microarchitecture.rst`) |
+| Tensor engine layout | the router was stopped by the kernel for lack of memory in floorplan, 12 minutes into the run (522,727 cells, peak 2.4 GB), and was not repeated |
+| Vector unit and whole-block layout | `fn_vec` is not laid out, because its netlist changes with a redesign on another branch. `fn_npu` was not tried |
+| Equivalence | proved for the synthesized netlists of `fn_spec`, `fn_fault`, `fn_regs` and `fn_sched` and the routed netlist of `fn_fault`. `fn_vqdec` (1,800 s) and the routed `fn_regs` (1,500 s) had no answer within their budgets on the loaded machine, and `fn_dma` was stopped for lack of time after about 630 s without an answer. Each of these fails `make eq` |
+| Gate-level simulation of the whole design | a top-level decode on the whole design's netlist was not run, because its synthesis needs up to 13 GB and the machine had less than 2 GB free. The routed netlists were not simulated |
+| Layout power | the power figures use the flow's default switching activity, not that of a test |
 | Coverage in CI | `make coverage` runs every test again in Verilator and takes 20 to 45 minutes on this machine, so it is not in `make ci`. Its last full run predates the decompressor and the rotation unit |
 | Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25. The 1,792-channel ROTATE still fits its MATMUL (`doc/uarch/rot.rst`) |
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
