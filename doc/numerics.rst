@@ -4,7 +4,10 @@ Numerics
 Every integer and floating-point result of the block is defined here bit for
 bit, so the reference model can reproduce it exactly. Integer paths are exact.
 FP32 operations follow the rules of the basic operations below, and a chain of
-them is evaluated in exactly the order written.
+them is evaluated in exactly the order written. The table functions of the vector
+unit (exp, reciprocal and reciprocal square root) are the one exception: they
+reduce the argument and evaluate their table and polynomial in integers, and
+round once at the end ("Table functions" in the vector unit's numerics).
 
 Number formats and basic operations
 -----------------------------------

@@ -35,7 +35,8 @@ A pass on token t is computed exactly as follows.
 
 Channels outside a pass's range keep their value (an FP16 input converts
 exactly to FP32). The rotated FP32 vector is then quantized exactly as the
-vector unit's per-token absmax quantization does (VecQuantize), which writes
+vector unit's per-token absmax quantization does (VecQuantize), with the
+fixed-point ``rcp`` of "Table functions" for the inverse scale, which writes
 the INT8 rows to dest followed by the word of FP16 scales.
 
 This is the local rotation of paper 31.1 cited in the microarchitecture

@@ -120,19 +120,8 @@ instead of c (see below). The 16 partials are then combined in this order::
 
 Maxima need no partial order because ``max`` is order-free.
 
-Table functions
-~~~~~~~~~~~~~~~
-
-Exp, reciprocal and reciprocal square root are a table lookup followed by a
-short polynomial. Each table entry is the float64 value named below rounded
-to FP32 with round to nearest even. The special cases are tested first, in
-the order listed, and a subnormal input is read as a zero of its sign.
-
-For a normal input x we write x = (-1)^s 2^E m with 1 <= m < 2, and ``m`` for
-the FP32 value with sign 0, exponent field 127 and the mantissa field of x
-(exact). The mantissa field has bits 22 to 0.
-
-The coefficients in hexadecimal FP32 are:
+FP32 constants
+~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -143,30 +132,6 @@ The coefficients in hexadecimal FP32 are:
    * - ONE
      - 1.0
      - 0x3F800000
-   * - HALF
-     - 0.5
-     - 0x3F000000
-   * - R2
-     - 0.375
-     - 0x3EC00000
-   * - R3
-     - 0.3125
-     - 0x3EA00000
-   * - SIXTH
-     - 1/6
-     - 0x3E2AAAAB
-   * - INV_LN2_64
-     - 64 / ln 2
-     - 0x42B8AA3B
-   * - SHIFTER
-     - 1.5 x 2^23
-     - 0x4B400000
-   * - LN2_64_HI
-     - ln 2 / 64 cut to 10 significant bits
-     - 0x3C314000
-   * - LN2_64_LO
-     - ln 2 / 64 - LN2_64_HI
-     - 0x37485FDF
    * - EXP_HIGH
      - 89.0
      - 0x42B20000
@@ -174,69 +139,233 @@ The coefficients in hexadecimal FP32 are:
      - 1/127
      - 0x3C010204
 
+Table functions
+~~~~~~~~~~~~~~~
+
+Exp, reciprocal and reciprocal square root reduce the argument, look up a
+table and evaluate a short polynomial on the reduced argument in fixed point,
+with a single normalization and rounding at the end. Every step below is an
+operation on signed integers of unlimited width and is exact, except where a
+right shift drops bits. Every intermediate value fits in a signed 64-bit
+integer, so a model may use int64 throughout.
+
+* ``a >> k`` is floor(a / 2^k) for a signed integer a and k >= 0, which is
+  the arithmetic right shift of the two's complement value. It rounds towards
+  minus infinity, so ``-5 >> 1`` is -3. ``a << k`` is a x 2^k.
+* ``a mod 64`` is the value in [0, 63], the six low bits of a two's
+  complement a, so -1 mod 64 is 63.
+* ``rhu(v)`` is floor(v + 1/2), the real v rounded to the nearest integer
+  with halves up. Tables and constants are rhu of the exact real value of
+  their formula. None of them is within 0.0009 of a tie, so evaluating the
+  formulas in float64 and then rounding gives the same integers.
+
+The special cases of each function are tested first, in the order listed, and
+a subnormal input is read as a zero of its sign. For a normal input x we write
+s for the sign bit, f for the exponent field, F for the mantissa field (bits
+22 to 0), ``M = 2^23 + F`` and ``E = f - 127``, so that
+|x| = M x 2^(E - 23).
+
+Final rounding
+  ``finish(Y, YF, k, s)`` turns the positive integer Y, which stands for the
+  value Y x 2^(k - YF), into an FP32 value with sign bit s. Every function
+  below hands it a Y with 2^(YF - 1) <= Y < 2^(YF + 1). ::
+
+     if Y >= 2^YF:  q = YF - 23,  e = k
+     else:          q = YF - 24,  e = k - 1
+     mant = (Y + 2^(q - 1)) >> q              (round to 24 bits, halves up)
+     if mant = 2^24:  mant = 2^23,  e = e + 1
+     field = e + 127
+
+  A field of 255 or more gives an infinity of sign s, and a field of 0 or
+  less gives a zero of sign s (the flush, decided after the rounding).
+  Otherwise the result has sign s, exponent field ``field`` and mantissa
+  field ``mant - 2^23``.
+
+Tables and constants
+  All entries are unsigned integers.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Name
+       - Index
+       - Entry
+       - Width
+       - Check values
+     * - ``RCP[i]``
+       - i = F bits 22 to 16, 0 to 127
+       - rhu(2^17 / (257 + 2 i)), that is rhu(2^9 / (1 + (2 i + 1) / 256))
+       - 9 bits
+       - RCP[0] = 510, RCP[127] = 257, sum of all entries 45,426
+     * - ``RSQRT[i]``
+       - i = 64 b + j, with b = E mod 2 and j = F bits 22 to 17
+       - rhu(2^10 / sqrt(2^b (129 + 2 j) / 128)), that is
+         rhu(2^10 / sqrt(2^b (1 + (2 j + 1) / 128)))
+       - 10 bits
+       - RSQRT[0] = 1020, RSQRT[64] = 721, RSQRT[127] = 513, sum 92,684
+     * - ``EXP[j]``
+       - j = n mod 64, 0 to 63
+       - rhu(2^30 x 2^(j / 64))
+       - 31 bits
+       - EXP[0] = 2^30 = 1,073,741,824, EXP[63] = 2,124,350,982, sum
+         98,605,346,477
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Name
+       - Value
+       - Decimal
+       - Hexadecimal
+     * - ``INV_LN2``
+       - rhu(2^29 x 64 / ln 2), 36 bits
+       - 49,564,579,478
+       - 0xB8AA3B296
+     * - ``C1``
+       - rhu(2^31 x ln 2 / 64), 25 bits
+       - 23,258,160
+       - 0x162E430
+     * - ``C2``
+       - rhu(2^28 x (ln 2 / 64)^2 / 2), 14 bits
+       - 15,743
+       - 0x3D7F
+     * - ``C3``
+       - rhu(2^27 x (ln 2 / 64)^3 / 6), 5 bits
+       - 28
+       - 0x1C
+
+  ``rtl/vec/fn_vec_table_gen.py`` computes all of them with 60 significant
+  digits and writes them to ``rtl/vec/fn_vec_table_pkg.sv``; run with
+  ``--check`` it prints the check values above.
+
 Reciprocal ``rcp(x)``
   Specials: NaN gives the canonical NaN, a zero gives an infinity of its
-  sign, an infinity gives a zero of its sign. Otherwise the index is
-  i = mantissa bits 22 to 16 (128 entries) and entry
-  ``RCP[i] = 1 / (1 + (2i + 1) / 256)``. Then::
+  sign, an infinity gives a zero of its sign. Otherwise::
 
-     r0 = RCP[i]
-     e  = m * r0
-     d  = ONE + neg(e)
-     q  = d + ONE
-     q  = q * d
-     q  = q + ONE
-     q  = q * d
-     y  = r0 * q
-     y  = r0 + y
-     result = (-1)^s (y scaled by 2^-E)
+     R0   = RCP[F >> 16]                       r0 = R0 / 2^9, about 1 / m
+     D    = 2^32 - M R0                        d = D / 2^32 = 1 - m r0
+     Q2   = (D >> 10) (D >> 10)                d^2, 44 fraction bits
+     Q3   = (Q2 >> 18) (D >> 16)               d^3, 42 fraction bits
+     S    = 2^30 + (D >> 2) + (Q2 >> 14) + (Q3 >> 12)
+     Y    = R0 S                               39 fraction bits
+     result = finish(Y, 39, -E, s)
+
+  S / 2^30 is 1 + d + d^2 + d^3, the series of 1 / (1 - d), so Y / 2^39 is
+  about r0 / (m r0) = 1 / m, |D| < 2^25 and 2^38 <= Y < 2^39. An input
+  with |x| > 2^126 gives a zero of its sign through the flush of ``finish``,
+  or 2^-126 of its sign where the rounding reaches it.
 
 Reciprocal square root ``rsqrt(x)``
   Specials: NaN gives the canonical NaN, a zero of either sign gives +inf,
   any other negative value gives the canonical NaN, and +inf gives +0.
-  Otherwise let b = E mod 2 (0 or 1) and ``m2`` be the FP32 value with
-  exponent field 127 + b and the mantissa field of x, so m2 = 2^b m (exact).
-  The index is i = 64 b + mantissa bits 22 to 17 (128 entries) and entry
-  ``RSQRT[i] = 1 / sqrt(2^b (1 + (2j + 1) / 128))`` with j = i mod 64. Then::
+  Otherwise, with b = E mod 2 (0 or 1, also for negative E)::
 
-     r0 = RSQRT[i]
-     a  = m2 * r0
-     a  = a * r0
-     d  = ONE + neg(a)
-     q  = d * R3
-     q  = q + R2
-     q  = q * d
-     q  = q + HALF
-     q  = q * d
-     y  = r0 * q
-     y  = r0 + y
-     result = y scaled by 2^-((E - b) / 2)
+     R0   = RSQRT[64 b + (F >> 17)]            r0 = R0 / 2^10
+     D    = 2^43 - (M << b) R0 R0              d = D / 2^43 = 1 - 2^b m r0^2
+     Q2   = (D >> 21) (D >> 21)                d^2, 44 fraction bits
+     Q3   = (Q2 >> 18) (D >> 27)               d^3, 42 fraction bits
+     S    = 2^30 + (D >> 14) + ((3 Q2) >> 17) + ((5 Q3) >> 16)
+     Y    = R0 S                               40 fraction bits
+     result = finish(Y, 40, -((E - b) >> 1), 0)
+
+  S / 2^30 is 1 + d/2 + 3 d^2 / 8 + 5 d^3 / 16, the series of
+  1 / sqrt(1 - d), so Y / 2^40 is about 1 / sqrt(2^b m), and |D| < 2^37.
+  (E - b) is even, so the shift is an exact halving.
 
 Exponential ``exp(x)``
   Specials: NaN gives the canonical NaN, x >= EXP_HIGH (+inf included) gives
-  +inf, and x <= -EXP_HIGH (-inf included) gives +0. Otherwise::
+  +inf, and x <= -EXP_HIGH (-inf included) gives +0. Every other input,
+  zeros and subnormals included, takes the steps below, with M = 0 for a
+  zero (or subnormal, read as zero) and E any value, since A is then 0::
 
-     t  = x * INV_LN2_64
-     a  = t + SHIFTER
-     nf = a + neg(SHIFTER)            (an integer n, exact)
-     h  = nf * LN2_64_HI              (exact)
-     r  = x + neg(h)
-     l  = nf * LN2_64_LO
-     r  = r + neg(l)
-     q  = r * SIXTH
-     q  = q + HALF
-     q  = q * r
-     q  = q + ONE
-     q  = q * r
-     y  = EXP[n mod 64] * q
-     y  = EXP[n mod 64] + y
-     result = y scaled by 2^floor(n / 64)
+     A    = (M INV_LN2) >> (28 - E)            |x| 64 / ln 2, 24 fraction bits
+     T    = A if s = 0, else -A
+     n    = (T + 2^23) >> 24                   nearest integer, halves up
+     U    = T - (n << 24)                      -2^23 <= U < 2^23
+     P    = ((U C1) >> 26)
+          + (((U >> 8) (U >> 8) C2) >> 31)
+          + (((U >> 14) (U >> 14) (U >> 14) C3) >> 28)
+     Tj   = EXP[n mod 64]
+     Y    = Tj + (((Tj >> 9) P) >> 20)         30 fraction bits
+     result = finish(Y, 30, n >> 6, 0)
 
-  The table has 64 entries, ``EXP[j] = 2^(j / 64)``.
+  This is the same reduction as before, exp(x) = 2^floor(n/64) x 2^((n mod
+  64)/64) x exp(r) with n the integer nearest to 64 x / ln 2 and
+  r = x - n ln 2 / 64, but n and r come from one exact fixed-point product
+  instead of a chain of FP32 steps: u = U / 2^24 is r in units of ln 2 / 64,
+  with |u| <= 1/2. P / 2^29 is exp(w) - 1 to third order in w = u ln 2 / 64,
+  that is w + w^2 / 2 + w^3 / 6, and Y / 2^30 is 2^(j/64) exp(w). The shift
+  28 - E is at least 22 because |x| < 89, and A is 0 when it is 60 or more,
+  since M INV_LN2 < 2^60 (a C model must not shift an int64 by 64 or more).
+  n lies in [-8218, 8218], Y in
+  [2^29, 2^31), and inputs below about -87.34 flush to +0 through
+  ``finish`` while inputs from about 88.72 up to 89 give +inf.
 
-For every input whose exact result is a normal FP32 value, each of the three
-functions is within a relative error of 2^-22 of the float64 result. The
-testbench checks this bound at every evaluation.
+Accuracy
+  The bounds compare each result with NumPy in float64 on the same input
+  read as float64 (``np.exp(x)``, ``1 / x``, ``1 / np.sqrt(x)``). ulp(v) is
+  2^(floor(log2 |v|) - 23) for the exact value v, so an error of e ulp is a
+  relative error below e x 2^-23. They were measured over every FP32 input of
+  each function with a bit-exact model of the steps above (a scratch model
+  outside the repository, which also matched the RTL on 90,000 inputs).
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Function
+       - Inputs
+       - Result
+     * - rcp
+       - normal x with |x| <= 2^126 (exact result normal)
+       - within 0.566 ulp, relative error below 6.18e-8 (2^-23.9)
+     * - rcp
+       - 2^126 < |x| < 2^128 (exact result below 2^-126)
+       - a zero of the sign of x, or -2^-126 or 2^-126 where the rounded
+         value reaches it; absolute error below 2^-126
+     * - rcp
+       - zeros, subnormals (read as zero), infinities, NaN
+       - an infinity of the input's sign (for a subnormal the exact result
+         is finite, above 2^126), a zero of the input's sign, the canonical
+         NaN
+     * - rsqrt
+       - normal x > 0 (the exact result is always normal)
+       - within 0.577 ulp, relative error below 6.22e-8 (2^-23.9)
+     * - rsqrt
+       - zeros and subnormals, x < 0, +inf, NaN
+       - +inf (for a subnormal the exact result is finite, above 2^63),
+         the canonical NaN, +0, the canonical NaN
+     * - exp
+       - -89 < x < 89 with exact result in [2^-126, 2^128); no input has
+         its exact result between the largest finite FP32 value and 2^128
+       - within 0.630 ulp, relative error below 6.69e-8 (2^-23.8)
+     * - exp
+       - -89 < x with exact result below 2^-126 (x below about -87.34)
+       - +0 or 2^-126; absolute error below 2^-126
+     * - exp
+       - x <= -89, -inf
+       - +0; the exact result is below 2^-128
+     * - exp
+       - exact result at least 2^128 (x above about 88.72), x >= 89, +inf
+       - +inf
+     * - exp
+       - zeros and subnormals
+       - 1.0 exactly (the exact result rounds to 1.0 as well)
+     * - exp
+       - NaN
+       - the canonical NaN
+
+  Every bound is tighter than the 2^-22 relative error of the previous
+  definition, which chained FP32 operations, and every table function result
+  with an exact normal value is within 2^-23 of it relatively. A model checks
+  each evaluation against float64 with that 2^-23 bound.
+
+Changes from the previous definition
+  This section replaces the FP32 steps of exp, rcp and rsqrt, their FP32
+  tables (RCP, RSQRT and EXP as FP32 values) and the FP32 coefficients HALF,
+  R2, R3, SIXTH, INV_LN2_64, SHIFTER, LN2_64_HI and LN2_64_LO. The special
+  cases, the table indices of rcp and rsqrt, EXP_HIGH, and every use of the
+  three functions in the sections below are unchanged. The results differ
+  from the previous definition in the last bit or two for many inputs.
 
 RMSNORM
 ~~~~~~~
