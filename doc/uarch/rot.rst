@@ -46,11 +46,10 @@ quantize sweep reads everything.
        INT8
    * - ``fn_rot_track``
      - block exponents of the next pass and per-token absolute maxima
-   * - ``fn_rot_scale``
-     - quantization scale and reciprocal, one token per cycle
-   * - ``fn_vec_reader``, ``fn_vec_writer``, ``fn_vec_rcp``
-     - the vector unit's read side, write queue and reciprocal, used
-       unchanged
+   * - ``fn_vec_reader``, ``fn_vec_writer``, ``fn_vec_qscale``
+     - the vector unit's read side, write queue and quantization scale
+       pipeline (scale, FP16 round trip and fixed-point reciprocal, one token
+       per cycle), used unchanged
 
 Input conversion and FWHT
 -------------------------
@@ -123,9 +122,10 @@ Quantization
 
 The quantization is the vector unit's QUANTIZE step for step. The maximum is
 taken over the magnitude bits of the final FP32 values from +0, and
-``fn_rot_scale`` computes sc = amax x INV_127, h = fp16(sc) and
-inv = rcp(fp32(h)) with the common multiplier and conversions and the vector
-unit's ``fn_vec_rcp``, one token per cycle. The INT8 conversion is the common
+the vector unit's ``fn_vec_qscale`` computes sc = amax x INV_127,
+h = fp16(sc) and inv = rcp(fp32(h)) with the common multiplier and
+conversions and the fixed-point ``fn_vec_rcp``, one token per cycle. The
+vector unit's token unit runs QUANTIZE through the same module. The INT8 conversion is the common
 ``fn_fp32_to_int8``. Four INT8 rows make a word, and the scale word follows at
 dest + n / 4 with the eight FP16 scales in its low half.
 
@@ -184,15 +184,18 @@ case would then take about 9,100 cycles, over its budget.
      - 50,766
    * - read side
      - 17,016
-   * - ``fn_rot_scale``
+   * - ``fn_rot_scale`` (now ``fn_vec_qscale``)
      - 14,835
    * - write queue
      - 9,348
    * - control, tracking and packing
      - 23,235
 
-The netlist timed with ideal clocks and fan-out wire loads misses 2.6 ns by
-12 ps on one path inside the common FP32 multiplier of ``fn_rot_scale``, and
+The table was taken before the quantization scale became the vector unit's
+``fn_vec_qscale``, whose fixed-point reciprocal replaced four FP32 multipliers
+and four adders. The netlist timed with ideal clocks and fan-out wire loads
+missed 2.6 ns by 12 ps on one path inside the common FP32 multiplier of the
+scale pipeline, and
 the layout estimate meets the period with 63 ps to spare. The order-m sums and
 the magnitude step of the output lanes carry 34 bits, two more than the usual
 limit, because a sum of 32 runs of 29-bit values needs them. The buffer's

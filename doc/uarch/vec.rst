@@ -13,10 +13,12 @@ either writes the results or folds them into per-token reductions. Between two
 passes the unit waits until the lanes and the output queue are empty, and the
 token unit turns the reductions into the per-token factor that the next pass
 multiplies by. The token unit has one multiplier and one reciprocal square
-root, which take the eight tokens one per cycle, and it borrows the reciprocal
-of the first eight lanes. Each step that uses them takes eight cycles longer
+root, which take the eight tokens one per cycle, the quantization scale
+pipeline that the rotation unit uses too, and it borrows the reciprocal of
+the first eight lanes. Each step that uses them takes eight cycles longer
 than it would with a unit per token, which is small against a pass, and saves
-seven of each.
+seven of each. Reciprocal square root runs once per token and command
+(RMSNORM), so the unit has exactly one.
 
 .. list-table:: Passes of each function
    :header-rows: 1
@@ -43,43 +45,72 @@ seven of each.
 Lanes
 -----
 
-A lane is a fixed chain of two multipliers, an adder, exp, a second adder,
-reciprocal and two more multipliers, followed by the FP16 and INT8 output
-conversions. A pass taps the chain at one point, so every result of a pass has
-the same latency and results leave in order. The write side therefore counts
-rows instead of carrying addresses through the pipeline.
+A lane has two FP32 multipliers, one FP32 adder, the fixed-point exp and
+reciprocal, and the FP16 and INT8 output conversions. These are the units
+that the busiest function needs at one element per cycle: SWIGLU needs exp,
+an add, a reciprocal and two multiplies per element, softmax's exp pass a
+multiply, an add and exp, and ROPE two multiplies and an add. The settings of
+a pass route the units into one chain and tap it at one point, so every
+result of a pass has the same latency and results leave in order. The write
+side therefore counts rows instead of carrying addresses through the
+pipeline. SWIGLU runs exp on -g straight from the operand, then the adder for
+1 + e, the reciprocal and both multipliers ((g s) u). Every other function
+starts with the multipliers, and softmax's exp pass feeds the adder's output
+(z - m) to exp.
 
 .. list-table:: Result taps
    :header-rows: 1
 
    * - Tap
      - Functions
+     - Chain
      - Latency from the operand stage (cycles)
    * - first multiplier
      - SCALE, REQUANT, TOFP16, TOFP32, QUANTIZE, softmax maximum and scaling,
        RMSNORM sum of squares
+     - multiplier
      - 3
    * - second multiplier after the first
      - RMSNORM output
+     - multiplier, multiplier
      - 6
    * - adder
      - ADD, ROPE
+     - both multipliers, adder
      - 8
    * - exp
      - softmax exp pass
-     - 63
-   * - multipliers after the reciprocal
+     - multipliers, adder, exp
+     - 18
+   * - second multiplier after the reciprocal
      - SWIGLU
-     - 108
+     - exp, adder, reciprocal, multiplier, multiplier
+     - 27
 
-Exp takes 55 cycles, reciprocal 34 and reciprocal square root 40, each built
-from the shared FP32 adder and multiplier. The three tables are constant ROMs
-in ``fn_vec_table_pkg.sv``, which ``fn_vec_table_gen.py`` writes. Run the
-script again after any change of the table rules and commit both files.
+The table functions follow "Table functions" of the numerics: they compute
+in integers and round once at the end (``fn_vec_round``), instead of chaining
+FP32 operators. Exp takes 10 cycles and reciprocal 6, and reciprocal square
+root 8, in the token unit.
 
-SWIGLU needs g and u again 102 cycles after the lane entry. We write them into
-a 128 x 1,024-bit RAM every cycle and read them back at a fixed address offset,
-so the delay costs 16 register file macros instead of 6,500 flops per lane.
+* Exp forms the exact product of the 24-bit significand and the 36-bit
+  constant INV_LN2 as two 24 x 18 products, which the next stage adds, and
+  shifts it by the exponent. The nearest integer n and the remainder U come
+  from one 39-bit add. The cubic takes U times the 25-bit C1, a 16-bit
+  square and a 10-bit cube, and the last product is the 22-bit table entry
+  times the 25-bit P.
+* Reciprocal takes D = 2^32 - M R0 from a 24 x 9 product, a 16-bit square,
+  an 11 x 10 product and a 9 x 26 product.
+* Reciprocal square root takes R0^2 (10 x 10), M R0^2 as two 25 x 10
+  products, a 17-bit square, a 16 x 11 product and a 10 x 25 product.
+
+The tables and constants are ROMs in ``fn_vec_table_pkg.sv``, which
+``fn_vec_table_gen.py`` writes. Run the script again after any change of the
+table rules and commit both files.
+
+SWIGLU needs g and u again 21 cycles after the lane entry, when the
+reciprocal is done. We write them into a 128 x 1,024-bit RAM every cycle and
+read them back at a fixed address offset, so the delay costs 16 register file
+macros (4,400 um²) instead of 1,350 flops per lane.
 
 Masked softmax rows are forced to -inf at the exp input, which gives the +0 of
 the numerics without a separate path. The maximum pass drops masked rows with
@@ -155,7 +186,8 @@ one to four cycles and checks every write address. The expected TB image comes
 from ``dv/vec/model.c``, a C model written from the numerics in C float with the
 flush rule, and every one of the 2,048 modelled words is compared bit for bit
 after each command. The model also checks every exp, reciprocal and reciprocal
-square root it evaluates against double precision with the 2^-22 bound.
+square root it evaluates against double precision with the bound of the
+numerics.
 
 .. list-table:: Source files
    :header-rows: 1
@@ -172,8 +204,12 @@ square root it evaluates against double precision with the 2^-22 bound.
      - packing of lane results, direct entries and the output queue feed
    * - ``fn_vec_lane.sv``
      - one FP32 lane
-   * - ``fn_vec_exp.sv``, ``fn_vec_rcp.sv``, ``fn_vec_rsqrt.sv``
-     - table functions
+   * - ``fn_vec_exp.sv``, ``fn_vec_rcp.sv``, ``fn_vec_rsqrt.sv``,
+       ``fn_vec_round.sv``
+     - table functions in fixed point and their final rounding
+   * - ``fn_vec_qscale.sv``
+     - quantization scale and its reciprocal, one token per cycle, also used
+       by the rotation unit
    * - ``fn_vec_token.sv``
      - partial sums, maxima, tree and per-token factors
    * - ``fn_vec_reader.sv``, ``fn_vec_writer.sv``

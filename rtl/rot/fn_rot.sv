@@ -452,7 +452,7 @@ module fn_rot
 
   assign scale_start = state_q == StateScale;
 
-  fn_rot_scale u_scale (
+  fn_vec_qscale u_scale (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(scale_start),

@@ -239,12 +239,7 @@ module fn_vec_ctrl
 
   always_comb begin
     for (int half = 0; half < 2; half++) begin
-      lane_cfg[half] = '{
-          tap: TapMulA,
-          add_uses_mul_b: 1'b0,
-          add_subtract: 1'b0,
-          mul_d_after_rcp: 1'b0
-      };
+      lane_cfg[half] = '{tap: TapMulA, add_uses_mul_b: 1'b0, add_subtract: 1'b0};
       case (func)
         VecRmsNorm: if (pass_q == PassMain) lane_cfg[half].tap = TapMulD;
         VecRope: begin
@@ -256,10 +251,7 @@ module fn_vec_ctrl
           lane_cfg[half].tap = TapAdd;
           lane_cfg[half].add_uses_mul_b = 1'b1;
         end
-        VecSwiglu: begin
-          lane_cfg[half].tap = TapMulE;
-          lane_cfg[half].mul_d_after_rcp = 1'b1;
-        end
+        VecSwiglu: lane_cfg[half].tap = TapMulE;
         VecSoftmax: begin
           if (pass_q == PassExp) begin
             lane_cfg[half].tap = TapExp;

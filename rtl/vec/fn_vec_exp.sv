@@ -1,7 +1,9 @@
-// Exponential of one FP32 lane with a fixed latency of ExpLatency cycles.
-// We reduce x to n ln2/64 + r with a shifter add and a two-part ln2/64, evaluate a cubic in r,
-// multiply by the table entry 2^((n mod 64)/64) and scale by 2^floor(n/64). Inputs that
-// overflow, underflow or are NaN bypass the datapath through a flag.
+// Exponential of one FP32 value per cycle in fixed point, with a fixed latency of ExpLatency
+// cycles ("Table functions" of the vector numerics). One exact product M x INV_LN2, shifted by
+// the exponent, gives |x| 64 / ln 2 with 24 fraction bits. Its nearest integer n picks the table
+// entry 2^((n mod 64) / 64) and the power 2^floor(n / 64), and the remainder U feeds a cubic in
+// fixed point. Y = EXP[j] (1 + P) is rounded once. NaN and inputs beyond EXP_HIGH bypass the
+// datapath through a code.
 
 `include "fn_assert.svh"
 
@@ -18,9 +20,17 @@ module fn_vec_exp
     output fp32_t result_o
 );
 
-  localparam int unsigned M = FP32_MUL_LATENCY;
-  localparam int unsigned A = FP32_ADD_LATENCY;
-  localparam int unsigned IndexW = $clog2(EXP_ENTRIES);
+  localparam int unsigned SigW = FP32_SIGNIFICAND_WIDTH;
+  localparam int unsigned SplitW = 18;  // INV_LN2 is multiplied in two halves
+  localparam int unsigned HalfW = SigW + SplitW;
+  localparam int unsigned ProductW = SigW + 36;
+  localparam int unsigned AW = 38;  // |x| 64 / ln 2 < 8218.5, 24 fraction bits
+  localparam int unsigned NW = 15;  // |n| <= 8218
+  localparam int unsigned UW = 24;  // -2^23 <= U < 2^23
+  localparam int unsigned T1W = 25;  // (U C1) >> 26
+  localparam int unsigned PW = 25;  // |P| < 2^22
+  localparam int unsigned TW = EXP_WIDTH;  // table entries, 30 fraction bits
+  localparam int unsigned YF = 30;
 
   typedef enum logic [1:0] {
     SpecialNone     = 2'd0,
@@ -29,10 +39,9 @@ module fn_vec_exp
     SpecialZero     = 2'd3
   } special_e;
 
-  // Input register and specials
-  logic  valid_q;
-  fp32_t x_q;
-  special_e special_d, special_q;
+  logic [ExpLatency-1:0] valid_q;
+  special_e special_d;
+  special_e [ExpLatency-2:0] special_q;
 
   always_comb begin
     special_d = SpecialNone;
@@ -43,303 +52,156 @@ module fn_vec_exp
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= 1'b0;
+  // Stage 1: input
+  logic sign_q[4];
+  fp32_exponent_t exponent_q[3];
+  logic [SigW-1:0] m_q;
+
+  // Stage 2: the two halves of M x INV_LN2
+  logic [HalfW-1:0] high_d, high_q, low_d, low_q;
+
+  assign high_d = HalfW'(m_q) * HalfW'(EXP_INV_LN2[35:SplitW]);
+  assign low_d  = HalfW'(m_q) * HalfW'(EXP_INV_LN2[SplitW-1:0]);
+
+  // Stage 3: the whole product, of which the shift below drops at least 22 bits
+  logic [ ProductW-1:0] product_d;
+  logic [ProductW-23:0] product_q;
+
+  assign product_d = (ProductW'(high_q) << SplitW) + ProductW'(low_q);
+
+  // Stage 4: A = product >> (28 - E) = product >> (155 - f), at least 22 because |x| < 89.
+  // Shifts of 60 and more leave nothing.
+  logic [7:0] shift;
+  logic [AW-1:0] a_d, a_q;
+
+  assign shift = 8'(155) - exponent_q[2];
+
+  always_comb begin
+    if (shift >= 8'(ProductW)) begin
+      a_d = '0;
     end else begin
-      valid_q <= valid_i;
+      a_d = AW'(product_q >> (shift - 8'(22)));
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    x_q <= value_i;
-    special_q <= special_d;
-  end
+  // Stage 5: T = +-A, V = T + 2^23, n = V >> 24 and U = (V mod 2^24) - 2^23
+  logic signed [AW:0] v;
+  logic signed [NW-1:0] n_d, n_q;
+  logic signed [UW-1:0] u_d, u_q;
 
-  // Range reduction
-  logic t_valid, a_valid, nf_valid, h_valid, r1_valid, r_valid;
-  fp32_t t, a, nf, h, l, l_delayed, x_delayed, r1, r;
+  assign v   = sign_q[3] ? ((AW + 1)'(1 << 23) - (AW + 1)'(a_q)) : ((AW + 1)'(1 << 23) + (AW + 1)'(a_q));
+  assign n_d = NW'(v >>> 24);
+  assign u_d = {~v[23], v[22:0]};
 
-  fn_fp32_mul u_t (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(valid_q),
-      .a_i(x_q),
-      .b_i(ExpInvLn2),
-      .valid_o(t_valid),
-      .result_o(t)
-  );
+  // Stage 6: U C1, the square of U >> 8, the square of U >> 14, and the table
+  logic signed [T1W-1:0] t1_d, t1_q;
+  logic signed [UW+25:0] u_c1;
+  logic signed [ UW-9:0] us;
+  logic signed [UW-15:0] uc_d, uc_q;
+  logic [2*(UW-8)-1:0] us2_d, us2_q;
+  logic [2*(UW-14)-1:0] uc2_d, uc2_q;
+  logic signed [2*(UW-8)-1:0] us_square;
+  logic signed [2*(UW-14)-1:0] uc_square;
+  logic [TW-1:0] tj_q[3];
+  logic signed [9:0] k_q[4];
 
-  fn_fp32_add u_a (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(t_valid),
-      .a_i(t),
-      .b_i(ExpShifter),
-      .subtract_i(1'b0),
-      .valid_o(a_valid),
-      .result_o(a)
-  );
+  assign u_c1 = u_q * signed'({1'b0, EXP_C1});
+  assign t1_d = T1W'(u_c1 >>> 26);
+  assign us = u_q[UW-1:8];
+  assign uc_d = u_q[UW-1:14];
+  assign us_square = us * us;
+  assign uc_square = uc_d * uc_d;
+  assign us2_d = us_square;
+  assign uc2_d = uc_square;
 
-  fn_fp32_add u_nf (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(a_valid),
-      .a_i(a),
-      .b_i(ExpShifter),
-      .subtract_i(1'b1),
-      .valid_o(nf_valid),
-      .result_o(nf)
-  );
+  // Stage 7: P = t1 + (us^2 C2 >> 31) + (uc^3 C3 >> 28)
+  logic [2*(UW-8)+13:0] us2_c2;
+  logic signed [3*(UW-14)+5:0] uc3_c3;
+  logic signed [PW-1:0] p_d, p_q;
 
-  fn_fp32_mul u_h (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(nf_valid),
-      .a_i(nf),
-      .b_i(ExpLn2High),
-      .valid_o(h_valid),
-      .result_o(h)
-  );
+  assign us2_c2 = us2_q * EXP_C2;
+  assign uc3_c3 = signed'({1'b0, uc2_q}) * uc_q * signed'({1'b0, EXP_C3});
+  assign p_d = PW'(t1_q) + PW'(us2_c2 >> 31) + PW'(uc3_c3 >>> 28);
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  fn_fp32_mul u_l (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(nf_valid),
-      .a_i(nf),
-      .b_i(ExpLn2Low),
-      .valid_o(),
-      .result_o(l)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // Stage 8: (Tj >> 9) P
+  localparam int unsigned ProdW = TW - 9 + PW;
+  logic signed [ProdW-1:0] tp_d, tp_q;
 
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(2 * M + 2 * A)
-  ) u_x_delay (
-      .clk_i (clk_i),
-      .data_i(x_q),
-      .data_o(x_delayed)
-  );
+  assign tp_d = signed'({1'b0, tj_q[1][TW-1:9]}) * p_q;
 
-  fn_fp32_add u_r1 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(h_valid),
-      .a_i(x_delayed),
-      .b_i(h),
-      .subtract_i(1'b1),
-      .valid_o(r1_valid),
-      .result_o(r1)
-  );
+  // Stage 9: Y = Tj + ((Tj >> 9) P >> 20)
+  logic [YF:0] y_d, y_q;
 
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(A)
-  ) u_l_delay (
-      .clk_i (clk_i),
-      .data_i(l),
-      .data_o(l_delayed)
-  );
+  assign y_d = (YF + 1)'(tj_q[2]) + (YF + 1)'(tp_q >>> 20);
 
-  fn_fp32_add u_r (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(r1_valid),
-      .a_i(r1),
-      .b_i(l_delayed),
-      .subtract_i(1'b1),
-      .valid_o(r_valid),
-      .result_o(r)
-  );
-
-  // Cubic in r
-  logic q1_valid, q2_valid, q3_valid, q4_valid, q5_valid;
-  fp32_t q1, q2, q3, q4, q5, r_first, r_second;
-
-  fn_fp32_mul u_q1 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(r_valid),
-      .a_i(r),
-      .b_i(ExpSixth),
-      .valid_o(q1_valid),
-      .result_o(q1)
-  );
-
-  fn_fp32_add u_q2 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q1_valid),
-      .a_i(q1),
-      .b_i(FpHalf),
-      .subtract_i(1'b0),
-      .valid_o(q2_valid),
-      .result_o(q2)
-  );
-
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M + A)
-  ) u_r_first (
-      .clk_i (clk_i),
-      .data_i(r),
-      .data_o(r_first)
-  );
-
-  fn_fp32_mul u_q3 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q2_valid),
-      .a_i(q2),
-      .b_i(r_first),
-      .valid_o(q3_valid),
-      .result_o(q3)
-  );
-
-  fn_fp32_add u_q4 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q3_valid),
-      .a_i(q3),
-      .b_i(FpOne),
-      .subtract_i(1'b0),
-      .valid_o(q4_valid),
-      .result_o(q4)
-  );
-
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M + A)
-  ) u_r_second (
-      .clk_i (clk_i),
-      .data_i(r_first),
-      .data_o(r_second)
-  );
-
-  fn_fp32_mul u_q5 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q4_valid),
-      .a_i(q4),
-      .b_i(r_second),
-      .valid_o(q5_valid),
-      .result_o(q5)
-  );
-
-  // Table entry and reconstruction
-  logic signed [15:0] n, n_table, n_scale;
-  logic [IndexW-1:0] table_index;
-  fp32_t entry, entry_delayed, y1, y2;
-  logic y1_valid, y2_valid;
-
-  // The shifter leaves 2^22 + n in the mantissa, and 2^22 vanishes modulo 2^16
-  assign n = signed'(a.mantissa[15:0]);
-
-  // The table entry is registered so the ROM does not share a stage with the multiplier
-  logic signed [15:0] n_early;
-  fp32_t entry_q;
-
-  fn_vec_delay #(
-      .WIDTH(16),
-      .DEPTH(4 * M + 5 * A - 1)
-  ) u_n_table (
-      .clk_i (clk_i),
-      .data_i(n),
-      .data_o(n_early)
-  );
-
-  assign table_index = IndexW'(n_early);
-
-  always_ff @(posedge clk_i) begin
-    entry_q <= EXP_TABLE[table_index];
-    n_table <= n_early;
-  end
-
-  assign entry = entry_q;
-
-  fn_fp32_mul u_y1 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q5_valid),
-      .a_i(entry),
-      .b_i(q5),
-      .valid_o(y1_valid),
-      .result_o(y1)
-  );
-
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M)
-  ) u_entry_delay (
-      .clk_i (clk_i),
-      .data_i(entry),
-      .data_o(entry_delayed)
-  );
-
-  fn_fp32_add u_y2 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(y1_valid),
-      .a_i(entry_delayed),
-      .b_i(y1),
-      .subtract_i(1'b0),
-      .valid_o(y2_valid),
-      .result_o(y2)
-  );
-
-  fn_vec_delay #(
-      .WIDTH(16),
-      .DEPTH(M + A)
-  ) u_n_scale (
-      .clk_i (clk_i),
-      .data_i(n_table),
-      .data_o(n_scale)
-  );
-
-  logic [1:0] special_end_bits;
-  special_e special_end;
-
-  fn_vec_delay #(
-      .WIDTH(2),
-      .DEPTH(6 * M + 7 * A)
-  ) u_special_delay (
-      .clk_i (clk_i),
-      .data_i(special_q),
-      .data_o(special_end_bits)
-  );
-
-  assign special_end = special_e'(special_end_bits);
-
-  // Scale by 2^floor(n/64)
-  logic valid_out_q;
-  fp32_t result_d, result_q;
+  // Stage 10: round
+  fp32_t special_value, result_d, result_q;
 
   always_comb begin
-    case (special_end)
-      SpecialNan: result_d = FP32_CANONICAL_NAN;
-      SpecialInfinity: result_d = FpPosInf;
-      SpecialZero: result_d = FpPosZero;
-      default: result_d = scale_pow2(y2, 10'(n_scale >>> IndexW));
+    case (special_q[ExpLatency-2])
+      SpecialNan: special_value = FP32_CANONICAL_NAN;
+      SpecialInfinity: special_value = FpPosInf;
+      default: special_value = FpPosZero;
     endcase
   end
 
+  fn_vec_round #(
+      .YF(YF)
+  ) u_round (
+      .y_i(y_q),
+      .k_i(k_q[3]),
+      .sign_i(1'b0),
+      .special_i(special_q[ExpLatency-2] != SpecialNone),
+      .special_value_i(special_value),
+      .result_o(result_d)
+  );
+
+  always_ff @(posedge clk_i) begin
+    sign_q[0] <= value_i.sign;
+    exponent_q[0] <= value_i.exponent;
+    m_q <= fp32_significand(value_i);
+    for (int stage = 1; stage < 4; stage++) begin
+      sign_q[stage] <= sign_q[stage-1];
+    end
+    for (int stage = 1; stage < 3; stage++) begin
+      exponent_q[stage] <= exponent_q[stage-1];
+    end
+    high_q <= high_d;
+    low_q <= low_d;
+    product_q <= (ProductW - 22)'(product_d >> 22);
+    a_q <= a_d;
+    n_q <= n_d;
+    u_q <= u_d;
+    t1_q <= t1_d;
+    uc_q <= uc_d;
+    us2_q <= us2_d;
+    uc2_q <= uc2_d;
+    tj_q[0] <= EXP_TABLE[n_q[5:0]];
+    k_q[0] <= 10'(n_q >>> 6);
+    p_q <= p_d;
+    tj_q[1] <= tj_q[0];
+    tj_q[2] <= tj_q[1];
+    for (int stage = 1; stage < 4; stage++) begin
+      k_q[stage] <= k_q[stage-1];
+    end
+    tp_q <= tp_d;
+    y_q <= y_d;
+    result_q <= result_d;
+    special_q <= {special_q[ExpLatency-3:0], special_d};
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_out_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid_out_q <= y2_valid;
+      valid_q <= {valid_q[ExpLatency-2:0], valid_i};
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    result_q <= result_d;
-  end
-
-  assign valid_o  = valid_out_q;
+  assign valid_o  = valid_q[ExpLatency-1];
   assign result_o = result_q;
 
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
+  `FN_ASSERT_KNOWN(result_known_a, valid_o ? result_o : '0)
 
 endmodule

@@ -311,10 +311,7 @@ module fn_vec_feed
             b1_q[lane] <= word_lane(lane_data[half==0?2 : 3], token);
             b2_q[lane] <= word_lane(lane_data[half==0?3 : 2], token);
           end
-          VecSwiglu: begin
-            b1_q[lane] <= FpNegOne;
-            a2_q[lane] <= b;
-          end
+          VecSwiglu: a2_q[lane] <= b;
           VecSoftmax: begin
             b1_q[lane] <= (pass == PassNorm) ? factor_i[token] : ops.imm;
             if (pass == PassExp) begin

@@ -1,7 +1,9 @@
 // One of the sixteen FP32 lanes of the vector unit.
-// A lane is a fixed chain: two multipliers, an adder, exp, a second adder, reciprocal and two
-// more multipliers, followed by the FP16 and INT8 output conversions. Each pass taps the chain
-// at one point, so every result of a pass has the same latency and results stay in order.
+// A lane has two FP32 multipliers, one FP32 adder, the fixed-point exp and reciprocal, and the
+// FP16 and INT8 output conversions. The settings of a pass route the units into one chain and
+// tap it at one point, so every result of a pass has the same latency and results stay in order.
+// SWIGLU runs exp, the adder (1 + e), the reciprocal and then both multipliers, and the other
+// functions start with the multipliers.
 
 `include "fn_assert.svh"
 
@@ -48,100 +50,34 @@ module fn_vec_lane
     end
   end
 
-  // First multipliers
-  logic mul_a_valid, mul_b_valid;
-  fp32_t mul_a, mul_b;
+  // A lane has two multipliers, one adder, exp and reciprocal, and each pass routes them in the
+  // order its function needs. SWIGLU runs exp, the adder, the reciprocal and then both
+  // multipliers, every other lane pass starts with the multipliers.
+  logic swiglu, mul_first_b;
+
+  assign swiglu = cfg_q.tap == TapMulE;
+  assign mul_first_b = cfg_q.tap inside {TapAdd, TapExp};
+
+  // First multiplier: x times a factor, or the reciprocal times g in SWIGLU
+  logic mul_a_valid;
+  fp32_t mul_a, mul_a_in_a, mul_a_in_b;
+
+  assign mul_a_in_a = swiglu ? rcp_o : a1_i;
+  assign mul_a_in_b = swiglu ? late_g_i : b1_i;
 
   fn_fp32_mul u_mul_a (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(valid_i),
-      .a_i(a1_i),
-      .b_i(b1_i),
+      .valid_i(swiglu ? rcp_valid_o : valid_i),
+      .a_i(mul_a_in_a),
+      .b_i(mul_a_in_b),
       .valid_o(mul_a_valid),
       .result_o(mul_a)
   );
 
-  fn_fp32_mul u_mul_b (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(valid_i && cfg_q.add_uses_mul_b),
-      .a_i(a2_i),
-      .b_i(b2_i),
-      .valid_o(mul_b_valid),
-      .result_o(mul_b)
-  );
-
-  // First adder, with -0 as the neutral operand
-  logic add_valid;
-  fp32_t add, add_b;
-
-  assign add_b = cfg_q.add_uses_mul_b ? mul_b : FpNegZero;
-
-  fn_fp32_add u_add (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(mul_a_valid),
-      .a_i(mul_a),
-      .b_i(add_b),
-      .subtract_i(cfg_q.add_subtract),
-      .valid_o(add_valid),
-      .result_o(add)
-  );
-
-  // Exp, masked rows forced to -inf
-  logic mask_at_exp, exp_valid;
-  fp32_t exp_in, exp_out;
-
-  fn_vec_delay #(
-      .WIDTH(1),
-      .DEPTH(M + A)
-  ) u_mask_delay (
-      .clk_i (clk_i),
-      .data_i(mask_i),
-      .data_o(mask_at_exp)
-  );
-
-  assign exp_in = mask_at_exp ? FpNegInf : add;
-
-  fn_vec_exp u_exp (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(add_valid && cfg_q.tap inside {TapExp, TapMulE}),
-      .value_i(exp_in),
-      .valid_o(exp_valid),
-      .result_o(exp_out)
-  );
-
-  // One plus exp, then reciprocal
-  logic one_plus_valid;
-  fp32_t one_plus, rcp_in;
-
-  fn_fp32_add u_one_plus (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(exp_valid && cfg_q.tap == TapMulE),
-      .a_i(FpOne),
-      .b_i(exp_out),
-      .subtract_i(1'b0),
-      .valid_o(one_plus_valid),
-      .result_o(one_plus)
-  );
-
-  assign rcp_in = token_rcp_valid_i ? token_rcp_i : one_plus;
-
-  fn_vec_rcp u_rcp (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(one_plus_valid || token_rcp_valid_i),
-      .value_i(rcp_in),
-      .valid_o(rcp_valid_o),
-      .result_o(rcp_o)
-  );
-
-  // Trailing multipliers: (x r) gamma for RMSNORM, (g s) u for SWIGLU
-  logic mul_d_valid, mul_e_valid;
-  fp32_t side_delayed, u_delayed, mul_d_a, mul_d_b, mul_d, mul_e;
+  // Second multiplier: beside the first for the adder, or after it for (x r) gamma and (g s) u
+  logic mul_b_valid;
+  fp32_t mul_b, mul_b_in_a, mul_b_in_b, side_delayed, u_delayed;
 
   fn_vec_delay #(
       .WIDTH(32),
@@ -150,20 +86,6 @@ module fn_vec_lane
       .clk_i (clk_i),
       .data_i(side_i),
       .data_o(side_delayed)
-  );
-
-  assign mul_d_a = cfg_q.mul_d_after_rcp ? rcp_o : mul_a;
-  assign mul_d_b = cfg_q.mul_d_after_rcp ? late_g_i : side_delayed;
-
-  fn_fp32_mul u_mul_d (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(cfg_q.mul_d_after_rcp ? (rcp_valid_o && cfg_q.tap == TapMulE) :
-                                       (mul_a_valid && cfg_q.tap == TapMulD)),
-      .a_i(mul_d_a),
-      .b_i(mul_d_b),
-      .valid_o(mul_d_valid),
-      .result_o(mul_d)
   );
 
   fn_vec_delay #(
@@ -175,14 +97,87 @@ module fn_vec_lane
       .data_o(u_delayed)
   );
 
-  fn_fp32_mul u_mul_e (
+  always_comb begin
+    if (mul_first_b) begin
+      mul_b_in_a = a2_i;
+      mul_b_in_b = b2_i;
+    end else begin
+      mul_b_in_a = mul_a;
+      mul_b_in_b = swiglu ? u_delayed : side_delayed;
+    end
+  end
+
+  fn_fp32_mul u_mul_b (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(mul_d_valid && cfg_q.tap == TapMulE),
-      .a_i(mul_d),
-      .b_i(u_delayed),
-      .valid_o(mul_e_valid),
-      .result_o(mul_e)
+      .valid_i(mul_first_b ? valid_i && cfg_q.add_uses_mul_b :
+                             mul_a_valid && cfg_q.tap inside {TapMulD, TapMulE}),
+      .a_i(mul_b_in_a),
+      .b_i(mul_b_in_b),
+      .valid_o(mul_b_valid),
+      .result_o(mul_b)
+  );
+
+  // Adder: the two products (with -0 as the neutral second operand), or 1 + e in SWIGLU
+  logic add_valid, exp_valid;
+  fp32_t add, add_a, add_b, exp_out;
+
+  assign add_a = swiglu ? FpOne : mul_a;
+  assign add_b = swiglu ? exp_out : (cfg_q.add_uses_mul_b ? mul_b : FpNegZero);
+
+  fn_fp32_add u_add (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(swiglu ? exp_valid : mul_a_valid && mul_first_b),
+      .a_i(add_a),
+      .b_i(add_b),
+      .subtract_i(cfg_q.add_subtract && !swiglu),
+      .valid_o(add_valid),
+      .result_o(add)
+  );
+
+  // Exp of the adder output with masked rows forced to -inf, or of -g straight from the operand
+  logic  mask_at_exp;
+  fp32_t exp_in;
+
+  fn_vec_delay #(
+      .WIDTH(1),
+      .DEPTH(M + A)
+  ) u_mask_delay (
+      .clk_i (clk_i),
+      .data_i(mask_i),
+      .data_o(mask_at_exp)
+  );
+
+  always_comb begin
+    if (swiglu) begin
+      exp_in = {!a1_i.sign, a1_i[30:0]};
+    end else begin
+      exp_in = mask_at_exp ? FpNegInf : add;
+    end
+  end
+
+  fn_vec_exp u_exp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(swiglu ? valid_i : add_valid && cfg_q.tap == TapExp),
+      .value_i(exp_in),
+      .valid_o(exp_valid),
+      .result_o(exp_out)
+  );
+
+  // Reciprocal of 1 + e, or of a token unit value between passes
+  fp32_t rcp_in;
+
+  assign rcp_in = token_rcp_valid_i ? token_rcp_i : add;
+
+  fn_vec_rcp u_rcp (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i((add_valid && swiglu) || token_rcp_valid_i),
+      .value_i(rcp_in),
+      .valid_o(rcp_valid_o),
+      .result_o(rcp_o)
   );
 
   // Result tap
@@ -196,13 +191,9 @@ module fn_vec_lane
         tap_valid_o = exp_valid;
         tap_o = exp_out;
       end
-      TapMulD: begin
-        tap_valid_o = mul_d_valid;
-        tap_o = mul_d;
-      end
-      TapMulE: begin
-        tap_valid_o = mul_e_valid;
-        tap_o = mul_e;
+      TapMulD, TapMulE: begin
+        tap_valid_o = mul_b_valid;
+        tap_o = mul_b;
       end
       default: begin
         tap_valid_o = mul_a_valid;
@@ -243,7 +234,7 @@ module fn_vec_lane
 
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
   `FN_ASSERT(settings_settled_a, (valid_i || token_rcp_valid_i) |-> cfg_i == cfg_q)
-  `FN_ASSERT(token_rcp_idle_a, token_rcp_valid_i |-> !one_plus_valid)
-  `FN_ASSERT(mul_pair_a, mul_b_valid |-> mul_a_valid)
+  `FN_ASSERT(token_rcp_idle_a, token_rcp_valid_i |-> !(add_valid && swiglu))
+  `FN_ASSERT(mul_pair_a, mul_first_b && mul_b_valid |-> mul_a_valid)
 
 endmodule

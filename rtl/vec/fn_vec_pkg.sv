@@ -12,31 +12,22 @@ package fn_vec_pkg;
   localparam int unsigned PartialW = $clog2(Partials);
   localparam int unsigned RowW = 18;
 
-  // Constants of the table functions
+  // FP32 constants of the lanes and the token unit
   localparam fp32_t FpOne = 32'h3F80_0000;
-  localparam fp32_t FpNegOne = 32'hBF80_0000;
-  localparam fp32_t FpHalf = 32'h3F00_0000;
   localparam fp32_t FpNegZero = 32'h8000_0000;
   localparam fp32_t FpPosZero = 32'h0000_0000;
   localparam fp32_t FpNegInf = 32'hFF80_0000;
   localparam fp32_t FpPosInf = 32'h7F80_0000;
-  localparam fp32_t RsqrtC2 = 32'h3EC0_0000;
-  localparam fp32_t RsqrtC3 = 32'h3EA0_0000;
-  localparam fp32_t ExpSixth = 32'h3E2A_AAAB;
-  localparam fp32_t ExpInvLn2 = 32'h42B8_AA3B;
-  localparam fp32_t ExpShifter = 32'h4B40_0000;
-  localparam fp32_t ExpLn2High = 32'h3C31_4000;
-  localparam fp32_t ExpLn2Low = 32'h3748_5FDF;
   localparam fp32_t ExpLimit = 32'h42B2_0000;
   localparam fp32_t InvInt8Max = 32'h3C01_0204;
 
-  // Pipeline latencies of the table functions
-  localparam int unsigned RcpLatency = 1 + 4 * FP32_MUL_LATENCY + 4 * FP32_ADD_LATENCY + 1;
-  localparam int unsigned ExpLatency = 1 + 6 * FP32_MUL_LATENCY + 7 * FP32_ADD_LATENCY + 1;
+  // Pipeline latencies of the fixed-point table functions
+  localparam int unsigned RcpLatency = 6;
+  localparam int unsigned ExpLatency = 10;
+  localparam int unsigned RsqrtLatency = 8;
 
-  // Lane entry to the reciprocal output of SWIGLU, and to each result tap
-  localparam int unsigned SwigluRcpDelay = FP32_MUL_LATENCY + 2 * FP32_ADD_LATENCY + ExpLatency +
-      RcpLatency;
+  // Lane entry to the reciprocal output of SWIGLU: exp, the adder for 1 + e, reciprocal
+  localparam int unsigned SwigluRcpDelay = ExpLatency + FP32_ADD_LATENCY + RcpLatency;
   localparam int unsigned FormatLatency = 2;
 
   // Total-order key of the max reduction
@@ -94,7 +85,6 @@ package fn_vec_pkg;
     tap_e tap;
     logic add_uses_mul_b;
     logic add_subtract;
-    logic mul_d_after_rcp;
   } lane_cfg_t;
 
   // Per-token work between passes

@@ -1,7 +1,8 @@
-// Reciprocal of one FP32 lane with a fixed latency of RcpLatency cycles.
-// A 128-entry table indexed by the top seven mantissa bits gives r0, and with d = 1 - m r0
-// we refine it as r0 + r0 (d + d^2 + d^3). The result is scaled by 2^-E exactly, and zeros,
-// infinities and NaNs bypass the datapath.
+// Reciprocal of one FP32 value per cycle in fixed point, with a fixed latency of RcpLatency
+// cycles ("Table functions" of the vector numerics). A 9-bit table entry R0 about 1/m gives the
+// exact residual D = 2^32 - M R0, the series S = 1 + d + d^2 + d^3 follows from one 16-bit
+// square and one 11 x 10 product, and Y = R0 S is rounded once. Zeros, infinities and NaNs
+// bypass the datapath through a flag.
 
 `include "fn_assert.svh"
 
@@ -18,217 +19,117 @@ module fn_vec_rcp
     output fp32_t result_o
 );
 
-  localparam int unsigned M = FP32_MUL_LATENCY;
-  localparam int unsigned A = FP32_ADD_LATENCY;
-  localparam int unsigned IndexW = $clog2(RCP_ENTRIES);
-  localparam int unsigned SideW = 1 + 1 + 10;
-  localparam int unsigned SideDelay = 4 * M + 4 * A;
+  localparam int unsigned R0W = RCP_WIDTH;
+  localparam int unsigned DW = 26;  // |D| < 2^25
+  localparam int unsigned Q2W = 29;  // Q2 < 2^29
+  localparam int unsigned DeltaW = 26;  // S - 2^30, |S - 2^30| < 2^24
+  localparam int unsigned YF = 39;
 
+  // Sign, exponent and special case, carried to the rounding
   typedef struct packed {
     logic special;
+    fp32_t special_value;
     logic sign;
-    logic signed [9:0] shift;
+    logic signed [9:0] k;
   } side_t;
 
-  // Input register, specials and table
-  logic valid_q;
-  fp32_t m_q, r0_q;
-  side_t side_d, side_q;
-  fp32_t special_value_d, special_value_q;
+  side_t side_d;
+  side_t [RcpLatency-2:0] side_q;
+  logic [RcpLatency-1:0] valid_q;
+
+  // Stage 1: specials and table
+  logic [FP32_SIGNIFICAND_WIDTH-1:0] m_q;
+  logic [R0W-1:0] r0_d, r0_q[4];
 
   always_comb begin
     side_d.special = fp32_is_nan(value_i) || fp32_is_zero(value_i) || fp32_is_inf(value_i);
-    side_d.sign = value_i.sign;
-    side_d.shift = 10'(FP32_BIAS) - 10'(value_i.exponent);
     if (fp32_is_nan(value_i)) begin
-      special_value_d = FP32_CANONICAL_NAN;
+      side_d.special_value = FP32_CANONICAL_NAN;
     end else if (fp32_is_zero(value_i)) begin
-      special_value_d = {value_i.sign, 8'hFF, 23'd0};
+      side_d.special_value = {value_i.sign, FP32_EXPONENT_MAX, 23'd0};
     end else begin
-      special_value_d = {value_i.sign, 31'd0};
+      side_d.special_value = {value_i.sign, 31'd0};
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= 1'b0;
-    end else begin
-      valid_q <= valid_i;
-    end
+    side_d.sign = value_i.sign;
+    side_d.k = 10'(FP32_BIAS) - 10'(value_i.exponent);
+    r0_d = RCP_TABLE[value_i.mantissa[22-:7]];
   end
 
   always_ff @(posedge clk_i) begin
-    m_q <= {1'b0, 8'(FP32_BIAS), value_i.mantissa};
-    r0_q <= RCP_TABLE[value_i.mantissa[22-:IndexW]];
-    side_q <= side_d;
-    special_value_q <= special_value_d;
+    m_q <= {1'b1, value_i.mantissa};
+    r0_q[0] <= r0_d;
   end
 
-  // Refinement
-  logic e_valid, d_valid, q1_valid, q2_valid, q3_valid, q4_valid, y1_valid, y2_valid;
-  fp32_t e, d, q1, q2, q3, q4, y1, y2, d_first, d_second, r0_y1, r0_y2;
+  // Stage 2: D = 2^32 - M R0, of which only the low DW bits are not constant
+  logic signed [DW-1:0] d_d, d_q[2];
 
-  fn_fp32_mul u_e (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(valid_q),
-      .a_i(m_q),
-      .b_i(r0_q),
-      .valid_o(e_valid),
-      .result_o(e)
-  );
+  assign d_d = DW'(-(33'(m_q) * 33'(r0_q[0])));
 
-  fn_fp32_add u_d (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(e_valid),
-      .a_i(FpOne),
-      .b_i(e),
-      .subtract_i(1'b1),
-      .valid_o(d_valid),
-      .result_o(d)
-  );
+  // Stage 3: Q2 = (D >> 10)^2, below 2^29 and so formed at that width. Only Q2 >> 14 is used.
+  logic signed [DW-11:0] ds;
+  logic [Q2W-1:0] q2_d;
+  logic [Q2W-15:0] q2_q;
 
-  fn_fp32_add u_q1 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(d_valid),
-      .a_i(d),
-      .b_i(FpOne),
-      .subtract_i(1'b0),
-      .valid_o(q1_valid),
-      .result_o(q1)
-  );
+  assign ds   = d_q[0][DW-1:10];
+  assign q2_d = Q2W'(ds * ds);
 
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(A)
-  ) u_d_first (
-      .clk_i (clk_i),
-      .data_i(d),
-      .data_o(d_first)
-  );
+  // Stage 4: Q3 = (Q2 >> 18) (D >> 16) and S - 2^30 = (D >> 2) + (Q2 >> 14) + (Q3 >> 12)
+  logic signed [Q2W-18:0] q2_high;
+  logic signed [DW-17:0] d_high;
+  logic signed [Q2W-18+DW-16:0] q3;
+  logic signed [DeltaW-1:0] delta_d, delta_q;
 
-  fn_fp32_mul u_q2 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q1_valid),
-      .a_i(q1),
-      .b_i(d_first),
-      .valid_o(q2_valid),
-      .result_o(q2)
-  );
+  assign q2_high = {1'b0, q2_q[Q2W-15:4]};
+  assign d_high = d_q[1][DW-1:16];
+  assign q3 = q2_high * d_high;
+  assign delta_d = DeltaW'(d_q[1] >>> 2) + DeltaW'({1'b0, q2_q}) + DeltaW'(q3 >>> 12);
 
-  fn_fp32_add u_q3 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q2_valid),
-      .a_i(q2),
-      .b_i(FpOne),
-      .subtract_i(1'b0),
-      .valid_o(q3_valid),
-      .result_o(q3)
-  );
+  // Stage 5: Y = R0 S = R0 2^30 + R0 (S - 2^30)
+  logic [YF:0] y_d, y_q;
+  logic signed [YF:0] r0_delta;
 
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M + A)
-  ) u_d_second (
-      .clk_i (clk_i),
-      .data_i(d_first),
-      .data_o(d_second)
-  );
+  assign r0_delta = (YF + 1)'(signed'({1'b0, r0_q[3]}) * delta_q);
+  assign y_d = ((YF + 1)'(r0_q[3]) << 30) + r0_delta;
 
-  fn_fp32_mul u_q4 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q3_valid),
-      .a_i(q3),
-      .b_i(d_second),
-      .valid_o(q4_valid),
-      .result_o(q4)
-  );
-
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(3 * M + 3 * A)
-  ) u_r0_y1 (
-      .clk_i (clk_i),
-      .data_i(r0_q),
-      .data_o(r0_y1)
-  );
-
-  fn_fp32_mul u_y1 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q4_valid),
-      .a_i(r0_y1),
-      .b_i(q4),
-      .valid_o(y1_valid),
-      .result_o(y1)
-  );
-
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M)
-  ) u_r0_y2 (
-      .clk_i (clk_i),
-      .data_i(r0_y1),
-      .data_o(r0_y2)
-  );
-
-  fn_fp32_add u_y2 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(y1_valid),
-      .a_i(r0_y2),
-      .b_i(y1),
-      .subtract_i(1'b0),
-      .valid_o(y2_valid),
-      .result_o(y2)
-  );
-
-  // Side data to the end
-  side_t side_end;
-  fp32_t special_value_end;
-
-  fn_vec_delay #(
-      .WIDTH(SideW + 32),
-      .DEPTH(SideDelay)
-  ) u_side_delay (
-      .clk_i (clk_i),
-      .data_i({side_q, special_value_q}),
-      .data_o({side_end, special_value_end})
-  );
-
-  // Scale by 2^-E
-  logic valid_out_q;
+  // Stage 6: round
   fp32_t result_d, result_q;
 
-  always_comb begin
-    if (side_end.special) begin
-      result_d = special_value_end;
-    end else begin
-      result_d = scale_pow2(y2, side_end.shift);
-      result_d.sign = side_end.sign;
-    end
+  fn_vec_round #(
+      .YF(YF)
+  ) u_round (
+      .y_i(y_q),
+      .k_i(side_q[RcpLatency-2].k),
+      .sign_i(side_q[RcpLatency-2].sign),
+      .special_i(side_q[RcpLatency-2].special),
+      .special_value_i(side_q[RcpLatency-2].special_value),
+      .result_o(result_d)
+  );
+
+  always_ff @(posedge clk_i) begin
+    d_q[0] <= d_d;
+    d_q[1] <= d_q[0];
+    r0_q[1] <= r0_q[0];
+    r0_q[2] <= r0_q[1];
+    r0_q[3] <= r0_q[2];
+    q2_q <= (Q2W - 14)'(q2_d >> 14);
+    delta_q <= delta_d;
+    y_q <= y_d;
+    result_q <= result_d;
+    side_q <= {side_q[RcpLatency-3:0], side_d};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_out_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid_out_q <= y2_valid;
+      valid_q <= {valid_q[RcpLatency-2:0], valid_i};
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    result_q <= result_d;
-  end
-
-  assign valid_o  = valid_out_q;
+  assign valid_o  = valid_q[RcpLatency-1];
   assign result_o = result_q;
 
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
+  `FN_ASSERT_KNOWN(result_known_a, valid_o ? result_o : '0)
 
 endmodule

@@ -1,7 +1,8 @@
-// Reciprocal square root of one FP32 lane with a fixed latency of RsqrtLatency cycles.
-// The exponent is made even by folding its low bit into the mantissa, a 128-entry table
-// gives r0, and with d = 1 - m r0^2 we refine it as r0 + r0 d (1/2 + d (3/8 + d 5/16)).
-// Zeros, negative values, infinities and NaNs bypass the datapath.
+// Reciprocal square root of one FP32 value per cycle in fixed point, with a fixed latency of
+// RsqrtLatency cycles ("Table functions" of the vector numerics). A 10-bit table entry R0 about
+// 1/sqrt(2^b m) gives the exact residual D = 2^43 - 2^b M R0^2, the series
+// S = 1 + d/2 + 3 d^2/8 + 5 d^3/16 follows from one square and one small product, and
+// Y = R0 S is rounded once. The unit has one instance, which the eight tokens share.
 
 `include "fn_assert.svh"
 
@@ -18,243 +19,135 @@ module fn_vec_rsqrt
     output fp32_t result_o
 );
 
-  localparam int unsigned M = FP32_MUL_LATENCY;
-  localparam int unsigned A = FP32_ADD_LATENCY;
-  localparam int unsigned FractionW = $clog2(RSQRT_ENTRIES) - 1;
-  localparam int unsigned SideDelay = 6 * M + 4 * A;
+  localparam int unsigned R0W = RSQRT_WIDTH;
+  localparam int unsigned M2W = FP32_SIGNIFICAND_WIDTH + 1;
+  localparam int unsigned SplitW = R0W;  // R0^2 is multiplied in two halves
+  localparam int unsigned HalfW = M2W + SplitW;
+  localparam int unsigned DW = 38;  // |D| < 2^37
+  localparam int unsigned Q2W = 33;  // Q2 < 2^33
+  localparam int unsigned DeltaW = 25;  // |S - 2^30| < 2^23
+  localparam int unsigned YF = 40;
 
   typedef struct packed {
     logic special;
-    logic signed [9:0] shift;
+    fp32_t special_value;
+    logic signed [9:0] k;
   } side_t;
 
-  // Input register, specials and table
-  logic valid_q;
+  side_t side_d;
+  side_t [RsqrtLatency-2:0] side_q;
+  logic [RsqrtLatency-1:0] valid_q;
+
+  // Stage 1: specials, b = E mod 2 and the table. E is odd when the exponent field is even.
   logic odd;
-  logic signed [9:0] unbiased;
-  fp32_t m_q, r0_q;
-  side_t side_d, side_q;
-  fp32_t special_value_d, special_value_q;
+  logic [R0W-1:0] r0_q[6];
+  logic [FP32_SIGNIFICAND_WIDTH-1:0] m_q;
+  logic odd_q;
+
+  assign odd = !value_i.exponent[0];
 
   always_comb begin
-    unbiased = 10'(value_i.exponent) - 10'(FP32_BIAS);
-    odd = unbiased[0];
     side_d.special = fp32_is_nan(value_i) || fp32_is_zero(value_i) || value_i.sign ||
         fp32_is_inf(value_i);
-    side_d.shift = -((unbiased - $signed({9'd0, odd})) >>> 1);
     if (fp32_is_zero(value_i)) begin
-      special_value_d = FpPosInf;
+      side_d.special_value = FpPosInf;
     end else if (fp32_is_nan(value_i) || value_i.sign) begin
-      special_value_d = FP32_CANONICAL_NAN;
+      side_d.special_value = FP32_CANONICAL_NAN;
     end else begin
-      special_value_d = FpPosZero;
+      side_d.special_value = FpPosZero;
     end
+    // k = -(E - b) / 2 with E = f - 127
+    side_d.k = 10'(signed'(10'(FP32_BIAS) + 10'(odd) - 10'(value_i.exponent)) >>> 1);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= 1'b0;
-    end else begin
-      valid_q <= valid_i;
-    end
-  end
+  // Stage 2: R0^2 and M2 = M << b
+  logic [2*R0W-1:0] r0_square_q;
+  logic [  M2W-1:0] m2_q;
 
-  always_ff @(posedge clk_i) begin
-    m_q <= {1'b0, 8'(FP32_BIAS) + 8'(odd), value_i.mantissa};
-    r0_q <= RSQRT_TABLE[{odd, value_i.mantissa[22-:FractionW]}];
-    side_q <= side_d;
-    special_value_q <= special_value_d;
-  end
+  // Stage 3: the two halves of M2 R0^2
+  logic [HalfW-1:0] high_q, low_q;
 
-  // Refinement
-  logic a1_valid, a2_valid, d_valid, q1_valid, q2_valid, q3_valid, q4_valid, q5_valid;
-  logic y1_valid, y2_valid;
-  fp32_t a1, a2, d, q1, q2, q3, q4, q5, y1, y2;
-  fp32_t r0_a2, r0_y1, r0_y2, d_first, d_second;
+  // Stage 4: D = 2^43 - M2 R0^2, of which only the low DW bits are not constant
+  logic signed [DW-1:0] d_d, d_q[2];
 
-  fn_fp32_mul u_a1 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(valid_q),
-      .a_i(m_q),
-      .b_i(r0_q),
-      .valid_o(a1_valid),
-      .result_o(a1)
-  );
+  assign d_d = DW'(-((DW'(high_q) << SplitW) + DW'(low_q)));
 
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M)
-  ) u_r0_a2 (
-      .clk_i (clk_i),
-      .data_i(r0_q),
-      .data_o(r0_a2)
-  );
+  // Stage 5: Q2 = (D >> 21)^2
+  logic signed [DW-22:0] ds;
+  logic [Q2W-1:0] q2_d, q2_q;
 
-  fn_fp32_mul u_a2 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(a1_valid),
-      .a_i(a1),
-      .b_i(r0_a2),
-      .valid_o(a2_valid),
-      .result_o(a2)
-  );
+  // The square is below 2^33, so it is formed at that width
+  assign ds   = d_q[0][DW-1:21];
+  assign q2_d = Q2W'(ds * ds);
 
-  fn_fp32_add u_d (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(a2_valid),
-      .a_i(FpOne),
-      .b_i(a2),
-      .subtract_i(1'b1),
-      .valid_o(d_valid),
-      .result_o(d)
-  );
+  // Stage 6: Q3 = (Q2 >> 18) (D >> 27) and S - 2^30 = (D >> 14) + (3 Q2 >> 17) + (5 Q3 >> 16)
+  logic signed [Q2W-18:0] q2_high;
+  logic signed [DW-28:0] d_high;
+  logic signed [Q2W-18+DW-27:0] q3;
+  logic signed [DeltaW-1:0] delta_d, delta_q;
+  logic [Q2W+1:0] q2_three;
+  logic signed [Q2W-18+DW-27+3:0] q3_five;
 
-  fn_fp32_mul u_q1 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(d_valid),
-      .a_i(d),
-      .b_i(RsqrtC3),
-      .valid_o(q1_valid),
-      .result_o(q1)
-  );
+  assign q2_high = {1'b0, q2_q[Q2W-1:18]};
+  assign d_high = d_q[1][DW-1:27];
+  assign q3 = q2_high * d_high;
+  assign q2_three = (Q2W + 2)'(q2_q) * (Q2W + 2)'(3);
+  assign q3_five = q3 * signed'(4'd5);
+  assign delta_d = DeltaW'(d_q[1] >>> 14) + DeltaW'(q2_three >> 17) + DeltaW'(q3_five >>> 16);
 
-  fn_fp32_add u_q2 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q1_valid),
-      .a_i(q1),
-      .b_i(RsqrtC2),
-      .subtract_i(1'b0),
-      .valid_o(q2_valid),
-      .result_o(q2)
-  );
+  // Stage 7: Y = R0 2^30 + R0 (S - 2^30)
+  logic [YF:0] y_d, y_q;
+  logic signed [YF:0] r0_delta;
 
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M + A)
-  ) u_d_first (
-      .clk_i (clk_i),
-      .data_i(d),
-      .data_o(d_first)
-  );
+  assign r0_delta = (YF + 1)'(signed'({1'b0, r0_q[5]}) * delta_q);
+  assign y_d = ((YF + 1)'(r0_q[5]) << 30) + r0_delta;
 
-  fn_fp32_mul u_q3 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q2_valid),
-      .a_i(q2),
-      .b_i(d_first),
-      .valid_o(q3_valid),
-      .result_o(q3)
-  );
-
-  fn_fp32_add u_q4 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q3_valid),
-      .a_i(q3),
-      .b_i(FpHalf),
-      .subtract_i(1'b0),
-      .valid_o(q4_valid),
-      .result_o(q4)
-  );
-
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M + A)
-  ) u_d_second (
-      .clk_i (clk_i),
-      .data_i(d_first),
-      .data_o(d_second)
-  );
-
-  fn_fp32_mul u_q5 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q4_valid),
-      .a_i(q4),
-      .b_i(d_second),
-      .valid_o(q5_valid),
-      .result_o(q5)
-  );
-
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(4 * M + 3 * A)
-  ) u_r0_y1 (
-      .clk_i (clk_i),
-      .data_i(r0_a2),
-      .data_o(r0_y1)
-  );
-
-  fn_fp32_mul u_y1 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(q5_valid),
-      .a_i(r0_y1),
-      .b_i(q5),
-      .valid_o(y1_valid),
-      .result_o(y1)
-  );
-
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M)
-  ) u_r0_y2 (
-      .clk_i (clk_i),
-      .data_i(r0_y1),
-      .data_o(r0_y2)
-  );
-
-  fn_fp32_add u_y2 (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .valid_i(y1_valid),
-      .a_i(r0_y2),
-      .b_i(y1),
-      .subtract_i(1'b0),
-      .valid_o(y2_valid),
-      .result_o(y2)
-  );
-
-  // Side data to the end
-  side_t side_end;
-  fp32_t special_value_end;
-
-  fn_vec_delay #(
-      .WIDTH(11 + 32),
-      .DEPTH(SideDelay)
-  ) u_side_delay (
-      .clk_i (clk_i),
-      .data_i({side_q, special_value_q}),
-      .data_o({side_end, special_value_end})
-  );
-
-  // Scale by 2^-(E - b)/2
-  logic valid_out_q;
+  // Stage 8: round
   fp32_t result_d, result_q;
 
-  assign result_d = side_end.special ? special_value_end : scale_pow2(y2, side_end.shift);
+  fn_vec_round #(
+      .YF(YF)
+  ) u_round (
+      .y_i(y_q),
+      .k_i(side_q[RsqrtLatency-2].k),
+      .sign_i(1'b0),
+      .special_i(side_q[RsqrtLatency-2].special),
+      .special_value_i(side_q[RsqrtLatency-2].special_value),
+      .result_o(result_d)
+  );
+
+  always_ff @(posedge clk_i) begin
+    r0_q[0] <= RSQRT_TABLE[{odd, value_i.mantissa[22-:6]}];
+    m_q <= {1'b1, value_i.mantissa};
+    odd_q <= odd;
+    r0_square_q <= r0_q[0] * r0_q[0];
+    m2_q <= odd_q ? {m_q, 1'b0} : {1'b0, m_q};
+    high_q <= m2_q * HalfW'(r0_square_q[2*R0W-1:SplitW]);
+    low_q <= m2_q * HalfW'(r0_square_q[SplitW-1:0]);
+    d_q[0] <= d_d;
+    d_q[1] <= d_q[0];
+    q2_q <= q2_d;
+    delta_q <= delta_d;
+    y_q <= y_d;
+    result_q <= result_d;
+    for (int stage = 1; stage < 6; stage++) begin
+      r0_q[stage] <= r0_q[stage-1];
+    end
+    side_q <= {side_q[RsqrtLatency-3:0], side_d};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_out_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid_out_q <= y2_valid;
+      valid_q <= {valid_q[RsqrtLatency-2:0], valid_i};
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    result_q <= result_d;
-  end
-
-  assign valid_o  = valid_out_q;
+  assign valid_o  = valid_q[RsqrtLatency-1];
   assign result_o = result_q;
 
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
+  `FN_ASSERT_KNOWN(result_known_a, valid_o ? result_o : '0)
 
 endmodule

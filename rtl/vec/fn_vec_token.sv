@@ -2,7 +2,10 @@
 // Sixteen accumulators add lane results into 16 partial sums per token lane and sixteen
 // running maxima follow the max reductions. Between passes a small sequencer combines the
 // partials in the fixed tree order and derives the per-token factor of the next pass
-// (1/rms, the softmax maximum or 1/sum, or the quantization scale and its reciprocal).
+// (1/rms, the softmax maximum or 1/sum, or the quantization scale and its reciprocal). The
+// reciprocals of the count and the sum borrow the reciprocals of lanes 0 to 7, the quantization
+// scale runs through the pipeline the rotation unit uses too, and one fixed-point reciprocal
+// square root serves the eight tokens.
 
 `include "fn_assert.svh"
 
@@ -45,9 +48,7 @@ module fn_vec_token
     StateEpsilon,
     StateRsqrt,
     StateSumRcp,
-    StateQuantScale,
-    StateQuantHalf,
-    StateQuantRcp,
+    StateQuant,
     StateWait
   } state_e;
 
@@ -160,20 +161,17 @@ module fn_vec_token
 
   // Scalar units
   logic mul_valid, mul_out_valid, rsqrt_valid, rsqrt_out_valid;
-  logic half_valid, half_out_valid, back_out_valid;
   fp32_t mul_a[Tokens], mul_b[Tokens];
-  fp32_t mul_out, back_out[Tokens];
-  logic mul_valid_q;
+  fp32_t mul_out;
+  logic  mul_valid_q;
   fp32_t mul_a_q, mul_b_q;
   logic [TokenW-1:0] mul_issue_token_q, mul_done_token_q;
   logic rsqrt_in_valid_q;
   fp32_t rsqrt_in_q, rsqrt_out;
   logic [TokenW-1:0] rsqrt_issue_token_q, rsqrt_done_token_q;
-  fp16_t half_out[Tokens];
-  logic [Tokens-1:1] unused_valid;
 
   // One multiplier and one reciprocal square root take the tokens in turn, since each runs at
-  // most twice per command. Their operands are registered because the state decode and the token
+  // most once per command. Their operands are registered because the state decode and the token
   // select do not fit in front of a multiplier's first stage.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,37 +233,29 @@ module fn_vec_token
       .result_o(rsqrt_out)
   );
 
-  for (genvar token = 0; token < Tokens; token++) begin : g_scalar
-    logic half_token_valid, back_token_valid;
+  // Quantization scale, the same pipeline as the rotation unit's
+  logic quant_start, quant_busy;
+  fp16_t [Tokens-1:0] quant_scale;
+  fp32_t [Tokens-1:0] quant_amax, quant_inverse;
 
-    fn_fp32_to_fp16 u_half (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .valid_i(half_valid),
-        .value_i(factor_q[token]),
-        .valid_o(half_token_valid),
-        .result_o(half_out[token])
-    );
-
-    fn_fp16_to_fp32 u_back (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .valid_i(half_token_valid),
-        .value_i(half_out[token]),
-        .valid_o(back_token_valid),
-        .result_o(back_out[token])
-    );
-
-    if (token == 0) begin : g_first
-      assign half_out_valid = half_token_valid;
-      assign back_out_valid = back_token_valid;
-    end else begin : g_other
-      assign unused_valid[token] = ^{half_token_valid, back_token_valid};
+  always_comb begin
+    for (int token = 0; token < Tokens; token++) begin
+      quant_amax[token] = factor_q[token];
     end
   end
 
+  fn_vec_qscale u_qscale (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(quant_start),
+      .amax_i(quant_amax),
+      .busy_o(quant_busy),
+      .scale_o(quant_scale),
+      .inverse_o(quant_inverse)
+  );
+
   // Sequencer
-  logic mul_issue, rsqrt_issue, half_issue;
+  logic mul_issue, rsqrt_issue;
   fp32_t count_fp32;
 
   assign count_fp32 = count_to_fp32(count_i);
@@ -280,7 +270,7 @@ module fn_vec_token
     epsilon_issue = 1'b0;
     mul_issue = 1'b0;
     rsqrt_issue = 1'b0;
-    half_issue = 1'b0;
+    quant_start = 1'b0;
     rcp_valid_o = 1'b0;
     for (int token = 0; token < Tokens; token++) begin
       factor_d[token] = factor_q[token];
@@ -307,7 +297,7 @@ module fn_vec_token
               for (int token = 0; token < Tokens; token++) begin
                 factor_d[token] = max_select(max_q[token], max_q[Tokens+token]);
               end
-              state_d = StateQuantScale;
+              state_d = StateQuant;
             end
             default: state_d = StateTree;
           endcase
@@ -408,46 +398,14 @@ module fn_vec_token
         end
       end
 
-      StateQuantScale: begin
-        for (int token = 0; token < Tokens; token++) begin
-          mul_a[token] = factor_q[token];
-          mul_b[token] = InvInt8Max;
-        end
+      StateQuant: begin
         if (pending_q == 3'd0) begin
-          mul_issue = 1'b1;
-          if (mul_issue_token_q == TokenW'(Tokens - 1)) begin
-            pending_d = 3'd1;
-          end
-        end
-        if (mul_out_valid) begin
-          factor_d[mul_done_token_q] = mul_out;
-          if (mul_done_token_q == TokenW'(Tokens - 1)) begin
-            state_d   = StateQuantHalf;
-            pending_d = 3'd0;
-          end
-        end
-      end
-
-      StateQuantHalf: begin
-        if (pending_q == 3'd0) begin
-          half_issue = 1'b1;
-          pending_d  = 3'd1;
-        end else if (back_out_valid) begin
-          for (int token = 0; token < Tokens; token++) begin
-            factor_d[token] = back_out[token];
-          end
-          state_d   = StateQuantRcp;
-          pending_d = 3'd0;
-        end
-      end
-
-      StateQuantRcp: begin
-        if (pending_q == 3'd0) begin
-          rcp_valid_o = 1'b1;
+          quant_start = 1'b1;
           pending_d   = 3'd1;
-        end else if (rcp_valid_i) begin
+        end else if (!quant_busy) begin
           for (int token = 0; token < Tokens; token++) begin
-            factor_d[token] = rcp_value_i[token];
+            factor_d[token] = quant_inverse[token];
+            scale_d[token]  = quant_scale[token];
           end
           state_d = StateWait;
         end
@@ -461,17 +419,10 @@ module fn_vec_token
 
       default: state_d = StateIdle;
     endcase
-
-    if (half_out_valid) begin
-      for (int token = 0; token < Tokens; token++) begin
-        scale_d[token] = half_out[token];
-      end
-    end
   end
 
   assign mul_valid   = mul_issue;
   assign rsqrt_valid = rsqrt_issue;
-  assign half_valid  = half_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -508,7 +459,7 @@ module fn_vec_token
   `FN_ASSERT(start_when_idle_a, start_i |-> state_q == StateIdle)
   `FN_ASSERT(no_accumulate_while_busy_a, acc_valid_i |-> state_q == StateIdle)
   `FN_ASSERT(rsqrt_result_expected_a, rsqrt_out_valid |-> state_q == StateRsqrt)
-  `FN_ASSERT(mul_result_expected_a,
-             mul_out_valid |-> state_q inside {StateMeanSquare, StateQuantScale})
+  `FN_ASSERT(mul_result_expected_a, mul_out_valid |-> state_q == StateMeanSquare)
+  `FN_ASSERT(quant_start_idle_a, quant_start |-> !quant_busy)
 
 endmodule

@@ -1,12 +1,13 @@
-// Per-token quantization scale of the rotation unit, one token a cycle through one pipeline:
-// sc = amax x INV_127, h = fp16(sc) and inv = rcp(fp32(h)), as the vector unit's QUANTIZE.
-// An abort lets a started run finish, which takes a few tens of cycles.
+// Per-token quantization scale, one token a cycle through one pipeline: sc = amax x INV_127,
+// h = fp16(sc) and inv = rcp(fp32(h)). The vector unit's token unit runs QUANTIZE with it and
+// the rotation unit its own quantization, so both use the same pieces. An abort lets a started
+// run finish, which takes a few tens of cycles.
 
 `include "fn_assert.svh"
 
-module fn_rot_scale
+module fn_vec_qscale
   import fn_fp_pkg::*;
-  import fn_rot_pkg::*;
+  import fn_vec_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -34,7 +35,7 @@ module fn_rot_scale
       .rst_ni(rst_ni),
       .valid_i(issuing_q),
       .a_i(amax_i[issue_token_q]),
-      .b_i(fn_vec_pkg::InvInt8Max),
+      .b_i(InvInt8Max),
       .valid_o(sc_valid),
       .result_o(sc)
   );
