@@ -1,4 +1,6 @@
 """FP32 basic operations, conversions and table functions of the block, bit for bit."""
+import decimal
+
 import numpy as np
 
 F32 = np.float32
@@ -124,117 +126,137 @@ def fp32_to_int8(x):
     return np.clip(rounded, -127, 127).astype(np.int8)
 
 
-# Table functions
+# FP32 constants
 
 ONE = from_bits(0x3F800000)
-HALF = from_bits(0x3F000000)
-R2 = from_bits(0x3EC00000)
-R3 = from_bits(0x3EA00000)
-SIXTH = from_bits(0x3E2AAAAB)
-INV_LN2_64 = from_bits(0x42B8AA3B)
-SHIFTER = from_bits(0x4B400000)
-LN2_64_HI = from_bits(0x3C314000)
-LN2_64_LO = from_bits(0x37485FDF)
 EXP_HIGH = from_bits(0x42B20000)
 INV_127 = from_bits(0x3C010204)
 
-RCP_TABLE = np.array([1.0 / (1.0 + (2 * i + 1) / 256.0) for i in range(128)]).astype(np.float32)
-RSQRT_TABLE = np.array([1.0 / np.sqrt(2.0 ** (i // 64) * (1.0 + (2 * (i % 64) + 1) / 128.0))
-                        for i in range(128)]).astype(np.float32)
-EXP_TABLE = np.array([2.0 ** (j / 64.0) for j in range(64)]).astype(np.float32)
+
+# Tables and constants of the table functions, rhu() of their formulas
+
+def _rhu(value):
+    return int((value + decimal.Decimal("0.5")).to_integral_value(rounding=decimal.ROUND_FLOOR))
 
 
-def _split(x):
-    raw = bits(x)
-    sign = (raw >> 31).astype(np.int64)
-    exponent = ((raw >> 23) & 0xFF).astype(np.int64) - 127
-    mantissa = raw & 0x007FFFFF
-    m = from_bits(np.uint32(0x3F800000) | mantissa)
-    return sign, exponent, mantissa, m
+def _fixed_constants():
+    with decimal.localcontext() as context:
+        context.prec = 60
+        two = decimal.Decimal(2)
+        ln2 = two.ln()
+        rcp = [_rhu(two ** 17 / (257 + 2 * i)) for i in range(128)]
+        rsqrt = [_rhu(two ** 10 / (two ** (i // 64) * (129 + 2 * (i % 64)) / 128).sqrt())
+                 for i in range(128)]
+        exp = [_rhu(two ** 30 * two ** (decimal.Decimal(j) / 64)) for j in range(64)]
+        step = ln2 / 64
+        coefficients = (_rhu(two ** 29 / step), _rhu(two ** 31 * step),
+                        _rhu(two ** 28 * step ** 2 / 2), _rhu(two ** 27 * step ** 3 / 6))
+    return rcp, rsqrt, exp, coefficients
+
+
+_RCP, _RSQRT, _EXP, _COEFFICIENTS = _fixed_constants()
+RCP_TABLE = np.array(_RCP, dtype=np.int64)
+RSQRT_TABLE = np.array(_RSQRT, dtype=np.int64)
+EXP_TABLE = np.array(_EXP, dtype=np.int64)
+INV_LN2, C1, C2, C3 = _COEFFICIENTS
+
+
+# Table functions, in int64 as the vector numerics define them
+
+def _fields(x):
+    raw = bits(x).astype(np.int64)
+    sign = raw >> 31
+    field = (raw >> 23) & 0xFF
+    mantissa = raw & 0x7FFFFF
+    return raw, sign, field, mantissa
+
+
+def _round_fixed(y, fraction_bits, k, sign):
+    """Y x 2^(k - fraction_bits) rounded once to FP32 with sign bit sign."""
+    high = y >= (1 << fraction_bits)
+    q = np.where(high, fraction_bits - 23, fraction_bits - 24)
+    e = np.where(high, k, k - 1)
+    mant = (y + np.left_shift(1, q - 1)) >> q
+    carry = mant == (1 << 24)
+    mant = np.where(carry, 1 << 23, mant)
+    field = e + carry + 127
+    out = (sign << 31) | (np.clip(field, 0, 255) << 23) | (mant - (1 << 23))
+    out = np.where(field >= 255, (sign << 31) | 0x7F800000, out)
+    out = np.where(field <= 0, sign << 31, out)
+    return out
+
+
+def _pick(raw_result, specials):
+    """specials: (mask, bit pattern) pairs, the first that holds wins."""
+    out = raw_result
+    for mask, pattern in reversed(specials):
+        out = np.where(mask, pattern, out)
+    return from_bits(out.astype(np.uint32)).astype(np.float32)
 
 
 def rcp(x):
-    x = daz(x)
-    sign, exponent, mantissa, m = _split(x)
-    index = (mantissa >> 16) & 0x7F
-    r0 = RCP_TABLE[index]
-    e = mul(m, r0)
-    d = add(ONE, neg(e))
-    q = add(d, ONE)
-    q = mul(q, d)
-    q = add(q, ONE)
-    q = mul(q, d)
-    y = mul(r0, q)
-    y = add(r0, y)
-    result = scale_pow2(y, -exponent)
-    result = np.where(sign == 1, neg(result), result)
-    raw = bits(x)
-    is_nan = np.isnan(x)
-    is_zero = (raw & 0x7FFFFFFF) == 0
-    is_inf = np.isinf(x)
-    signed_inf = from_bits(np.where(sign == 1, 0xFF800000, 0x7F800000).astype(np.uint32))
-    signed_zero = from_bits(np.where(sign == 1, 0x80000000, 0).astype(np.uint32))
-    result = np.where(is_inf, signed_zero, result)
-    result = np.where(is_zero, signed_inf, result)
-    result = np.where(is_nan, from_bits(CANONICAL_NAN), result)
-    return result.astype(np.float32)
+    raw, sign, field, mantissa = _fields(daz(x))
+    normal = (field != 0) & (field != 255)
+    m = (1 << 23) + mantissa
+    r0 = RCP_TABLE[mantissa >> 16]
+    d = (1 << 32) - m * r0
+    q2 = (d >> 10) * (d >> 10)
+    q3 = (q2 >> 18) * (d >> 16)
+    s = (1 << 30) + (d >> 2) + (q2 >> 14) + (q3 >> 12)
+    y = np.where(normal, r0 * s, 1 << 38)
+    result = _round_fixed(y, 39, 127 - field, sign)
+    return _pick(result, [
+        ((field == 255) & (mantissa != 0), CANONICAL_NAN),
+        (field == 0, (sign << 31) | 0x7F800000),
+        (field == 255, sign << 31),
+    ])
 
 
 def rsqrt(x):
-    x = daz(x)
-    sign, exponent, mantissa, m = _split(x)
-    b = exponent & 1
-    m2 = from_bits(((127 + b) << 23).astype(np.uint32) | mantissa)
-    index = 64 * b + ((mantissa >> 17) & 0x3F)
-    r0 = RSQRT_TABLE[index]
-    a = mul(m2, r0)
-    a = mul(a, r0)
-    d = add(ONE, neg(a))
-    q = mul(d, R3)
-    q = add(q, R2)
-    q = mul(q, d)
-    q = add(q, HALF)
-    q = mul(q, d)
-    y = mul(r0, q)
-    y = add(r0, y)
-    result = scale_pow2(y, -((exponent - b) // 2))
-    raw = bits(x)
-    is_nan = np.isnan(x)
-    is_zero = (raw & 0x7FFFFFFF) == 0
-    result = np.where(np.isposinf(x), F32(0.0), result)
-    result = np.where((sign == 1) & ~is_zero, from_bits(CANONICAL_NAN), result)
-    result = np.where(is_zero, F32(np.inf), result)
-    result = np.where(is_nan, from_bits(CANONICAL_NAN), result)
-    return result.astype(np.float32)
+    raw, sign, field, mantissa = _fields(daz(x))
+    normal = (field != 0) & (field != 255)
+    e = field - 127
+    b = e & 1
+    m = (1 << 23) + mantissa
+    r0 = RSQRT_TABLE[64 * b + (mantissa >> 17)]
+    d = (1 << 43) - (m << b) * r0 * r0
+    q2 = (d >> 21) * (d >> 21)
+    q3 = (q2 >> 18) * (d >> 27)
+    s = (1 << 30) + (d >> 14) + ((3 * q2) >> 17) + ((5 * q3) >> 16)
+    y = np.where(normal, r0 * s, 1 << 39)
+    result = _round_fixed(y, 40, -((e - b) >> 1), 0)
+    return _pick(result, [
+        ((field == 255) & (mantissa != 0), CANONICAL_NAN),
+        (field == 0, 0x7F800000),
+        (sign == 1, CANONICAL_NAN),
+        (field == 255, 0),
+    ])
 
 
 def exp(x):
     x = daz(x)
+    raw, sign, field, mantissa = _fields(x)
     with np.errstate(invalid="ignore"):
         high = x >= EXP_HIGH
         low = x <= -EXP_HIGH
-    safe = np.where(high | low | np.isnan(x), F32(0.0), x).astype(np.float32)
-    t = mul(safe, INV_LN2_64)
-    a = add(t, SHIFTER)
-    nf = add(a, neg(SHIFTER))
-    n = nf.astype(np.int64)
-    h = mul(nf, LN2_64_HI)
-    r = add(safe, neg(h))
-    low_part = mul(nf, LN2_64_LO)
-    r = add(r, neg(low_part))
-    q = mul(r, SIXTH)
-    q = add(q, HALF)
-    q = mul(q, r)
-    q = add(q, ONE)
-    q = mul(q, r)
-    table = EXP_TABLE[n % 64]
-    y = mul(table, q)
-    y = add(table, y)
-    result = scale_pow2(y, n // 64)
-    result = np.where(high, F32(np.inf), result)
-    result = np.where(low, F32(0.0), result)
-    result = np.where(np.isnan(x), from_bits(CANONICAL_NAN), result)
-    return result.astype(np.float32)
+    m = np.where(field == 0, 0, (1 << 23) + mantissa)
+    shift = 28 - (field - 127)
+    # Only inputs that take a special case have a negative shift
+    shift = np.clip(shift, 0, 63)
+    a = np.where(shift >= 60, 0, (m * INV_LN2) >> shift)
+    t = np.where(sign == 1, -a, a)
+    n = (t + (1 << 23)) >> 24
+    u = t - (n << 24)
+    p = ((u * C1) >> 26) + (((u >> 8) * (u >> 8) * C2) >> 31) \
+        + (((u >> 14) * (u >> 14) * (u >> 14) * C3) >> 28)
+    tj = EXP_TABLE[n & 63]
+    y = tj + (((tj >> 9) * p) >> 20)
+    result = _round_fixed(y, 30, n >> 6, 0)
+    return _pick(result, [
+        ((field == 255) & (mantissa != 0), CANONICAL_NAN),
+        (high, 0x7F800000),
+        (low, 0),
+    ])
 
 
 def combine_partials(partials):

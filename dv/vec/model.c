@@ -8,16 +8,21 @@
 #define CANONICAL_NAN32 0x7FC00000u
 #define CANONICAL_NAN16 0x7E00u
 #define MIN_NORMAL32 0x1p-126
-#define TABLE_BOUND 0x1p-22
+#define TABLE_BOUND 0x1p-23
 
 enum { F_RMSNORM, F_ROPE, F_SWIGLU, F_SOFTMAX, F_ADD, F_QUANTIZE, F_REQUANT, F_TOFP16, F_TOFP32,
        F_TRANSPOSE, F_COPY, F_SCALE };
 enum { E_INT8, E_FP16, E_FP32 };
 
 static uint32_t memory[TB_WORDS][WORD_INTS];
-static uint32_t rcp_table[128], rsqrt_table[128], exp_table[64];
 static int tables_ready;
 static long bound_failures, bound_checks;
+
+/* Inputs and results of each table function seen so far, for the sweep checks */
+enum { T_EXP, T_RCP, T_RSQRT, TABLE_FUNCTIONS };
+enum { K_NAN, K_POS_INF, K_NEG_INF, K_POS_ZERO, K_NEG_ZERO, K_POS_SUBNORMAL, K_NEG_SUBNORMAL,
+       K_POS_NORMAL, K_NEG_NORMAL, K_GAVE_INF, K_GAVE_ZERO, K_GAVE_MIN_NORMAL, KINDS };
+static long seen[TABLE_FUNCTIONS][KINDS];
 
 static float to_float(uint32_t bits) { float v; memcpy(&v, &bits, 4); return v; }
 static uint32_t to_bits(float v) { uint32_t b; memcpy(&b, &v, 4); return b; }
@@ -74,14 +79,6 @@ static int8_t int8_of_fp32(uint32_t b) {
   return (int8_t)r;
 }
 
-/* Exact scaling by 2^k with flush and overflow */
-static uint32_t scale_pow2(uint32_t y, int k) {
-  double v = ldexp((double)to_float(y), k);
-  if (fabs(v) < MIN_NORMAL32) return v < 0 ? 0x80000000u : 0u;
-  if (fabs(v) >= 0x1p128) return (y & 0x80000000u) | 0x7F800000u;
-  return to_bits((float)v);
-}
-
 static uint32_t max_key(uint32_t b) {
   b = flush_in(b);
   return (b & 0x80000000u) ? ~b : (b | 0x80000000u);
@@ -92,105 +89,145 @@ static uint32_t max_select(uint32_t running, uint32_t value) {
   return max_key(value) > max_key(running) ? value : running;
 }
 
-/* Tables */
+/* Fixed-point tables, rhu() of their formulas in double (no entry is near a tie) */
+static uint32_t rcp_table[128], rsqrt_table[128];
+static uint64_t exp_table[64], exp_inv_ln2, exp_c1, exp_c2, exp_c3;
+
+static uint64_t round_half_up(double v) { return (uint64_t)floor(v + 0.5); }
+
 static void make_tables(void) {
   if (tables_ready) return;
+  const double step = log(2.0) / 64.0;
   for (int i = 0; i < 128; i++) {
-    rcp_table[i] = to_bits((float)(1.0 / (1.0 + (2.0 * i + 1.0) / 256.0)));
-    int b = i / 64, j = i % 64;
-    rsqrt_table[i] = to_bits((float)(1.0 / sqrt(ldexp(1.0 + (2.0 * j + 1.0) / 128.0, b))));
+    rcp_table[i] = (uint32_t)round_half_up(131072.0 / (257.0 + 2.0 * i));
+    int b = i >> 6, j = i & 63;
+    rsqrt_table[i] = (uint32_t)round_half_up(1024.0 / sqrt(ldexp((129.0 + 2.0 * j) / 128.0, b)));
   }
-  for (int i = 0; i < 64; i++) exp_table[i] = to_bits((float)exp2(i / 64.0));
+  for (int j = 0; j < 64; j++) exp_table[j] = round_half_up(ldexp(exp2(j / 64.0), 30));
+  exp_inv_ln2 = round_half_up(ldexp(1.0 / step, 29));
+  exp_c1 = round_half_up(ldexp(step, 31));
+  exp_c2 = round_half_up(ldexp(step * step / 2.0, 28));
+  exp_c3 = round_half_up(ldexp(step * step * step / 6.0, 27));
   tables_ready = 1;
+}
+
+/* Signed shifts written out, so nothing rests on how the compiler shifts a negative value */
+static int64_t shift_down(int64_t a, int k) {
+  if (a >= 0) return a >> k;
+  return -(int64_t)((((uint64_t)(-a)) + (((uint64_t)1 << k) - 1)) >> k);
+}
+
+/* Rounds value x 2^(k - frac) once to FP32 */
+static uint32_t round_once(uint64_t value, int frac, int k, uint32_t sign) {
+  int top = 63 - __builtin_clzll(value);
+  int drop = top - 23;
+  int field = k - frac + top + 127;
+  uint64_t mant = (value + ((uint64_t)1 << (drop - 1))) >> drop;
+  if (mant >> 24) {
+    mant >>= 1;
+    field++;
+  }
+  if (field >= 255) return sign | 0x7F800000u;
+  if (field <= 0) return sign;
+  return sign | ((uint32_t)field << 23) | ((uint32_t)mant & 0x7FFFFFu);
+}
+
+static void count_input(int function, uint32_t x) {
+  uint32_t s = x >> 31, ex = (x >> 23) & 0xFF, frac = x & 0x7FFFFFu;
+  int kind;
+  if (ex == 0xFF) kind = frac ? K_NAN : (s ? K_NEG_INF : K_POS_INF);
+  else if (ex == 0) kind = frac ? (s ? K_NEG_SUBNORMAL : K_POS_SUBNORMAL) : (s ? K_NEG_ZERO : K_POS_ZERO);
+  else kind = s ? K_NEG_NORMAL : K_POS_NORMAL;
+  seen[function][kind]++;
+}
+
+static uint32_t count_result(int function, uint32_t result) {
+  uint32_t magnitude = result & 0x7FFFFFFFu;
+  if (magnitude == 0x7F800000u) seen[function][K_GAVE_INF]++;
+  if (magnitude == 0) seen[function][K_GAVE_ZERO]++;
+  if (magnitude == 0x00800000u) seen[function][K_GAVE_MIN_NORMAL]++;
+  return result;
 }
 
 static void check_bound(uint32_t result, double reference) {
   if (!(fabs(reference) >= MIN_NORMAL32 && fabs(reference) < 0x1p128)) return;
   uint32_t exponent = (result >> 23) & 0xFF;
   bound_checks++;
-  if (exponent == 0 || exponent == 0xFF || fabs((double)to_float(result) - reference) > TABLE_BOUND * fabs(reference))
+  if (exponent == 0 || exponent == 0xFF ||
+      fabs((double)to_float(result) - reference) > TABLE_BOUND * fabs(reference))
     bound_failures++;
 }
 
-static const uint32_t ONE = 0x3F800000u, HALF = 0x3F000000u, R2 = 0x3EC00000u, R3 = 0x3EA00000u,
-                      SIXTH = 0x3E2AAAABu, INV_LN2_64 = 0x42B8AA3Bu, SHIFTER = 0x4B400000u,
-                      LN2_64_HI = 0x3C314000u, LN2_64_LO = 0x37485FDFu, EXP_HIGH = 0x42B20000u,
-                      INV_127 = 0x3C010204u;
+static const uint32_t ONE = 0x3F800000u, EXP_HIGH = 0x42B20000u, INV_127 = 0x3C010204u;
 
 static uint32_t rcp(uint32_t x) {
   make_tables();
+  count_input(T_RCP, x);
   x = flush_in(x);
-  uint32_t s = x & 0x80000000u, ex = (x >> 23) & 0xFF;
+  uint32_t s = x & 0x80000000u, ex = (x >> 23) & 0xFF, frac = x & 0x7FFFFFu;
   if (is_nan(x)) return CANONICAL_NAN32;
   if (ex == 0) return s | 0x7F800000u;
   if (ex == 0xFF) return s;
-  uint32_t m = 0x3F800000u | (x & 0x7FFFFFu);
-  uint32_t r0 = rcp_table[(x >> 16) & 127];
-  uint32_t e = mul(m, r0);
-  uint32_t d = sub(ONE, e);
-  uint32_t q = add(d, ONE);
-  q = mul(q, d);
-  q = add(q, ONE);
-  q = mul(q, d);
-  uint32_t y = mul(r0, q);
-  y = add(r0, y);
-  uint32_t result = scale_pow2(y, 127 - (int)ex) | s;
+  int64_t m = (int64_t)(0x800000u | frac);
+  int64_t r0 = rcp_table[frac >> 16];
+  int64_t d = ((int64_t)1 << 32) - m * r0;
+  int64_t d10 = shift_down(d, 10);
+  int64_t q2 = d10 * d10;
+  int64_t q3 = shift_down(q2, 18) * shift_down(d, 16);
+  int64_t series = ((int64_t)1 << 30) + shift_down(d, 2) + shift_down(q2, 14) + shift_down(q3, 12);
+  uint32_t result = round_once((uint64_t)(r0 * series), 39, 127 - (int)ex, s);
   check_bound(result, 1.0 / (double)to_float(x));
-  return result;
+  return count_result(T_RCP, result);
 }
 
 static uint32_t rsqrt(uint32_t x) {
   make_tables();
+  count_input(T_RSQRT, x);
   x = flush_in(x);
-  uint32_t ex = (x >> 23) & 0xFF;
+  uint32_t ex = (x >> 23) & 0xFF, frac = x & 0x7FFFFFu;
   if (is_nan(x)) return CANONICAL_NAN32;
   if (ex == 0) return 0x7F800000u;
   if (x & 0x80000000u) return CANONICAL_NAN32;
   if (ex == 0xFF) return 0;
   int e = (int)ex - 127;
   int b = e & 1;
-  uint32_t m2 = ((uint32_t)(127 + b) << 23) | (x & 0x7FFFFFu);
-  uint32_t r0 = rsqrt_table[(b << 6) | ((x >> 17) & 63)];
-  uint32_t a = mul(m2, r0);
-  a = mul(a, r0);
-  uint32_t d = sub(ONE, a);
-  uint32_t q = mul(d, R3);
-  q = add(q, R2);
-  q = mul(q, d);
-  q = add(q, HALF);
-  q = mul(q, d);
-  uint32_t y = mul(r0, q);
-  y = add(r0, y);
-  uint32_t result = scale_pow2(y, -((e - b) / 2));
+  int64_t m2 = (int64_t)(0x800000u | frac) << b;
+  int64_t r0 = rsqrt_table[(b << 6) | (frac >> 17)];
+  int64_t d = ((int64_t)1 << 43) - m2 * r0 * r0;
+  int64_t d21 = shift_down(d, 21);
+  int64_t q2 = d21 * d21;
+  int64_t q3 = shift_down(q2, 18) * shift_down(d, 27);
+  int64_t series = ((int64_t)1 << 30) + shift_down(d, 14) + shift_down(3 * q2, 17) +
+                   shift_down(5 * q3, 16);
+  uint32_t result = round_once((uint64_t)(r0 * series), 40, -((e - b) / 2), 0);
   check_bound(result, 1.0 / sqrt((double)to_float(x)));
-  return result;
+  return count_result(T_RSQRT, result);
 }
 
 static uint32_t fexp(uint32_t x) {
   make_tables();
+  count_input(T_EXP, x);
   x = flush_in(x);
   if (is_nan(x)) return CANONICAL_NAN32;
   if ((x & 0x7FFFFFFFu) >= EXP_HIGH) return (x & 0x80000000u) ? 0u : 0x7F800000u;
-  uint32_t t = mul(x, INV_LN2_64);
-  uint32_t a = add(t, SHIFTER);
-  uint32_t nf = sub(a, SHIFTER);
-  int n = (int)to_float(nf);
-  uint32_t h = mul(nf, LN2_64_HI);
-  uint32_t r = sub(x, h);
-  uint32_t l = mul(nf, LN2_64_LO);
-  r = sub(r, l);
-  uint32_t q = mul(r, SIXTH);
-  q = add(q, HALF);
-  q = mul(q, r);
-  q = add(q, ONE);
-  q = mul(q, r);
-  int j = ((n % 64) + 64) % 64;
-  int k = (n - j) / 64;
-  uint32_t y = mul(exp_table[j], q);
-  y = add(exp_table[j], y);
-  uint32_t result = scale_pow2(y, k);
+  uint32_t ex = (x >> 23) & 0xFF;
+  int64_t a = 0;
+  if (ex != 0) {
+    int down = 28 - ((int)ex - 127);
+    uint64_t product = (uint64_t)(0x800000u | (x & 0x7FFFFFu)) * exp_inv_ln2;
+    if (down < 60) a = (int64_t)(product >> down);
+  }
+  int64_t t = (x & 0x80000000u) ? -a : a;
+  int64_t n = shift_down(t + ((int64_t)1 << 23), 24);
+  int64_t u = t - n * ((int64_t)1 << 24);
+  int64_t u8 = shift_down(u, 8), u14 = shift_down(u, 14);
+  int64_t p = shift_down(u * (int64_t)exp_c1, 26) + shift_down(u8 * u8 * (int64_t)exp_c2, 31) +
+              shift_down(u14 * u14 * u14 * (int64_t)exp_c3, 28);
+  int64_t tj = (int64_t)exp_table[n & 63];
+  int64_t y = tj + shift_down((tj >> 9) * p, 20);
+  uint32_t result = round_once((uint64_t)y, 30, (int)shift_down(n, 6), 0);
   check_bound(result, exp((double)to_float(x)));
-  return result;
+  return count_result(T_EXP, result);
 }
 
 /* Layout helpers */
@@ -236,6 +273,32 @@ void vec_model_read(int address, uint32_t *word) {
 
 int vec_model_bound_failures(void) { return (int)bound_failures; }
 int vec_model_bound_checks(void) { return (int)bound_checks; }
+
+/* function: 0 exp, 1 rcp, 2 rsqrt */
+int vec_model_table_seen(int function, int kind) {
+  if (function < 0 || function >= TABLE_FUNCTIONS || kind < 0 || kind >= KINDS) return 0;
+  return seen[function][kind] > 0x7FFFFFFF ? 0x7FFFFFFF : (int)seen[function][kind];
+}
+
+unsigned vec_model_table_function(int function, unsigned x) {
+  if (function == T_EXP) return fexp(x);
+  if (function == T_RCP) return rcp(x);
+  return rsqrt(x);
+}
+
+void vec_model_table_sweep(int function, const uint32_t *in, uint32_t *out, long count) {
+  for (long i = 0; i < count; i++) out[i] = vec_model_table_function(function, in[i]);
+}
+
+/* table: 0 RCP, 1 RSQRT, 2 EXP, 3 the constants INV_LN2, C1, C2, C3 */
+unsigned long long vec_model_table_entry(int table, int index) {
+  make_tables();
+  if (table == 0) return rcp_table[index & 127];
+  if (table == 1) return rsqrt_table[index & 127];
+  if (table == 2) return exp_table[index & 63];
+  unsigned long long constants[4] = {exp_inv_ln2, exp_c1, exp_c2, exp_c3};
+  return constants[index & 3];
+}
 
 void vec_model_run(int function, int src_a, int src_b, int dest, int count, int imm, int elem,
                    long long position, long long floor_position, int capacity) {

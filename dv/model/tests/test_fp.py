@@ -100,7 +100,7 @@ def test_table_functions_within_bound(function, reference):
     exact = reference(x.astype(np.float64))
     normal = (np.abs(exact) >= 2.0 ** -126) & (np.abs(exact) < 2.0 ** 128)
     error = np.abs(y[normal] - exact[normal]) / np.abs(exact[normal])
-    assert error.max() <= 2.0 ** -22
+    assert error.max() <= 2.0 ** -23
 
 
 def test_table_function_specials():
