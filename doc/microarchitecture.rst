@@ -307,22 +307,26 @@ The failing paths fall into two groups, which stay open:
   nets of fan-out 75 and 89, which layout buffers. Its logic alone fits the
   period.
 
-The vector unit is the largest logic block. The figures in this paragraph
-were taken with the earlier form of the FP32 multiplier. Synthesized alone, a
-lane takes 42,254 cells (6,232 um²), which for sixteen lanes is about 676,000
-cells. A
-lane holds 15 FP32 multipliers (about 1,610 cells each) and 13 adders (about
-1,140 cells each). Exp takes 46% of a lane (7 multiplies and 7 adds) and the
-reciprocal 32% (4 of each), and the rest is the lane's own 4 multipliers and
-2 adders and some 3,600 bits of delay lines. Softmax needs an exp per element
-and SWIGLU an exp and a reciprocal per element, at 16 elements per cycle, so a
-lane can shed operators only if exp and the reciprocal are evaluated with
-other steps than the numerics prescribe. The token unit, on the other hand,
-does work that runs once or twice per command. With a multiplier and a
-reciprocal square root per token it takes 189,364 cells alone, and with one of
-each shared by the eight tokens 67,099. The vector unit as a whole takes
-944,898 cells and 145,180 um² in the first form and 821,584 cells and
-127,178 um² in the second (which also registers the lane settings).
+The vector unit was the largest logic block, 891,561 cells and 136,024 um²
+(the row above), against 522,727 cells and 79,503 um² for the tensor engine.
+A lane then took about 42,000 cells, with 15 FP32 multipliers (about 1,610
+cells each) and 13 adders (about 1,140 cells each), because exp and the
+reciprocal were chains of FP32 operations (7 multiplies and 7 adds for exp, 4
+of each for the reciprocal). The table functions now work in fixed point
+("Table functions" in the vector unit's numerics). Their multipliers are only
+as wide as the error budget needs (the widest is 22 x 25, the table entry
+times the polynomial in exp), and each result is rounded once. A lane keeps two FP32 multipliers and one adder
+beside exp and the reciprocal, which is what SWIGLU needs at one element per
+cycle, and the settings of a pass route them. The token unit's single
+reciprocal square root is fixed point too, and the quantization scale
+pipeline is one module that the rotation unit shares.
+
+The synthesis of the changed unit (``make synth MAIN_BUILD=fn_vec
+SYN_UNITS=``, built with one thread) had not finished when this section was
+last revised, so the unit's figures after the change are still to be taken.
+The tests of the change are ``tb_fn_vec``, ``tb_fn_vec_random_init``,
+``tb_fn_rot``, ``tb_fn_npu_rotate_full``, ``tb_fn_npu_decode`` and
+``tb_fn_npu_decode_seq_random``, which passed.
 
 Unit pages
 ----------

@@ -69,8 +69,11 @@ Model checks
 
 ``python3 -m pytest dv/model/tests`` checks the FP rules on known IEEE cases
 (ties to even, flush on the exact value, zero signs, canonical NaN, overflow,
-conversion edges) and the table functions against float64 within the
-specification's bound of 2^-22 on 20,000 random inputs each.
+conversion edges) and the table functions against float64 within 2^-23 on
+20,000 random inputs each. ``test_table_functions.py`` sweeps exp, rcp and
+rsqrt over mantissas, exponents, range ends and special values, checks that
+the Python and C models agree bit for bit and holds each to its ulp bound
+from the numerics.
 
 ``test_rotation.py`` checks the rotation. A scalar reading of the rotation
 numerics in plain Python integers, with butterflies for the FWHT and one sum
@@ -1363,7 +1366,7 @@ or, for at most two rows, a waiver with a reason.
      - 4
    * - vec
      - ``tb_fn_vec``
-     - 3
+     - 10
    * - spec
      - ``tb_fn_spec``
      - 3
@@ -1377,7 +1380,7 @@ or, for at most two rows, a waiver with a reason.
      - ``tb_fn_vqdec``
      - 2
 
-Of the 30 rows drawn, 26 are killed by their tests and four are proved
+Of the first 30 rows drawn, 26 are killed by their tests and four are proved
 equivalent (M002, M018, M021 and M026), so none is waived. The last three were
 drawn as data faults, because the first 27 already held 18 control faults.
 Five draws did not build and were replaced (M011, M016, M023, M028 and the
@@ -1385,6 +1388,17 @@ first draw of M033). M034 survived its first run: holding the codebook writer
 active through a flush only delays the next codebook by up to eight cycles, so
 an assertion now states that a flush leaves the writer idle at once, and it
 catches the fault.
+
+The fixed-point table functions added seven rows to the vector unit (M036 to
+M042), in exp, the reciprocal, the reciprocal square root, the final rounding,
+the lane routing and the token unit, which brings the table to 37 rows, 33
+killed and the same four proved equivalent. Three draws in these files
+renamed a register to a signal that does not exist (a ``_q`` to ``_d`` swap)
+and were replaced by draws of the same kind with another seed of the draw
+script. After the change, ``tb_fn_vec`` killed M036 to M042 and again M022
+and M031 (the mutant run with a table of those nine rows). The proof of M021
+was not run again, and M033 moved with the quantization scale pipeline into
+the vector unit's folder.
 
 Some kills needed new checks. The scheduler testbench checks its work and
 progress flags, which feed the fault unit's watchdog, against the issues and
