@@ -181,10 +181,16 @@ made with the target in its first column.
      - 79,503
      - 135
      - 0
-   * - ``make synth MAIN_BUILD=fn_vec SYN_UNITS=``
+   * - ``make synth MAIN_BUILD=fn_vec SYN_UNITS=``, FP32 table functions
      - 891,561
      - 136,024
      - 122
+     - 0
+   * - ``make synth MAIN_BUILD=fn_vec SYN_UNITS=``, fixed-point table
+       functions
+     - 337,140
+     - 54,548
+     - 84
      - 0
 
 The slacks are those of the netlist as synthesis writes it, with ideal
@@ -321,12 +327,19 @@ cycle, and the settings of a pass route them. The token unit's single
 reciprocal square root is fixed point too, and the quantization scale
 pipeline is one module that the rotation unit shares.
 
-The synthesis of the changed unit (``make synth MAIN_BUILD=fn_vec
-SYN_UNITS=``, built with one thread) had not finished when this section was
-last revised, so the unit's figures after the change are still to be taken.
-The tests of the change are ``tb_fn_vec``, ``tb_fn_vec_random_init``,
-``tb_fn_rot``, ``tb_fn_npu_rotate_full``, ``tb_fn_npu_decode`` and
-``tb_fn_npu_decode_seq_random``, which passed.
+Synthesized alone after the change (``make synth MAIN_BUILD=fn_vec
+SYN_UNITS=``, NPROC=1), the unit takes 337,140 cells, of them 58,310
+registers, and 54,548 um², 62% fewer cells and 60% less area than before. That
+is 69% of the tensor engine's area, below it as required but above the aim of
+half. The clock is met with 84 ps in the report (0 failing endpoints) and
+316 ps by the layout estimate. The worst path runs from the cube operand of
+exp (fan-out 21) through the cube and the sum of the polynomial, and the
+latest path of the layout estimate through the reciprocal's last product
+into Y. The FP32 multipliers are now the largest single part, about a fifth
+of the gates in 34 copies (two per lane, the token unit's and the
+quantization scale's). The tests of the change are ``tb_fn_vec``,
+``tb_fn_vec_random_init``, ``tb_fn_rot``, ``tb_fn_npu_rotate_full``,
+``tb_fn_npu_decode`` and ``tb_fn_npu_decode_seq_random``, which passed.
 
 Unit pages
 ----------

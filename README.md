@@ -124,5 +124,5 @@ The failing tests are also in `dv/known_issues.list`, which `make test` reads.
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
 | TB window check of VECTOR | decode holds each VECTOR operand to the TB window by its first word only, not by the rows the function reads or writes |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
-| Vector unit area | 891,561 cells and 136,024 um² before the table functions moved to fixed point, against 522,727 cells for the tensor engine. The unit has not been synthesized since the change (two FP32 multipliers and one adder per lane instead of 15 and 13, see "Timing and area" in the microarchitecture) |
+| Vector unit area | 337,140 cells and 54,548 um² after the table functions moved to fixed point (891,561 and 136,024 before), 69% of the tensor engine's 79,503 um², so the aim of half is not reached. The two FP32 multipliers of each lane are now the largest part (`make synth MAIN_BUILD=fn_vec SYN_UNITS=`) |
 | CI time | 13 min 36 s for `.ci/run` in a clean clone on this 8-core machine (test 476 s, mutants 160 s, lint 140 s), inside the half hour that applies now that every unit runs at the top level. Coverage would add 20 to 45 minutes |
