@@ -1397,8 +1397,8 @@ renamed a register to a signal that does not exist (a ``_q`` to ``_d`` swap)
 and were replaced by draws of the same kind with another seed of the draw
 script. After the change, ``tb_fn_vec`` killed M036 to M042 and again M022
 and M031 (the mutant run with a table of those nine rows). The proof of M021
-was not run again, and M033 moved with the quantization scale pipeline into
-the vector unit's folder.
+was not run again. M033 moved with the quantization scale pipeline into the
+vector unit's folder, and ``tb_fn_rot`` still kills it.
 
 Some kills needed new checks. The scheduler testbench checks its work and
 progress flags, which feed the fault unit's watchdog, against the issues and
