@@ -32,6 +32,10 @@ module tb_fn_vec;
   );
   import "DPI-C" function int vec_model_bound_failures();
   import "DPI-C" function int vec_model_bound_checks();
+  import "DPI-C" function int vec_model_table_seen(
+    input int function_code,
+    input int kind
+  );
 
   logic clk = 1'b0;
   logic rst_n;
@@ -370,6 +374,227 @@ module tb_fn_vec;
     run_command(func, src_a, src_b, dest, count, imm, elem, do_abort);
   endtask
 
+
+  // Directed sweeps of exp, rcp and rsqrt
+  // Input kinds and results counted by the C model
+  localparam int Kinds = 12;
+  localparam string KindNames[Kinds] = '{
+      "NaN",
+      "+inf",
+      "-inf",
+      "+0",
+      "-0",
+      "+subnormal",
+      "-subnormal",
+      "+normal",
+      "-normal",
+      "gave inf",
+      "gave zero",
+      "gave 2^-126"
+  };
+
+  // Kinds each function must see. rcp only gets sums, FP16 scales and K through the unit, so
+  // it never sees a negative, subnormal or -0 input, and rsqrt never sees -0 or a subnormal.
+  localparam bit [Kinds-1:0] KindsNeeded[3] = '{
+      12'b0111_1111_1111,
+      12'b0100_1000_1011,
+      12'b0001_1000_1111
+  };
+
+  localparam logic [31:0] ExpEdges[19] = '{
+      32'h0000_0000,
+      32'h8000_0000,
+      32'h0000_0001,
+      32'h8000_0001,
+      32'h007F_FFFF,
+      32'h807F_FFFF,
+      32'h0080_0000,
+      32'h8080_0000,
+      32'h7F80_0000,
+      32'hFF80_0000,
+      32'h7FC0_0000,
+      32'hFFC0_0000,
+      32'h7F80_0001,
+      32'h7F7F_FFFF,
+      32'hFF7F_FFFF,
+      32'h3F80_0000,
+      32'hBF80_0000,
+      32'h3380_0000,
+      32'hB380_0000
+  };
+
+  // 89 (special bound), 88.72 (overflow) and -87.34 (flush), visited ulp by ulp
+  localparam logic [31:0] ExpThresholds[4] = '{
+      32'h42B2_0000,
+      32'hC2B2_0000,
+      32'h42B1_7218,
+      32'hC2AE_AC50
+  };
+  localparam int unsigned ThresholdUlps = 64;
+
+  localparam logic [31:0] EpsilonEdges[15] = '{
+      32'h0000_0000,
+      32'h8000_0000,
+      32'h0000_0001,
+      32'h807F_FFFF,
+      32'h0080_0000,
+      32'h8080_0000,
+      32'h0080_0001,
+      32'h3F80_0000,
+      32'hBF80_0000,
+      32'h7F7F_FFFF,
+      32'hFF7F_FFFF,
+      32'h7F80_0000,
+      32'hFF80_0000,
+      32'h7FC0_0000,
+      32'hFF80_0001
+  };
+
+  function automatic logic [31:0] random_pattern(int unsigned low_field, int unsigned high_field);
+    logic [31:0] value;
+    value = $urandom;
+    value[30:23] = 8'($urandom_range(low_field, high_field));
+    return value;
+  endfunction
+
+  function automatic logic [31:0] exp_sweep_value(int unsigned index);
+    int unsigned edges, thresholds, pick;
+    logic [31:0] value;
+    edges = $size(ExpEdges);
+    thresholds = $size(ExpThresholds) * (2 * ThresholdUlps + 1);
+    if (index < edges) return ExpEdges[index];
+    index -= edges;
+    if (index < thresholds) begin
+      return ExpThresholds[index/(2*ThresholdUlps+1)] + index % (2 * ThresholdUlps + 1) -
+          ThresholdUlps;
+    end
+    pick = $urandom_range(99);
+    if (pick < 60) return random_pattern(100, 133);
+    if (pick < 80) return random_pattern(0, 255);
+    value = 32'($urandom_range(0, 32'h42B2_0000));
+    value[31] = 1'($urandom);
+    return value;
+  endfunction
+
+  function automatic void set_window(longint position, longint floor_position, int unsigned tokens,
+                                     int unsigned cap_log2);
+    for (int context_index = 0; context_index < NumCtx; context_index++) begin
+      step[context_index] = '0;
+      step[context_index].tokens = 4'(tokens);
+      step[context_index].position = pos_t'(position);
+      step[context_index].floor = pos_t'(floor_position);
+      ctx_cfg[context_index] = '0;
+      ctx_cfg[context_index].kv_cap_log2 = 4'(cap_log2);
+    end
+  endfunction
+
+  function automatic void put_row(int unsigned base, int unsigned row, int lane,
+                                  logic [31:0] value);
+    memory[(base+row)%MemWords][lane*32+:32] = value;
+  endfunction
+
+  // SWIGLU takes exp of -g over the whole range and rcp of 1 + exp(-g) from 1 to +inf
+  task automatic sweep_swiglu(int unsigned commands);
+    int unsigned rows, index;
+    rows  = 64;
+    index = 0;
+    for (int unsigned command = 0; command < commands; command++) begin
+      fill_random(0, MemWords, 0);
+      for (int unsigned row = 0; row < rows; row++) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          put_row(100, row, lane, exp_sweep_value(index) ^ 32'h8000_0000);
+          put_row(700, row, lane, 32'h3F80_0000);
+          index++;
+        end
+      end
+      run_command(VecSwiglu, 100, 700, 1300, rows, '0, ElemFp32, 1'b0);
+    end
+  endtask
+
+  // SOFTMAX with the maximum 0 in the last row, so exp sees every other row unchanged
+  task automatic sweep_softmax(int unsigned commands);
+    int unsigned rows, index;
+    logic [31:0] value;
+    rows  = 112;
+    index = 0;
+    set_window(longint'(rows - 1), 0, 8, 7);
+    for (int unsigned command = 0; command < commands; command++) begin
+      fill_random(0, MemWords, 0);
+      for (int unsigned row = 0; row < rows; row++) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          value = exp_sweep_value(index);
+          index++;
+          value[31] = 1'b1;
+          if (value[30:23] == 8'hFF && value[22:0] != 0) value = 32'hFF80_0000;
+          if (row == rows - 1) value = '0;
+          put_row(100, row, lane, value);
+        end
+      end
+      run_command(VecSoftmax, 100, 700, 1300, rows, 32'h3F80_0000, ElemFp32, 1'b0);
+    end
+  endtask
+
+  // QUANTIZE takes rcp of its FP16 scale: zero, subnormal, normal and infinite scales and NaN
+  task automatic sweep_quantize(int unsigned commands);
+    logic [31:0] amax;
+    int unsigned pick;
+    for (int unsigned command = 0; command < commands; command++) begin
+      fill_random(0, MemWords, 0);
+      for (int lane = 0; lane < 8; lane++) begin
+        pick = $urandom_range(99);
+        if (pick < 5) amax = '0;
+        else if (pick < 8) amax = 32'h7F80_0000;
+        else if (pick < 10) amax = 32'h7FC0_0000;
+        else if (pick < 20) amax = random_pattern(127 - 40, 127 - 20);
+        else if (pick < 30) amax = random_pattern(127 + 20, 127 + 30);
+        else amax = random_pattern(127 - 32, 127 + 24);
+        amax[31] = 1'($urandom);
+        for (int unsigned row = 0; row < 4; row++) begin
+          put_row(100, row, lane, row == 0 ? amax : random_pattern(0, 100));
+        end
+      end
+      run_command(VecQuantize, 100, 700, 1300, 4, '0, ElemFp32, 1'b0);
+    end
+  endtask
+
+  // RMSNORM over two rows: ms = x0^2 / 2 + epsilon, and row 1 holds 2^-64, whose square
+  // flushes, so its output (2^-64 r) 2^64 shows r itself
+  task automatic sweep_rmsnorm(int unsigned commands);
+    logic [31:0] epsilon;
+    for (int unsigned command = 0; command < commands; command++) begin
+      fill_random(0, MemWords, 0);
+      if (command < $size(EpsilonEdges)) epsilon = EpsilonEdges[command];
+      else if (command % 2 == 0) epsilon = random_pattern(command % 256, command % 256);
+      else epsilon = random_pattern(0, 255);
+      for (int lane = 0; lane < 8; lane++) begin
+        put_row(100, 0, lane, lane == 0 ? 32'h0 : lane == 1 ? 32'h3F80_0000 :
+                random_pattern(lane == 7 ? 0 : 40, lane == 7 ? 255 : 190));
+        put_row(100, 1, lane, 32'h1F80_0000);
+      end
+      memory[700][0+:32]  = 32'h3F80_0000;
+      memory[700][32+:32] = 32'h5F80_0000;
+      run_command(VecRmsNorm, 100, 700, 1300, 2, epsilon, ElemFp32, 1'b0);
+    end
+  endtask
+
+  task automatic report_table_sweeps();
+    string names[3] = '{"exp", "rcp", "rsqrt"};
+    string line;
+    int count;
+    for (int function_code = 0; function_code < 3; function_code++) begin
+      line = names[function_code];
+      for (int kind = 0; kind < Kinds; kind++) begin
+        count = vec_model_table_seen(function_code, kind);
+        line  = {line, $sformatf(", %s %0d", KindNames[kind], count)};
+        if (KindsNeeded[function_code][kind] && count == 0) begin
+          $error("%s never saw %s", names[function_code], KindNames[kind]);
+          errors++;
+        end
+      end
+      $display("tb_fn_vec: %s", line);
+    end
+  endtask
+
   // Main sequence
   initial begin
     int unsigned seed_count;
@@ -395,6 +620,12 @@ module tb_fn_vec;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
+    stall_percent = 20;
+    sweep_swiglu(24);
+    sweep_softmax(8);
+    sweep_quantize(64);
+    sweep_rmsnorm(320);
+
     for (int unsigned index = 0; index < Commands; index++) begin
       random_command(1'b0);
       if (index % 10 == 9) begin
@@ -418,6 +649,7 @@ module tb_fn_vec;
       $error("no table result checked");
       errors++;
     end
+    report_table_sweeps();
     $display("tb_fn_vec: %0d commands, %0d aborted, %0d table results checked", Commands, aborted,
              vec_model_bound_checks());
     if (errors == 0) begin
