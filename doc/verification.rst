@@ -67,10 +67,75 @@ They now use the rotated target, which is the default.
 Model checks
 ~~~~~~~~~~~~
 
-``python3 -m pytest dv/model/tests`` checks the FP rules on known IEEE cases
-(ties to even, flush on the exact value, zero signs, canonical NaN, overflow,
-conversion edges) and the table functions against float64 within the
-specification's bound of 2^-22 on 20,000 random inputs each.
+``python3 -m pytest dv/model/tests`` (``make model-test``) checks the FP rules
+on known IEEE cases (ties to even, flush on the exact value, zero signs,
+canonical NaN, overflow, conversion edges).
+
+``test_table_functions.py`` checks exp, rcp and rsqrt. The C model of the
+vector testbench (``dv/vec/model.c``) is a second implementation of the same
+fixed-point steps, written apart from ``fn_fp.py`` with its own table
+generation in double and its own rounding code. The test compiles it into a
+shared library and feeds both models the same inputs, which must give the same
+bits. Every result is then held to the accuracy table of the vector numerics
+against NumPy in float64: the ulp bound where the exact result is normal,
+2^-23 relative on top of it, the exact results of the special inputs, and a
+zero or 2^-126 of the right sign below the normal range. The inputs of each
+function are:
+
+* every exponent field with both signs and 64 mantissas (the ends, the table
+  index edges and random ones), and a list of specials (zeros, subnormals,
+  2^-126, the largest finite values, infinities, NaNs with both signs and
+  several payloads, ±89 and their neighbours),
+* for rcp every mantissa at exponent fields 127 and 253, for rsqrt every
+  mantissa at fields 127 and 128, and for both every pattern within 2^16 of
+  2^126 and within 2^12 of 2^-126 and 2^127 (both signs),
+* for exp every pattern within 2^16 of the overflow threshold 88.72, the flush
+  threshold -87.34, 89, 1 and 2^-24 (both signs), and every 97th pattern of
+  (-89, 89) from a random start,
+* 16 blocks of 2^18 random inputs, half of them random bit patterns and half
+  with magnitudes spread evenly in log scale over 2^30 below 90 (exp) or
+  2^127 (rcp, rsqrt).
+
+The result of rcp depends only on the mantissa, and that of rsqrt on the
+mantissa and the exponent's parity, up to a power of two. The mantissa sweeps
+therefore give the worst error over every input whose result is normal, and
+the figures below for rcp and rsqrt are exact. The exp figure is the worst of
+its sweep and not of every input, so it can be below the specification's
+figure of 0.630 ulp, which was measured over every input.
+
+.. list-table:: Table functions against float64 (``make model-test``, ``test_table_functions.py``)
+   :header-rows: 1
+
+   * - Function
+     - Inputs
+     - Normal results
+     - Worst error (ulp)
+     - At
+     - Bound (ulp)
+   * - exp
+     - 28,609,212
+     - 26,910,066
+     - 0.6138
+     - -0.1462228 (0xBE15BB6E)
+     - 0.630
+   * - rcp
+     - 21,299,240
+     - 12,701,865
+     - 0.5655
+     - 1.0235788 (0x3F8304A1)
+     - 0.566
+   * - rsqrt
+     - 21,299,240
+     - 19,024,523
+     - 0.5765
+     - 1.0470476 (0x3F8605A8)
+     - 0.577
+
+Python and C agreed on every input. The test also checks the tables and
+constants of both models against the check values of the specification and
+against the output of the table generator, ``rtl/vec/fn_vec_table_gen.py``,
+which it runs into a temporary folder. ``FN_TABLE_SWEEP=quick`` takes one
+pattern in 997 of the exp range and four random blocks, for quick runs.
 
 ``test_rotation.py`` checks the rotation. A scalar reading of the rotation
 numerics in plain Python integers, with butterflies for the FWHT and one sum
@@ -732,6 +797,59 @@ held, so the second ROTATE of that step must still use the old settings and
 the fourth verify the new ones. LSIZE0 is armed with ROT_N, and both are
 layer or step registers that a program without a layer marker takes at the
 step start.
+
+Vector unit table functions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The vector unit has no command that runs exp, rcp or rsqrt alone, so
+``tb_fn_vec`` reaches them through the functions that use them. Before its 160
+random commands every seed runs these directed commands, each checked bit for
+bit against the C model like the random ones:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commands
+     - Reaches
+     - Stimulus
+   * - 24 SWIGLU of 64 rows
+     - exp of -g over its whole range, rcp of 1 + exp(-g) from 1 to +inf,
+       including its flush region above 2^126
+     - the specials, every pattern within 64 ulp of 89, -89, 88.72 and
+       -87.34, then random values (60% with |x| from 2^-27 to 2^7, 20% any
+       pattern, 20% any pattern below 89 with either sign), u = 1
+   * - 8 SOFTMAX of 112 rows, window of 112
+     - exp of values from -0 down to -inf
+     - the same values made negative, NaN replaced by -inf, and 0 in the last
+       row, which is the maximum, so exp sees every other row unchanged
+   * - 64 QUANTIZE of 4 rows
+     - rcp of the FP16 scale
+     - absolute maxima that give zero, subnormal, normal and infinite scales
+       and NaN
+   * - 320 RMSNORM of 2 rows
+     - rsqrt of x0^2 / 2 + epsilon
+     - epsilon from 15 specials, then every exponent field and random
+       patterns. Row 1 holds 2^-64, whose square flushes, and its gamma is
+       2^64, so its output is r itself.
+
+The C model counts the kinds of input each function saw (NaN, infinities,
+zeros and subnormals of each sign, normal values of each sign) and the normal
+inputs that gave an infinity, a zero or 2^-126. The test fails when a kind
+that the unit can deliver was never seen. rcp only gets 1 + exp(-g), softmax
+sums, FP16 scales and K, so it never sees a negative, subnormal or -0 input,
+nor a positive one below 2^-24. rsqrt gets an FP32 sum, so it never sees -0 or a
+subnormal. Those inputs are checked in the model test alone. The model also
+checks every table function result it evaluates against double precision with
+the 2^-23 bound of the numerics.
+
+Against the fixed-point RTL, ``make test-one T=tb_fn_vec NPROC=2`` passed on
+seeds 1 to 3 with no mismatch. The seeds evaluated 42,587, 53,304 and 46,873
+table function results within the bound. Seed 1 gave exp 7,428 positive and
+20,715 negative normal inputs, 129 results of +inf and 523 flushed results
+from normal inputs, rcp 17,241 normal inputs and 68 flushed results, and
+rsqrt 1,656 positive and 800 negative normal inputs. No input of exp or rcp
+in these runs gave exactly 2^-126. ``make test-one T=tb_fn_rot NPROC=2``
+(seeds 1 to 3) passed as well, with a worst figure of 105.4 dB on seed 1.
 
 Decompression rate
 ~~~~~~~~~~~~~~~~~~

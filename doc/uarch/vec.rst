@@ -180,11 +180,12 @@ the cycle of the completion wins.
 Verification
 ------------
 
-``dv/vec/tb_fn_vec.sv`` runs 160 random commands per seed and aborts every
-tenth one. Its scratchpad model grants each lane at random, returns reads after
+``dv/vec/tb_fn_vec.sv`` runs directed sweeps of the table functions (see
+:doc:`../verification`), then 160 random commands per seed, and aborts every
+tenth random one. Its scratchpad model grants each lane at random, returns reads after
 one to four cycles and checks every write address. The expected TB image comes
 from ``dv/vec/model.c``, a C model written from the numerics in C float with the
-flush rule, and every one of the 2,048 modelled words is compared bit for bit
+flush rule and with the table functions in 64-bit integers, and every one of the 2,048 modelled words is compared bit for bit
 after each command. The model also checks every exp, reciprocal and reciprocal
 square root it evaluates against double precision with the bound of the
 numerics.
