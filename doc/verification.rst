@@ -99,9 +99,13 @@ function are:
 The result of rcp depends only on the mantissa, and that of rsqrt on the
 mantissa and the exponent's parity, up to a power of two. The mantissa sweeps
 therefore give the worst error over every input whose result is normal, and
-the figures below for rcp and rsqrt are exact. The exp figure is the worst of
-its sweep and not of every input, so it can be below the specification's
-figure of 0.630 ulp, which was measured over every input.
+the figures below for rcp and rsqrt are exact. For exp we ran the C model once
+over every FP32 pattern below 89 in magnitude (2,237,923,328 inputs, with a
+small driver that is not kept in the repository). Its worst error was 0.629996
+ulp at 8.994505 (0x410FE97E), within the bound, and every result below the
+normal range or above it was as the accuracy table gives. That input is among
+the specials of the sweep, so the test reaches the worst case of every
+function.
 
 .. list-table:: Table functions against float64 (``make model-test``, ``test_table_functions.py``)
    :header-rows: 1
@@ -113,20 +117,20 @@ figure of 0.630 ulp, which was measured over every input.
      - At
      - Bound (ulp)
    * - exp
-     - 28,609,212
-     - 26,910,066
-     - 0.6138
-     - -0.1462228 (0xBE15BB6E)
+     - 28,609,213
+     - 26,910,067
+     - 0.6300
+     - 8.994505 (0x410FE97E)
      - 0.630
    * - rcp
-     - 21,299,240
-     - 12,701,865
+     - 21,299,241
+     - 12,701,866
      - 0.5655
      - 1.0235788 (0x3F8304A1)
      - 0.566
    * - rsqrt
-     - 21,299,240
-     - 19,024,523
+     - 21,299,241
+     - 19,024,524
      - 0.5765
      - 1.0470476 (0x3F8605A8)
      - 0.577
@@ -161,7 +165,9 @@ always even, and 2, 62 and 66 take the place of odd overlaps next to 0, 64 and
 the full one. The tests also run ROTATE through a step program, with its work
 rows and scale word, and check that a length other than ROT_N, an n that is
 not a multiple of 64, and passes that leave n or do not cover it fault with
-cause 3 at the instruction's index. The model checks take about 15 seconds.
+cause 3 at the instruction's index. ``make model-test`` took 52 seconds of
+CPU time, most of it in the table function sweeps, and about three minutes
+on a busy machine.
 
 ``gen_case.py`` runs the target-only and the speculative runs through the
 model, checks that they give the same token stream, and reports the agreement

@@ -85,6 +85,8 @@ SPECIALS = np.array([
     0x7E800001, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00000, 0x7F800001, 0xFF800001,
     0x7FFFFFFF, 0xFFFFFFFF, 0x3F800000, 0xBF800000, 0x3F7FFFFF, 0x3F800001, 0x40000000,
     0x42B20000, 0xC2B20000, 0x42B1FFFF, 0xC2B1FFFF, 0x42B20001, 0xC2B20001,
+    # Worst exp input of all patterns, from a run of the C model over every one
+    0x410FE97E,
 ], dtype=np.uint32)
 
 
@@ -215,7 +217,7 @@ def test_python_and_c_agree_within_bound(name, cmodel, capsys):
     worst[name] = largest
     with capsys.disabled():
         print(f"\n{name}: {count} inputs, {normal} with normal results, worst {largest:.4f} ulp "
-              f"at {at:#010x} ({fp.from_bits(np.uint32(at))!r}), bound {ULP_BOUND[name]}")
+              f"at {at:#010x} ({float(fp.from_bits(np.uint32(at))):.9g}), bound {ULP_BOUND[name]}")
     assert largest <= ULP_BOUND[name], f"{name}: {largest:.4f} ulp at {at:#010x}"
 
 
