@@ -854,8 +854,12 @@ table function results within the bound. Seed 1 gave exp 7,428 positive and
 20,715 negative normal inputs, 129 results of +inf and 523 flushed results
 from normal inputs, rcp 17,241 normal inputs and 68 flushed results, and
 rsqrt 1,656 positive and 800 negative normal inputs. No input of exp or rcp
-in these runs gave exactly 2^-126. ``make test-one T=tb_fn_rot NPROC=2``
-(seeds 1 to 3) passed as well, with a worst figure of 105.4 dB on seed 1.
+in these runs gave exactly 2^-126. ``tb_fn_vec_random_init`` (seed 21) and
+``make test-one T=tb_fn_rot NPROC=2`` (seeds 1 to 3, worst figure 105.4 dB on
+seed 1) passed as well. ``make test-one T=tb_fn_npu_decode NPROC=2`` (seed 1)
+decoded three tokens equal to the model and to float64, with 37,857 tensor
+words checked and none different, in 651,129 cycles. The other decoding,
+rotation and speculative tests were not run against the fixed-point unit.
 
 Decompression rate
 ~~~~~~~~~~~~~~~~~~
