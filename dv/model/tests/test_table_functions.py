@@ -32,8 +32,6 @@ CHECKS = {
 }
 CONSTANTS = {"INV_LN2": 0xB8AA3B296, "C1": 23258160, "C2": 15743, "C3": 28}
 
-worst = {}
-
 
 @pytest.fixture(scope="module")
 def cmodel(tmp_path_factory):
@@ -214,7 +212,6 @@ def test_python_and_c_agree_within_bound(name, cmodel, capsys):
         normal += chunk_normal
         if error.size and error.max() > largest:
             largest, at = float(error.max()), int(inputs[np.argmax(error)])
-    worst[name] = largest
     with capsys.disabled():
         print(f"\n{name}: {count} inputs, {normal} with normal results, worst {largest:.4f} ulp "
               f"at {at:#010x} ({float(fp.from_bits(np.uint32(at))):.9g}), bound {ULP_BOUND[name]}")
