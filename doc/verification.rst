@@ -165,9 +165,10 @@ always even, and 2, 62 and 66 take the place of odd overlaps next to 0, 64 and
 the full one. The tests also run ROTATE through a step program, with its work
 rows and scale word, and check that a length other than ROT_N, an n that is
 not a multiple of 64, and passes that leave n or do not cover it fault with
-cause 3 at the instruction's index. ``make model-test`` took 52 seconds of
-CPU time, most of it in the table function sweeps, and about three minutes
-on a busy machine.
+cause 3 at the instruction's index. ``make model-test`` (93 tests passed,
+and the overlaps of 64 and 66 skipped at n = 64) took 56 seconds of CPU time,
+most of it in the table function sweeps, and six and a half minutes on a busy
+machine.
 
 ``gen_case.py`` runs the target-only and the speculative runs through the
 model, checks that they give the same token stream, and reports the agreement
