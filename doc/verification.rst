@@ -105,7 +105,10 @@ small driver that is not kept in the repository). Its worst error was 0.629996
 ulp at 8.994505 (0x410FE97E), within the bound, and every result below the
 normal range or above it was as the accuracy table gives. That input is among
 the specials of the sweep, so the test reaches the worst case of every
-function.
+function. The same kind of run for rcp over every normal input (4,261,412,864)
+gave 0.565521 ulp at the mantissa of the sweep's worst case, and a zero or
+2^-126 of the right sign for every input above 2^126. No such run of rsqrt
+was made.
 
 .. list-table:: Table functions against float64 (``make model-test``, ``test_table_functions.py``)
    :header-rows: 1
