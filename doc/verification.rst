@@ -113,6 +113,15 @@ Testbench
 and the host model. A run picks its test with ``+test=NAME``. Every run has a
 cycle watchdog and ends with ``PASS tb_fn_npu`` or ``FAIL tb_fn_npu``.
 
+The five top-level testbenches (``tb_fn_npu``, ``tb_fn_npu_abort``,
+``tb_fn_npu_perf``, ``tb_fn_npu_rot`` and ``tb_fn_npu_spec``) share one
+harness, ``dv/top/npu_tb_harness.svh``, included in the body of each: the clock
+and reset, ``fn_npu`` with the memory models and the port monitor on its ports,
+the host, the watchdog, the set-up before the first test step
+(``start_host``) and the verdict (``end_test``). Their file lists start with
+``dv/top/npu_tb_harness.f``, the design and the models. A change of a port or a
+model is made there once.
+
 .. list-table::
    :header-rows: 1
 

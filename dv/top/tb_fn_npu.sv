@@ -64,104 +64,22 @@ module tb_fn_npu;
 
   localparam int unsigned DefaultWatchdog = 2_000_000;
 
-  logic clk = 1'b0;
-  // Reset starts high and falls before the first clock edge, so the asynchronous resets see an
-  // edge also when the simulator starts every variable at 0 or 1
-  logic rst_n = 1'b1;
-  initial #0.1 rst_n = 1'b0;
-  longint unsigned cycle = 0;
-  longint unsigned watchdog_limit = DefaultWatchdog;
-  int errors = 0;
+  localparam string TbName = "tb_fn_npu";
+
   string test_name = "regs";
 
-  // 384 MHz
-  always #1.302 clk = ~clk;
-
-  fn_lite_if lite (.clk(clk));
-  lp_rd_req_t lpr0_req;
-  lp_rd_rsp_t lpr0_rsp;
-  lp_rd_req_t lpr1_req;
-  lp_rd_rsp_t lpr1_rsp;
-  lp_wr_req_t lpw_req;
-  lp_wr_rsp_t lpw_rsp;
-  nm_rd_req_t nm_req;
-  nm_rd_rsp_t nm_rsp;
-  logic irq;
-
-  assign lite.irq   = irq;
-  assign lite.rst_n = rst_n;
-
-  fn_npu u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .s_axil_req_i    (lite.req),
-      .s_axil_rsp_o    (lite.rsp),
-      .m_axi_lpr0_req_o(lpr0_req),
-      .m_axi_lpr0_rsp_i(lpr0_rsp),
-      .m_axi_lpr1_req_o(lpr1_req),
-      .m_axi_lpr1_rsp_i(lpr1_rsp),
-      .m_axi_lpw_req_o (lpw_req),
-      .m_axi_lpw_rsp_i (lpw_rsp),
-      .m_axi_nm_req_o  (nm_req),
-      .m_axi_nm_rsp_i  (nm_rsp),
-      .irq_o           (irq)
-  );
-
-  fn_lpddr_model u_lpddr (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .rd0_req_i(lpr0_req),
-      .rd0_rsp_o(lpr0_rsp),
-      .rd1_req_i(lpr1_req),
-      .rd1_rsp_o(lpr1_rsp),
-      .wr_req_i (lpw_req),
-      .wr_rsp_o (lpw_rsp)
-  );
-
-  fn_nms_model u_nms (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .rd_req_i(nm_req),
-      .rd_rsp_o(nm_rsp)
-  );
-
-  fn_npu_monitor u_monitor (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .lite_req_i(lite.req),
-      .lite_rsp_i(lite.rsp),
-      .rd0_req_i (lpr0_req),
-      .rd0_rsp_i (lpr0_rsp),
-      .rd1_req_i (lpr1_req),
-      .rd1_rsp_i (lpr1_rsp),
-      .wr_req_i  (lpw_req),
-      .wr_rsp_i  (lpw_rsp),
-      .nm_req_i  (nm_req),
-      .nm_rsp_i  (nm_rsp)
-  );
-
-  fn_host_bfm host;
-
-  function automatic void fail(string what);
-    errors++;
-    $error("%s", what);
+  function automatic string run_label();
+    return {" in test ", test_name};
   endfunction
 
-  // Watchdog
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > watchdog_limit) begin
-      $display("FAIL tb_fn_npu: watchdog after %0d cycles in test %s", cycle, test_name);
-      $fatal(1, "watchdog");
-    end
-  end
+  `include "npu_tb_harness.svh"
 
   // Every valid and ready output low, and the interrupt quiet, while reset is held
   bit reset_outputs_checked = 1'b0;
   function automatic bit outputs_quiet();
     return lite.rsp.aw_ready !== 1'b1 && lite.rsp.w_ready !== 1'b1 && lite.rsp.b_valid !== 1'b1 &&
-        lite.rsp.ar_ready !== 1'b1 && lite.rsp.r_valid !== 1'b1 && lpr0_req.ar_valid !== 1'b1 &&
-        lpr0_req.r_ready !== 1'b1 && lpr1_req.ar_valid !== 1'b1 && lpr1_req.r_ready !== 1'b1 &&
+        lite.rsp.ar_ready !== 1'b1 && lite.rsp.r_valid !== 1'b1 && lpr_req[0].ar_valid !== 1'b1 &&
+        lpr_req[0].r_ready !== 1'b1 && lpr_req[1].ar_valid !== 1'b1 && lpr_req[1].r_ready !== 1'b1 &&
         lpw_req.aw_valid !== 1'b1 && lpw_req.w_valid !== 1'b1 && lpw_req.b_ready !== 1'b1 &&
         nm_req.ar_valid !== 1'b1 && nm_req.r_ready !== 1'b1 && irq !== 1'b1;
   endfunction
@@ -182,10 +100,10 @@ module tb_fn_npu;
                lite.rsp.b_valid,
                lite.rsp.ar_ready,
                lite.rsp.r_valid,
-               lpr0_req.ar_valid,
-               lpr0_req.r_ready,
-               lpr1_req.ar_valid,
-               lpr1_req.r_ready,
+               lpr_req[0].ar_valid,
+               lpr_req[0].r_ready,
+               lpr_req[1].ar_valid,
+               lpr_req[1].r_ready,
                lpw_req.aw_valid,
                lpw_req.w_valid,
                lpw_req.b_ready,
@@ -917,11 +835,11 @@ module tb_fn_npu;
 
   always @(posedge clk) begin
     if (rst_n && vrings.size() != 0) begin
-      if (lpr0_req.ar_valid && lpr0_rsp.ar_ready && lpr0_req.ar.id.client == ClientData) begin
-        check_kv_read(lpr0_req.ar);
+      if (lpr_req[0].ar_valid && lpr_rsp[0].ar_ready && lpr_req[0].ar.id.client == ClientData) begin
+        check_kv_read(lpr_req[0].ar);
       end
-      if (lpr1_req.ar_valid && lpr1_rsp.ar_ready && lpr1_req.ar.id.client == ClientData) begin
-        check_kv_read(lpr1_req.ar);
+      if (lpr_req[1].ar_valid && lpr_rsp[1].ar_ready && lpr_req[1].ar.id.client == ClientData) begin
+        check_kv_read(lpr_req[1].ar);
       end
     end
   end
@@ -1195,12 +1113,12 @@ module tb_fn_npu;
 
   always @(posedge clk) begin
     if (rst_n && test_name == "nms_error") begin
-      if (lpr0_req.ar_valid && lpr0_rsp.ar_ready && lpr0_req.ar.id.client == ClientData) begin
-        if (lpr0_req.ar.id.ctx == 1'b0) target_in_step = 1'b1;
+      if (lpr_req[0].ar_valid && lpr_rsp[0].ar_ready && lpr_req[0].ar.id.client == ClientData) begin
+        if (lpr_req[0].ar.id.ctx == 1'b0) target_in_step = 1'b1;
         else if (parked_at != 0) draft_reads_after_park++;
       end
-      if (lpr1_req.ar_valid && lpr1_rsp.ar_ready && lpr1_req.ar.id.client == ClientData) begin
-        if (lpr1_req.ar.id.ctx == 1'b0) target_in_step = 1'b1;
+      if (lpr_req[1].ar_valid && lpr_rsp[1].ar_ready && lpr_req[1].ar.id.client == ClientData) begin
+        if (lpr_req[1].ar.id.ctx == 1'b0) target_in_step = 1'b1;
         else if (parked_at != 0) draft_reads_after_park++;
       end
       if (u_dut.end_valid && u_dut.end_ctx == 0) target_in_step = 1'b0;
@@ -1389,12 +1307,7 @@ module tb_fn_npu;
     int unsigned value;
     void'($value$plusargs("test=%s", test_name));
     if ($value$plusargs("watchdog=%d", value)) watchdog_limit = value;
-    host = new(lite, "host");
-    host.idle();
-    u_lpddr.set_refresh(0, 0);
-    repeat (10) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-    repeat (4) @(posedge clk);
+    start_host();
     case (test_name)
       "regs": test_regs();
       "reset": test_reset();
@@ -1403,14 +1316,7 @@ module tb_fn_npu;
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
-    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors +
-        int'(u_monitor.violations);
-    u_lpddr.report();
-    u_nms.report();
-    u_monitor.report();
-    if (errors == 0) $display("PASS tb_fn_npu");
-    else $display("FAIL tb_fn_npu: %0d errors in test %s", errors, test_name);
-    $finish;
+    end_test();
   end
 
 endmodule

@@ -77,94 +77,15 @@ module tb_fn_npu_abort;
   localparam longint unsigned DefaultWatchdog = 600_000;
   localparam int unsigned RestartBudget = 100;
 
-  logic clk = 1'b0;
-  // Reset starts high and falls before the first clock edge, so the asynchronous resets see an
-  // edge also when the simulator starts every variable at 0 or 1
-  logic rst_n = 1'b1;
-  initial #0.1 rst_n = 1'b0;
-  longint unsigned cycle = 0;
-  longint unsigned watchdog_limit = DefaultWatchdog;
-  int errors = 0;
+  localparam string TbName = "tb_fn_npu_abort";
+
   string test_name = "";
 
-  // 384 MHz
-  always #1.302 clk = ~clk;
-
-  fn_lite_if lite (.clk(clk));
-  lp_rd_req_t lpr_req[2];
-  lp_rd_rsp_t lpr_rsp[2];
-  lp_wr_req_t lpw_req;
-  lp_wr_rsp_t lpw_rsp;
-  nm_rd_req_t nm_req;
-  nm_rd_rsp_t nm_rsp;
-  logic irq;
-
-  assign lite.irq   = irq;
-  assign lite.rst_n = rst_n;
-
-  fn_npu u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .s_axil_req_i    (lite.req),
-      .s_axil_rsp_o    (lite.rsp),
-      .m_axi_lpr0_req_o(lpr_req[0]),
-      .m_axi_lpr0_rsp_i(lpr_rsp[0]),
-      .m_axi_lpr1_req_o(lpr_req[1]),
-      .m_axi_lpr1_rsp_i(lpr_rsp[1]),
-      .m_axi_lpw_req_o (lpw_req),
-      .m_axi_lpw_rsp_i (lpw_rsp),
-      .m_axi_nm_req_o  (nm_req),
-      .m_axi_nm_rsp_i  (nm_rsp),
-      .irq_o           (irq)
-  );
-
-  fn_lpddr_model u_lpddr (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .rd0_req_i(lpr_req[0]),
-      .rd0_rsp_o(lpr_rsp[0]),
-      .rd1_req_i(lpr_req[1]),
-      .rd1_rsp_o(lpr_rsp[1]),
-      .wr_req_i (lpw_req),
-      .wr_rsp_o (lpw_rsp)
-  );
-
-  fn_nms_model u_nms (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .rd_req_i(nm_req),
-      .rd_rsp_o(nm_rsp)
-  );
-
-  fn_npu_monitor u_monitor (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .lite_req_i(lite.req),
-      .lite_rsp_i(lite.rsp),
-      .rd0_req_i (lpr_req[0]),
-      .rd0_rsp_i (lpr_rsp[0]),
-      .rd1_req_i (lpr_req[1]),
-      .rd1_rsp_i (lpr_rsp[1]),
-      .wr_req_i  (lpw_req),
-      .wr_rsp_i  (lpw_rsp),
-      .nm_req_i  (nm_req),
-      .nm_rsp_i  (nm_rsp)
-  );
-
-  fn_host_bfm host;
-
-  function automatic void fail(string what);
-    errors++;
-    $error("%0d: %s", cycle, what);
+  function automatic string run_label();
+    return {" in test ", test_name};
   endfunction
 
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > watchdog_limit) begin
-      $display("FAIL tb_fn_npu_abort: watchdog after %0d cycles in test %s", cycle, test_name);
-      $fatal(1, "watchdog");
-    end
-  end
+  `include "npu_tb_harness.svh"
 
   // Addresses and data
 
@@ -1720,13 +1641,8 @@ module tb_fn_npu_abort;
     longint unsigned start;
     void'($value$plusargs("test=%s", test_name));
     trace = $test$plusargs("trace");
-    host  = new(lite, "host");
-    host.idle();
-    u_lpddr.set_refresh(0, 0);
     fill_memory();
-    repeat (10) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-    repeat (4) @(posedge clk);
+    start_host();
     start = cycle;
     case (test_name)
       "abort_host_draft": test_abort_host(1);
@@ -1755,13 +1671,7 @@ module tb_fn_npu_abort;
     repeat (20) @(posedge clk);
     if (w_waiting.size() != 0) fail($sformatf("%0d W beats without an AW", w_waiting.size()));
     $display("%s: %0d cycles", test_name, cycle - start);
-    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors +
-        int'(u_monitor.violations);
-    u_lpddr.report();
-    u_monitor.report();
-    if (errors == 0) $display("PASS tb_fn_npu_abort");
-    else $display("FAIL tb_fn_npu_abort: %0d errors in test %s", errors, test_name);
-    $finish;
+    end_test();
   end
 
 endmodule

@@ -39,94 +39,13 @@ module tb_fn_npu_perf;
   localparam int unsigned RunLimit = 400_000;
   localparam int unsigned DefaultWatchdog = 1_000_000;
 
-  logic clk = 1'b0;
-  // Reset starts high and falls before the first clock edge, so the asynchronous resets see an
-  // edge also when the simulator starts every variable at 0 or 1
-  logic rst_n = 1'b1;
-  initial #0.1 rst_n = 1'b0;
-  longint unsigned cycle = 0;
-  longint unsigned watchdog_limit = DefaultWatchdog;
-  int errors = 0;
+  localparam string TbName = "tb_fn_npu_perf";
 
-  // 384 MHz
-  always #1.302 clk = ~clk;
-
-  fn_lite_if lite (.clk(clk));
-  lp_rd_req_t lpr_req[NumRdPorts];
-  lp_rd_rsp_t lpr_rsp[NumRdPorts];
-  lp_wr_req_t lpw_req;
-  lp_wr_rsp_t lpw_rsp;
-  nm_rd_req_t nm_req;
-  nm_rd_rsp_t nm_rsp;
-  logic irq;
-
-  assign lite.irq   = irq;
-  assign lite.rst_n = rst_n;
-
-  fn_npu u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .s_axil_req_i    (lite.req),
-      .s_axil_rsp_o    (lite.rsp),
-      .m_axi_lpr0_req_o(lpr_req[0]),
-      .m_axi_lpr0_rsp_i(lpr_rsp[0]),
-      .m_axi_lpr1_req_o(lpr_req[1]),
-      .m_axi_lpr1_rsp_i(lpr_rsp[1]),
-      .m_axi_lpw_req_o (lpw_req),
-      .m_axi_lpw_rsp_i (lpw_rsp),
-      .m_axi_nm_req_o  (nm_req),
-      .m_axi_nm_rsp_i  (nm_rsp),
-      .irq_o           (irq)
-  );
-
-  fn_lpddr_model u_lpddr (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .rd0_req_i(lpr_req[0]),
-      .rd0_rsp_o(lpr_rsp[0]),
-      .rd1_req_i(lpr_req[1]),
-      .rd1_rsp_o(lpr_rsp[1]),
-      .wr_req_i (lpw_req),
-      .wr_rsp_o (lpw_rsp)
-  );
-
-  fn_nms_model u_nms (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .rd_req_i(nm_req),
-      .rd_rsp_o(nm_rsp)
-  );
-
-  fn_npu_monitor u_monitor (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .lite_req_i(lite.req),
-      .lite_rsp_i(lite.rsp),
-      .rd0_req_i (lpr_req[0]),
-      .rd0_rsp_i (lpr_rsp[0]),
-      .rd1_req_i (lpr_req[1]),
-      .rd1_rsp_i (lpr_rsp[1]),
-      .wr_req_i  (lpw_req),
-      .wr_rsp_i  (lpw_rsp),
-      .nm_req_i  (nm_req),
-      .nm_rsp_i  (nm_rsp)
-  );
-
-  fn_host_bfm host;
-
-  function automatic void fail(string what);
-    errors++;
-    $error("%s", what);
+  function automatic string run_label();
+    return "";
   endfunction
 
-  // Watchdog
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > watchdog_limit) begin
-      $display("FAIL tb_fn_npu_perf: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  `include "npu_tb_harness.svh"
 
   // Case
 
@@ -749,26 +668,14 @@ module tb_fn_npu_perf;
   initial begin
     int unsigned value;
     if ($value$plusargs("watchdog=%d", value)) watchdog_limit = value;
-    host = new(lite, "host");
-    host.idle();
     u_lpddr.set_latency(ReadLatency, LatencySpread);
     u_lpddr.set_backpressure(BackpressurePct);
-    u_lpddr.set_refresh(0, 0);
     u_nms.set_latency(NmsLatencyMin, NmsLatencyMax);
     u_nms.set_backpressure(BackpressurePct);
-    repeat (10) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-    repeat (4) @(posedge clk);
+    start_host();
     run_layer();
     repeat (20) @(posedge clk);
-    errors += host.errors + u_lpddr.protocol_errors + u_nms.protocol_errors +
-        int'(u_monitor.violations);
-    u_lpddr.report();
-    u_nms.report();
-    u_monitor.report();
-    if (errors == 0) $display("PASS tb_fn_npu_perf");
-    else $display("FAIL tb_fn_npu_perf: %0d errors", errors);
-    $finish;
+    end_test();
   end
 
 endmodule

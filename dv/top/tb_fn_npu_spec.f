@@ -1,9 +1,4 @@
--f rtl/fn_npu.f
-dv/common/fn_mem_pkg.sv
-dv/common/fn_lpddr_model.sv
-dv/common/fn_nms_model.sv
-dv/common/fn_lite_if.sv
-dv/common/fn_host_pkg.sv
+-f dv/top/npu_tb_harness.f
 dv/top/fn_npu_monitor.sv
 dv/top/tb_fn_npu_spec.sv
 dv/top/fn_npu_cover.sv

@@ -1,0 +1,8 @@
+// Design, memory models and host of the top-level testbenches, with the folder of their harness
+-f rtl/fn_npu.f
++incdir+dv/top
+dv/common/fn_mem_pkg.sv
+dv/common/fn_lpddr_model.sv
+dv/common/fn_nms_model.sv
+dv/common/fn_lite_if.sv
+dv/common/fn_host_pkg.sv
