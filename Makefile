@@ -61,7 +61,7 @@ all: lint test elab
 help:
 	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | coverage | formal | elab"
 	@echo "make synth | pnr | model"
-	@echo "make format-check | mutants UNITS=\"unit ...\" | ci | clean"
+	@echo "make format-check | mutants UNITS=\"unit ...\" [IDS=M036-M085] | ci | clean"
 	@echo "builds: $(BUILDS)"
 
 # Continuous integration: every step runs, also after a failure
@@ -162,7 +162,7 @@ formal:
 	    if [ "$$task" = - ]; then folder=$(BUILD)/formal/$$job; else folder=$(BUILD)/formal/$${job}_$$task; fi; \
 	    result=$$(cut -d' ' -f1 $$folder/status 2>/dev/null || echo "NO RESULT"); \
 	    [ "$$result" = PASS ] || status=1; \
-	    printf '%-20s %-7s %-9s %-20s %4d s\n' $$job $$task "$$result" "$$kind" $$(( $$(date +%s) - start )); \
+	    printf '%-24s %-7s %-9s %-20s %4d s\n' $$job $$task "$$result" "$$kind" $$(( $$(date +%s) - start )); \
 	  done; \
 	done; \
 	if [ $$status != 0 ]; then echo "formal: FAILED, logs in $(BUILD)/formal"; else echo "formal: every proof passed"; fi; \
@@ -246,12 +246,14 @@ format-check:
 	exit $$status
 
 # Mutants: deliberate faults in copies of the RTL
-MUTANTS_RUN = TEST_BUILD='$(TEST_BUILD)' TEST_RUN='$(TEST_RUN)' TEST_RANDOM_INIT='$(TEST_RANDOM_INIT)' \
+MUTANT_STOP = $(if $(filter verilator,$(SIM)),,$(SIM_STOP_ON_ERROR))
+MUTANTS_RUN = TEST_BUILD='$(TEST_BUILD)' TEST_RUN='$(TEST_RUN) $(MUTANT_STOP)' \
+  TEST_RANDOM_INIT='$(TEST_RANDOM_INIT)' \
   $(PYTHON) scripts/mutants_run \
   --out $(BUILD)/mutants --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
 mutants:
 	@test -n "$(UNITS)" || { echo "mutants: give UNITS=\"unit ...\""; exit 1; }
-	$(MUTANTS_RUN) $(UNITS)
+	$(MUTANTS_RUN) $(if $(IDS),--ids $(IDS)) $(UNITS)
 
 mutants-ci:
 	@test -f dv/mutants_units.list || { echo "mutants: dv/mutants_units.list not found"; exit 1; }

@@ -6,6 +6,8 @@ SIM ?= poppy
 # Fields in braces are filled per test: {top} {flist} {seed} {dir} {extra} {sources} {plusargs}
 SIM_BUILD = poppy elab --top {top} -f {flist} {sources}
 SIM_RUN = poppy sim --threads 1 --top {top} --seed {seed} -f {flist} {extra}
+# Ends a run at its first error, for mutant runs, where any error kills
+SIM_STOP_ON_ERROR = --stop-after-errors 1
 # Random start state of one module: {module} and {seed} are filled per run
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 
