@@ -6,3 +6,6 @@ dv/common/fn_lpddr_model.sv
 dv/dma/tb_fn_dma.sv
 formal/props/fn_dma_rd_port_props.sv
 formal/props/fn_dma_wr_props.sv
+formal/props/fn_dma_rd_port_squash_props.sv
+formal/props/fn_dma_kv_align_squash_props.sv
+formal/props/fn_dma_wr_squash_props.sv

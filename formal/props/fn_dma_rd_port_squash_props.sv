@@ -1,0 +1,132 @@
+// Old-epoch read data of one LPDDR read manager: a data beat whose burst was issued in another
+// epoch than its context's current one, or whose context was aborted since the burst was issued,
+// reaches its scratchpad lane with the write cleared and raises no fault. A beat of the current
+// epoch that was never aborted is written, and a tracker records the epoch of its burst.
+
+`include "fn_assert.svh"
+
+module fn_dma_rd_port_squash_props
+  import fn_pkg::*;
+  import fn_axi_pkg::*;
+  import fn_dma_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           issue_ready_o,
+    input logic                           issue_i,
+    input rd_burst_t                      burst_i,
+    input lp_rd_req_t                     req_o,
+    input lp_rd_rsp_t                     rsp_i,
+    input logic                           r_ready_o,
+    input epoch_t      [      NumCtx-1:0] epoch_i,
+    input logic        [      NumCtx-1:0] abort_i,
+    input logic        [       SlotW-1:0] free_slot,
+    input logic                           r_pop,
+    input lp_r_t                          r,
+    input logic                           is_direct,
+    input lane_beat_t                     lane_beat,
+    input logic                           fault_valid_o,
+    input rd_tracker_t [SlotsPerPort-1:0] tracker_q
+);
+
+  // Trackers from their issue to the pop of their last beat, and whether their context was
+  // aborted since. A tracker holds the client, context and epoch of its burst from the cycle after
+  // its issue, and a tracker that is in use is never issued again (fn_dma_rd_port.sby).
+  logic [SlotsPerPort-1:0] tracked_q, aborted_q;
+  rd_tracker_t beat_entry;
+  logic old, current, old_q;
+  logic issued_q;
+  logic [SlotW-1:0] issued_slot_q;
+  rd_burst_t issued_burst_q;
+
+  assign beat_entry = tracker_q[r.id.slot];
+  assign old = r_pop && beat_entry.client == ClientData &&
+      (aborted_q[r.id.slot] || beat_entry.epoch != epoch_i[beat_entry.ctx]);
+  assign current = r_pop && beat_entry.client == ClientData && !aborted_q[r.id.slot] &&
+      beat_entry.epoch == epoch_i[beat_entry.ctx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracked_q <= '0;
+      aborted_q <= '0;
+      old_q <= 1'b0;
+      issued_q <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < SlotsPerPort; slot++) begin
+        if (tracked_q[slot] && abort_i[tracker_q[slot].ctx]) aborted_q[slot] <= 1'b1;
+      end
+      if (r_pop && r.last) tracked_q[r.id.slot] <= 1'b0;
+      if (issue_i) begin
+        tracked_q[free_slot] <= 1'b1;
+        aborted_q[free_slot] <= 1'b0;
+      end
+      old_q <= old;
+      issued_q <= issue_i;
+    end
+  end
+
+  // The tracker of the burst issued last cycle holds its client, context and epoch
+  logic recorded;
+  assign recorded = tracker_q[issued_slot_q].client == issued_burst_q.client &&
+      tracker_q[issued_slot_q].ctx == issued_burst_q.ctx &&
+      tracker_q[issued_slot_q].epoch == issued_burst_q.epoch;
+
+  always_ff @(posedge clk_i) begin
+    issued_slot_q  <= free_slot;
+    issued_burst_q <= burst_i;
+  end
+
+`ifdef FORMAL
+  // IDs on the bus, from the AR handshake to the R handshake of the last beat
+  logic started_q = 1'b0;
+  logic ar_sent, last_taken;
+  logic   [SlotsPerPort-1:0] outstanding_q;
+  lp_id_t [SlotsPerPort-1:0] sent_id_q;
+
+  assign ar_sent = req_o.ar_valid && rsp_i.ar_ready;
+  assign last_taken = rsp_i.r_valid && r_ready_o && rsp_i.r.last;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+    if (ar_sent) sent_id_q[req_o.ar.id.slot] <= req_o.ar.id;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      if (last_taken) outstanding_q[rsp_i.r.id.slot] <= 1'b0;
+      if (ar_sent) outstanding_q[req_o.ar.id.slot] <= 1'b1;
+    end
+  end
+
+  // The generator issues only into room, and the memory answers only IDs it was given
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+    if (rst_ni) begin
+      assume (!issue_i || issue_ready_o);
+      assume (!rsp_i.r_valid || (outstanding_q[rsp_i.r.id.slot]
+                                 && rsp_i.r.id == sent_id_q[rsp_i.r.id.slot]));
+    end
+  end
+
+  // Proof form
+  always_comb begin
+    if (rst_ni) begin
+      old_beat_not_written_i : assert (!(old && is_direct && lane_beat.write));
+      current_beat_written_i : assert (!(current && is_direct && !lane_beat.write));
+      old_beat_no_fault_i : assert (!(old_q && fault_valid_o));
+      tracker_records_issue_i : assert (!issued_q || recorded);
+    end
+  end
+`else
+  // Simulation form
+  `FN_ASSERT(old_beat_not_written_a, old && is_direct |-> !lane_beat.write)
+  `FN_ASSERT(current_beat_written_a, current && is_direct |-> lane_beat.write)
+  `FN_ASSERT(old_beat_no_fault_a, old |=> !fault_valid_o)
+  `FN_ASSERT(tracker_records_issue_a, issued_q |-> recorded)
+`endif
+
+endmodule
+
+bind fn_dma_rd_port fn_dma_rd_port_squash_props u_fn_dma_rd_port_squash_props (.*);
