@@ -87,6 +87,10 @@ module ram_1r1w_bench #(
       read_address = $urandom_range(0, 4) == 0 ? write_address : random_address();
       write_data = random_word();
 
+      // The word read holds through the whole next cycle, also once a new read is presented,
+      // since a reader takes it at the clock edge that ends that cycle
+      #1 check_output();
+
       // A read of the word written in the same cycle returns the old word
       if (read_enable) begin
         expected_known = 1'b1;
