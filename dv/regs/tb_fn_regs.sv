@@ -81,6 +81,22 @@ module tb_fn_regs;
       .perf_i           (perf)
   );
 
+  // Restart meter of the top level, whose result the register port shows as LAST_RESTART
+  logic [NumCtx-1:0] meter_squash_done, meter_first_issue;
+  logic meter_valid;
+  logic [15:0] meter_cycles;
+  int meter_latency[3];
+  int meter_seen[3];
+
+  fn_restart_meter u_meter (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .squash_done_i   (meter_squash_done),
+      .first_issue_i   (meter_first_issue),
+      .restart_valid_o (meter_valid),
+      .restart_cycles_o(meter_cycles)
+  );
+
   int unsigned errors = 0;
   int unsigned checks = 0;
 
@@ -203,6 +219,8 @@ module tb_fn_regs;
     fault_valid = 1'b0;
     fault = '0;
     perf = '0;
+    meter_squash_done = '0;
+    meter_first_issue = '0;
     repeat (3) @(negedge clk_i);
 
     // No ready while in reset
@@ -466,6 +484,31 @@ module tb_fn_regs;
     read_check(RegLastRestart, 32'd37);
     write(RegPerfCtrl, 32'h1, RespOkay);
     read_check(RegLastRestart, 32'd0);
+
+    // The restart latency counts one per cycle up to the first issue after squash done, so it
+    // is at most the cycles from squash done and grows by each cycle added
+    meter_latency[0] = 3;
+    meter_latency[1] = 10;
+    meter_latency[2] = 40;
+    for (int c = 0; c < NumCtx; c++) begin
+      for (int i = 0; i < 3; i++) begin
+        @(negedge clk_i);
+        meter_squash_done[c] = 1'b1;
+        @(negedge clk_i);
+        meter_squash_done[c] = 1'b0;
+        repeat (meter_latency[i] - 1) @(negedge clk_i);
+        meter_first_issue[c] = 1'b1;
+        @(negedge clk_i);
+        meter_first_issue[c] = 1'b0;
+        check("restart measured", 64'(meter_valid), 64'd1);
+        meter_seen[i] = int'(meter_cycles);
+        check("restart within its latency", 64'(meter_seen[i] <= meter_latency[i]), 64'd1);
+      end
+      check("restart grows with its latency", 64'(meter_seen[1] - meter_seen[0]),
+            64'(meter_latency[1] - meter_latency[0]));
+      check("restart grows with its latency", 64'(meter_seen[2] - meter_seen[1]),
+            64'(meter_latency[2] - meter_latency[1]));
+    end
 
     // Run control pulses
     fork
