@@ -1118,6 +1118,25 @@ module tb_fn_dma;
         test_load2d(1, LoadBase + 32'h700000, 8000, 8, 8, 256, 8);
       end
     join
+
+    // A K window load aborted while its rows wait for their words: the words that come back
+    // after the abort are old-epoch data and reach no KVB word of the context
+    ring_restart(1);
+    set_step(1, 8, 700, 0, 8);
+    begin
+      kv_load_ops_t ops = '0;
+      ops.kind = KvKeys;
+      ops.head_dim = 8'd64;
+      send_ld(1, make_cmd(1, OpKvLoad, OperandW'(ops), KvBase + 32'h100000));
+    end
+    repeat (30) @(negedge clk);
+    guard_lo   = SpadKvbBase + spad_addr_t'(KvbCtxWords);
+    guard_hi   = SpadKvbBase + spad_addr_t'(2 * KvbCtxWords);
+    guard_from = cycle + 4;
+    abort_ctx(1);
+    repeat (1500) @(negedge clk);
+    guard_from = 0;
+    ring_restart(1);
   endtask
 
   task automatic test_errors();
