@@ -1657,13 +1657,12 @@ active through a flush only delays the next codebook by up to eight cycles, so
 an assertion now states that a flush leaves the writer idle at once, and it
 catches the fault.
 
-The fixed-point table functions added seven rows to the vector unit (M036 to
-M042), in exp, the reciprocal, the reciprocal square root, the final rounding,
-the lane routing and the token unit, which brings the table to 37 rows, 33
-killed and the same four proved equivalent. Three draws in these files
+The fixed-point table functions added seven rows to the vector unit (M096 to
+M102), in exp, the reciprocal, the reciprocal square root, the final rounding,
+the lane routing and the token unit. Three draws in these files
 renamed a register to a signal that does not exist (a ``_q`` to ``_d`` swap)
 and were replaced by draws of the same kind with another seed of the draw
-script. After the change, ``tb_fn_vec`` killed M036 to M042 and again M022
+script. After the change, ``tb_fn_vec`` killed M096 to M102 and again M022
 and M031 (the mutant run with a table of those nine rows). The proof of M021
 was not run again. M033 moved with the quantization scale pipeline into the
 vector unit's folder, and ``tb_fn_rot`` still kills it.
