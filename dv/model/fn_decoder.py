@@ -462,10 +462,12 @@ def _base_registers(layout, nms_base):
 
 
 def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacity_log2=7,
-               calibrate_tokens=None, perturb=0.0, rotated=True, rope_rows=None):
-    """Target in context 0 and a draft in context 1, both written into a fresh machine."""
+               calibrate_tokens=None, perturb=0.0, rotated=True, rope_rows=None, sizes=None):
+    """Target in context 0 and a draft in context 1, both written into a fresh machine.
+    sizes holds Shape arguments other than the vocabulary, to shrink the model."""
     machine = fm.Machine()
-    target = Model(Shape(vocab=vocab), target_seed, rotated=rotated)
+    sizes = sizes or {}
+    target = Model(Shape(vocab=vocab, **sizes), target_seed, rotated=rotated)
     calibrate(target, calibrate_tokens or list(range(1, 17)), 1 << capacity_log2)
     target_layout = Layout(target, 0, 0x1000_0000, 0, 0, capacity_log2)
     _base_registers(target_layout, 0)
@@ -473,7 +475,7 @@ def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacit
         draft_model = target
         draft_weights = perturbed_copy(target, perturb, draft_seed)
     else:
-        draft_model = Model(Shape(vocab=vocab), draft_seed, rotated=rotated)
+        draft_model = Model(Shape(vocab=vocab, **sizes), draft_seed, rotated=rotated)
         draft_model.k_scale = target.k_scale
         draft_model.v_scale = target.v_scale
         calibrate(draft_model, calibrate_tokens or list(range(1, 17)), 1 << capacity_log2)

@@ -55,7 +55,7 @@ def context_config(layout):
     return config
 
 
-def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0):
+def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0, hist_log2=HIST_SIZE_LOG2):
     writes = []
     for layout in layouts:
         bank = 0x200 if layout.ctx == 0 else 0x400
@@ -65,7 +65,7 @@ def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0):
         writes += [("W", bank + offset, value) for offset, value in config]
         writes += [("W", bank + 0x00C, 1), ("P", bank + 0x00C, 1, 0)]
     writes += [("W", 0x00C, mode | depth << 4), ("W", 0x010, max_tokens),
-               ("W", 0x018, HIST_BASE), ("W", 0x01C, 0), ("W", 0x020, HIST_SIZE_LOG2),
+               ("W", 0x018, HIST_BASE), ("W", 0x01C, 0), ("W", 0x020, hist_log2),
                ("W", 0x024, prompt_len)]
     return writes
 
@@ -154,7 +154,10 @@ def second_draft(machine, target_layout, kind, seed, capacity_log2, rotated, rop
         model = target
         weights = fd.perturbed_copy(target, 0.0, seed)
     else:
-        model = fd.Model(fd.Shape(vocab=target.shape.vocab), seed, rotated=rotated)
+        shape = target.shape
+        model = fd.Model(fd.Shape(shape.hidden, shape.layers, shape.ffn, shape.heads,
+                                  shape.head_dim, shape.vocab, shape.rot_k, shape.rot_m),
+                         seed, rotated=rotated)
         model.k_scale = target.k_scale
         model.v_scale = target.v_scale
         fd.calibrate(model, list(range(1, 17)), 1 << capacity_log2)
@@ -184,6 +187,14 @@ class SeededRun(fn_spec.Run):
         return last
 
 
+def shape_sizes(args):
+    rot_k = (args.ffn // 28).bit_length() - 1
+    if args.hidden % 64 or (28 << rot_k) != args.ffn:
+        raise SystemExit("--hidden must be a multiple of 64 and --ffn 28 x 2^k")
+    return {"hidden": args.hidden, "layers": args.layers, "ffn": args.ffn,
+            "heads": args.hidden // 64, "rot_k": rot_k, "rot_m": 28}
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
@@ -206,16 +217,23 @@ def main():
     parser.add_argument("--no-float", action="store_true", help="skip the float64 comparison")
     parser.add_argument("--no-spec-run", action="store_true",
                         help="run only target-only decoding in the model")
+    parser.add_argument("--hidden", type=int, default=512, help="hidden size, 64 per head")
+    parser.add_argument("--layers", type=int, default=4)
+    parser.add_argument("--ffn", type=int, default=1792, help="FFN channels, 28 x 2^k")
+    parser.add_argument("--hist-log2", type=int, default=HIST_SIZE_LOG2,
+                        help="HIST_SIZE_LOG2, raised to hold the prompt and the generated tokens")
     parser.add_argument("--tensor-steps", type=int, default=-1,
                         help="target steps whose TB tensors are checked, all by default")
     args = parser.parse_args()
+    while (1 << args.hist_log2) < args.prompt + args.tokens + 8:
+        args.hist_log2 += 1
 
     rng = np.random.default_rng(args.seed)
     prompt = [int(t) for t in rng.integers(1, args.vocab, args.prompt)]
     machine, target_layout, draft_layout = fd.build_pair(
         target_seed=args.seed, draft_kind=args.draft, draft_seed=args.seed + 1, vocab=args.vocab,
         perturb=args.perturb, capacity_log2=args.kv_cap_log2, rotated=not args.no_rotate,
-        rope_rows=args.prompt + args.tokens + 8)
+        rope_rows=args.prompt + args.tokens + 8, sizes=shape_sizes(args))
     target_only = fd.step_function(machine, target_layout)
     checks = []
 
@@ -292,10 +310,10 @@ def main():
 
     with open(os.path.join(args.out, "host.txt"), "w") as handle:
         for write in host_writes((target_layout, draft_layout), args.mode, args.depth,
-                                 args.tokens, len(prompt), seed):
+                                 args.tokens, len(prompt), seed, args.hist_log2):
             handle.write(" ".join(write[:1] + tuple(f"{v:x}" for v in write[1:])) + "\n")
     with open(os.path.join(args.out, "monitor.txt"), "w") as handle:
-        handle.write(f"hist {HIST_BASE:x} {HIST_SIZE_LOG2}\nprompt {len(prompt)}\n")
+        handle.write(f"hist {HIST_BASE:x} {args.hist_log2}\nprompt {len(prompt)}\n")
         handle.write(f"seed 0 {seed}\nseed 1 {seed}\n")
         handle.writelines(f"{line}\n" for line in monitor_lines(layouts))
     with open(os.path.join(args.out, "regions.txt"), "w") as handle:
@@ -316,7 +334,7 @@ def main():
                               for offset, value in context_config(layout))
     with open(os.path.join(args.out, "expect.txt"), "w") as handle:
         handle.write(f"committed {len(expected) - 1}\ngenerated {len(expected) - len(prompt)}\n")
-        handle.write(f"depth {args.depth}\nhist {HIST_BASE:x} {HIST_SIZE_LOG2}\n")
+        handle.write(f"depth {args.depth}\nhist {HIST_BASE:x} {args.hist_log2}\n")
         steps = len(speculative.steps[0]) + len(speculative.steps[1])
         handle.write(f"cycles {CYCLES_PER_STEP * (steps + 1)}\n")
         handle.write(f"mode {args.mode}\n")

@@ -166,8 +166,8 @@ def overlap_program(n, work):
 
 
 def full_size_program(n):
-    """One ROTATE of n = 16,384 channel rows, moved in rows of 2,048 words."""
-    rows = 2048
+    """One ROTATE of n channel rows, moved in rows of 2,048 words (1,024 where n needs it)."""
+    rows = 2048 if n % 8192 == 0 else 1024
     source, dest, work = 0, n // 2, n // 2 + n // 4 + 512
     return [
         isa.encode("LOAD2D", signal=CMP, base=0, offset=SOURCE[0], tb_addr=source,
@@ -183,11 +183,17 @@ def full_size_program(n):
     ], dest, work
 
 
-def full_size_case(folder, rng):
+def full_size_case(folder, rng, n=16384):
     """n = 16,384, written as ROT_N = 0, with passes of 12 blocks of 2^6 x 20 and 2 blocks of
-    2^5 x 28 overlapping over channels 14,592 to 15,359."""
-    n = 16384
-    settings = Settings(n, (6, 20, 12), (5, 28, 2), rng)
+    2^5 x 28 overlapping over channels 14,592 to 15,359. For the 8B FFN width of 14,336
+    (2^9 x 28) the passes are 7 blocks of 2^6 x 28 and 3 blocks of 2^5 x 28, overlapping over
+    channels 11,648 to 12,543."""
+    if n == 16384:
+        settings = Settings(n, (6, 20, 12), (5, 28, 2), rng)
+    elif n == 14336:
+        settings = Settings(n, (6, 28, 7), (5, 28, 3), rng)
+    else:
+        raise ValueError(f"no full-size settings for n = {n}")
     case = Case(folder)
     code, dest, work = full_size_program(n)
     case.load(0, code, settings, window=(0, 32768))
@@ -549,6 +555,7 @@ def main():
     parser.add_argument("--work", action="store_true",
                         help="store the FP32 rows of the work area and check them")
     parser.add_argument("--depth", type=int, default=7)
+    parser.add_argument("--channels", type=int, default=16384, help="n of the full case")
     parser.add_argument("--tokens", type=int, default=33, help="MAX_TOKENS of the arm case")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -560,7 +567,7 @@ def main():
         settings = Settings(1792, (6, 5, 3), (5, 12, 3), rng)
         return overlap_case(args.out, rng, settings, args.steps, args.work)
     if args.test == "full":
-        return full_size_case(args.out, rng)
+        return full_size_case(args.out, rng, args.channels)
     if args.test == "arm":
         return arm_case(args.out, rng, args.depth, args.tokens)
     status = 0
