@@ -146,8 +146,11 @@ suite exercises the case yet.
      - C is at most 8,192, KV windows stream through the KVB, the FFN runs in
        slices of up to 3,584 channels, and the microarchitecture carries an
        allocation table.
-     - not yet covered by a run. The allocation is in the microarchitecture
-       and no 8B-sized run exists.
+     - partly, one limit at a time with the other sizes reduced:
+       ``tb_fn_npu_limit_rotate_14336`` passes (14,336 channels, 101.66 dB).
+       ``tb_fn_npu_limit_depth7`` and ``tb_fn_npu_limit_argmax_131072``
+       (depth 7, vocabulary 131,072) have no result yet. C = 8,192 and the FFN
+       in 3,584-channel slices are not yet covered by a run.
    * - R13
      - Per-lane codebooks of 4,096 bits for blocks of 4 rows by 1,024 columns
        cost one extra bit per weight and saturate the NMS port.

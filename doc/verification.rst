@@ -364,6 +364,18 @@ Tests
      - 40 generated tokens after a 30-token prompt at KV_CAP_LOG2 6, so the
        windows slide from position 48 on and the ring wraps at 64
      - ``make test-long``
+   * - ``tb_fn_npu_limit_depth7``
+     - adaptive parallel decoding at draft depth 7 with the VQ copy of the
+       test target, so each verify covers eight positions (see `Limit sizes`_)
+     - ``make test-long``
+   * - ``tb_fn_npu_limit_argmax_131072``
+     - the same with a 131,072-token LM head on a one-layer model of hidden
+       size 128, so every verify takes eight argmaxes over the full vocabulary
+     - ``make test-long``
+   * - ``tb_fn_npu_limit_rotate_14336``
+     - one ROTATE of 14,336 channels (2^9 x 28) in two overlapping passes,
+       checked as ``tb_fn_npu_rotate_full``
+     - ``make test-long``
    * - ``tb_fn_npu_rotate_overlap``
      - three prompt steps of eight tokens rotated with an upper pass of 11
        blocks of 2^3 x 12 and a lower pass of 2 blocks of 2^5 x 20 over n =
@@ -980,6 +992,66 @@ Each layer loads a background block and a source block, copies the background
 whole and then LSIZE0 rows of the source over it, and stores the result at
 ``br1`` (KV_BASE) plus 2 KB per layer. The testbench reads every stored word
 at the write port, so each layer shows the size and base it ran with.
+
+Limit sizes
+~~~~~~~~~~~
+
+Each limit-size run takes one size limit of the specification to its end at
+the top level and keeps the other dimensions small, so a run ends in minutes
+rather than hours. Design review R12 asked for an 8B-sized run. The limits are
+run one at a time, not together in one 8B model. ``gen_case.py`` shrinks the
+test decoder with ``--hidden`` (64 channels per head), ``--layers`` and
+``--ffn`` (28 x 2^k channels), and raises HIST_SIZE_LOG2 from 10 when the
+prompt and the generated tokens do not fit the ring (``--hist-log2``).
+``gen_rotate_case.py --test=full`` takes ``--channels`` for the full-size
+rotation.
+
+The speculative limits run in ``tb_fn_npu_spec`` with the VQ copy of the
+target as draft. Its argmax equals the target's at every position, so every
+draft token must be accepted (``+expect_all_accept``), and the token stream
+must equal target-only decoding in the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Test
+     - Set-up
+     - Result
+   * - draft depth 7
+     - ``tb_fn_npu_limit_depth7``
+     - test target (hidden 512, four layers, vocabulary 1,024), five-token
+       prompt, MAX_TOKENS 15
+     - no result yet: seed 1 had not ended after 40 minutes on the loaded machine
+   * - vocabulary of 131,072 at eight positions
+     - ``tb_fn_npu_limit_argmax_131072``
+     - depth 7, hidden 128, one layer, FFN 448, five-token prompt, MAX_TOKENS
+       9. Every verify reduces eight lanes of 131,072 logits.
+     - no result yet: seed 1 had not ended after 40 minutes on the loaded machine
+   * - rotation of 14,336 channels
+     - ``tb_fn_npu_limit_rotate_14336``
+     - upper pass of 7 blocks of 2^6 x 28, lower pass of 3 blocks of 2^5 x 28,
+       overlap over channels 11,648 to 12,543, one prompt step of eight tokens
+     - passed on seed 1: INT8 rows, scale word and work rows equal the model,
+       101.66 dB worst against float64 (at least 70 dB), 75,448 cycles, 121 s
+   * - KV capacity of 8,192 (KV_CAP_LOG2 13)
+     - none
+     - the full test decoder cannot be laid out at C = 8,192, because the
+       score and P rows of W = 8,176 positions on top of its other tensors
+       overflow a context's 16,384 TB words (``fn_decoder.Layout`` stops on
+       this). A run would use the one-layer model above with ``--kv-seed``
+       close to 8,192, which needs the model to fill both rings first.
+     - not run
+   * - FFN slices of 3,584 channels of a 14,336-channel layer
+     - none
+     - the step program of ``fn_decoder.py`` holds the whole FFN in the TB
+       and has no sliced form, and the gate and up outputs of 14,336 channels
+       (28,672 words) do not fit a context's half of the TB
+     - not run
+
+ROT_UPPER and ROT_LOWER allow k up to 6, so the 14,336 channels cannot run
+as one block of 2^9 x 28. They run as eight 1,792-channel blocks of the same
+2^6 x 28 form, seven in the upper pass and the rest through the lower one.
 
 Cover points
 ~~~~~~~~~~~~
