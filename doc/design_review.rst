@@ -85,19 +85,26 @@ suite exercises the case yet.
        ``tb_fn_npu_sq05_store_slverr``, ``tb_fn_npu_sq03_stale_error``,
        ``tb_fn_npu_sq03_merge``, ``tb_fn_npu_axi_error_draft_write`` (SLVERR
        on a KV append while the target verifies),
-       ``tb_fn_npu_reject0_inflight`` and ``tb_fn_npu_restart_target`` (no
-       write of a squashed step answered after the restart, checked by the
-       port monitor), ``tb_fn_npu_random_changes`` (SLVERR on both contexts
-       among squashes)
+       ``tb_fn_npu_reject0_inflight`` (a rejection at position 0 with the
+       draft's KV writes and NMS reads outstanding at the squash request: no
+       write of the squashed step on the port after the restarted step's
+       first issue, the restarted step's appends and draft token against the
+       model) and ``tb_fn_npu_restart_target`` (no write of a squashed step
+       answered after the restart, checked by the port monitor),
+       ``tb_fn_npu_random_changes`` (SLVERR on both contexts among squashes)
    * - R7
      - A new draft program base either mixes old and new instructions in one
        step or makes the restart wait for a 16 KB program load.
      - medium
      - Two program banks per context. A new program loads into the idle bank
-       and takes effect at the first launch after the load completes.
-     - ``tb_fn_sched`` (program reload during a step),
-       ``tb_fn_npu_sq04_prog_load``, ``tb_fn_npu_reg_write_layer`` (no draft
-       step mixes the two programs)
+       and takes effect at the first launch after the load completes. A
+       loaded program still waiting for its launch keeps its bank, so a
+       program armed between START and the first launch loads into the other.
+     - ``tb_fn_sched`` (program reload during a step, a second load while a
+       loaded bank waits for its launch), ``tb_fn_npu_sq04_prog_load``,
+       ``tb_fn_npu_reg_write_layer`` (no draft step mixes the two programs),
+       ``tb_fn_npu_switch_first_launch`` (a draft switch armed before and in
+       the cycle of the draft's first launch)
    * - R8
      - Re-arming to change a rotation overlap copies a stale seed length over
        the running KV length, and an arm during layer 1 moves the KV base at
@@ -187,7 +194,10 @@ suite exercises the case yet.
        whole, layer sizes included, at the first launch after the new program
        has loaded.
      - ``tb_fn_regs`` (draft program switch), ``tb_fn_npu_reg_write_layer``
-       (program, size and KV base armed together while the target runs)
+       (program, size and KV base armed together while the target runs),
+       ``tb_fn_npu_switch_first_launch`` and ``tb_fn_npu_random_changes``
+       (switches armed right after START, before and in the cycle of the
+       draft's first launch, with the new model's appends against the model)
    * - S4
      - A rejection sets Lt to 101 while the draft has processed up to 107, the
        host then selects target-only mode until Lt reaches 107, and on return

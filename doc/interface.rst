@@ -381,6 +381,19 @@ bit 6 + c stays clear). The running program is not aborted and carries on
 from its own bank. START requires a valid active bank for context 0, and for
 context 1 unless the mode is target-only. Otherwise START is ignored.
 
+A program whose armed set became active while the context was idle (armed
+before START or while parked) still waits for the context's next launch to
+switch banks. A program armed after that, before that launch (for example
+between START and the draft's first launch, or in the cycle of that launch),
+loads into the other bank and never into the waiting one, so the context
+always has a runnable program. A launch before the new load has completed
+runs the waiting program with its active set; the new armed set then becomes
+active, with its bank switch, at the first launch after its load has
+completed, as for any program arm. A launch after the new load has completed
+runs the new program, and the waiting one is never run. A failed new load
+leaves the waiting program in place. In every case a step runs wholly one
+program.
+
 Instruction set
 ---------------
 

@@ -432,16 +432,32 @@ Tests
        contexts past position 64 and wrap the ring
      - yes
    * - ``tb_fn_npu_reject0_inflight``
-     - the random draft. From the response of the target's last append in
-       each verify, the write responses of the draft's value appends of head
-       0 and the NMS data of its attention output matrices are held until the
-       draft is seen squashing. At least one squash must find KV writes and
-       codebook reads outstanding.
+     - the random draft at depth 2, seeds 1 to 3. When each verify starts, the
+       write responses of the draft's value append of its last head (every
+       layer) and the NMS data of the attention output matrices of the layers
+       it has not appended yet are held. The draft's attention then waits for
+       that append with the DLOAD of the output matrix issued behind it, and
+       its MATMUL waits in the CMP queue, so the verify runs on. In the cycle
+       of the squash request that the verify's commit gives, at least one NMS
+       burst and one LPDDR write of the draft must be outstanding at the
+       ports (``cp_reject_pos0_inflight``). For each such squash: the verify
+       kept no draft token and the restarted step is at its position + 1; no
+       AW or W of the squashed step after the restarted step's first issue;
+       the restarted step takes the committed token, its appends are the
+       model's bytes for that position and the next draft step takes the
+       model's draft token, so it used no codebook entry written before the
+       squash, whose held data only returns once it has begun; it asks for
+       data at most 100 cycles after the last write response, and
+       LAST_RESTART is at most 100. The token stream against target-only
+       decoding.
      - yes
    * - ``tb_fn_npu_restart_target``
-     - the same with the value append responses held alone. The restarted draft
-       step asks for its first data at most 100 cycles after the last write
-       response of the squashed step, and LAST_RESTART is at most 100.
+     - the random draft at depth 2 (case seed 2). From the response of the
+       target's last append in each verify, the write responses of the
+       draft's value appends of head 0 are held until the draft is seen
+       squashing. The restarted draft step asks for its first data at most
+       100 cycles after the last write response of the squashed step, and
+       LAST_RESTART is at most 100.
      - yes
    * - ``tb_fn_npu_axi_error_draft_read``
      - SLVERR on one draft NMS read while the target verifies: cause 10 for
@@ -457,9 +473,26 @@ Tests
    * - ``tb_fn_npu_random_changes``
      - mode (target-only, sequential, adaptive parallel), depth 1 to 7 and
        draft model (the VQ copy or the random draft, program, KV base and
-       sizes armed together) changed at random between steps, with SLVERR
-       injected on both contexts, against target-only decoding and the
-       window floor of every switch
+       sizes armed together) changed at random between steps, from right
+       after START on, with SLVERR injected on both contexts, against
+       target-only decoding, the window floor of every switch and the model's
+       appends of every draft step fed from the history alone. Seeds 1 to 3
+       in ``make test``, seeds 4 to 13 as ``tb_fn_npu_random_changes_more``
+       in ``make test-long``.
+     - yes
+   * - ``tb_fn_npu_switch_first_launch``
+     - a switch from the random draft to the VQ copy (program, KV base and
+       sizes) armed after START at a set distance from the draft's first
+       launch: 16 cycles before it, the cycle before it (the load starts in
+       the launch cycle), one cycle after it (in the step start, the meeting
+       point of ARM and a step start) and in the launch cycle itself, each a
+       run from reset. The distance is found with the memory model's random
+       timing off until the launch and corrected over a few tries. In each
+       run the first draft step runs the old program while the new one
+       loads and the next draft step the new one, without a fault. The last
+       run goes to the end: the token stream against target-only decoding, a
+       model switch at the ports, and the appends of every draft step fed
+       from the history against the model.
      - yes
    * - ``tb_fn_npu_reg_write_layer``
      - LSIZE0, KV_BASE and ROT_N of the target armed after the third layer of
@@ -841,9 +874,17 @@ adaptive parallel mode, one scenario per ``+scenario=NAME``. The expected
 token stream is always target-only decoding of the case, because the steps of
 adaptive parallel mode depend on timing and the stream does not. The case
 generator is therefore called with ``--no-spec-run``, which runs only
-target-only decoding in the model, and ``--no-float``. Three more options serve
+target-only decoding in the model, and ``--no-float``. Four more options serve
 these runs:
 
+* ``--draft-expect`` writes ``draft.txt``: each draft model run over the
+  target-only stream from position 0 with floor 0, one step of up to eight
+  tokens at a time, gives its greedy next token after every position and the
+  bytes its KV rings then hold. A draft step whose positions all hold prompt or
+  committed tokens when it starts, with floor 0, reads nothing else, so the
+  testbench checks every byte it appends against these (``MEASURE draft_kv``).
+  A step of one token drafts the model's next token, which the next draft
+  step of the chain shows as the embedding row it gathers.
 * ``--kv-seed=S`` fills the rings of both contexts with what prompt steps up
   to position S write and sets KV_SEED_LEN of both contexts to S, so a run
   starts a few positions short of a ring wrap without simulating the prompt.
@@ -944,9 +985,8 @@ The result column gives the first runs. The specification has since been
 restated so that a K window stream reads whole tile rows, as the DMA does, and
 the monitor checks that rule. In the runs after that change every test of the
 table passed except ``tb_fn_npu_reject0_inflight`` and
-``tb_fn_npu_random_changes``, which stay in ``dv/known_issues.list`` for the
-second and third reasons below (``tb_fn_npu_parallel_wrap_kv64`` and
-``tb_fn_npu_random_changes`` had not finished when this was written).
+``tb_fn_npu_random_changes``, for the second and third reasons below, which
+have since been resolved (see the end of this list).
 
 The first runs found three failures:
 
@@ -965,6 +1005,45 @@ The first runs found three failures:
 * A draft program switch armed right after START, before the draft's first
   launch, faults the draft with cause 6 (program end) at index 0 when that
   launch takes the new bank.
+
+The second was a limit of the test, not of the design. The draft's decode is
+in order, and with the value append of head 0 held, the attention of all eight
+heads fills the CMP queue before decode reaches the DLOAD of the output
+matrix. Holding the value append of the last head instead lets the attention
+of the first seven heads run on their own appends, and the queues then hold
+few enough instructions that the DLOAD issues and its
+codebook and index reads go out, with the MATMUL waiting behind the attention
+in the CMP queue, away from the shared tensor engine. The test was rebuilt
+that way and checks the state at the cycle of the squash request.
+
+The third was a fault in ``fn_sched_banks``. A program armed before START is
+taken at once while the context is idle, and its bank waits for the first
+launch. A second program armed after START loaded into that same bank (the
+one the context was not running), so the waiting switch was cancelled, and a
+first launch during the second load ran the never-loaded bank of length 0.
+A load now keeps a bank that waits for its launch and fills the other, and
+the switch names the bank it goes to, so the launch runs the program that
+completed its load last (``Program banks`` in :doc:`interface`). The case is
+in ``tb_fn_sched`` and in ``tb_fn_npu_switch_first_launch``.
+
+The runs after both fixes, with the simulator on a machine loaded far beyond
+its eight cores (about 25 minutes a run):
+
+* ``tb_fn_npu_reject0_inflight``, seeds 1, 2 and 3, passed in 1,575,000
+  cycles each. Both verifies of each run (at positions 5 and 6) rejected at
+  position 0, and each squash request found 16 NMS bursts and one LPDDR write
+  of the draft outstanding. After the first, the restarted draft step at 6
+  issued 17 to 56 cycles after the squash request, asked for its first data
+  20 cycles after the last write response (LAST_RESTART 11), appended 4,096
+  bytes equal to the model's while the held codebook reads of the squashed
+  step returned, and drafted the model's token. The second squash was the
+  run's last commit, which restarts nothing.
+* ``tb_fn_npu_switch_first_launch``, seed 1, passed. The ARM was placed 16
+  cycles before, one cycle before, one cycle after and in the cycle of the
+  draft's first launch within two tries each. Every first launch ran the old
+  program while the new one loaded, and in the last run, 1,163,498 cycles
+  after the tries, the next draft step ran the new model and 45,056 appended
+  bytes of history-fed draft steps of both models equalled the model's.
 
 ``tb_fn_npu_reg_write_layer`` runs small step programs instead of a decoder.
 Each layer loads a background block and a source block, copies the background
@@ -990,7 +1069,11 @@ coverage`` reports how often each was hit (see `Coverage`_).
      - Property
    * - Rejection at position 0 while the parallel draft has codebook reads
        and KV writes in flight
-     - ``cp_reject_pos0_inflight``, waits for adaptive parallel mode
+     - ``cp_reject_pos0_inflight`` in ``dv/top/tb_fn_npu_spec.sv``: in the
+       cycle of a squash request of the draft, at least one NMS burst of a
+       draft model and one LPDDR write of the draft outstanding at the ports,
+       counted by the port monitor (``tb_fn_npu_reject0_inflight``, which also
+       checks that the squashed verify kept no draft token)
    * - A register write while a layer runs, taken at the next layer marker
      - ``cp_arm_at_layer_marker``
    * - An AXI error in one context while the other verifies
@@ -1012,8 +1095,11 @@ coverage`` reports how often each was hit (see `Coverage`_).
        ``cp_write_response_reordered``. Refresh stalls are checked by the
        memory model's own test and have no cover property.
 
-The three points that wait for a unit are listed in ``dv/known_issues.list``,
-so the coverage check reports them as known rather than failing on them.
+A point that no test reaches yet is listed in ``dv/known_issues.list``, so
+the coverage check reports it as known rather than failing on it.
+``cp_reject_pos0_inflight`` left that list once ``tb_fn_npu_reject0_inflight``
+reached it. The points and the tests that reach them:
+
 * Rejection at position 0 while the parallel draft has codebook reads and KV
   writes in flight (``tb_fn_npu_reject0_inflight``).
 * A register write while a layer runs, taken at the next layer marker
@@ -1228,8 +1314,9 @@ Besides the ``return`` branches above, the tests do not reach these:
      - not hit in that run, which predates the decompressor, the rotation
        unit and adaptive parallel mode at the top level. The ring wrap and
        the uneven overlap are now run by ``tb_fn_npu_parallel_wrap_kv64`` and
-       ``tb_fn_npu_rotate_overlap``, and the rejection point stays a known
-       issue with ``tb_fn_npu_reject0_inflight``
+       ``tb_fn_npu_rotate_overlap``, and the rejection point is now a cover
+       property of ``tb_fn_npu_spec.sv`` that ``tb_fn_npu_reject0_inflight``
+       hits (in the simulator; no coverage run has measured it yet)
 
 The run took 47 minutes with three builds and runs at a time
 (``COVERAGE_JOBS=3 VERILATOR_JOBS=3``) while other work kept the shared 8-core

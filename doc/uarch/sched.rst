@@ -266,6 +266,16 @@ the cycle after they accept a command. The ports below were added to the agreed 
 ``bank_valid_o`` is high when the bank that the next launch will run is valid, which includes a
 completed load waiting for its bank switch, so START can be taken after the first load.
 
+A completed load keeps its bank switch pending until the next launch of the context, and the
+bank it names is the one that launch runs. A load fills the bank that the next launch leaves idle:
+the other bank when no switch is pending, and otherwise the bank the context ran last, which runs
+nothing until that launch. This happens when a program armed while the context is idle (before
+START or while parked) has been taken and a second program is armed before the context's next
+launch, for example after START and before the draft's first launch. A launch during the second
+load runs the first program and the launch after the second load runs the second. A launch after
+both loads have completed runs the second program, and the first is never run. A failed second
+load leaves the first switch pending.
+
 Verification
 ------------
 
@@ -276,5 +286,6 @@ order. Every issue is checked against the interpreter's command list for its que
 own counter matrix, the CMP order rule and the stream pairing. It also checks END timing and the
 counters at END, squashes and aborts at every cycle of the first sixteen after a launch and at random
 points (merged requests, old-epoch requests, held epoch bumps, old completions arriving after the
-restart), a load into the idle bank during a step, a failed load, and one program per fault cause 1
-to 8. The results of the seeds in ``dv/tests.list`` are in the test summary.
+restart), a load into the idle bank during a step, a second load while a loaded bank waits for its
+launch (with a launch during the second load and one after both loads), a failed load, and one
+program per fault cause 1 to 8. The results of the seeds in ``dv/tests.list`` are in the test summary.

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Writes a decoding test case for the top-level testbench and checks it against float64."""
 import argparse
+import copy
 import math
 import os
 import sys
@@ -147,6 +148,24 @@ def monitor_lines(layouts):
     return lines
 
 
+def draft_lines(machine, layouts, tokens):
+    """What each draft model gives when it runs over the token stream from position 0 with
+    floor 0: its greedy next token after every position, and the bytes its KV rings hold for
+    every position. A draft step whose inputs all come from the committed history must match."""
+    saved = copy.deepcopy(machine.config[1])
+    lines = []
+    for number, layout in enumerate(layouts[1:], 1):
+        fd.configure(machine, layout)
+        function = fd.step_function(machine, layout)
+        outputs = []
+        for start in range(0, len(tokens), 8):
+            outputs += [int(t) for t in function(tokens[start:start + 8], start, 0)]
+        lines += [f"next {number} {position} {token}" for position, token in enumerate(outputs)]
+        lines += [f"kv {number} {line}" for line in kv_lines(machine, layout, len(tokens))]
+    machine.config[1] = saved
+    return lines
+
+
 def second_draft(machine, target_layout, kind, seed, capacity_log2, rotated, rope_rows):
     """A draft of the other kind in its own LPDDR, NMS and KV areas, for model switches."""
     target = target_layout.model
@@ -206,6 +225,9 @@ def main():
     parser.add_argument("--no-float", action="store_true", help="skip the float64 comparison")
     parser.add_argument("--no-spec-run", action="store_true",
                         help="run only target-only decoding in the model")
+    parser.add_argument("--draft-expect", action="store_true",
+                        help="write draft.txt: each draft model's next tokens and KV bytes over "
+                        "the target-only stream")
     parser.add_argument("--tensor-steps", type=int, default=-1,
                         help="target steps whose TB tensors are checked, all by default")
     args = parser.parse_args()
@@ -336,6 +358,9 @@ def main():
             handle.writelines(f"{number} {line}\n" for line in lines)
     with open(os.path.join(args.out, "kv.txt"), "w") as handle:
         handle.writelines(f"{line}\n" for line in kv)
+    if args.draft_expect:
+        with open(os.path.join(args.out, "draft.txt"), "w") as handle:
+            handle.writelines(f"{line}\n" for line in draft_lines(machine, layouts, expected))
     history = fd.fm.Memory()
     for index, token in enumerate(expected):
         history.write_block(HIST_BASE + 4 * index, int(token).to_bytes(4, "little"))

@@ -908,6 +908,13 @@ module tb_fn_sched;
   // Program load into the idle bank
   task automatic load_program(int c, logic [InstrW-1:0] words[$], ext_addr_t address, int length,
                               logic with_error);
+    load_program_start(c, words, address, length, with_error);
+    load_program_finish(c, words, with_error);
+  endtask
+
+  // The load request alone, returning once the banks have taken it
+  task automatic load_program_start(int c, logic [InstrW-1:0] words[$], ext_addr_t address,
+                                    int length, logic with_error);
     for (int w = 0; w < (length + 1) / 2; w++) begin
       logic [InstrW-1:0] low, high;
       low = (2 * w < words.size()) ? words[2*w] : '0;
@@ -920,6 +927,10 @@ module tb_fn_sched;
     prog_load[c].length <= (ProgAddrW + 1)'(length);
     do @(posedge clk); while (!prog_load_ready[c]);
     prog_load_valid[c] <= 1'b0;
+  endtask
+
+  // The rest of a load: its completion, after which the next launch runs the loaded program
+  task automatic load_program_finish(int c, logic [InstrW-1:0] words[$], logic with_error);
     while (!prog_load_done[c]) @(posedge clk);
     if (prog_load_error[c] != with_error)
       fail($sformatf("ctx %0d load error %0b", c, prog_load_error[c]));
@@ -1324,6 +1335,42 @@ module tb_fn_sched;
     join
     ready_percent = 70;
     run_step(1);
+
+    // A program loaded while the context is between steps waits for its launch. A second load
+    // before that launch keeps the waiting bank and fills the other, which the context ran last:
+    // a launch during the second load runs the first program, and the launch after the second
+    // load has completed runs the second one. With both loads complete before the launch, the
+    // launch runs the second program.
+    begin
+      logic [InstrW-1:0] first_words[$];
+      logic [InstrW-1:0] second_words[$];
+      bit second_done;
+      bit launched_in_load;
+      random_program(1, 20, first_words);
+      random_program(1, 200, second_words);
+      load_program(1, first_words, 40'h8_0000, first_words.size(), 1'b0);
+      load_program_start(1, second_words, 40'h9_0000, second_words.size(), 1'b0);
+      second_done = 1'b0;
+      launched_in_load = 1'b0;
+      fork
+        begin
+          launch_step(1, -1);
+          launched_in_load = !second_done;
+        end
+        begin
+          load_program_finish(1, second_words, 1'b0);
+          second_done = 1'b1;
+        end
+      join
+      if (!launched_in_load) fail("ctx 1 launch not taken during the second program load");
+      wait_idle(1);
+      run_step(1);
+      random_program(1, 20, first_words);
+      random_program(1, 30, second_words);
+      load_program(1, first_words, 40'hA_0000, first_words.size(), 1'b0);
+      load_program(1, second_words, 40'hB_0000, second_words.size(), 1'b0);
+      run_step(1);
+    end
 
     // A failed load leaves the running program in place
     random_program(0, 20, words);

@@ -102,6 +102,7 @@ module fn_npu_monitor
   int st_n[int];
   int st_floor[int];
   int st_lt[int];
+  int st_hist[int];
   longint st_prev_b[int];
   longint st_last_b[int];
   int unsigned st_writes[int];
@@ -122,6 +123,13 @@ module fn_npu_monitor
   int unsigned rejections = 0;
   int unsigned nms_outstanding = 0;
   longint unsigned nms_bursts = 0;
+
+  // NMS bursts in flight, by ID in issue order, so their addresses tell whose reads they are
+  addr_t nms_open[int][$];
+
+  // Last AW and W handshakes of each step's data writes
+  longint st_last_aw[int];
+  longint st_last_w[int];
 
   // Writes in flight
   typedef struct {
@@ -328,6 +336,35 @@ module fn_npu_monitor
     return count;
   endfunction
 
+  // NMS bursts in flight whose address lies in [lo, hi)
+  function automatic int nms_outstanding_in(addr_t lo, addr_t hi);
+    int count = 0;
+    foreach (nms_open[id]) begin
+      for (int i = 0; i < nms_open[id].size(); i++) begin
+        if (nms_open[id][i] >= lo && nms_open[id][i] < hi) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Input token of a one-token step (its embedding row), -1 before it is read
+  function automatic int step_token(int id);
+    return st_token.exists(id) ? st_token[id] : -1;
+  endfunction
+
+  // Last cycle with an AW or W handshake of the step's data writes, -1 if none
+  function automatic longint step_last_write(int id);
+    longint last = -1;
+    if (st_last_aw.exists(id)) last = st_last_aw[id];
+    if (st_last_w.exists(id) && st_last_w[id] > last) last = st_last_w[id];
+    return last;
+  endfunction
+
+  // The step ids go on, but no step is open, as after a reset in the middle of a run
+  function automatic void forget_steps();
+    current_step = '{0, 0};
+  endfunction
+
   function automatic int outstanding_kv_writes(int ctx);
     int count = 0;
     foreach (aw_open[id]) begin
@@ -364,6 +401,7 @@ module fn_npu_monitor
     st_token[id] = -1;
     st_tokens[id] = 0;
     st_lt[id] = committed;
+    st_hist[id] = history_last;
     st_prev_b[id] = last_b[ctx];
     st_last_b[id] = -1;
     st_writes[id] = 0;
@@ -729,7 +767,10 @@ module fn_npu_monitor
         end
       end
     end
-    if (entry.step != 0 && aw.id.client == ClientData) st_writes[entry.step]++;
+    if (entry.step != 0 && aw.id.client == ClientData) begin
+      st_writes[entry.step]++;
+      st_last_aw[entry.step] = longint'(cycle);
+    end
     if (aw_open.exists(int'(aw.id)))
       violation("write ID", $sformatf("write ID 0x%0h reused while open", aw.id));
     aw_open[int'(aw.id)] = entry;
@@ -766,6 +807,7 @@ module fn_npu_monitor
   function automatic void on_write_beat(lp_w_t w);
     aw_t   entry = aw_order[0];
     addr_t beat_addr = entry.addr + w_beat * 32;
+    if (entry.client == ClientData && entry.step != 0) st_last_w[entry.step] = longint'(cycle);
     if (entry.client == ClientHistory && history_on) begin
       for (int lane = 0; lane < 8; lane++) begin
         if (w.strb[lane*4+:4] != 4'h0) begin
@@ -880,6 +922,7 @@ module fn_npu_monitor
       w_waiting.delete();
       w_beat = 0;
       nms_outstanding = 0;
+      nms_open.delete();
     end else begin
       if (rd0_req_i.ar_valid) on_read_request(rd0_req_i.ar);
       if (rd1_req_i.ar_valid) on_read_request(rd1_req_i.ar);
@@ -895,9 +938,12 @@ module fn_npu_monitor
       if (nm_req_i.ar_valid && nm_rsp_i.ar_ready) begin
         nms_outstanding++;
         nms_bursts++;
+        nms_open[int'(nm_req_i.ar.id)].push_back(nm_req_i.ar.addr);
       end
       if (nm_rsp_i.r_valid && nm_req_i.r_ready && nm_rsp_i.r.last && nms_outstanding != 0) begin
         nms_outstanding--;
+        if (nms_open.exists(int'(nm_rsp_i.r.id)) && nms_open[int'(nm_rsp_i.r.id)].size() != 0)
+          void'(nms_open[int'(nm_rsp_i.r.id)].pop_front());
       end
 
       if (history_last > committed && cycle - history_at >= HistoryQuiet) begin

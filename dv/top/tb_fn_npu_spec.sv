@@ -209,6 +209,7 @@ module tb_fn_npu_spec;
     end
     $fclose(fd);
     u_monitor.load_case(case_dir);
+    load_draft_expect();
   endtask
 
   task automatic apply_host_writes();
@@ -614,6 +615,682 @@ module tb_fn_npu_spec;
         end
       endcase
       $display("%0d: SLVERR armed, choice %0d", cycle, pick);
+    end
+  endtask
+
+  // Draft model expectations of draft.txt (gen_case.py --draft-expect): each draft model's next
+  // token after every position, and the bytes its rings hold, when it runs over the target-only
+  // stream from position 0. A draft step whose positions all hold committed or prompt tokens at
+  // its start reads nothing else, so its appends must be these bytes.
+  typedef struct {
+    fn_pkg::word_t data;
+    logic [31:0]   mask;
+  } kv_word_t;
+  bit draft_expect = 1'b0;
+  int draft_next[int][int];
+  kv_word_t draft_kv[addr_t];
+  int expected_stream[$];
+  int unsigned kv_bytes_checked[int];
+  int unsigned kv_mismatches = 0;
+
+  task automatic load_draft_expect();
+    int fd;
+    string key;
+    string line;
+    int model;
+    int position;
+    int token;
+    addr_t addr;
+    kv_word_t word;
+    fd = $fopen({case_dir, "/draft.txt"}, "r");
+    if (fd == 0) return;
+    draft_expect = 1'b1;
+    while ($fscanf(
+        fd, "%s", key
+    ) == 1) begin
+      if (key == "next") begin
+        void'($fscanf(fd, "%d %d %d", model, position, token));
+        draft_next[model][position] = token;
+      end else if (key == "kv") begin
+        void'($fscanf(fd, "%d %h %h %h", model, addr, word.data, word.mask));
+        draft_kv[addr] = word;
+      end else begin
+        void'($fgets(line, fd));
+      end
+    end
+    $fclose(fd);
+    fd = $fopen({case_dir, "/expect.txt"}, "r");
+    while (fd != 0 && $fscanf(
+        fd, "%s", key
+    ) == 1) begin
+      if (key == "token") begin
+        void'($fscanf(fd, "%d", token));
+        expected_stream.push_back(token);
+      end else begin
+        void'($fgets(line, fd));
+      end
+    end
+    if (fd != 0) $fclose(fd);
+    $display("draft.txt: next tokens of %0d models, %0d KV words", draft_next.num(),
+             draft_kv.num());
+  endtask
+
+  // A draft step whose positions hold prompt or committed tokens when it starts, with floor 0.
+  // A commit's history write has its response before the commit, so the history written by the
+  // step's start is committed.
+  function automatic bit history_fed(int id);
+    int known;
+    if (!u_monitor.st_final.exists(id) || !u_monitor.st_final[id]) return 1'b0;
+    if (u_monitor.st_ctx[id] != 1 || u_monitor.st_floor[id] != 0) return 1'b0;
+    known = u_monitor.st_hist[id] > int'(prompt_len) - 1 ? u_monitor.st_hist[id] :
+        int'(prompt_len) - 1;
+    return u_monitor.st_p[id] + u_monitor.st_n[id] - 1 <= known;
+  endfunction
+
+  typedef struct {
+    int ctx;
+    int step;
+    addr_t addr;
+    int beats;
+  } kv_aw_t;
+  kv_aw_t kv_aw_new[$];
+  kv_aw_t kv_aw_q[$];
+  lp_w_t kv_w_q[$];
+  int kv_beat = 0;
+
+  function automatic void check_kv_beat(kv_aw_t aw, addr_t addr, lp_w_t beat);
+    if (aw.ctx != 1 || aw.step == 0 || u_monitor.model_of_address(addr) < 0) return;
+    if (!history_fed(aw.step)) return;
+    for (int b = 0; b < 32; b++) begin
+      if (!beat.strb[b]) continue;
+      if (!draft_kv.exists(addr) || !draft_kv[addr].mask[b]) begin
+        kv_mismatches++;
+        if (kv_mismatches <= 5) begin
+          fail($sformatf(
+               "draft step %0d at %0d appends byte 0x%010h, which the model holds no entry for",
+               aw.step,
+               u_monitor.st_p[aw.step],
+               addr + b
+               ));
+        end
+      end else if (beat.data[b*8+:8] !== draft_kv[addr].data[b*8+:8]) begin
+        kv_mismatches++;
+        if (kv_mismatches <= 5) begin
+          fail($sformatf(
+               "draft step %0d at %0d (positions fed from the history) appends 0x%02h at 0x%010h, the model 0x%02h",
+               aw.step,
+               u_monitor.st_p[aw.step],
+               beat.data[b*8+:8],
+               addr + b,
+               draft_kv[addr].data[b*8+:8]
+               ));
+        end
+      end else begin
+        if (!kv_bytes_checked.exists(aw.step)) kv_bytes_checked[aw.step] = 0;
+        kv_bytes_checked[aw.step]++;
+      end
+    end
+  endfunction
+
+  // Handshakes are taken at the edge and judged at the falling edge, once the monitor has
+  // given the write its step
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kv_aw_new.delete();
+      kv_aw_q.delete();
+      kv_w_q.delete();
+      kv_beat = 0;
+    end else if (draft_expect) begin
+      if (lpw_req.aw_valid && lpw_rsp.aw_ready) begin
+        kv_aw_t aw;
+        aw.ctx   = int'(lpw_req.aw.id.ctx);
+        aw.step  = 0;
+        aw.addr  = lpw_req.aw.id.client == ClientData ? lpw_req.aw.addr : '0;
+        aw.beats = int'(lpw_req.aw.len) + 1;
+        kv_aw_new.push_back(aw);
+      end
+      if (lpw_req.w_valid && lpw_rsp.w_ready) kv_w_q.push_back(lpw_req.w);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && draft_expect) begin
+      while (kv_aw_new.size() != 0) begin
+        kv_aw_t aw;
+        aw = kv_aw_new.pop_front();
+        aw.step = u_monitor.step_of(aw.ctx);
+        kv_aw_q.push_back(aw);
+      end
+      while (kv_aw_q.size() != 0 && kv_w_q.size() != 0) begin
+        lp_w_t beat;
+        beat = kv_w_q.pop_front();
+        if (kv_aw_q[0].addr != '0) check_kv_beat(kv_aw_q[0], kv_aw_q[0].addr + kv_beat * 32, beat);
+        kv_beat++;
+        if (kv_beat == kv_aw_q[0].beats) begin
+          kv_beat = 0;
+          void'(kv_aw_q.pop_front());
+        end
+      end
+    end
+  end
+
+  // Rejection at position 0 while the draft has codebook reads and KV writes in flight. When a
+  // verify starts, the write responses of the draft's value append of its last head are held in
+  // every layer, and the NMS data of the attention output matrices of the layers whose appends
+  // the draft's step has not made. The attention of the last head waits for its append, and
+  // the queues then hold few enough instructions that decode reaches the DLOAD of the output
+  // matrix, whose reads stay open. Its MATMUL waits behind the attention in the CMP queue, so
+  // the tensor engine stays free for the verify. The squash request of the rejection is checked
+  // for open draft reads and writes at its cycle. The append is let go a few cycles later, and
+  // the held NMS data of the squashed step returns while the restarted step loads its own
+  // codebooks.
+  localparam int unsigned LastHead = Heads - 1;
+  localparam int unsigned Reject0NmsLimit = 350_000;
+  localparam int unsigned Reject0NmsReturn = 2000;
+
+  typedef struct {
+    longint unsigned squash_at;
+    int nms_open;
+    int writes_open;
+    int target_step;
+    int position;
+    int verify_tokens;
+    int squashed;
+    int restarted;
+    longint restart_issue;
+    int model;
+    bit run_ended;
+  } reject0_t;
+  reject0_t reject0_seen[$];
+  int unsigned reject0_attempts = 0;
+  int unsigned reject0_hits = 0;
+  int reject0_verify = 0;
+  bit reject0_watch = 1'b0;
+  bit reject0_squash = 1'b0;
+  reject0_t reject0_now;
+  bit reject0_hit_pulse = 1'b0;
+
+  function automatic addr_t last_head_ring(int model, int layer);
+    return u_monitor.m_kv_lo[model] +
+        ((layer * Heads + LastHead) * 2 + 1) * u_monitor.m_ring_bytes[model];
+  endfunction
+
+  task automatic hold_last_appends(int model, bit hold);
+    for (int l = 0; l < int'(Layers); l++) begin
+      addr_t lo = last_head_ring(model, l);
+      addr_t hi = lo + u_monitor.m_ring_bytes[model];
+      if (hold) u_lpddr.add_hold_range(lo, hi, 1'b0, 1'b1);
+      else u_lpddr.release_hold_range(lo, hi);
+    end
+  endtask
+
+  // NMS bursts of the draft models open at the ports
+  function automatic int draft_nms_open();
+    int count = 0;
+    for (int m = 1; m < int'(models); m++)
+    count += u_monitor.nms_outstanding_in(nms_lo[m], nms_hi[m]);
+    return count;
+  endfunction
+
+  // Sampled in the middle of the cycle of the squash request, after the edge's handshakes
+  always @(negedge clk) begin
+    reject0_hit_pulse = 1'b0;
+    if (rst_n && reject0_watch && !reject0_squash && u_dut.squash_req[1]) begin
+      int t;
+      reject0_squash = 1'b1;
+      t = u_monitor.step_of(0);
+      reject0_now.squash_at = cycle;
+      reject0_now.nms_open = draft_nms_open();
+      reject0_now.writes_open = u_monitor.outstanding_writes(1);
+      reject0_now.target_step = t;
+      reject0_now.position = u_monitor.step_position(t);
+      reject0_now.verify_tokens = u_monitor.step_tokens(t);
+      reject0_now.squashed = u_monitor.step_of(1);
+      reject0_now.restarted = 0;
+      reject0_now.restart_issue = -1;
+      reject0_now.model = draft_model();
+      reject0_now.run_ended = 1'b0;
+      reject0_hit_pulse = reject0_now.nms_open != 0 && reject0_now.writes_open != 0;
+    end
+  end
+
+  cp_reject_pos0_inflight :
+  cover property (@(posedge clk) disable iff (!rst_n) reject0_hit_pulse);
+
+  // First issue of the draft after the squash, one cycle before its pulse
+  longint draft_first_issue_at = -1;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.first_issue[1]) draft_first_issue_at = longint'(cycle) - 1;
+  end
+
+  task automatic reject0_scenario();
+    int model;
+    int skip;
+    int t;
+    longint unsigned start;
+    longint unsigned released;
+    longint issue_before;
+    longint last_response;
+    bit nms_held;
+    if (!target_verifying() || !draft_running()) return;
+    t = u_monitor.step_of(0);
+    if (t == reject0_verify) return;
+    reject0_verify = t;
+    model = draft_model();
+    skip = draft_append_step == u_monitor.step_of(1) ? draft_append_layer : -1;
+    reject0_attempts++;
+    hold_last_appends(model, 1'b1);
+    hold_prefetch(model, skip, 1'b1);
+    nms_held = 1'b1;
+    reject0_squash = 1'b0;
+    reject0_watch = 1'b1;
+    start = cycle;
+
+    // The squash of the verify's commit, or the next target step without one
+    while (!reject0_squash && !done && u_monitor.step_of(
+        0
+    ) == t && cycle - start < HoldLimit) begin
+      if (irq === 1'b1) service_irq();
+      if (nms_held && cycle - start > Reject0NmsLimit) begin
+        hold_prefetch(model, skip, 1'b0);
+        nms_held = 1'b0;
+      end
+      repeat (4) @(posedge clk);
+    end
+    reject0_watch = 1'b0;
+    $display(
+        "%0d: reject0 hold %0d from %0d (draft step %0d at %0d, layer %0d appended): %s, %0d KV writes and %0d NMS reads of the draft open",
+        cycle, reject0_attempts, start, u_monitor.step_of(1), u_monitor.step_position(
+        u_monitor.step_of(1)), skip, reject0_squash ? "squash request" : "no squash",
+        reject0_now.writes_open, reject0_now.nms_open);
+    if (!reject0_squash) begin
+      if (nms_held) hold_prefetch(model, skip, 1'b0);
+      hold_last_appends(model, 1'b0);
+      return;
+    end
+
+    // The held append drains the squashed step
+    repeat ($urandom_range(40)) @(posedge clk);
+    released = cycle;
+    hold_last_appends(model, 1'b0);
+    issue_before = draft_first_issue_at;
+    while (u_monitor.step_of(
+        1
+    ) == reject0_now.squashed && !done && cycle - released < 20_000) begin
+      if (irq === 1'b1) service_irq();
+      @(posedge clk);
+    end
+    reject0_now.run_ended = done;
+    if (u_monitor.step_of(1) != reject0_now.squashed) begin
+      reject0_now.restarted = u_monitor.step_of(1);
+      if (draft_first_issue_at != issue_before) reject0_now.restart_issue = draft_first_issue_at;
+    end
+
+    // The squashed step's codebook reads return while the restarted step reads its own
+    repeat ($urandom_range(Reject0NmsReturn)) @(posedge clk);
+    if (nms_held) hold_prefetch(model, skip, 1'b0);
+
+    if (reject0_now.restarted != 0) begin
+      last_response = u_monitor.step_previous_response(reject0_now.restarted);
+      if (last_response >= longint'(released)) begin
+        longint gap = u_monitor.step_start(reject0_now.restarted) - last_response;
+        port_restarts++;
+        if (gap > port_restart_worst) port_restart_worst = gap;
+        $display(
+            "%0d: restarted draft step %0d asks for its first data %0d cycles after the last write response",
+            cycle, reject0_now.restarted, gap);
+      end
+    end
+    if (reject0_now.nms_open != 0 && reject0_now.writes_open != 0) reject0_hits++;
+    reject0_seen.push_back(reject0_now);
+  endtask
+
+  // After the run: each squash with reads and writes open was a rejection at position 0 of a
+  // parallel verify, and its restarted step is checked against the model
+  task automatic reject0_results();
+    int checked = 0;
+    int tokens_checked_here = 0;
+    foreach (reject0_seen[i]) begin
+      reject0_t r = reject0_seen[i];
+      int next_step;
+      int p;
+      longint last_write;
+      if (r.nms_open == 0 || r.writes_open == 0) continue;
+      if (r.verify_tokens < 2) begin
+        fail($sformatf(
+             "squash at %0d: target step %0d is no verify (%0d tokens)",
+             r.squash_at,
+             r.target_step,
+             r.verify_tokens
+             ));
+        continue;
+      end
+      if (r.restarted == 0) begin
+        // The commit of the last token ends the run, which restarts nothing
+        if (r.run_ended) begin
+          $display(
+              "reject0: squash at %0d with %0d NMS reads and %0d writes of the draft open, verify at %0d, the run's last commit",
+              r.squash_at, r.nms_open, r.writes_open, r.position);
+        end else begin
+          fail($sformatf("squash at %0d: no restarted draft step", r.squash_at));
+        end
+        continue;
+      end
+      p = u_monitor.step_position(r.restarted);
+      // The verify at P kept no draft token, so Lt is P + 1 and the draft restarts there
+      if (p != r.position + 1) begin
+        fail($sformatf(
+             "squash at %0d: verify at %0d, restarted draft step at %0d, not %0d (rejection at position 0)",
+             r.squash_at,
+             r.position,
+             p,
+             r.position + 1
+             ));
+        continue;
+      end
+
+      // No write of the squashed step on the port once the restarted step has issued
+      last_write = u_monitor.step_last_write(r.squashed);
+      if (r.restart_issue < 0) begin
+        fail($sformatf("squash at %0d: first issue of the restarted step not seen", r.squash_at));
+      end else if (last_write >= r.restart_issue) begin
+        fail($sformatf(
+             "squash at %0d: write of squashed step %0d taken at %0d, restarted step issued at %0d",
+             r.squash_at,
+             r.squashed,
+             last_write,
+             r.restart_issue
+             ));
+      end
+
+      // The restarted step drafts from the committed token and uses only its own codebooks: its
+      // appends are the model's and the next draft step takes the model's draft token
+      if (!draft_expect) begin
+        fail("no draft.txt, so the restarted step is not checked against the model");
+        continue;
+      end
+      if (p >= expected_stream.size() || u_monitor.step_token(
+              r.restarted
+          ) != expected_stream[p]) begin
+        fail($sformatf(
+             "restarted draft step %0d at %0d takes token %0d, the committed token is %0d",
+             r.restarted,
+             p,
+             u_monitor.step_token(
+                 r.restarted
+             ),
+             p < expected_stream.size() ? expected_stream[p] : -1
+             ));
+      end
+      if (!kv_bytes_checked.exists(r.restarted) || kv_bytes_checked[r.restarted] == 0) begin
+        fail($sformatf(
+             "restarted draft step %0d at %0d has no appends checked against the model",
+             r.restarted,
+             p
+             ));
+      end
+      next_step = 0;
+      for (int id = r.restarted + 1; id < u_monitor.next_step; id++) begin
+        if (u_monitor.st_ctx[id] == 1) begin
+          next_step = id;
+          break;
+        end
+      end
+      if (next_step != 0 && u_monitor.step_position(
+              next_step
+          ) == p + 1 && u_monitor.step_tokens(
+              next_step
+          ) == 1) begin
+        int want = draft_next[r.model].exists(p) ? draft_next[r.model][p] : -1;
+        tokens_checked_here++;
+        if (u_monitor.step_token(next_step) != want) begin
+          fail($sformatf(
+               "restarted draft step %0d at %0d drafts token %0d (seen in step %0d), the model %0d",
+               r.restarted,
+               p,
+               u_monitor.step_token(
+                   next_step
+               ),
+               next_step,
+               want
+               ));
+        end
+      end
+      checked++;
+      $display(
+          "reject0: squash at %0d with %0d NMS reads and %0d writes of the draft open, verify at %0d, restarted step %0d at %0d issued at %0d, %0d bytes appended as the model",
+          r.squash_at, r.nms_open, r.writes_open, r.position, r.restarted, p, r.restart_issue,
+          kv_bytes_checked.exists(r.restarted) ? kv_bytes_checked[r.restarted] : 0);
+    end
+    $display(
+        "MEASURE reject0 %0d holds, %0d squashes seen, %0d with reads and writes open, %0d checked, %0d draft tokens of restarted steps checked",
+        reject0_attempts, reject0_seen.size(), reject0_hits, checked, tokens_checked_here);
+    if (reject0_hits == 0) begin
+      fail($sformatf(
+           "no squash request found NMS reads and KV writes of the draft open in %0d holds",
+           reject0_attempts
+           ));
+    end else if (checked == 0) begin
+      fail("no squash with reads and writes open was checked");
+    end
+    if (tokens_checked_here == 0)
+      fail("no draft token of a restarted step checked against the model");
+  endtask
+
+  // A draft program switch armed after START, at a set distance from the draft's first launch:
+  // the ARM write takes effect that many cycles after the launch (negative before it). Each
+  // distance of +offsets is a run from reset whose first launch runs the run's own program while
+  // the new one loads, and whose next draft step runs the new program. The last distance's run
+  // goes on to the end and is checked as every run. The launch is found from the cycle of START
+  // with the memory model's random latencies, backpressure and refresh off until it, and the
+  // distance is corrected over a few tries.
+  localparam int unsigned SwitchTries = 8;
+  localparam int unsigned SwitchStepLimit = 400_000;
+
+  longint switch_start_aw = -1;
+  longint switch_arm_aw = -1;
+  longint switch_launch = -1;
+  longint switch_load_done = -1;
+  int unsigned switch_runs = 0;
+  int switch_first_id = 0;
+  int unsigned switch_base_switches = 0;
+
+  // Register port and launch in one block, so their cycles compare exactly
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (lite.req.aw_valid && lite.rsp.aw_ready) begin
+        if (lite.req.aw.addr == RegRunCtrl && lite.req.w.data[0]) switch_start_aw = longint'(cycle);
+        if (lite.req.aw.addr == CtxBank[1] + CtxArm) switch_arm_aw = longint'(cycle);
+      end
+      if (u_dut.launch_valid && u_dut.launch_ready && u_dut.launch.ctx == 1'b1 &&
+          switch_launch < 0 && switch_start_aw >= 0) begin
+        switch_launch = longint'(cycle);
+      end
+      if (u_dut.prog_load_done[1]) switch_load_done = longint'(cycle);
+    end
+  end
+
+  task automatic reset_dut();
+    @(posedge clk);
+    #0.5 rst_n = 1'b0;
+    repeat (6) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    u_monitor.forget_steps();
+    u_monitor.new_run();
+    u_monitor.tokens_checked = 0;
+    done = 1'b0;
+  endtask
+
+  task automatic steady_timing(bit steady);
+    host.ready_stall_pct = steady ? 0 : 30;
+    u_lpddr.set_latency(u_lpddr.MeanLatency, steady ? 0 : u_lpddr.LatencySpread);
+    u_lpddr.set_backpressure(steady ? 0 : u_lpddr.BackpressurePct);
+    if (steady) u_lpddr.set_refresh(0, 0);
+    else u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+    u_lpddr.reorder = !steady;
+    u_lpddr.interleave = !steady;
+  endtask
+
+  // Shadow registers of draft model 2, written without ARM
+  task automatic write_draft_shadow(int number);
+    int fd;
+    logic [11:0] addr;
+    logic [31:0] data;
+    fd = $fopen({case_dir, $sformatf("/draft%0d.txt", number)}, "r");
+    if (fd == 0) begin
+      fail($sformatf("no draft%0d.txt", number));
+      return;
+    end
+    while ($fscanf(
+        fd, "%h %h", addr, data
+    ) == 2) begin
+      host.write_ok(addr, data);
+    end
+    $fclose(fd);
+  endtask
+
+  // One run up to the draft's first launch with the ARM d cycles after the START write
+  task automatic switch_try(int d, bit first, output longint distance);
+    longint unsigned wait_start;
+    if (!first) begin
+      reset_dut();
+      apply_host_writes();
+      for (int c = 0; c < 2; c++) host.write_ok(CtxBank[c] + CtxRetryBudget, RetryBudget);
+    end
+    write_draft_shadow(2);
+    host.write_ok(RegIrqEnable, 32'h1F);
+    steady_timing(1'b1);
+    switch_start_aw = -1;
+    switch_arm_aw = -1;
+    switch_launch = -1;
+    switch_load_done = -1;
+    switch_first_id = u_monitor.next_step;
+    @(posedge clk);
+    host.write_ok(RegRunCtrl, 32'h1);
+    while (longint'(cycle) < switch_start_aw + d) @(posedge clk);
+    host.write_ok(CtxBank[1] + CtxArm, 32'h1);
+    wait_start = cycle;
+    while (switch_launch < 0 && cycle - wait_start < 20_000) @(posedge clk);
+    steady_timing(1'b0);
+    // The ARM write takes effect in the cycle after its handshake
+    distance = switch_arm_aw + 1 - switch_launch;
+    $display(
+        "%0d: switch try: ARM %0d cycles after START, takes effect %0d cycles %s the draft's first launch",
+        cycle, d, distance < 0 ? -distance : distance, distance < 0 ? "before" : "after");
+    if (switch_launch < 0) fail("the draft never launched");
+  endtask
+
+  function automatic int draft_steps_since(int first);
+    int count = 0;
+    for (int id = first; id < u_monitor.next_step; id++) if (u_monitor.st_ctx[id] == 1) count++;
+    return count;
+  endfunction
+
+  task automatic switch_scenario();
+    int offsets[$];
+    string text;
+    int d = 200;
+    if ($value$plusargs("offsets=%s", text)) begin
+      int value = 0;
+      int sign = 1;
+      bit any = 1'b0;
+      for (int i = 0; i <= text.len(); i++) begin
+        if (i == text.len() || text[i] == ",") begin
+          if (any) offsets.push_back(sign * value);
+          value = 0;
+          sign  = 1;
+          any   = 1'b0;
+        end else if (text[i] == "-") sign = -1;
+        else begin
+          value = value * 10 + (text[i] - "0");
+          any   = 1'b1;
+        end
+      end
+    end
+    if (offsets.size() == 0) offsets.push_back(0);
+    foreach (offsets[o]) begin
+      longint distance = 0;
+      bit hit = 1'b0;
+      for (int t = 0; t < int'(SwitchTries) && !hit; t++) begin
+        switch_try(d, o == 0 && t == 0, distance);
+        if (errors != 0) return;
+        hit = distance == offsets[o];
+        if (!hit) d += offsets[o] - int'(distance);
+        if (d < 0) d = 0;
+      end
+      if (!hit) begin
+        fail($sformatf("ARM never took effect %0d cycles from the draft's first launch", offsets[o]
+             ));
+        return;
+      end
+      switch_runs++;
+      if (offsets[o] < 0 && switch_load_done >= 0 && switch_load_done <= switch_launch) begin
+        fail($sformatf(
+             "the new program loaded at %0d, before the launch at %0d",
+             switch_load_done,
+             switch_launch
+             ));
+      end
+
+      // The first draft step runs the run's own model. In the last run the next draft step runs
+      // the new model; in the others the armed set is seen waiting for that launch once the new
+      // program has loaded, and the run ends there.
+      switch_base_switches = u_monitor.switches;
+      while (!done && draft_steps_since(
+          switch_first_id
+      ) < (o == offsets.size() - 1 ? 2 : 1) && cycle - switch_launch < SwitchStepLimit) begin
+        if (irq === 1'b1) service_irq();
+        repeat (8) @(posedge clk);
+      end
+      while (switch_load_done < 0 && cycle - switch_launch < SwitchStepLimit) @(posedge clk);
+      repeat (200) @(posedge clk);
+      begin
+        int ids[$];
+        logic [31:0] value;
+        for (int id = switch_first_id; id < u_monitor.next_step; id++) begin
+          if (u_monitor.st_ctx[id] == 1) ids.push_back(id);
+        end
+        if (ids.size() == 0 || u_monitor.st_model[ids[0]] != 1) begin
+          fail($sformatf(
+               "ARM %0d cycles from the first launch: the first draft step runs model %0d, expected 1",
+               offsets[o],
+               ids.size() == 0 ? -1 : u_monitor.st_model[ids[0]]
+               ));
+        end
+        host.read_value(CtxBank[1] + CtxFaultInfo, value);
+        if (value[31])
+          fail($sformatf(
+               "ARM %0d cycles from the first launch: FAULT_INFO of the draft 0x%08h",
+               offsets[o],
+               value
+               ));
+        if (o != offsets.size() - 1) begin
+          if (switch_load_done < 0) fail("the new draft program never loaded");
+          host.read_value(CtxBank[1] + CtxArm, value);
+          if (ids.size() == 1 && value[1:0] != 2'b01) begin
+            fail($sformatf(
+                 "ARM %0d cycles from the first launch: ARM reads 0x%0h after the load, expected the set pending for the next launch",
+                 offsets[o],
+                 value
+                 ));
+          end
+          $display(
+              "%0d: ARM %0d cycles from the draft's first launch: model 1 in step %0d, new program loaded at %0d and pending",
+              cycle, offsets[o], ids.size() == 0 ? 0 : ids[0], switch_load_done);
+        end else if (ids.size() < 2 || u_monitor.st_model[ids[1]] != 2) begin
+          fail($sformatf(
+               "ARM %0d cycles from the first launch: the second draft step runs model %0d, expected 2",
+               offsets[o],
+               ids.size() < 2 ? -1 : u_monitor.st_model[ids[1]]
+               ));
+        end else begin
+          $display(
+              "%0d: ARM %0d cycles from the draft's first launch: model 1 in step %0d, then model 2 in step %0d",
+              cycle, offsets[o], ids[0], ids[1]);
+        end
+      end
+      if (faults[0] + faults[1] != 0) return;
     end
   endtask
 
@@ -1168,8 +1845,13 @@ module tb_fn_npu_spec;
       fault_expected = '{1'b1, 1'b1};
       armed_draft = 1;
     end
-    host.write_ok(RegIrqEnable, 32'h1F);
-    host.write_ok(RegRunCtrl, 32'h1);
+    if (scenario == "switch_first_launch") begin
+      switch_scenario();
+      if (errors != 0) return;
+    end else begin
+      host.write_ok(RegIrqEnable, 32'h1F);
+      host.write_ok(RegRunCtrl, 32'h1);
+    end
     start = cycle;
     while (!done) begin
       if (irq === 1'b1) service_irq();
@@ -1182,6 +1864,8 @@ module tb_fn_npu_spec;
         "error_draft_write": error_scenario("draft_write");
         "error_target_read": error_scenario("target_read");
         "random": random_scenario();
+        "reject0_inflight": reject0_scenario();
+        "switch_first_launch": ;
         default: begin
           fail({"unknown scenario ", scenario});
           return;
@@ -1270,6 +1954,30 @@ module tb_fn_npu_spec;
              "restarted draft asked for data %0d cycles after the last write response",
              port_restart_worst
              ));
+      end
+    end
+    if (draft_expect) begin
+      int unsigned bytes = 0;
+      foreach (kv_bytes_checked[id]) bytes += kv_bytes_checked[id];
+      $display("MEASURE draft_kv %0d bytes of %0d history-fed draft steps as the model, %0d differ",
+               bytes, kv_bytes_checked.num(), kv_mismatches);
+      if (bytes == 0) fail("no draft append checked against the model");
+    end
+    if (scenario == "reject0_inflight") begin
+      reject0_results();
+      if (port_restarts == 0) fail("no restart measured at the ports after a held squash");
+      if (port_restart_worst > longint'(RestartBudget)) begin
+        fail($sformatf(
+             "restarted draft asked for data %0d cycles after the last write response",
+             port_restart_worst
+             ));
+      end
+    end
+    if (scenario == "switch_first_launch") begin
+      $display("MEASURE switch %0d runs with the ARM at its distance from the first launch",
+               switch_runs);
+      if (u_monitor.switches <= switch_base_switches) begin
+        fail("the last run switched to no new draft model at the ports");
       end
     end
     if (scenario == "random") begin

@@ -1,8 +1,11 @@
 // Program banks of both contexts and their background loads.
 // Each context has two banks of 512 words of two instructions. A load always fills the bank
-// that the context is not running, and the bank becomes the running one at the first launch
-// after the load has completed without error. Fetch reads only the running bank, so a load
-// and a fetch never meet on one RAM.
+// that the context will not run at its next launch, and the bank becomes the running one at the
+// first launch after the load has completed without error. A load that starts while an earlier
+// loaded bank still waits for its launch (a program armed while the context was idle, before
+// START or while parked) keeps that bank and fills the other one, which is not running because
+// no launch has happened since; the next launch runs whichever bank completed last. Fetch reads
+// only the running bank, so a load and a fetch never meet on one RAM.
 
 `include "fn_assert.svh"
 
@@ -45,6 +48,7 @@ module fn_sched_banks
   logic [NumCtx-1:0] loading_d, loading_q;
   logic [NumCtx-1:0] load_bank_d, load_bank_q;
   logic [NumCtx-1:0] switch_pending_d, switch_pending_q;
+  logic [NumCtx-1:0] switch_bank_d, switch_bank_q;
   logic [NumCtx-1:0] request_pending_d, request_pending_q;
   ext_addr_t [NumCtx-1:0] load_base_d, load_base_q;
   logic [NumCtx-1:0][ProgAddrW-1:0] load_words_d, load_words_q;
@@ -89,6 +93,7 @@ module fn_sched_banks
     loading_d = loading_q;
     load_bank_d = load_bank_q;
     switch_pending_d = switch_pending_q;
+    switch_bank_d = switch_bank_q;
     request_pending_d = request_pending_q;
     load_base_d = load_base_q;
     load_words_d = load_words_q;
@@ -99,20 +104,21 @@ module fn_sched_banks
     switch_d = '0;
 
     for (int c = 0; c < NumCtx; c++) begin
-      // Bank switch at launch
+      // Bank switch at launch, to the bank that completed its load last
       if (launch_i[c] && switch_pending_q[c]) begin
-        active_d[c] = !active_q[c];
+        active_d[c] = switch_bank_q[c];
         switch_pending_d[c] = 1'b0;
         switch_d[c] = 1'b1;
       end
 
-      // New load into the bank that will be idle
+      // New load into the bank that the next launch leaves idle. A loaded bank that still waits
+      // for its launch is kept, and the load fills the bank the context last ran, which runs
+      // nothing until that launch. Without a waiting bank the load fills the other bank.
       if (prog_load_valid_i[c] && prog_load_ready_o[c]) begin
         loading_d[c] = 1'b1;
-        load_bank_d[c] = !active_d[c];
-        valid_d[c][!active_d[c]] = 1'b0;
-        length_d[c][!active_d[c]] = prog_load_i[c].length;
-        switch_pending_d[c] = 1'b0;
+        load_bank_d[c] = switch_pending_d[c] ? !switch_bank_d[c] : !active_d[c];
+        valid_d[c][load_bank_d[c]] = 1'b0;
+        length_d[c][load_bank_d[c]] = prog_load_i[c].length;
         request_pending_d[c] = 1'b1;
         load_base_d[c] = prog_load_i[c].base;
         load_words_d[c] = ProgAddrW'((prog_load_i[c].length + 1'b1) >> 1);
@@ -133,7 +139,10 @@ module fn_sched_banks
           done_d[c] = 1'b1;
           done_error_d[c] = error_d[c];
           valid_d[c][load_bank_q[c]] = !error_d[c];
-          switch_pending_d[c] = !error_d[c];
+          if (!error_d[c]) begin
+            switch_pending_d[c] = 1'b1;
+            switch_bank_d[c] = load_bank_q[c];
+          end
         end
       end
     end
@@ -147,6 +156,7 @@ module fn_sched_banks
       loading_q <= '0;
       load_bank_q <= '0;
       switch_pending_q <= '0;
+      switch_bank_q <= '0;
       request_pending_q <= '0;
       load_base_q <= '0;
       load_words_q <= '0;
@@ -163,6 +173,7 @@ module fn_sched_banks
       loading_q <= loading_d;
       load_bank_q <= load_bank_d;
       switch_pending_q <= switch_pending_d;
+      switch_bank_q <= switch_bank_d;
       request_pending_q <= request_pending_d;
       load_base_q <= load_base_d;
       load_words_q <= load_words_d;

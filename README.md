@@ -97,7 +97,7 @@ of the requirements.
 | 2 MB weight stream into the WB, same memory model | at least 57 B per cycle | 57.6 to 57.8 B per cycle while it flows, 57.0 to 57.2 over the whole command | `make test` (`tb_fn_dma`) |
 | Draft decompression of a 1,024 x 1,024 layer at the top level, G = 32, NMS latency 32 to 256 cycles | 90% of 128 weights per cycle, one codebook read per block per step | span 128: 93.6% with 8 tokens and 94.8% with 1 token; span 1,024: 94.8% and 94.4%. Exactly one read of each codebook per step (64 and 8) on the NMS port and in CB_READS | `make test` (`tb_fn_npu_perf_draft_layer`, `tb_fn_npu_perf_draft_layer_span1024`) |
 | Draft decompression, unit alone, same layer | same | 95.8% at span 128, 97.2% at span 1,024 | `make test` (`tb_fn_vqdec_rate`) |
-| Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 11 cycles from squash done to first issue (LAST_RESTART) in every squash, first read of the restarted draft 20 cycles after the last write response | `make test` (`tb_fn_npu_restart_target`) |
+| Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 11 cycles from squash done to first issue (LAST_RESTART) in every squash, first read of the restarted draft 20 cycles after the last write response, also with the draft's NMS reads outstanding at a rejection at position 0 | `make test` (`tb_fn_npu_restart_target`, `tb_fn_npu_reject0_inflight`) |
 | Relaunch after an abort, from squash done to first issue | within 100 cycles | 10 to 11 cycles | `make test` (`tb_fn_npu_abort_*`) |
 | Rotation output before quantization against float64 | at least 70 dB | 104.4 dB worst over the unit's cases, 101.9 dB worst at the top level (n = 16,384) | `make test` (`tb_fn_rot`, `tb_fn_npu_rotate_full`) |
 | ROTATE of the test target's 1,792-channel FFN activation, 8 tokens | no longer than the 512 x 1,792 MATMUL after it (about 8,000 cycles) | 5,995 cycles | `make test` (`tb_fn_rot`) |
@@ -115,8 +115,6 @@ The failing tests are also in `dv/known_issues.list`, which `make test` reads.
 
 | Item | Reason |
 |---|---|
-| `tb_fn_npu_random_changes` fails | a draft program switch armed right after START, before the draft's first launch, faults the draft with cause 6 (program end) at index 0 when that launch takes the new bank. Not yet debugged |
-| `tb_fn_npu_reject0_inflight` fails | while the draft waits on a held KV append it requests no NMS data for its next matrix, so the test never finds codebook reads and KV writes outstanding together at the squash. The test needs another way to hold both; rejection at position 0 with KV writes outstanding is covered by `tb_fn_npu_restart_target` |
 | Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout and equivalence (`make pnr`) | the layout flow and the equivalence check of the netlist are not set up yet |
 | Coverage in CI | `make coverage` runs every test again in Verilator and takes 20 to 45 minutes on this machine, so it is not in `make ci`. Its last full run predates the decompressor and the rotation unit |
