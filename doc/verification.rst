@@ -1044,6 +1044,16 @@ its eight cores (about 25 minutes a run):
   program while the new one loaded, and in the last run, 1,163,498 cycles
   after the tries, the next draft step ran the new model and 45,056 appended
   bytes of history-fed draft steps of both models equalled the model's.
+* ``tb_fn_npu_random_changes``, seeds 1, 2 and 3, passed in 4,313,138,
+  3,612,889 and 3,240,137 cycles, with 9, 5 and 3 draft model switches at the
+  ports (seed 1 arms the first 886 cycles after START, before the draft's
+  first launch, the order that faulted before), two SLVERR faults of each
+  context, and 306,302, 192,597 and 125,952 appended bytes of history-fed
+  draft steps equal to the model's. The runs took up to 4.3 million cycles,
+  so the test's cycle limit is now 8 million. The runs verify little (at most
+  one rejection and no acceptance a run), because the mode, the depth and the
+  draft model change every 40,000 to 150,000 cycles and each switch catches
+  the draft up from position 0.
 
 ``tb_fn_npu_reg_write_layer`` runs small step programs instead of a decoder.
 Each layer loads a background block and a source block, copies the background

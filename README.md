@@ -112,6 +112,10 @@ of the requirements.
 
 Every failing test, missed target and feature not yet built, with its reason.
 The failing tests are also in `dv/known_issues.list`, which `make test` reads.
+`tb_fn_npu_random_changes` and `tb_fn_npu_reject0_inflight` have left this
+table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
+`make test-long` as `tb_fn_npu_random_changes_more`), the second on seeds 1 to
+3 (see "Speculative runs" in `doc/verification.rst`).
 
 | Item | Reason |
 |---|---|
