@@ -272,9 +272,16 @@ module tb_fn_tensor;
     end else begin
       job.scale_mode = pick < 60 ? ScaleTable : ScaleImmediate;
     end
-    job.out_mode = $urandom_range(99) < 75 ? OutToTb : OutToArgmax;
+    job.out_mode  = $urandom_range(99) < 75 ? OutToTb : OutToArgmax;
     job.immediate = int'({1'($urandom_range(1)), 5'($urandom_range(10, 20)), 10'($urandom)});
-    job.abort_after = $urandom_range(99) < abort_pct ? $urandom_range(0, 1500) : -1;
+    // A quarter of the aborts come within three cycles of the issue, while the command is still
+    // in the first stages of the engine
+    if ($urandom_range(99) < abort_pct) begin
+      job.abort_after = $urandom_range(0, 1999);
+      job.abort_after = job.abort_after < 500 ? job.abort_after % 4 : job.abort_after - 500;
+    end else begin
+      job.abort_after = -1;
+    end
     return job;
   endfunction
 
