@@ -81,7 +81,9 @@ suite exercises the case yet.
        epoch, old-epoch errors are only logged, and aborts merge in the
        scheduler.
      - ``tb_fn_npu_decode`` (every commit after the target's END and the
-       history write's OKAY, in clean runs),
+       history write's OKAY, in clean runs), every top-level test (CTX_STATUS
+       read by the host after each END and squash done, every counter zero and
+       every queue empty),
        ``tb_fn_npu_sq05_store_slverr``, ``tb_fn_npu_sq03_stale_error``,
        ``tb_fn_npu_sq03_merge``, ``tb_fn_npu_axi_error_draft_write`` (SLVERR
        on a KV append while the target verifies),

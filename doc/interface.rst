@@ -317,7 +317,11 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x084
      - CTX_STATUS
      - RO
-     - [2:0] state, [15:8] epoch, [16] active bank, [17] active bank valid
+     - [2:0] state, [15:8] epoch, [16] active bank, [17] active bank valid,
+       [18] drained: every counter ``cnt[p][q]`` of the context is zero and
+       its four queues are empty, [22:19] queue empty: bit 19 + q set while
+       queue q (0 LD, 1 DWL, 2 CMP, 3 ST) holds no instruction. Reset
+       0x007C0000. See `Drain status`_.
    * - 0x090
      - ROT_N
      - step
@@ -339,6 +343,33 @@ column says when a shadow register takes effect (see `Arming`_).
      - HMAT_LOWER
      - step
      - the same for the lower pass
+
+Drain status
+~~~~~~~~~~~~
+
+Bits 18 to 22 of CTX_STATUS show the command state of the context: bit 19 + q
+is set while queue q is empty, and bit 18 (drained) while every counter of the
+context's matrix is zero and all four queues are empty. A read returns them as
+they were in the cycle before the one whose state and epoch it returns, and
+every read returns a valid value. What they show depends on the state:
+
+* Idle or parked (state 0 or 4): all five bits read 1, also right after reset.
+* After a step's END retires: END retires only with every queue empty and
+  every counter zero, so the five bits read 1 until the context's next step
+  writes its first instruction into a queue. A read taken in that time with
+  bit 18 clear shows a counter out of step. The first queue write of a step
+  comes no earlier than eight cycles after its launch.
+* While a step runs, and while a faulted context (state 3) waits for its
+  abort to start: the bits follow the step's queue writes, issues and
+  completions. A counter is non-zero from the completion that signals it to
+  the issue that waits on it.
+* During a squash or abort (state 2, or 3 once the abort has started): the
+  queues are emptied when the abort starts, so bits 19 to 22 read 1 from the
+  second cycle after it. The counters keep the values that the dropped work
+  left, because completions of the old epoch are dropped, so bit 18 may read 0
+  or 1 and shows nothing about the program. When the squash is done the
+  counters are cleared, and from the cycle after squash done bit 18 reads 1
+  until the restarted step writes its first queue entry, as after an END.
 
 Arming
 ~~~~~~
@@ -547,12 +578,79 @@ FAULT_ADDR.
        U <= n, L <= n and U + L >= n)
      - 3 illegal operand
    * - every TB word that the instruction reads or writes lies in
-       [TB_WIN_BASE, TB_WIN_LIMIT)
+       [TB_WIN_BASE, TB_WIN_LIMIT), for VECTOR every word of the rows its
+       function reads and writes (see below)
      - 4 TB window
    * - LOOP and ENDLOOP levels nest, count is at least 1, no third level
      - 5 loop nesting
    * - fetch reaches PROG_LEN without END
      - 6 program end
+
+The TB words of an instruction are those its operation reads or writes as
+`Operations`_ and :doc:`numerics` lay them out, and an operand that the
+operation does not use is not checked. For VECTOR, with K the resolved
+``length``, they are the words that hold the rows below, from the first word
+of each operand on. C is the number of words of K channel rows of ``elem``
+(K for FP32, ceil(K / 2) for FP16, ceil(K / 4) for INT8) and R the words of one
+token row of K elements, ceil(K x element size / 32), of which TRANSPOSE reads
+or writes eight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - ``src_a``
+     - ``src_b``
+     - ``dest``
+   * - RMSNORM
+     - K
+     - ceil(K / 8) (gamma)
+     - K
+   * - ROPE
+     - K
+     - h / 2 + ceil(min(K, h) / 2), the cosine rows from ``src_b`` and the
+       sine rows from ``src_b + h / 2``, with h the head_dim of ``imm``
+     - K
+   * - SWIGLU, ADD
+     - K
+     - K
+     - K
+   * - SOFTMAX, SCALE
+     - K
+     - unused
+     - K
+   * - QUANTIZE
+     - K
+     - unused
+     - ceil(K / 4) + 1 (rows and scale word)
+   * - REQUANT
+     - K
+     - unused
+     - ceil(K / 4)
+   * - TOFP16
+     - K
+     - unused
+     - ceil(K / 2)
+   * - TOFP32
+     - ceil(K / 2)
+     - unused
+     - K
+   * - TRANSPOSE, ``imm`` bit 0 = 0
+     - 8 R
+     - unused
+     - C
+   * - TRANSPOSE, ``imm`` bit 0 = 1
+     - C
+     - unused
+     - 8 R
+   * - COPY
+     - C
+     - unused
+     - C
+
+An operand that starts inside the window and runs past TB_WIN_LIMIT
+therefore faults with cause 4 and the VECTOR's index, and nothing of the
+instruction is executed.
 
 Command model
 -------------

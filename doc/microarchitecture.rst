@@ -167,9 +167,9 @@ made with the target in its first column.
      - 245
      - 0
    * - ``make synth MAIN_BUILD=fn_sched SYN_UNITS=``
-     - 78,616
-     - 33,976
-     - 175
+     - 79,821
+     - 34,096
+     - 249
      - 0
    * - ``make synth MAIN_BUILD=fn_dma SYN_UNITS=``
      - 96,408
@@ -216,6 +216,19 @@ Built for the full period and before the changes below, the same runs gave
   stage earlier, and the fault record selects between the decode and the
   overflow index after its register, which took the abort input off the
   select of every index bit.
+* The TB window check of VECTOR rows (every row a function reads or
+  writes, where it had held each operand by its first word) is staged the
+  same way. D1 picks each range's kind from the function and element type, D2
+  forms the counts of the resolved size side by side (K + 1, K + 3, K + 7,
+  K + 15 and K + 31 shifted, and ``(K + h + 1) / 2`` against ``K >= h`` for
+  the ROPE tables) and registers the picked one with the instruction, and D3
+  compares the same three ranges as before. The path from D3 to the program
+  counter is unchanged. ``make synth MAIN_BUILD=fn_sched SYN_UNITS=`` gave
+  79,821 cells, 34,096 um² and a worst slack of 249 ps, from the abort input
+  to the program counter, against 78,647 cells, 33,988 um² and 167 ps (the
+  D2 address add into the base registers) for the text before the change
+  with the same tools. No path through the new counts is among the 20 worst
+  endpoints. The CTX_STATUS drain bits leave ``fn_sched`` from a register.
 * In ``fn_dma`` the row and word of a staged K beat come from the read
   tracker, and their decode reached every bit of the realigner's row table
   through an unbuffered net of fan-out 11 and 45 fF (about 15 cells in all).

@@ -30,7 +30,16 @@ rotation paths.
      - LPDDR and NMS as sparse byte memories, the TB, base registers, loops,
        size operands, windows, every queued operation, the weight stream and
        draft decompression layouts, the tensor drain order, the argmax, and
-       the rotation in exact integers and in float64
+       the rotation in exact integers and in float64. Decode rules: masks,
+       loops, reserved bits, the VECTOR function and element type, the
+       rotation settings, the TB window of every range an instruction reads
+       or writes (cause 4, the rows of each VECTOR function included), and the
+       counter matrix of the step in program order, which must be zero at END
+       (cause 8)
+   * - ``fn_regs.py``
+     - the register map of the specification: offsets, which registers read
+       back, every reset value and the CTX_STATUS fields, and as a script the
+       reset state that the reset test reads
    * - ``fn_vector.py``
      - every vector function with its reductions
    * - ``fn_spec.py``
@@ -98,6 +107,15 @@ rows and scale word, and check that a length other than ROT_N, an n that is
 not a multiple of 64, and passes that leave n or do not cover it fault with
 cause 3 at the instruction's index. The model checks take about 15 seconds.
 
+``test_regs_header.py`` runs ``sw/gen_regs_header.py --check``, so the
+software header must be what the generator makes of the register package, and
+compares the header's offsets and CTX_STATUS field macros and the model's
+``fn_regs.py`` with the register tables of :doc:`interface`, which it reads
+from the text. ``test_model.py`` puts each operand of every VECTOR function so
+that its rows end at TB_WIN_LIMIT, which must run, and one word further, which
+must fault with cause 4 at the instruction's index, and checks the counter
+matrix at END.
+
 ``gen_case.py`` runs the target-only and the speculative runs through the
 model, checks that they give the same token stream, and reports the agreement
 of the target-only tokens with the float64 decoder. With seed 1, a prompt of
@@ -138,7 +156,13 @@ cycle watchdog and ends with ``PASS tb_fn_npu`` or ``FAIL tb_fn_npu``.
        of every burst that got an error response
    * - ``fn_host_pkg``
      - register reads and writes with response checks, random response
-       backpressure, polling and interrupt service
+       backpressure, polling and interrupt service, one access at a time, and
+       the CTX_STATUS read after every END and squash done (see `Invariant
+       monitors`_)
+   * - ``fn_sched_drain_events.sv``
+     - bound into ``fn_sched`` in every top-level testbench: posts each END
+       and squash done of a context to the host model and notes when the
+       context's queues hold work
    * - ``fn_regs_dpi.c``
      - looks register offsets up in the software header, so the testbench
        checks the header against the specification
@@ -196,13 +220,28 @@ it, so a step already running keeps reading what it wrote.
      - Every data write of a step has its response before the same context's
        next step asks for its first data.
    * - Every well-formed program returns all counters to zero.
-     - The register map has no field that shows the counters (see `Open
-       points`_). A counter out of step at END faults with cause 8, and one
-       that overflows with cause 7, so the monitor reads every FAULT_INFO
-       response on the register port and fails on those causes. The
-       testbenches read FAULT_INFO at every fault interrupt and at the end of
-       the run. A squash clears the counters, so a counter left out of step
-       by a squash shows as cause 8 at the context's next END.
+     - The host model reads CTX_STATUS of the context after every END and
+       every squash done, ahead of any other register access, and fails when
+       bits 18 to 22 are not all set, that is when a counter is non-zero or a
+       queue holds work. The events come from ``fn_sched_drain_events``,
+       bound into the scheduler, so every top-level testbench
+       (``tb_fn_npu``, ``tb_fn_npu_abort``, ``tb_fn_npu_perf``,
+       ``tb_fn_npu_rot`` and ``tb_fn_npu_spec``) makes the check, and each
+       run prints how many reads were judged. A read is not judged when the
+       context's next step had already written a queue, or the context had a
+       newer event, by the cycle after the read was taken, because CTX_STATUS
+       then shows the next step (see "Drain status" in :doc:`interface`).
+       The scheduler asserts the same in the cycle of each END report and
+       squash done. With the counter clear at squash done taken out of
+       ``fn_sched_ctrl``, ``tb_fn_npu_drain_after_abort`` failed on the
+       host's read after the squash done (CTX_STATUS 0x007B0101, drained 0,
+       queues empty) and on that assertion, while
+       ``tb_fn_npu_sq06_abort_after_launch``, ``tb_fn_npu_sq09_issue_sweep``
+       and ``tb_fn_npu_nms_slverr_prompt`` still passed: their aborts never
+       met a non-zero counter. A counter out of step at END also faults with
+       cause 8, and one that overflows with cause 7, so the monitor reads
+       every FAULT_INFO response on the register port and fails on those
+       causes.
 
 Tests
 -----
@@ -234,6 +273,16 @@ Tests
        and interrupt output low during reset, a register read presented as
        reset is released and taken on the third rising edge, and reset values
        afterwards
+     - yes
+   * - ``tb_fn_npu_reset_state``
+     - every flop of ``fn_npu`` started at a random value (``random-init``,
+       seeds 1 to 3), every valid and ready output low while reset is held,
+       no AXI request and no interrupt from the release until the decoding
+       case is set up (64 quiet cycles, then the register reads), every
+       register of both banks (230) read back at its reset value from
+       ``fn_regs.py``, then target-only decoding of a five-token prompt and
+       two generated tokens of the seed's own model, checked as in
+       ``tb_fn_npu_decode``
      - yes
    * - ``tb_fn_npu_perf_verify_layer``
      - one 8-token step of a 1,024 x 4,096 W4 layer with the memory at 154
@@ -336,6 +385,13 @@ Tests
        shifted phases, a relaunch after each, and a START right after an abort
        of the idle target ends
      - yes
+   * - ``tb_fn_npu_drain_after_abort``
+     - a store that signals a load which waits behind a held load, so
+       ``cnt[ST][LD]`` stays 1: CTX_STATUS must show the context running and
+       not drained with only DWL empty, and after a host abort the host
+       model's drain read at squash done must find every counter zero and
+       every queue empty. The relaunch must finish the run.
+     - yes
    * - ``tb_fn_npu_decode``
      - target-only decoding of the rotated target, a five-token prompt and
        three generated tokens: the token stream, the TB tensors of every step
@@ -390,6 +446,17 @@ Tests
    * - ``tb_fn_npu_window_unused_operand``
      - a VECTOR COPY whose unused ``src_b`` of 0 lies below TB_WIN_BASE,
        followed by a ROTATE, which must run without a fault
+     - yes
+   * - ``tb_fn_npu_vector_window``
+     - sequential decoding with the exact VQ copy, whose draft program has a
+       VECTOR SCALE of the 512 hidden rows behind its first MATMUL with
+       ``dest`` eight words below the draft's TB_WIN_LIMIT
+       (``gen_case.py --bad-vector``). With RETRY_BUDGET 1 the draft must
+       fault at decode with cause 4 and the index the model gives, in epoch
+       0 and again in epoch 1, and be parked, with no draft read afterwards.
+       The target must decode on as in target-only decoding: the token
+       stream, the TB tensors of every step, the KV rings, no target fault
+       and its epoch 0.
      - yes
    * - ``tb_fn_npu_perf_draft_layer``
      - a 1,024 x 1,024 draft layer (G = 32, span 2^7) decompressed in a step
@@ -630,6 +697,39 @@ draft read 29,040 more NMS bursts and the run accepted 6 drafts (2,504,418
 cycles). With RETRY_BUDGET 0 the verify in flight committed its tokens, the
 next commit held one, and the run accepted 3 drafts (1,368,929 cycles).
 
+VECTOR rows and the TB window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``+test=vector_window`` runs a sequential decoding case whose draft program
+carries, behind its first MATMUL (index 11), a VECTOR SCALE of the 512 hidden
+rows with ``dest`` eight words below the draft's TB_WIN_LIMIT. Only the first
+eight rows lie in the window, so before the check covered every row decode let
+the instruction run and its rows land past the draft's window. The model runs
+the draft's prompt step and gives cause 4 at index 11, which ``expect.txt``
+carries as ``fault 1 4 11``, and the case's tensors are those of target-only
+decoding, because a draft that faults at decode never drafts. With
+RETRY_BUDGET 1 the draft faulted at cycle 1,446 in epoch 0 (FAULT_INFO
+0x80000004, FAULT_ADDR 11) and again 30 cycles later in epoch 1 (0x80000104),
+and was parked. The target decoded its three tokens as in target-only
+decoding with all 37,857 tensor words of its three steps equal to the model,
+the KV rings equal, no target fault and its epoch 0, and the parked draft read
+nothing more (664,150 cycles, seed 1).
+
+Reset from a random state
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``+test=reset_state`` runs with ``random-init=fn_npu``, so every flop of the
+block starts from a value drawn from the seed, and the testbench's check of
+every valid, ready and interrupt output applies while reset is held. After the
+release the host waits 64 cycles and then reads all 230 registers of the
+reset list that ``dv/model/fn_regs.py`` writes from the register map, while
+no manager may raise a valid and the interrupt must stay low. Every register
+must read exactly its reset value, 0x007C0000 for CTX_STATUS. The run then
+decodes a five-token prompt and two generated tokens of the seed's own target
+model, with the checks of ``tb_fn_npu_decode``. Seed 1 read every register at
+its reset value over 785 quiet cycles and decoded both tokens with every
+tensor equal to the model.
+
 MAC busy
 ~~~~~~~~
 
@@ -812,6 +912,10 @@ their counters balanced. A controller squash needs a draft whose tokens differ
 from the target's, which these programs cannot make, so the cases that the
 squash models drive with a controller squash are driven here with CTX_ABORT.
 The controller's squashes are checked in ``tb_fn_spec_parallel``.
+The host model's CTX_STATUS reads after each END and squash done share the
+register port with the tests' own accesses, so a timed CTX_ABORT write may wait
+a few cycles for one. The write takes the host model's lock, and the tests
+count from the cycle in which it was taken.
 
 Each context and each set of base registers (a generation) has its own
 source and store areas, so a test arms new bases before an abort and tells
@@ -1403,9 +1507,9 @@ Open points
 The following are read from the specification as stated here, and the tests
 follow these readings:
 
-* Reset values are given only for ID, VERSION and RUN_CFG. The tests expect
-  zero for the status registers, counters, ARM, IRQ and CTX_STATUS, and do not
-  check the other read-write registers.
+* Every register resets to zero unless its table gives another value.
+  ``tb_fn_npu_reset_state`` reads all of them, the write-only ones as zero,
+  and CTX_STATUS as 0x007C0000 (drained and four empty queues).
 * Shadow registers read back the written value once the arm has been taken.
   What a read returns while a shadow value is dirty is not checked.
 * INT4 weights are two's complement.
@@ -1429,11 +1533,6 @@ follow these readings:
 * A draft model switch is seen at the ports as a draft step that reads
   another model's gamma table. The decoding cases give every draft model its
   own tables and KV rings, so the monitor can tell the models apart.
-* No register shows the dependency counters, so the monitors can only see a
-  counter out of step through a cause 7 or 8 fault or a hang. A read-only
-  field in CTX_STATUS (bit 18 set while every ``cnt[p][q]`` of the context is
-  zero) would let the testbenches check the counters after every END and
-  every squash, and is proposed for the register map.
 * The restart budget of 100 cycles holds also when the restarted step needs
   a token-history read.
 * Whether a host abort uses a retry is not stated. The tests give budgets

@@ -82,6 +82,8 @@ module fn_npu
   logic [NumCtx-1:0] engine_busy;
   logic [NumCtx-1:0] ctx_has_work;
   logic [NumCtx-1:0] ctx_progress;
+  logic [NumCtx-1:0] ctx_drained;
+  queue_mask_t [NumCtx-1:0] ctx_queue_empty;
   logic launch_valid;
   logic launch_ready;
   launch_t launch;
@@ -212,6 +214,8 @@ module fn_npu
     assign ctx_status[ctx].state = ctx_state[ctx];
     assign ctx_status[ctx].epoch = epoch[ctx];
     assign ctx_status[ctx].kv_len = kv_len[ctx];
+    assign ctx_status[ctx].drained = ctx_drained[ctx];
+    assign ctx_status[ctx].queue_empty = ctx_queue_empty[ctx];
     assign ring_reset[ctx] = step_start[ctx] || abort[ctx];
     assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || rot_busy[ctx] || vqdec_busy[ctx];
   end
@@ -258,6 +262,8 @@ module fn_npu
       .fault_o          (sched_fault),
       .ctx_has_work_o   (ctx_has_work),
       .ctx_progress_o   (ctx_progress),
+      .drained_o        (ctx_drained),
+      .queue_empty_o    (ctx_queue_empty),
       .ld_cmd_valid_o   (ld_cmd_valid),
       .ld_cmd_ready_i   (ld_cmd_ready),
       .ld_cmd_o         (ld_cmd),

@@ -54,7 +54,8 @@ through decode to issue in one cycle.
        register read with bypass, operand fields picked out by opcode
    * - D2
      - ``br[base] + offset`` (one 40-bit add), BASESET and BASEADD written, sizes resolved, operand
-       checks, TB ranges worked out with one 12 x 15 multiply
+       checks, TB ranges worked out with one 12 x 15 multiply and the word counts of the
+       resolved size
    * - D3
      - TB window compare and ROTATE length check, then a queue write or a fault report
    * - Q
@@ -116,8 +117,8 @@ the fetch stall and only registered with the instruction. The younger instructio
 into D2 in that cycle is dropped with the fault. An ENDLOOP's count field is ignored, and the reserved
 level bits of LOOP and ENDLOOP fault with cause 5.
 
-The TB window check covers the words below. A range of zero words is not checked. Where the layout
-of an operand is not defined yet, only its first word is checked.
+The TB window check covers the words below. A range of zero words is not checked, nor is an
+operand that the instruction does not use.
 
 .. list-table:: TB words checked
    :header-rows: 1
@@ -137,10 +138,22 @@ of an operand is not defined yet, only its first word is checked.
      - ceil(k / 4) words from ``act_addr``, one word at ``act_scale_addr``, n words from
        ``dest_addr`` when the output goes to the TB
    * - VECTOR
-     - first word of ``src_a``, ``src_b`` and ``dest``
+     - the rows of the function from ``src_a``, ``src_b`` (RMSNORM, ROPE, SWIGLU and ADD only) and
+       ``dest``, as the VECTOR table under Legality in the interface specification lists them: K,
+       ceil(K / 2), ceil(K / 4), ceil(K / 4) + 1 or ceil(K / 8) words, the eight token rows of a
+       TRANSPOSE (8 ceil(K x element bits / 256) words), and h / 2 + ceil(min(K, h) / 2) words of
+       ROPE tables with h = ``imm[8:0]``
    * - ROTATE
      - ceil(length / 2) words from ``src``, ceil(length / 4) + 1 words from ``dest``, length words
        from ``work``
+
+D1 gives each range its kind by opcode, function and element type, and D2 forms every count
+that a kind can name from the resolved size side by side: K + 1, K + 3, K + 7, K + 15 and K + 31
+shifted, and for ROPE ``(K + h + 1) / 2`` beside the compare ``K >= h``. The range's kind picks one
+of them into the D3 register. A VECTOR range therefore reaches D3 as a start and a word count like
+every other range, and D3 compares the same three ranges as before, so the path from D3 through
+the window fault to the program counter is unchanged. The ROPE count is formed only for range 1,
+which an assertion checks.
 
 Issue
 -----
@@ -216,6 +229,13 @@ issued-instruction FIFOs of the context are empty and ``dma_wr_busy_i`` is low. 
 non-zero at that point the context faults with cause 8 and the index of END. When both contexts
 retire in one cycle, the END reports go out in successive cycles.
 
+``drained_o`` and ``queue_empty_o`` give CTX_STATUS bits 18 to 22 from a register: every counter
+of the context zero with all four queues empty, and each queue empty. They reset to 1. Two
+assertions state that the context is drained in the cycle of its END report and in the cycle of
+``squash_done_o``, when the counters have just been cleared. A step's first queue write comes in
+cycle 9 of the restart latency table below, eight cycles after its launch, so a read of CTX_STATUS
+taken up to then still shows the state that the END or the squash left.
+
 Squash and abort
 ----------------
 
@@ -262,6 +282,12 @@ the cycle after they accept a command. The ports below were added to the agreed 
    * - ``squash_fault_o``
      - out, ``[NumCtx]``
      - with ``squash_done_o``, an abort request was merged into this squash
+   * - ``drained_o``
+     - out, ``[NumCtx]``
+     - registered: every counter of the context zero and all four of its queues empty
+   * - ``queue_empty_o``
+     - out, ``queue_mask_t [NumCtx]``
+     - registered: bit q set while queue q of the context is empty
 
 ``bank_valid_o`` is high when the bank that the next launch will run is valid, which includes a
 completed load waiting for its bank switch, so START can be taken after the first load.
@@ -277,4 +303,9 @@ own counter matrix, the CMP order rule and the stream pairing. It also checks EN
 counters at END, squashes and aborts at every cycle of the first sixteen after a launch and at random
 points (merged requests, old-epoch requests, held epoch bumps, old completions arriving after the
 restart), a load into the idle bank during a step, a failed load, and one program per fault cause 1
-to 8. The results of the seeds in ``dv/tests.list`` are in the test summary.
+to 8. For every VECTOR function, and for TRANSPOSE and COPY every element type and direction, it
+puts each operand the function uses so that its last row ends at TB_WIN_LIMIT, which must run,
+and one word further, which must fault with cause 4 at index 0, while an unused ``src_b`` lies
+below the window. It checks ``drained_o`` and ``queue_empty_o`` in every END report and in the
+cycle after every squash done, and that ``drained_o`` goes low while steps run. The results of the
+seeds in ``dv/tests.list`` are in the test summary.

@@ -2,6 +2,49 @@
 package fn_host_pkg;
   import fn_axi_pkg::*;
 
+  // Drain checks. A monitor bound into the scheduler posts each END and squash done of a context
+  // here, and the host reads that context's CTX_STATUS at once (see watch_drain). A context
+  // whose queues were written since its last event is marked queued, because a read after that
+  // may legitimately show the next step's work.
+  typedef struct {
+    int ctx;
+    bit squash;
+    longint unsigned cycle;
+    int unsigned seq;
+  } drain_event_t;
+
+  drain_event_t drain_events[$];
+  int unsigned drain_seq[2] = '{0, 0};
+  bit drain_queued[2] = '{1'b0, 1'b0};
+  int unsigned drain_posted = 0;
+  int unsigned drain_merged = 0;
+  int unsigned drain_judged = 0;
+  int unsigned drain_late = 0;
+  int unsigned drain_failed = 0;
+
+  // A context's new event merges with one of its events still waiting for the host's read
+  function automatic void post_drain_event(int ctx, bit squash, longint unsigned cycle);
+    drain_seq[ctx]++;
+    drain_queued[ctx] = 1'b0;
+    drain_posted++;
+    foreach (drain_events[i]) begin
+      if (drain_events[i].ctx == ctx) begin
+        drain_events[i].squash |= squash;
+        drain_events[i].cycle = cycle;
+        drain_events[i].seq   = drain_seq[ctx];
+        drain_merged++;
+        return;
+      end
+    end
+    drain_events.push_back('{ctx: ctx, squash: squash, cycle: cycle, seq: drain_seq[ctx]});
+  endfunction
+
+  function automatic void drain_report();
+    $display(
+        "drain: %0d END and squash done events (%0d merged), %0d CTX_STATUS reads judged, %0d late, %0d failed",
+        drain_posted, drain_merged, drain_judged, drain_late, drain_failed);
+  endfunction
+
   class fn_host_bfm;
     virtual fn_lite_if vif;
     string name;
@@ -9,6 +52,11 @@ package fn_host_pkg;
     int timeout_cycles = 2000;
     int ready_stall_pct = 30;
     int accesses = 0;
+
+    // One access at a time: the drain reads of watch_drain go ahead of the next access
+    bit bus_busy = 1'b0;
+    bit drain_waiting = 1'b0;
+    logic [LiteAddrW-1:0] ctx_status_addr[2] = '{12'h284, 12'h484};
 
     function new(virtual fn_lite_if vif, string name = "host");
       this.vif  = vif;
@@ -22,7 +70,19 @@ package fn_host_pkg;
 
     task idle();
       vif.req <= '0;
+      bus_busy = 1'b0;
     endtask
+
+    // Holds the register port for an access. Testbench code that drives the port itself while
+    // runs go on takes it too.
+    task lock();
+      while (bus_busy || drain_waiting) @(posedge vif.clk);
+      bus_busy = 1'b1;
+    endtask
+
+    function void unlock();
+      bus_busy = 1'b0;
+    endfunction
 
     // Random wait before the response ready, so the port sees backpressure
     task stall();
@@ -31,6 +91,19 @@ package fn_host_pkg;
 
     task write(logic [LiteAddrW-1:0] addr, logic [31:0] data, output resp_e resp,
                input logic [3:0] strb = 4'hF);
+      lock();
+      write_port(addr, data, resp, strb);
+      unlock();
+    endtask
+
+    task read(logic [LiteAddrW-1:0] addr, output logic [31:0] data, output resp_e resp);
+      lock();
+      read_port(addr, data, resp);
+      unlock();
+    endtask
+
+    task write_port(logic [LiteAddrW-1:0] addr, logic [31:0] data, output resp_e resp,
+                    input logic [3:0] strb = 4'hF);
       bit aw_done = 1'b0;
       bit w_done = 1'b0;
       int waited = 0;
@@ -74,7 +147,7 @@ package fn_host_pkg;
       vif.req.b_ready <= 1'b0;
     endtask
 
-    task read(logic [LiteAddrW-1:0] addr, output logic [31:0] data, output resp_e resp);
+    task read_port(logic [LiteAddrW-1:0] addr, output logic [31:0] data, output resp_e resp);
       int waited = 0;
       accesses++;
       vif.req.ar.addr  <= addr;
@@ -178,6 +251,68 @@ package fn_host_pkg;
         end
         repeat (16) @(posedge vif.clk);
         start += 24;
+      end
+    endtask
+
+    // Reads CTX_STATUS of a context after each of its END and squash done events, ahead of any
+    // other access, and fails when bits 22:18 are not all set: a counter non-zero or a queue
+    // holding work. A read is judged unless the context's next step had written a queue, or the
+    // context had a newer event, by the cycle after the read was taken, which the queued flag
+    // and the event number tell.
+    task watch_drain();
+      forever begin
+        drain_event_t event_;
+        logic [31:0] data;
+        resp_e resp;
+        bit late;
+        int waited = 0;
+        while (drain_events.size() == 0) @(posedge vif.clk);
+        drain_waiting = 1'b1;
+        while (bus_busy) @(posedge vif.clk);
+        drain_waiting = 1'b0;
+        if (drain_events.size() == 0) continue;
+        bus_busy = 1'b1;
+        event_   = drain_events.pop_front();
+        accesses++;
+        vif.req.ar.addr  <= ctx_status_addr[event_.ctx];
+        vif.req.ar.prot  <= '0;
+        vif.req.ar_valid <= 1'b1;
+        do begin
+          @(posedge vif.clk);
+          waited++;
+        end while (!vif.rsp.ar_ready && waited < timeout_cycles && vif.rst_n === 1'b1);
+        vif.req.ar_valid <= 1'b0;
+        vif.req.r_ready  <= 1'b1;
+        @(posedge vif.clk);
+        late = drain_queued[event_.ctx] || drain_seq[event_.ctx] != event_.seq;
+        while (!vif.rsp.r_valid && waited < timeout_cycles && vif.rst_n === 1'b1) begin
+          @(posedge vif.clk);
+          waited++;
+        end
+        data = vif.rsp.r.data;
+        resp = vif.rsp.r.resp;
+        vif.req.r_ready <= 1'b0;
+        bus_busy = 1'b0;
+        if (vif.rst_n !== 1'b1) continue;
+        if (waited >= timeout_cycles || resp != RespOkay) begin
+          drain_failed++;
+          fail($sformatf("CTX_STATUS read of context %0d not answered or refused", event_.ctx));
+        end else if (late) begin
+          drain_late++;
+        end else if (data[22:18] != 5'h1F) begin
+          drain_failed++;
+          fail($sformatf(
+               "context %0d CTX_STATUS 0x%08h after the %s of cycle %0d: drained %0b, queues empty %b",
+               event_.ctx,
+               data,
+               event_.squash ? "squash done" : "END",
+               event_.cycle,
+               data[18],
+               data[22:19]
+               ));
+        end else begin
+          drain_judged++;
+        end
       end
     endtask
 

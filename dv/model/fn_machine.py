@@ -109,6 +109,8 @@ class Machine:
         self.config = [ContextConfig(), ContextConfig()]
         self.argmax = [self._argmax_clear(), self._argmax_clear()]
         self.trace = None
+        # Counter matrix of each context as its last step left it, cnt[parent][child]
+        self.counters = [[[0] * 4 for _ in range(4)] for _ in range(2)]
 
     @staticmethod
     def _argmax_clear():
@@ -154,6 +156,8 @@ class Machine:
         streams = []
         handoffs = []
         loops = []
+        counters = [[0] * 4 for _ in range(4)]
+        self.counters[ctx] = counters
         pc = 0
         executed = 0
         while True:
@@ -169,6 +173,9 @@ class Machine:
             if executed > 10_000_000:
                 raise RuntimeError("step runs away")
             if name == "END":
+                # END retires only with every counter zero, and CTX_STATUS then reads drained
+                if check_legal and any(value for row in counters for value in row):
+                    raise ModelFault(8, pc, "counter non-zero at END")
                 break
             if name == "LOOP":
                 if ins["count"] == 0 or len(loops) != ins["level"]:
@@ -193,6 +200,18 @@ class Machine:
             else:
                 if check_legal and ins["reserved"]:
                     raise ModelFault(3, pc, "reserved operand bits")
+                if check_legal:
+                    self._check_operands(ctx, ins, step, pc)
+                    self._check_window(ctx, ins, step, pc)
+                # Program order: every wait takes from its parent's counter, every completion
+                # adds to its children's
+                queue = isa.QUEUE_OF[name]
+                for parent in range(4):
+                    if ins["wait"] >> parent & 1:
+                        counters[parent][queue] -= 1
+                for child in range(4):
+                    if ins["signal"] >> child & 1:
+                        counters[queue][child] += 1
                 getattr(self, "op_" + name.lower())(ctx, ins, regs, step, streams, handoffs, pc)
                 if self.trace:
                     self.trace(ctx, pc, ins)
@@ -209,6 +228,57 @@ class Machine:
         queue = isa.QUEUE_OF[name]
         if (ins["wait"] >> queue) & 1 or (ins["signal"] >> queue) & 1:
             raise ModelFault(2, pc, "mask names its own queue")
+
+    def _check_operands(self, ctx, ins, step, pc):
+        """Operand rules that decode checks before the TB window (cause 3)."""
+        name = ins["name"]
+        if name == "VECTOR" and (ins["func"] >= len(isa.VEC_FUNCS) or ins["elem"] == 3):
+            raise ModelFault(3, pc, "vector function or element type")
+        if name == "ROTATE":
+            problem = rotation_problem(self.config[ctx], self.size(ctx, ins["length"], step))
+            if problem:
+                raise ModelFault(3, pc, problem)
+
+    def tb_ranges(self, ctx, ins, step):
+        """(first word, words) of every TB range the instruction reads or writes."""
+        name = ins["name"]
+
+        def size(field):
+            return self.size(ctx, ins[field], step)
+
+        if name in ("LOAD2D", "STORE2D"):
+            if ins["rows"] == 0 or ins["row_words"] == 0:
+                return []
+            return [(ins["tb_addr"], (ins["rows"] - 1) * ins["tb_stride"] + ins["row_words"])]
+        if name == "GATHER":
+            return [(ins["tb_addr"], (step.n - 1) * ins["tb_stride"] + ins["row_words"])]
+        if name == "NMSCOPY":
+            return [(ins["tb_addr"], ins["words"])]
+        if name == "KVAPPEND":
+            words = ins["head_dim"] // 4 if ins["kind"] == isa.KV_KEYS \
+                else step.n * ins["head_dim"] // 32
+            return [(ins["tb_addr"], words)]
+        if name == "MATMUL":
+            out = [(ins["act_addr"], -(-size("k") // 4)), (ins["act_scale_addr"], 1)]
+            if ins["out_mode"] == isa.OUT_TB:
+                out.append((ins["dest_addr"], size("n")))
+            return out
+        if name == "VECTOR":
+            return vector_ranges(ins, size("length"))
+        if name == "ROTATE":
+            length = size("length")
+            return [(ins["src"], -(-length // 2)), (ins["dest"], -(-length // 4) + 1),
+                    (ins["work"], length)]
+        return []
+
+    def _check_window(self, ctx, ins, step, pc):
+        """Every TB word of the instruction lies in [TB_WIN_BASE, TB_WIN_LIMIT) (cause 4)."""
+        config = self.config[ctx]
+        for start, words in self.tb_ranges(ctx, ins, step):
+            if words and not (config.tb_win_base <= start < config.tb_win_limit and
+                              start + words <= config.tb_win_limit):
+                raise ModelFault(4, pc, f"TB words {start} to {start + words - 1} outside "
+                                 f"[{config.tb_win_base}, {config.tb_win_limit})")
 
     def size(self, ctx, operand, step):
         if not operand["indirect"]:
@@ -392,6 +462,40 @@ class Machine:
         rotated = rotate_int(rows.T, config).T
         self.write_rows(ins["work"], rotated, isa.ELEM_FP32)
         fn_vector.quantize_to(self, ins["dest"], rotated)
+
+
+def vector_ranges(ins, count):
+    """(first word, words) of the rows a VECTOR function reads at src_a and src_b and writes
+    at dest, for K = count rows, as the vector numerics lay them out."""
+    funcs = isa.VEC_FUNCS
+    func = ins["func"]
+    per_word = {isa.ELEM_INT8: 4, isa.ELEM_FP16: 2, isa.ELEM_FP32: 1}.get(ins["elem"], 1)
+    channel = -(-count // per_word)
+    token_rows = 8 * -(-count * (4 // per_word) // 32)
+    src_a, src_b, dest = count, 0, count
+    if func == funcs["RMSNORM"]:
+        src_b = -(-count // 8)
+    elif func == funcs["ROPE"]:
+        head = ins["imm"] & 0x1FF
+        src_b = head if count >= head else (count + head + 1) // 2
+    elif func in (funcs["SWIGLU"], funcs["ADD"]):
+        src_b = count
+    elif func == funcs["QUANTIZE"]:
+        dest = -(-count // 4) + 1
+    elif func == funcs["REQUANT"]:
+        dest = -(-count // 4)
+    elif func == funcs["TOFP16"]:
+        dest = -(-count // 2)
+    elif func == funcs["TOFP32"]:
+        src_a = -(-count // 2)
+    elif func == funcs["TRANSPOSE"]:
+        src_a, dest = (channel, token_rows) if ins["imm"] & 1 else (token_rows, channel)
+    elif func == funcs["COPY"]:
+        src_a = dest = channel
+    out = [(ins["src_a"], src_a), (ins["dest"], dest)]
+    if src_b:
+        out.append((ins["src_b"], src_b))
+    return out
 
 
 def drain(weights, act, wscale, ascale, group):

@@ -169,6 +169,29 @@ def second_draft(machine, target_layout, kind, seed, capacity_log2, rotated, rop
     return layout
 
 
+def insert_bad_vector(machine, layout):
+    """Puts a SCALE of the hidden rows, with no masks, behind the first MATMUL of the program.
+    Its dest starts eight words below TB_WIN_LIMIT, so only its first rows lie in the window.
+    Returns the instruction's index."""
+    code = layout.code
+    index = next(i for i, word in enumerate(code) if isa.decode(word)["name"] == "MATMUL") + 1
+    hidden = layout.model.shape.hidden
+    code.insert(index, isa.encode("VECTOR", func=isa.VEC_FUNCS["SCALE"], src_a=layout.tb["x"],
+                                  dest=layout.tb_limit - 8, length=isa.size_imm(hidden),
+                                  imm=fd.f32_bits(1.0)))
+    machine.lpddr.write_block(layout.program, isa.program_bytes(code))
+    return index
+
+
+def draft_fault(machine, layout, prompt):
+    """Cause and index of the fault of the draft's first prompt step in the model."""
+    try:
+        machine.run_step(layout.ctx, layout.code, fd.fm.Step(prompt[:8], 0, 0))
+    except fd.fm.ModelFault as fault:
+        return fault.cause, fault.index
+    return 0, -1
+
+
 class SeededRun(fn_spec.Run):
     """A run whose contexts start from KV_SEED_LEN, so prompt steps begin at the seed."""
 
@@ -208,6 +231,9 @@ def main():
                         help="run only target-only decoding in the model")
     parser.add_argument("--tensor-steps", type=int, default=-1,
                         help="target steps whose TB tensors are checked, all by default")
+    parser.add_argument("--bad-vector", action="store_true",
+                        help="put a VECTOR into the draft program whose dest starts inside the "
+                        "draft's TB window and runs past it, so decode faults the draft")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -216,6 +242,7 @@ def main():
         target_seed=args.seed, draft_kind=args.draft, draft_seed=args.seed + 1, vocab=args.vocab,
         perturb=args.perturb, capacity_log2=args.kv_cap_log2, rotated=not args.no_rotate,
         rope_rows=args.prompt + args.tokens + 8)
+    bad_vector = insert_bad_vector(machine, draft_layout) if args.bad_vector else None
     target_only = fd.step_function(machine, target_layout)
     checks = []
 
@@ -252,7 +279,8 @@ def main():
     with open(os.path.join(args.out, "nms.img"), "w") as handle:
         handle.write(machine.nms.image(64))
 
-    recording = args.mode == 0
+    # A draft that faults at decode never drafts, so the run is target-only throughout
+    recording = args.mode == 0 or args.bad_vector
     reference = SeededRun(target, None, prompt, mode=0, max_tokens=args.tokens, seed=seed)
     expected = reference.run()
     speculative = reference
@@ -324,6 +352,11 @@ def main():
         if args.mode != 2:
             handle.write(f"accepted {speculative.accepted}\nrejected {speculative.rejected}\n"
                          f"squashes {speculative.squashes}\nsteps {steps}\n")
+        if bad_vector is not None:
+            cause, index = draft_fault(machine, draft_layout, prompt)
+            assert (cause, index) == (4, bad_vector), (cause, index)
+            print(f"draft faults with cause {cause} at instruction {index}")
+            handle.write(f"fault 1 {cause} {index}\n")
         for token in expected:
             handle.write(f"token {token}\n")
         s = target_layout.model.shape

@@ -467,6 +467,30 @@ module tb_fn_regs;
     write(RegPerfCtrl, 32'h1, RespOkay);
     read_check(RegLastRestart, 32'd0);
 
+    // CTX_STATUS fields from each context's status: state, epoch, bank, drained, queues empty
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) begin
+      ctx_status_t status;
+      status = '0;
+      status.state = ctx_state_e'(3'd2 + 3'(ctx));
+      status.epoch = epoch_t'(8'h5A + 8'(ctx));
+      status.drained = ctx == 0;
+      status.queue_empty = 4'(4'b1010 >> ctx);
+      @(negedge clk_i);
+      ctx_status[ctx] = status;
+      read_check(bank(ctx, CtxStatus), {
+                 9'd0,
+                 status.queue_empty,
+                 status.drained,
+                 ctx == 0,
+                 ctx == 1,
+                 status.epoch,
+                 5'd0,
+                 status.state
+                 });
+      @(negedge clk_i);
+      ctx_status[ctx] = '0;
+    end
+
     // Run control pulses
     fork
       write(RegRunCtrl, 32'h1, RespOkay);

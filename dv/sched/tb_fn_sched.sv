@@ -44,6 +44,8 @@ module tb_fn_sched;
   logic   fault_valid;
   fault_t fault;
   logic [NumCtx-1:0] has_work, progress;
+  logic [NumCtx-1:0] drained;
+  queue_mask_t [NumCtx-1:0] queue_empty;
   logic [NumCtx-1:0] ld_valid, ld_ready, ld_cpl_valid;
   logic [NumCtx-1:0] st_valid, st_ready, st_cpl_valid;
   logic [NumCtx-1:0] dwl_valid, dwl_ready, dwl_cpl_valid;
@@ -94,6 +96,8 @@ module tb_fn_sched;
       .fault_o          (fault),
       .ctx_has_work_o   (has_work),
       .ctx_progress_o   (progress),
+      .drained_o        (drained),
+      .queue_empty_o    (queue_empty),
       .ld_cmd_valid_o   (ld_valid),
       .ld_cmd_ready_i   (ld_ready),
       .ld_cmd_o         (ld_cmd),
@@ -115,6 +119,46 @@ module tb_fn_sched;
       .cmp_cpl_valid_i  (cmp_cpl_valid),
       .cmp_cpl_i        (cmp_cpl)
   );
+
+  // Drain status: every counter zero and every queue empty in the END report and from the
+  // cycle after squash done, and not stuck there while steps run
+  logic [NumCtx-1:0] squash_done_q;
+  int drained_low[NumCtx];
+  int drain_checks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      squash_done_q <= '0;
+    end else begin
+      squash_done_q <= squash_done;
+      if (end_valid) begin
+        drain_checks++;
+        if (!drained[end_ctx] || queue_empty[end_ctx] != '1) begin
+          fail($sformatf(
+               "ctx %0d END with drained %0b queues empty %b",
+               end_ctx,
+               drained[end_ctx],
+               queue_empty[end_ctx]
+               ));
+        end
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        if (squash_done_q[c]) begin
+          drain_checks++;
+          if (!drained[c] || queue_empty[c] != '1) begin
+            fail($sformatf(
+                 "ctx %0d after squash done: drained %0b queues empty %b",
+                 c,
+                 drained[c],
+                 queue_empty[c]
+                 ));
+          end
+        end
+        if (!drained[c]) drained_low[c]++;
+        if (drained[c] && queue_empty[c] != '1) fail($sformatf("ctx %0d drained with a queue", c));
+      end
+    end
+  end
 
   // Results
   int errors = 0;
@@ -1190,6 +1234,80 @@ module tb_fn_sched;
     rotate_case(c, rot, immediate(1792), 1, 15'(TbWords - 2), FaultTbWindow);
   endtask
 
+  // Words of the rows a VECTOR function reads at src_a (operand 0) and src_b (1) and writes at
+  // dest (2), as the interface specification lists them, and 0 for an operand it does not use
+  function automatic int vector_words(vector_ops_t v, int k, int operand);
+    int size, channel, tokens, head;
+    size = v.elem == ElemInt8 ? 1 : v.elem == ElemFp16 ? 2 : 4;
+    channel = (k * size + 3) / 4;
+    tokens = 8 * ((k * size + 31) / 32);
+    head = int'(v.imm[8:0]);
+    case (v.func)
+      VecRmsNorm: return operand == 1 ? (k + 7) / 8 : k;
+      VecRope: return operand == 1 ? (k >= head ? head : (k + head + 1) / 2) : k;
+      VecSwiglu, VecAdd: return k;
+      VecQuantize: return operand == 1 ? 0 : operand == 2 ? (k + 3) / 4 + 1 : k;
+      VecRequant: return operand == 1 ? 0 : operand == 2 ? (k + 3) / 4 : k;
+      VecToFp16: return operand == 1 ? 0 : operand == 2 ? (k + 1) / 2 : k;
+      VecToFp32: return operand == 1 ? 0 : operand == 0 ? (k + 1) / 2 : k;
+      VecTranspose: return operand == 1 ? 0 : ((operand == 0) == v.imm[0]) ? channel : tokens;
+      VecCopy: return operand == 1 ? 0 : channel;
+      default: return operand == 1 ? 0 : k;
+    endcase
+  endfunction
+
+  // VECTOR rows against a TB window of [1024, 4096): each operand the function uses is put so
+  // that its last row ends at the limit, which is legal, and one word further, which faults
+  // with cause 4. The others stay inside, and an unused src_b lies below the window.
+  task automatic vector_window_cases(int c);
+    int Base, Limit;
+    Base = 1024;
+    Limit = 4096;
+    pending_cfg[c].tb_win_base = 15'(Base);
+    pending_cfg[c].tb_win_limit = 16'(Limit);
+    for (int func = 0; func <= int'(VecScale); func++) begin
+      for (int variant = 0; variant < 6; variant++) begin
+        vector_ops_t v;
+        int k;
+        if (variant >= (func == int'(VecTranspose) ? 6 : func == int'(VecCopy) ? 3 : 1)) break;
+        v = '0;
+        v.func = vec_func_e'(func);
+        v.elem = elem_type_e'(func inside {VecTranspose, VecCopy} ? variant % 3 : $urandom % 3);
+        v.imm = func == int'(VecTranspose) ? 32'(variant / 3) : $urandom;
+        k = random_range(1, 300);
+        if (func == int'(VecRope)) begin
+          v.imm = 32'(1) << random_range(1, 8);
+          k = 2 * random_range(1, 150);
+        end
+        v.length = immediate(k);
+        for (int operand = 0; operand < 3; operand++) begin
+          int words;
+          words = vector_words(v, k, operand);
+          if (words == 0) continue;
+          for (int past = 0; past < 2; past++) begin
+            logic [InstrW-1:0] vector_program[$];
+            vector_ops_t placed;
+            int start;
+            placed = v;
+            placed.src_a = 15'(Base);
+            placed.src_b = vector_words(v, k, 1) == 0 ? 15'(Base - 1) : 15'(Base + 800);
+            placed.dest = 15'(Base + 1600);
+            start = Limit - words + past;
+            case (operand)
+              0: placed.src_a = 15'(start);
+              1: placed.src_b = 15'(start);
+              default: placed.dest = 15'(start);
+            endcase
+            vector_program.push_back(encode(OpVector, '0, '0, placed));
+            directed_step(c, vector_program, past ? FaultTbWindow : 0);
+          end
+        end
+      end
+    end
+    pending_cfg[c].tb_win_base  = '0;
+    pending_cfg[c].tb_win_limit = 16'(TbWords);
+  endtask
+
   // Test sequence
   initial begin
     logic [InstrW-1:0] words[$];
@@ -1344,6 +1462,7 @@ module tb_fn_sched;
     for (int c = 0; c < NumCtx; c++) begin
       nms_copy_cases(c);
       rotate_cases(c);
+      vector_window_cases(c);
     end
     block_lane_cases();
     for (int c = 0; c < NumCtx; c++) random_config(c);
@@ -1360,6 +1479,11 @@ module tb_fn_sched;
     $display("tb_fn_sched: %0d directed operand cases, %0d of them faulting", directed_cases,
              directed_faults);
     if (directed_cases == 0) fail("no directed operand cases ran");
+    $display("tb_fn_sched: %0d drain status checks, drained low for %0d and %0d cycles",
+             drain_checks, drained_low[0], drained_low[1]);
+    if (drain_checks == 0 || drained_low[0] == 0 || drained_low[1] == 0) begin
+      fail("drain status never checked or never low");
+    end
     if (issues == 0) fail("nothing issued");
     if (errors == 0) begin
       $display("PASS tb_fn_sched");

@@ -142,6 +142,13 @@ module tb_fn_npu;
 
   fn_host_bfm host;
 
+  // CTX_STATUS read after every END and squash done (fn_host_pkg), from the first reset release
+  initial begin
+    @(posedge rst_n);
+    wait (host != null);
+    host.watch_drain();
+  end
+
   function automatic void fail(string what);
     errors++;
     $error("%s", what);
@@ -539,6 +546,7 @@ module tb_fn_npu;
     bit b_done = 1'b0;
     bit r_done = 1'b0;
     int waited = 0;
+    host.lock();
     @(posedge clk);
     lite.req.aw.addr  <= addr;
     lite.req.aw_valid <= 1'b1;
@@ -665,6 +673,9 @@ module tb_fn_npu;
   int expected_rejected = -1;
   int expected_squashes = -1;
   int expected_steps = -1;
+  int fault_ctx = -1;
+  int fault_cause = -1;
+  int fault_index = -1;
 
   // Value rings watched for reads of rejected entries: ctx, base, capacity, head_dim
   typedef struct {
@@ -704,6 +715,7 @@ module tb_fn_npu;
         "squashes": void'($fscanf(fd, "%d", expected_squashes));
         "steps": void'($fscanf(fd, "%d", expected_steps));
         "depth": void'($fscanf(fd, "%d", spec_depth));
+        "fault": void'($fscanf(fd, "%d %d %d", fault_ctx, fault_cause, fault_index));
         "hist": void'($fscanf(fd, "%h %d", hist_base, hist_size_log2));
         "token": begin
           void'($fscanf(fd, "%d", a));
@@ -811,7 +823,8 @@ module tb_fn_npu;
   int unsigned commits_checked = 0;
 
   always @(posedge clk) begin
-    if (rst_n && (test_name == "decode" || test_name == "nms_error")) begin
+    if (rst_n && (test_name == "decode" || test_name == "nms_error" ||
+                  test_name == "vector_window" || test_name == "reset_state")) begin
       if (lpw_rsp.b_valid && lpw_req.b_ready && history_written.exists(lpw_rsp.b.id)) begin
         if (lpw_rsp.b.resp == RespOkay && history_written[lpw_rsp.b.id] > history_acked) begin
           history_acked = history_written[lpw_rsp.b.id];
@@ -1004,7 +1017,8 @@ module tb_fn_npu;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && test_name == "decode") begin
+    if (rst_n && (test_name == "decode" || test_name == "vector_window" ||
+                  test_name == "reset_state")) begin
       for (int lane = 0; lane < fn_pkg::NumSpadLanes; lane++) begin
         if (u_dut.spad_req_valid[lane] && u_dut.spad_req_ready[lane] &&
             u_dut.spad_req[lane].write && u_dut.spad_req[lane].addr < fn_pkg::SpadWbBase) begin
@@ -1383,6 +1397,231 @@ module tb_fn_npu;
              error_phase, retry_budget, cycle - start);
   endtask
 
+  // A VECTOR of the draft whose dest starts inside the draft's TB window and runs past its
+  // limit (gen_case.py --bad-vector). Decode must fault the draft with cause 4 and the
+  // instruction's index at every launch until RETRY_BUDGET is spent and the draft is parked,
+  // while the target decodes on: its tokens, tensors and KV rings against the model.
+
+  int unsigned vector_faults_seen = 0;
+  int unsigned draft_reads_after_fault_park = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "vector_window" && parked_at != 0) begin
+      if (lpr0_req.ar_valid && lpr0_rsp.ar_ready && lpr0_req.ar.id.client == ClientData &&
+          lpr0_req.ar.id.ctx == 1'b1)
+        draft_reads_after_fault_park++;
+      if (lpr1_req.ar_valid && lpr1_rsp.ar_ready && lpr1_req.ar.id.client == ClientData &&
+          lpr1_req.ar.id.ctx == 1'b1)
+        draft_reads_after_fault_park++;
+      if (nm_req.ar_valid && nm_rsp.ar_ready) draft_reads_after_fault_park++;
+    end
+  end
+
+  task automatic check_vector_fault(string when);
+    logic [31:0] info;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    host.read_value(CtxBank[fault_ctx] + CtxFaultInfo, info);
+    host.read_value(CtxBank[fault_ctx] + CtxFaultAddrLo, addr_lo);
+    host.read_value(CtxBank[fault_ctx] + CtxFaultAddrHi, addr_hi);
+    $display("%s: FAULT_INFO 0x%08h, FAULT_ADDR 0x%02h_%08h", when, info, addr_hi[7:0], addr_lo);
+    if (!info[31] || int'(info[3:0]) != fault_cause) begin
+      fail($sformatf("%s: FAULT_INFO 0x%08h, expected valid with cause %0d", when, info, fault_cause
+           ));
+    end
+    if ({addr_hi[7:0], addr_lo} != 40'(fault_index)) begin
+      fail($sformatf(
+           "%s: FAULT_ADDR 0x%02h_%08h, expected the VECTOR's index %0d",
+           when,
+           addr_hi[7:0],
+           addr_lo,
+           fault_index
+           ));
+    end
+  endtask
+
+  task automatic test_vector_window();
+    logic [31:0] seen;
+    logic [31:0] seen_all = '0;
+    logic [31:0] info;
+    bit raised;
+    bit done = 1'b0;
+    bit ok;
+    bit met;
+    longint unsigned start;
+    longint unsigned limit;
+    void'($value$plusargs("retry_budget=%d", retry_budget));
+    prepare_case(ok);
+    if (!ok) return;
+    if (fault_ctx != 1 || fault_cause != 4 || fault_index < 0) begin
+      fail($sformatf(
+           "case expects fault %0d at %0d of context %0d, not a draft window fault",
+           fault_cause,
+           fault_index,
+           fault_ctx
+           ));
+      return;
+    end
+    load_checks("tensors.txt", 1'b1, tensor_checks);
+    load_checks("kv.txt", 1'b0, kv_checks);
+    if (tensor_checks.size() == 0 || kv_checks.size() == 0) fail("no tensor or KV checks in case");
+    limit = run_cycles + 800_000;
+    watchdog_limit = cycle + limit + 100_000;
+    u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+    apply_host_writes("host.txt");
+    host.write_ok(CtxBank[1] + CtxRetryBudget, retry_budget);
+    host.write_ok(RegIrqStatus, 32'hFF);
+    host.write_ok(RegIrqEnable, 32'hFF);
+    host.write_ok(RegRunCtrl, 32'h1 << 0);
+    start = cycle;
+    while (!done && cycle - start < limit) begin
+      host.service_irq(RegIrqStatus, int'(limit), seen, raised);
+      if (!raised) break;
+      seen_all |= seen;
+      if (seen[IrqFault1]) begin
+        vector_faults_seen++;
+        check_vector_fault($sformatf("draft fault at cycle %0d", cycle));
+      end
+      if (seen[IrqParked1] && parked_at == 0) begin
+        parked_at = cycle;
+        tokens_at_park = tokens_seen;
+        host.read_expect(CtxBank[1] + CtxStatus, StateParked, 32'h7, RespOkay, "CTX_STATUS parked");
+      end
+      if (seen[IrqDone]) done = 1'b1;
+    end
+    if (!done) begin
+      fail("run did not finish");
+      return;
+    end
+    $display("MEASURE irq_seen 0x%02h", seen_all[7:0]);
+    if (vector_faults_seen == 0) fail("no draft fault interrupt (IRQ bit 2)");
+    if (parked_at == 0) fail("draft not parked after its faults (IRQ bit 4)");
+    if (seen_all[IrqFault0] || seen_all[IrqParked0]) begin
+      fail($sformatf("target fault or park interrupt, IRQ bits seen 0x%02h", seen_all[7:0]));
+    end
+
+    // One fault in each launch: the last one in the epoch RETRY_BUDGET, then the park
+    check_vector_fault("draft at done");
+    host.read_value(CtxBank[1] + CtxFaultInfo, info);
+    if (int'(info[15:8]) != int'(retry_budget)) begin
+      fail($sformatf(
+           "last draft fault in epoch %0d, expected %0d (one fault each launch)",
+           info[15:8],
+           retry_budget
+           ));
+    end
+    host.read_expect(CtxBank[1] + CtxStatus, StateParked | ((retry_budget + 1) << 8), 32'hFF07,
+                     RespOkay, "draft parked in the epoch after its last fault");
+    host.read_expect(RegStatus, 32'h402, 32'h773, RespOkay, "STATUS at done: draft parked");
+
+    // The target ran on as in target-only decoding
+    host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
+    host.read_expect(RegGenerated, expected_generated, '1, RespOkay, "GENERATED at done");
+    host.read_expect(CtxBank[0] + CtxFaultInfo, 32'h0, 32'h8000_0000, RespOkay,
+                     "target FAULT_INFO at done");
+    host.read_expect(CtxBank[0] + CtxStatus, 32'h0, 32'h0000_FF00, RespOkay,
+                     "target epoch at done");
+    if (u_lpddr.compare_image({case_dir, "/history.img"}) != 0) begin
+      fail("token history differs from target-only decoding");
+    end
+    if (tokens_seen == 0) fail("no history write seen");
+    check_kv_rings();
+    if (tensor_checks.size() != 0) begin
+      fail($sformatf(
+           "%0d tensor words of steps past %0d never checked", tensor_checks.size(), target_steps));
+    end
+    $display("MEASURE draft_reads_after_park %0d", draft_reads_after_fault_park);
+    if (draft_reads_after_fault_park != 0) fail("the parked draft read data");
+    check_run_counters();
+    $display(
+        "vector_window: draft faulted at index %0d, RETRY_BUDGET %0d, %0d target steps, %0d tensor words checked, %0d differ, %0d cycles",
+        fault_index, retry_budget, target_steps, tensor_words, tensor_errors, cycle - start);
+  endtask
+
+  // Reset from a random state (random-init=fn_npu starts every flop of fn_npu at a random
+  // value). While reset is held every valid and ready output is low (checked above for every
+  // test). From the release until the decoding case is set up the host only reads registers, so
+  // no manager may start a transfer and the interrupt stays low. Every register must read its
+  // reset value from the specification, as dv/model/fn_regs.py lists them, and a short case
+  // must then decode as the model does.
+
+  localparam int unsigned QuietCycles = 64;
+  bit reset_quiet = 1'b0;
+  int unsigned quiet_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && reset_quiet) begin
+      quiet_cycles++;
+      if (lpr0_req.ar_valid !== 1'b0 || lpr1_req.ar_valid !== 1'b0 ||
+          lpw_req.aw_valid !== 1'b0 || lpw_req.w_valid !== 1'b0 || nm_req.ar_valid !== 1'b0 ||
+          irq !== 1'b0) begin
+        fail($sformatf(
+             "request or interrupt after reset: lpr0 %b lpr1 %b lpw %b%b nm %b irq %b",
+             lpr0_req.ar_valid,
+             lpr1_req.ar_valid,
+             lpw_req.aw_valid,
+             lpw_req.w_valid,
+             nm_req.ar_valid,
+             irq
+             ));
+      end
+    end
+  end
+
+  task automatic test_reset_state();
+    string file;
+    int fd;
+    int status;
+    int registers = 0;
+    logic [11:0] addr;
+    logic [31:0] value;
+    logic [31:0] data;
+    string name;
+    resp_e resp;
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      fail("reset_state without +case=DIR");
+      return;
+    end
+    reset_quiet = 1'b1;
+
+    // No access at all in the first cycles after the release
+    if (lite.rsp.b_valid !== 1'b0 || lite.rsp.r_valid !== 1'b0) fail("response after reset");
+    repeat (QuietCycles) @(posedge clk);
+    if (lite.rsp.b_valid !== 1'b0 || lite.rsp.r_valid !== 1'b0) fail("response without access");
+
+    // Every register against its reset value
+    void'($system({"mkdir -p ", case_dir}));
+    file   = {case_dir, "/reset.txt"};
+    status = $system({"python3 dv/model/fn_regs.py ", file});
+    if (status != 0) fail($sformatf("fn_regs.py exited with %0d", status));
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", file});
+      return;
+    end
+    while ($fscanf(
+        fd, "%h %h %s", addr, value, name
+    ) == 3) begin
+      host.read(addr, data, resp);
+      registers++;
+      if (resp != RespOkay) begin
+        fail($sformatf("%s (0x%03h) after reset: response %s", name, addr, resp.name()));
+      end else if (data !== value) begin
+        fail($sformatf(
+             "%s (0x%03h) after reset: 0x%08h, reset value 0x%08h", name, addr, data, value));
+      end
+    end
+    $fclose(fd);
+    $display("reset_state: %0d registers at their reset values, %0d quiet cycles", registers,
+             quiet_cycles);
+    if (registers < 200) fail($sformatf("only %0d registers in %s", registers, file));
+    if (!reset_outputs_checked) fail("outputs were never checked during reset");
+    reset_quiet = 1'b0;
+
+    // Then a short case against the model
+    test_decode();
+  endtask
+
   // Main
 
   initial begin
@@ -1400,6 +1639,8 @@ module tb_fn_npu;
       "reset": test_reset();
       "decode": test_decode();
       "nms_error": test_nms_error();
+      "vector_window": test_vector_window();
+      "reset_state": test_reset_state();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);

@@ -153,6 +153,13 @@ module tb_fn_npu_abort;
 
   fn_host_bfm host;
 
+  // CTX_STATUS read after every END and squash done (fn_host_pkg), from the first reset release
+  initial begin
+    @(posedge rst_n);
+    wait (host != null);
+    host.watch_drain();
+  end
+
   function automatic void fail(string what);
     errors++;
     $error("%0d: %s", cycle, what);
@@ -348,6 +355,21 @@ module tb_fn_npu_abort;
     prog.push_back(handoff());
     prog.push_back(move(OpStore2d, 3, 0, x + 'h100, words, MaskCmp, MaskNone));
     prog.push_back(move(OpStore2d, 3, 32'(SecondLoad), x + 'h500, words, MaskCmp, MaskNone));
+    prog.push_back(simple(OpEnd));
+  endfunction
+
+  // A copy that signals both the store and a second load, which waits in the LD queue behind a
+  // load of the stored words. With the store's response held, that load waits on cnt[ST][LD]
+  // and the copy's signal stays in cnt[CMP][LD].
+  function automatic void program_waiting_signal(int c, int words, ref instr_t prog[$]);
+    int x = tb_base(c);
+    prog.delete();
+    prog.push_back(move(OpLoad2d, 2, 0, x, words, MaskNone, MaskCmp));
+    prog.push_back(copy(x, x + 'h100, words, MaskLd, MaskSt | MaskLd));
+    prog.push_back(move(OpStore2d, 3, 0, x + 'h100, words, MaskCmp, MaskLd));
+    prog.push_back(move(OpLoad2d, 3, 0, x + 'h200, words, MaskSt, MaskNone));
+    prog.push_back(move(OpLoad2d, 2, 32'(SecondLoad), x + 'h400, words, MaskCmp, MaskNone));
+    prog.push_back(handoff());
     prog.push_back(simple(OpEnd));
   endfunction
 
@@ -701,6 +723,7 @@ module tb_fn_npu_abort;
     bit aw_done = 1'b0;
     bit w_done = 1'b0;
     int waited = 0;
+    host.lock();
     lite.req.aw.addr  <= addr;
     lite.req.aw.prot  <= '0;
     lite.req.aw_valid <= 1'b1;
@@ -733,6 +756,7 @@ module tb_fn_npu_abort;
     else if (lite.rsp.b_resp != RespOkay) fail($sformatf("timed write to 0x%03h refused", addr));
     lite.req.b_ready <= 1'b0;
     @(posedge clk);
+    host.unlock();
   endtask
 
   task automatic abort_ctx(int c, output longint unsigned taken);
@@ -1627,6 +1651,44 @@ module tb_fn_npu_abort;
     if (!met) fail({what, ": run not done after STOP"});
   endtask
 
+  // Drain status with a counter non-zero: CTX_STATUS shows the store's signal to the waiting
+  // load and the queues that hold work, then a host abort must leave every counter zero and
+  // every queue empty at squash done, which the host model's drain read checks.
+  task automatic test_drain_after_abort();
+    instr_t prog[$];
+    longint unsigned taken;
+    longint held;
+    logic [31:0] value;
+    string what = "drain_after_abort";
+    configure(ModeTarget, 1, 2, 3);
+    program_waiting_signal(0, 16, prog);
+    load_program(0, 0, prog, 4);
+    u_lpddr.add_hold_range(dst_addr(0, 0), dst_addr(0, 0) + 16 * 32, 1'b0, 1'b1);
+    start_run();
+    wait_write(dst_addr(0, 0), dst_addr(0, 0) + 16 * 32, 0, 20000, what, held);
+    wait_cycles(100);
+
+    // cnt[CMP][LD] is 1 and the two loads wait in LD, while DWL, CMP and ST are empty
+    reg_read(CtxBank[0] + CtxStatus, value);
+    $display("%s: CTX_STATUS 0x%08h with the copy's signal waiting", what, value);
+    if (value[2:0] != StateRunning || value[22:18] != 5'b11100) begin
+      fail($sformatf(
+           "%s: CTX_STATUS 0x%08h, expected running, not drained, only LD holding work", what, value
+           ));
+    end
+    set_bases(0, 1, 1'b1);
+    abort_ctx(0, taken);
+    wait_cycles(100);
+    u_lpddr.release_hold_range(dst_addr(0, 0), dst_addr(0, 0) + 16 * 32);
+    wait_abort_done(0, 5000, what);
+    check_fault_info(0, CauseHostAbort, 0, what);
+    if (drain_judged == 0) fail({what, ": no drain read judged"});
+    clear_irq();
+    finish_run(3, 200000, what);
+    check_irq_bits(32'h0, 32'h1E, {what, " at done"});
+    check_copy(dst_addr(0, 1), src_addr(0, 1), 16, what);
+  endtask
+
   // Register accesses in every cycle around the end of an abort, and launches right after
   task automatic test_abort_reg_access();
     instr_t prog[$];
@@ -1750,6 +1812,7 @@ module tb_fn_npu_abort;
       "wdog_wait_counter": test_watchdog(1'b0);
       "wdog_no_complete": test_watchdog(1'b1);
       "abort_reg_access": test_abort_reg_access();
+      "drain_after_abort": test_drain_after_abort();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);

@@ -4,4 +4,5 @@ dv/common/fn_lpddr_model.sv
 dv/common/fn_nms_model.sv
 dv/common/fn_lite_if.sv
 dv/common/fn_host_pkg.sv
+dv/top/fn_sched_drain_events.sv
 dv/top/tb_fn_npu_rot.sv

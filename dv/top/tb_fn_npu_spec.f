@@ -4,6 +4,7 @@ dv/common/fn_lpddr_model.sv
 dv/common/fn_nms_model.sv
 dv/common/fn_lite_if.sv
 dv/common/fn_host_pkg.sv
+dv/top/fn_sched_drain_events.sv
 dv/top/fn_npu_monitor.sv
 dv/top/tb_fn_npu_spec.sv
 dv/top/fn_npu_cover.sv

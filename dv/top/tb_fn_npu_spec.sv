@@ -113,6 +113,13 @@ module tb_fn_npu_spec;
 
   fn_host_bfm host;
 
+  // CTX_STATUS read after every END and squash done (fn_host_pkg), from the first reset release
+  initial begin
+    @(posedge rst_n);
+    wait (host != null);
+    host.watch_drain();
+  end
+
   function automatic void fail(string what);
     errors++;
     $error("%0d: %s", cycle, what);

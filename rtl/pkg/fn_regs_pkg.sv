@@ -104,6 +104,15 @@ package fn_regs_pkg;
   localparam int unsigned PerfClear = 0;
   localparam int unsigned PerfFreeze = 1;
 
+  // CTX_STATUS fields: first bit of each
+  localparam int unsigned CtxStatusState = 0;  // [2:0]
+  localparam int unsigned CtxStatusEpoch = 8;  // [15:8]
+  localparam int unsigned CtxStatusActiveBank = 16;
+  localparam int unsigned CtxStatusBankValid = 17;
+  localparam int unsigned CtxStatusDrained = 18;  // every counter zero, every queue empty
+  localparam int unsigned CtxStatusQueueEmpty = 19;  // [22:19], bit 19 + q for queue q
+  localparam logic [31:0] CtxStatusReset = 32'h007C_0000;
+
   typedef struct packed {
     logic [23:0] reserved;
     logic eos_enable;
@@ -165,11 +174,14 @@ package fn_regs_pkg;
     logic [31:0] prompt_len;
   } run_cfg_t;
 
-  // Per-context status reported to the register port
+  // Per-context status reported to the register port. drained and queue_empty come from the
+  // scheduler's register, one cycle older than state and epoch.
   typedef struct packed {
     ctx_state_e state;
     epoch_t epoch;
     logic [31:0] kv_len;
+    logic drained;
+    logic [NumQueues-1:0] queue_empty;
   } ctx_status_t;
 
   // Events counted by the performance counters

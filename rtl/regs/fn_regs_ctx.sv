@@ -366,7 +366,15 @@ module fn_regs_ctx
         CtxFaultAddrLo: rdata_o = fault_addr_q[31:0];
         CtxFaultAddrHi: rdata_o = 32'(fault_addr_q[ExtAddrW-1:32]);
         CtxStatus: begin
-          rdata_o = 32'({bank_valid_i, active_bank_i, status_i.epoch, 5'd0, status_i.state});
+          rdata_o = 32'({
+            status_i.queue_empty,
+            status_i.drained,
+            bank_valid_i,
+            active_bank_i,
+            status_i.epoch,
+            5'd0,
+            status_i.state
+          });
         end
         default: rdata_o = '0;
       endcase

@@ -65,6 +65,10 @@ module fn_sched
     output logic [NumCtx-1:0] ctx_has_work_o,  // for the watchdog
     output logic [NumCtx-1:0] ctx_progress_o,  // issue or completion this cycle
 
+    // Drain status for CTX_STATUS, registered: one cycle old
+    output logic [NumCtx-1:0] drained_o,  // every counter zero and every queue empty
+    output queue_mask_t [NumCtx-1:0] queue_empty_o,  // bit q: queue q empty
+
     // LD queue to the DMA read side, one port per context
     output logic [NumCtx-1:0] ld_cmd_valid_o,
     input  logic [NumCtx-1:0] ld_cmd_ready_i,
@@ -355,10 +359,35 @@ module fn_sched
       .accepted_o         (accepted)
   );
 
+  // Drain status. The counter matrix and the queue fill levels are registered once before
+  // they leave the unit, so the register port's read mux sees flops only.
+  logic [NumCtx-1:0] drained_q;
+  queue_mask_t [NumCtx-1:0] queue_empty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= '1;
+      queue_empty_q <= '1;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        drained_q[c] <= counters_zero[c] && queues_empty[c];
+        queue_empty_q[c] <= queue_empty[c];
+      end
+    end
+  end
+
+  assign drained_o = drained_q;
+  assign queue_empty_o = queue_empty_q;
+
   // Checks
   for (genvar c = 0; c < NumCtx; c++) begin : g_check
     `FN_ASSERT(no_issue_after_abort_a, abort_o[c] |-> issue[c] == '0)
     `FN_ASSERT(no_completion_after_abort_a, abort_o[c] |-> complete[c] == '0)
+    // A retired END and a finished squash leave the context with no work: every counter zero
+    // and every queue empty, as CTX_STATUS bit 18 shows the host
+    `FN_ASSERT(drained_at_end_a,
+               end_valid_o && end_ctx_o == ctx_t'(c) |-> counters_zero[c] && queues_empty[c])
+    `FN_ASSERT(drained_at_squash_done_a, squash_done_o[c] |-> counters_zero[c] && queues_empty[c])
   end
   `FN_ASSERT_KNOWN(cmp_valid_known_a, cmp_cmd_valid_o)
   `FN_ASSERT_KNOWN(ld_valid_known_a, ld_cmd_valid_o)

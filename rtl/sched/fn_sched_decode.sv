@@ -268,13 +268,27 @@ module fn_sched_decode
     endcase
   end
 
-  // TB ranges
+  // TB ranges. Every count is formed from the resolved size side by side and picked by the
+  // range's kind, so the counts of VECTOR rows add no stage and D3 compares as before.
   logic [SizeW+1:0] quarter_a;
-  logic [SizeW:0] half_a;
+  logic [SizeW:0] half_a, eighth_a, tokens8_a, tokens16_a, tokens32_a;
+  logic [SizeW:0] rope_head, rope_short, rope_words;
   logic [ProductW-1:0] product;
 
   assign quarter_a = ((SizeW + 2)'(size_a) + (SizeW + 2)'(3)) >> 2;
   assign half_a = (SizeW + 1)'(((SizeW + 2)'(size_a) + (SizeW + 2)'(1)) >> 1);
+  assign eighth_a = (SizeW + 1)'(((SizeW + 2)'(size_a) + (SizeW + 2)'(7)) >> 3);
+  assign tokens32_a = eighth_a << 3;
+  assign tokens16_a = (SizeW + 1)'(((SizeW + 2)'(size_a) + (SizeW + 2)'(15)) >> 4) << 3;
+  assign tokens8_a = (SizeW + 1)'(((SizeW + 2)'(size_a) + (SizeW + 2)'(31)) >> 5) << 3;
+
+  // ROPE reads cosine rows from src_b and sine rows from src_b + h / 2, each for the
+  // frequencies of min(K, h) channels, with h (head_dim) from imm[8:0]
+  assign rope_head = d2_q.ranges[1].words;
+  assign rope_short = (SizeW + 1)'(((SizeW + 2)'(size_a) + (SizeW + 2)'(rope_head) +
+                                    (SizeW + 2)'(1)) >> 1);
+  assign rope_words = ((SizeW + 1)'(size_a) >= rope_head) ? rope_head : rope_short;
+
   assign product = ProductW'(d2_q.multiplier_a) * ProductW'(d2_q.multiplier_b);
 
   // Command fields and the checked record
@@ -318,6 +332,11 @@ module fn_sched_decode
         CountHalfA: d3_d.ranges[r].words = (SizeW + 1)'(half_a);
         CountQuarterAOne: d3_d.ranges[r].words = (SizeW + 1)'(quarter_a + 1'b1);
         CountSizeA: d3_d.ranges[r].words = (SizeW + 1)'(size_a);
+        CountEighthA: d3_d.ranges[r].words = eighth_a;
+        CountTokens8: d3_d.ranges[r].words = tokens8_a;
+        CountTokens16: d3_d.ranges[r].words = tokens16_a;
+        CountTokens32: d3_d.ranges[r].words = tokens32_a;
+        CountRope: d3_d.ranges[r].words = rope_words;
         default: d3_d.ranges[r].words = d2_q.ranges[r].words;
       endcase
     end
@@ -395,6 +414,8 @@ module fn_sched_decode
 
   // Checks
   `FN_ASSERT(d3_fault_not_queued_a, fault_valid_o |-> !enq_valid_o)
+  `FN_ASSERT(rope_range_only_b_a,
+             d2_valid_q |-> d2_q.ranges[0].kind != CountRope && d2_q.ranges[2].kind != CountRope)
   `FN_ASSERT(window_stable_a, d2_valid_q |-> $stable(cfg_i.kv_cap_log2))
   `FN_ASSERT(rotation_stable_a, (d2_valid_q || d3_valid_q) |-> $stable(cfg_i.rot.n) && $stable
                                 (cfg_i.rot.upper) && $stable(cfg_i.rot.lower))

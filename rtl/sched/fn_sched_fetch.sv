@@ -346,6 +346,25 @@ module fn_sched_fetch
   logic [3:0] tokens_less_one;
   assign tokens_less_one = step_i.tokens - 1'b1;
 
+  // Channel rows and token rows of a TRANSPOSE or COPY element type
+  count_kind_e vector_channel_kind, vector_token_kind;
+  always_comb begin
+    case (vector_ops.elem)
+      ElemInt8: begin
+        vector_channel_kind = CountQuarterA;
+        vector_token_kind   = CountTokens8;
+      end
+      ElemFp16: begin
+        vector_channel_kind = CountHalfA;
+        vector_token_kind   = CountTokens16;
+      end
+      default: begin
+        vector_channel_kind = CountSizeA;
+        vector_token_kind   = CountTokens32;
+      end
+    endcase
+  end
+
   always_comb begin
     out_o = '0;
     out_o.opcode = opcode;
@@ -428,17 +447,38 @@ module fn_sched_fetch
         out_o.ranges[2].kind = CountSizeB;
       end
       OpVector: begin
+        // Every row the function reads at src_a and src_b and writes at dest, as the vector
+        // numerics lay them out. Only RMSNORM, ROPE, SWIGLU and ADD read src_b.
         out_o.size_a = vector_ops.length;
-        for (int r = 0; r < NumTbRanges; r++) begin
-          out_o.ranges[r].enable = 1'b1;
-          out_o.ranges[r].kind   = CountFixed;
-          out_o.ranges[r].words  = 'd1;
-        end
-        // Only RMSNORM, ROPE, SWIGLU and ADD read src_b
+        out_o.ranges[0].enable = 1'b1;
         out_o.ranges[1].enable = vector_ops.func inside {VecRmsNorm, VecRope, VecSwiglu, VecAdd};
-        out_o.ranges[0].start  = vector_ops.src_a;
-        out_o.ranges[1].start  = vector_ops.src_b;
-        out_o.ranges[2].start  = vector_ops.dest;
+        out_o.ranges[2].enable = 1'b1;
+        out_o.ranges[0].start = vector_ops.src_a;
+        out_o.ranges[1].start = vector_ops.src_b;
+        out_o.ranges[2].start = vector_ops.dest;
+        out_o.ranges[0].kind = CountSizeA;
+        out_o.ranges[1].kind = CountSizeA;
+        out_o.ranges[2].kind = CountSizeA;
+        case (vector_ops.func)
+          VecRmsNorm: out_o.ranges[1].kind = CountEighthA;
+          VecRope: begin
+            out_o.ranges[1].kind  = CountRope;
+            out_o.ranges[1].words = (SizeW + 1)'(vector_ops.imm[8:0]);
+          end
+          VecQuantize: out_o.ranges[2].kind = CountQuarterAOne;
+          VecRequant: out_o.ranges[2].kind = CountQuarterA;
+          VecToFp16: out_o.ranges[2].kind = CountHalfA;
+          VecToFp32: out_o.ranges[0].kind = CountHalfA;
+          VecTranspose: begin
+            out_o.ranges[0].kind = vector_ops.imm[0] ? vector_channel_kind : vector_token_kind;
+            out_o.ranges[2].kind = vector_ops.imm[0] ? vector_token_kind : vector_channel_kind;
+          end
+          VecCopy: begin
+            out_o.ranges[0].kind = vector_channel_kind;
+            out_o.ranges[2].kind = vector_channel_kind;
+          end
+          default: ;  // SWIGLU, SOFTMAX, ADD and SCALE: K FP32 rows in and out
+        endcase
       end
       OpRotate: begin
         out_o.size_a = rotate_ops.length;

@@ -48,14 +48,23 @@ package fn_sched_pkg;
     prog_addr_t  index;
   } outstanding_t;
 
-  // How the word count of a TB range follows from the resolved sizes
-  typedef enum logic [2:0] {
-    CountFixed       = 3'd0,
-    CountQuarterA    = 3'd1,
-    CountSizeB       = 3'd2,
-    CountHalfA       = 3'd3,
-    CountQuarterAOne = 3'd4,
-    CountSizeA       = 3'd5
+  // How the word count of a TB range follows from the resolved sizes. With K the resolved
+  // size_a: CountQuarterA ceil(K / 4), CountHalfA ceil(K / 2), CountEighthA ceil(K / 8), and
+  // CountTokensN the eight token rows of K elements of N bits (8 ceil(K N / 256)). CountRope
+  // is the cosine and sine rows of ROPE with head_dim h in the range's words field:
+  // h / 2 + ceil(min(K, h) / 2), which is h when K >= h and (K + h + 1) / 2 otherwise.
+  typedef enum logic [3:0] {
+    CountFixed       = 4'd0,
+    CountQuarterA    = 4'd1,
+    CountSizeB       = 4'd2,
+    CountHalfA       = 4'd3,
+    CountQuarterAOne = 4'd4,
+    CountSizeA       = 4'd5,
+    CountEighthA     = 4'd6,
+    CountTokens8     = 4'd7,
+    CountTokens16    = 4'd8,
+    CountTokens32    = 4'd9,
+    CountRope        = 4'd10
   } count_kind_e;
 
   typedef struct packed {

@@ -86,6 +86,13 @@
 #define FN_ARM_ACTIVE_BANK           0x003u
 #define FN_PERF_CLEAR                0x000u
 #define FN_PERF_FREEZE               0x001u
+#define FN_CTX_STATUS_STATE          0x000u
+#define FN_CTX_STATUS_EPOCH          0x008u
+#define FN_CTX_STATUS_ACTIVE_BANK    0x010u
+#define FN_CTX_STATUS_BANK_VALID     0x011u
+#define FN_CTX_STATUS_DRAINED        0x012u
+#define FN_CTX_STATUS_QUEUE_EMPTY    0x013u
+#define FN_CTX_STATUS_RESET          0x7C0000u
 
 #define FN_CTX_BANK(ctx) ((ctx) ? FN_CTX_BANK_BASE1 : FN_CTX_BANK_BASE0)
 #define FN_CTX_REG(ctx, offset) (FN_CTX_BANK(ctx) + (offset))

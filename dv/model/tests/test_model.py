@@ -4,6 +4,7 @@ import os
 import sys
 
 import numpy as np
+import pytest
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), ".."))
 import fn_decoder as fd  # noqa: E402
@@ -143,3 +144,66 @@ def test_unrotated_target_program():
     quantized = [ins["dest"] for ins in codes[False] if ins["name"] == "VECTOR" and
                  ins["func"] == isa.VEC_FUNCS["QUANTIZE"] and ins["src_a"] == layout.tb["h"]]
     assert quantized == [layout.tb["hq"]] * shape.layers
+
+
+def _vector_step(machine, ctx, words):
+    return machine.run_step(ctx, words + [isa.encode("END")], fm.Step([0] * 8, 0, 0))
+
+
+def test_vector_rows_held_to_the_tb_window():
+    """A VECTOR operand that starts inside the window and runs past its limit faults with cause
+    4 at its index; the same rows ending at the limit, and unused operands, do not."""
+    machine = fm.Machine()
+    config = machine.config[1]
+    config.tb_win_base, config.tb_win_limit = 16384, 16384 + 4096
+    limit = config.tb_win_limit
+    f = isa.VEC_FUNCS
+    vec = lambda func, **ops: isa.encode("VECTOR", func=f[func], **ops)
+    k = 100
+    cases = [  # function, operands, words of the operand that is moved to the limit, operand
+        ("COPY", dict(elem=isa.ELEM_INT8), 25, "dest"),
+        ("COPY", dict(elem=isa.ELEM_FP16), 50, "src_a"),
+        ("QUANTIZE", {}, 26, "dest"),
+        ("REQUANT", {}, 25, "dest"),
+        ("TOFP16", {}, 50, "dest"),
+        ("TOFP32", {}, 50, "src_a"),
+        ("RMSNORM", {}, 13, "src_b"),
+        ("ADD", {}, 100, "src_b"),
+        ("SCALE", {}, 100, "dest"),
+        ("TRANSPOSE", dict(elem=isa.ELEM_FP16, imm=0), 8 * 7, "src_a"),
+        ("TRANSPOSE", dict(elem=isa.ELEM_INT8, imm=1), 8 * 4, "dest"),
+        ("ROPE", dict(imm=64), 64, "src_b"),
+    ]
+    for func, ops, words, operand in cases:
+        base = {"src_a": 16384, "src_b": 16384 + 1024, "dest": 16384 + 2048}
+        base.update(ops)
+        base[operand] = limit - words
+        legal = vec(func, length=isa.size_imm(k), **base)
+        base[operand] = limit - words + 1
+        past = vec(func, length=isa.size_imm(k), **base)
+        _vector_step(machine, 1, [legal])
+        with pytest.raises(fm.ModelFault) as fault:
+            _vector_step(machine, 1, [isa.encode("NOP"), past])
+        assert (fault.value.cause, fault.value.index) == (4, 1), (func, operand)
+
+    # ROPE shorter than a head reads only the frequencies of its channels
+    rope = vec("ROPE", src_a=16384, src_b=limit - (32 + 20), dest=16384, length=isa.size_imm(40),
+               imm=64)
+    _vector_step(machine, 1, [rope])
+    # An operand the function does not use is not checked
+    _vector_step(machine, 1, [vec("SCALE", src_a=16384, src_b=0, dest=16384 + 200,
+                                  length=isa.size_imm(k))])
+
+
+def test_counter_matrix_at_end():
+    machine = fm.Machine()
+    ld, cmp_ = 1 << isa.QUEUE_LD, 1 << isa.QUEUE_CMP
+    load = isa.encode("LOAD2D", signal=cmp_, rows=0)
+    copy = isa.encode("VECTOR", wait=ld, func=isa.VEC_FUNCS["COPY"], length=isa.size_imm(1),
+                      elem=isa.ELEM_FP32, dest=8)
+    _vector_step(machine, 0, [load, copy])
+    assert machine.counters[0] == [[0] * 4 for _ in range(4)]
+    with pytest.raises(fm.ModelFault) as fault:
+        _vector_step(machine, 0, [load])
+    assert (fault.value.cause, fault.value.index) == (8, 1)
+    assert machine.counters[0][isa.QUEUE_LD][isa.QUEUE_CMP] == 1
