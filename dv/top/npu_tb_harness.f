@@ -6,3 +6,4 @@ dv/common/fn_lpddr_model.sv
 dv/common/fn_nms_model.sv
 dv/common/fn_lite_if.sv
 dv/common/fn_host_pkg.sv
+dv/top/fn_sched_drain_events.sv

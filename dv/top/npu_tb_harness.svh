@@ -85,6 +85,13 @@ fn_npu_monitor u_monitor (
 
 fn_host_bfm host;
 
+// CTX_STATUS read after every END and squash done (fn_host_pkg), from the first reset release
+initial begin
+  @(posedge rst_n);
+  wait (host != null);
+  host.watch_drain();
+end
+
 function automatic void fail(string what);
   errors++;
   $error("%0d: %s", cycle, what);

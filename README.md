@@ -142,7 +142,6 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Coverage in CI | `make coverage` runs every test again in Verilator and takes 20 to 45 minutes on this machine, so it is not in `make ci`. Its last full run predates the decompressor and the rotation unit |
 | Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25. The 1,792-channel ROTATE still fits its MATMUL (`doc/uarch/rot.rst`) |
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
-| TB window check of VECTOR | decode holds each VECTOR operand to the TB window by its first word only, not by the rows the function reads or writes |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | 337,140 cells and 54,548 um² after the table functions moved to fixed point (891,561 and 136,024 before), 69% of the tensor engine's 79,503 um², so the aim of half is not reached. The two FP32 multipliers of each lane are now the largest part (`make synth MAIN_BUILD=fn_vec SYN_UNITS=`) |
 | Limit sizes not run | KV capacity 8,192 and the FFN in 3,584-channel slices of a 14,336-channel layer have no top-level run. The test decoder cannot be laid out at C = 8,192 and has no sliced FFN program ("Limit sizes" in `doc/verification.rst`) |
