@@ -1011,10 +1011,10 @@ in order, and with the value append of head 0 held, the attention of all eight
 heads fills the CMP queue before decode reaches the DLOAD of the output
 matrix. Holding the value append of the last head instead lets the attention
 of the first seven heads run on their own appends, and the queues then hold
-few enough instructions that the DLOAD issues and its
-codebook and index reads go out, with the MATMUL waiting behind the attention
-in the CMP queue, away from the shared tensor engine. The test was rebuilt
-that way and checks the state at the cycle of the squash request.
+few enough instructions that the DLOAD issues and its codebook and index
+reads go out, with the MATMUL waiting behind the attention in the CMP queue,
+away from the shared tensor engine. The test was rebuilt that way and checks
+the state at the cycle of the squash request.
 
 The third was a fault in ``fn_sched_banks``. A program armed before START is
 taken at once while the context is idle, and its bank waits for the first
@@ -1027,12 +1027,12 @@ completed its load last (``Program banks`` in :doc:`interface`). The case is
 in ``tb_fn_sched`` and in ``tb_fn_npu_switch_first_launch``.
 
 The runs after both fixes, with the simulator on a machine loaded far beyond
-its eight cores (about 25 minutes a run):
+its eight cores (25 to 60 minutes a run):
 
 * ``tb_fn_npu_reject0_inflight``, seeds 1, 2 and 3, passed in 1,575,000
-  cycles each. Both verifies of each run (at positions 5 and 6) rejected at
-  position 0, and each squash request found 16 NMS bursts and one LPDDR write
-  of the draft outstanding. After the first, the restarted draft step at 6
+  cycles each. Each run has two verifies, at positions 5 and 6, and both
+  squash requests found 16 NMS bursts and one LPDDR write of the draft
+  outstanding. The first rejected at position 0: the restarted draft step at 6
   issued 17 to 56 cycles after the squash request, asked for its first data
   20 cycles after the last write response (LAST_RESTART 11), appended 4,096
   bytes equal to the model's while the held codebook reads of the squashed
