@@ -274,11 +274,11 @@ module tb_fn_tensor;
     end
     job.out_mode  = $urandom_range(99) < 75 ? OutToTb : OutToArgmax;
     job.immediate = int'({1'($urandom_range(1)), 5'($urandom_range(10, 20)), 10'($urandom)});
-    // A quarter of the aborts come within three cycles of the issue, while the command is still
-    // in the first stages of the engine
+    // Two in five aborts come within three cycles of the issue, while the command is still in
+    // the first stages of the engine
     if ($urandom_range(99) < abort_pct) begin
-      job.abort_after = $urandom_range(0, 1999);
-      job.abort_after = job.abort_after < 500 ? job.abort_after % 4 : job.abort_after - 500;
+      job.abort_after = $urandom_range(0, 2499);
+      job.abort_after = job.abort_after < 1000 ? job.abort_after % 3 : job.abort_after - 1000;
     end else begin
       job.abort_after = -1;
     end
@@ -651,7 +651,9 @@ module tb_fn_tensor;
       end
       cpl_queue[presenting.ctx].push_back(presenting);
       presenting = null;
-      gap = $urandom_range(0, gap_max);
+      // About a quarter of the commands follow the previous one at once
+      gap = $urandom_range(0, gap_max + gap_max / 3);
+      if (gap > gap_max) gap = 0;
     end
     if (act_valid && act_ready) begin
       check_read(0, act_req, data);
