@@ -738,6 +738,30 @@ module tb_fn_dma;
     check_memory(expected, $sformatf("STORE2D ctx %0d", c));
   endtask
 
+  // The second store is offered while the first still runs, and both must land whole
+  task automatic test_store2d_pair(int c, ext_addr_t ext0, int tb0, ext_addr_t ext1, int tb1,
+                                   int row_words, int rows);
+    word_t image[int];
+    logic [7:0] expected[ext_addr_t];
+    int count_before = st_done[c];
+    for (int r = 0; r < rows; r++) begin
+      fill_tb(tb0 + r * row_words, row_words, image);
+      fill_tb(tb1 + r * row_words, row_words, image);
+    end
+    for (int r = 0; r < rows; r++) begin
+      for (int w = 0; w < row_words; w++) begin
+        for (int b = 0; b < WordBytes; b++) begin
+          expected[ext0+32*(r*row_words+w)+b] = image[tb0+r*row_words+w][8*b+:8];
+          expected[ext1+32*(r*row_words+w)+b] = image[tb1+r*row_words+w][8*b+:8];
+        end
+      end
+    end
+    send_st(c, make_move(c, OpStore2d, ext0, tb0, row_words, rows, 32 * row_words, row_words));
+    send_st(c, make_move(c, OpStore2d, ext1, tb1, row_words, rows, 32 * row_words, row_words));
+    wait (st_done[c] == count_before + 2);
+    check_memory(expected, $sformatf("two STORE2D ctx %0d", c));
+  endtask
+
   task automatic test_kvappend(int c, kv_kind_e kind, int head_dim, ext_addr_t ext, int tb);
     kv_append_ops_t ops = '0;
     word_t image[int];
@@ -894,6 +918,8 @@ module tb_fn_dma;
       test_wload(StreamBase + 32'h7E0, 1000, cycles);
       test_wload(StreamBase + 32'h10000, 77, cycles);
     end
+    // Two stores of one context offered back to back, as the scheduler issues them
+    test_store2d_pair(1, StoreBase + 32'h2000, 6800, StoreBase + 32'h3000, 6900, 6, 2);
   endtask
 
   task automatic test_kv();
