@@ -758,7 +758,13 @@ module tb_fn_dma;
     end
     send_st(c, make_move(c, OpStore2d, ext0, tb0, row_words, rows, 32 * row_words, row_words));
     send_st(c, make_move(c, OpStore2d, ext1, tb1, row_words, rows, 32 * row_words, row_words));
-    wait (st_done[c] == count_before + 2);
+    fork
+      wait (st_done[c] == count_before + 2);
+      repeat (20000) @(negedge clk);
+    join_any
+    disable fork;
+    if (st_done[c] != count_before + 2)
+      fail("two stores offered back to back did not both complete");
     check_memory(expected, $sformatf("two STORE2D ctx %0d", c));
   endtask
 
