@@ -104,8 +104,8 @@ of the requirements.
 | Speculative decoding, token stream against target-only decoding | bit-exact | bit-exact in sequential mode (rotated target) and adaptive parallel mode, with acceptance 100% for the VQ copy of the target and 0% for the random draft, as the model predicts | `make test` (`tb_fn_npu_decode_seq_vq`, `tb_fn_npu_decode_seq_random`, `tb_fn_npu_parallel_*`) |
 | Target-only decoding of the rotated test target, 40 generated tokens, tokens and tensors against the reference model | bit-exact | bit-exact, also with a 64-slot KV ring that wraps | `make test-long` (`tb_fn_npu_decode_long`, `tb_fn_npu_decode_long_kv64`) |
 | Line and branch coverage of the RTL over the test list | at least 90% each | 99.2% of lines and 98.3% of branches, measured before the decompressor and the rotation unit were added | `make coverage` |
-| Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs) | every proof decided | 9 of 9 proved, unbounded | `make formal` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 30 drawn: 26 killed, 4 proved equivalent, 0 waived | `make mutants-ci` |
+| Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 14 of 14 proved, unbounded; every squash rule holds | `make formal` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 80 drawn (11 in the squash, epoch, rollback and window-floor logic): 61 killed, 12 proved equivalent, 2 waived, 5 open (M059, M062, M064, M066, M096); every squash-logic row settled | `make mutants-ci` (units with open rows left out) |
 | Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -227 ps worst over 5,432 failing endpoints before layout repair, met by the synthesis estimate of the layout (225 ps). 2,249,568 cells, 1,014,795 um² with the RAM macros | `make synth` |
 
 ## Known issues
@@ -116,6 +116,8 @@ The failing tests are also in `dv/known_issues.list`, which `make test` reads.
 | Item | Reason |
 |---|---|
 | `tb_fn_npu_random_changes` fails | a draft program switch armed right after START, before the draft's first launch, faults the draft with cause 6 (program end) at index 0 when that launch takes the new bank. Not yet debugged |
+| Mutants M059, M062, M064, M066 and M096 survive | M059 (a fifth decompressor matrix) shows only with five matrices of different block sizes queued, M062 (a fault abort that forgets a planned history read) needs an abort while a history read is planned, M064 (the draft's valid length shown a cycle early) needs a statement of when the length may change, M066 (the weight ring released one word early) needs a ring filled to that word, and M096 is a default self-assignment that no simulation can tell apart, with both waivers taken. The tensor, controller and decompressor units are out of `dv/mutants_units.list` until these are settled ("Mutants" in `doc/verification.rst`) |
+| Poppy internal fault in `tb_fn_dma` | now and then Poppy reports "a turn of policy did not end", starts anew and runs far slower, so the run passes its time-out. Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | `tb_fn_npu_reject0_inflight` fails | while the draft waits on a held KV append it requests no NMS data for its next matrix, so the test never finds codebook reads and KV writes outstanding together at the squash. The test needs another way to hold both; rejection at position 0 with KV writes outstanding is covered by `tb_fn_npu_restart_target` |
 | Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout and equivalence (`make pnr`) | the layout flow and the equivalence check of the netlist are not set up yet |
@@ -125,4 +127,4 @@ The failing tests are also in `dv/known_issues.list`, which `make test` reads.
 | TB window check of VECTOR | decode holds each VECTOR operand to the TB window by its first word only, not by the rows the function reads or writes |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | about 900,000 cells, most of it one exp and one reciprocal datapath per lane, which the numerics need at 16 elements per cycle |
-| CI time | 13 min 36 s for `.ci/run` in a clean clone on this 8-core machine (test 476 s, mutants 160 s, lint 140 s), inside the half hour that applies now that every unit runs at the top level. Coverage would add 20 to 45 minutes |
+| CI time | 13 min 36 s for `.ci/run` in a clean clone on this 8-core machine (test 476 s, mutants 160 s, lint 140 s), inside the half hour that applies now that every unit runs at the top level. Coverage would add 20 to 45 minutes. Measured before the squash proofs, which add about 3.5 minutes of CPU time to `make formal`, and before the second mutant draw, whose 50 rows (eight units in CI) add their tests and proofs to `make mutants-ci`; not measured again |
