@@ -36,8 +36,9 @@ LPDDR <-| fn_dma    | | fn_vqdec |  | fn_tensor  fn_vec  fn_rot |
 - 128 x 8 INT8 x INT4/INT8 tensor engine with INT32 accumulation and an FP32
   drain with per-group weight scales and per-token activation scales.
 - 16-lane FP32 vector unit: RMSNorm, rotary embedding, SwiGLU, windowed
-  softmax, residual add, quantization and transposes, with table-plus-polynomial
-  exp, reciprocal and reciprocal square root.
+  softmax, residual add, quantization and transposes, with exp, reciprocal and
+  reciprocal square root evaluated as a table and a fixed-point polynomial with
+  one final rounding.
 - DMA with two 256-bit LPDDR read managers and one write manager, 16 bursts of
   512 B outstanding each, 2-D moves, gathers, weight and KV streams into rings
   and KV ring appends.
@@ -119,7 +120,9 @@ of the requirements.
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 700.4 ps (WC) and 848.1 ps (BC), worst hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults. 1,817 cells, 220 um², 56.1% utilization, 0.23 mW (WC) and 0.38 mW (BC) | `make pnr-fn_fault` |
 | Equivalence of the control units' synthesized netlists with the RTL | every unit proved | 4 of 6 proved: `fn_spec` (96 s), `fn_fault` (14 s), `fn_regs` (808 s), `fn_sched` (1,724 s). `fn_vqdec` had no answer within 1,800 s, and `fn_dma` was stopped without one. Routed netlists: `fn_fault` proved (29 s), `fn_regs` no answer within 1,500 s | `make eq` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1) | `make gatesim` |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -227 ps worst over 5,432 failing endpoints before layout repair, met by the synthesis estimate of the layout (225 ps). 2,249,568 cells, 1,014,795 um² with the RAM macros | `make synth` |
+| Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns, after the table functions moved to fixed point | no negative slack, area at most the tensor engine's | +84 ps, 0 failing endpoints. 337,140 cells and 54,548 um² (891,561 cells and 136,024 um² before), 69% of the tensor engine's 79,503 um² | `make synth MAIN_BUILD=fn_vec SYN_UNITS=` |
+| Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -227 ps worst over 5,432 failing endpoints before layout repair, met by the synthesis estimate of the layout (225 ps). 2,249,568 cells, 1,014,795 um² with the RAM macros. Measured before the vector unit's fixed-point table functions and not run again | `make synth` |
 
 ## Known issues
 
@@ -135,9 +138,9 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Mutants M059, M062, M064, M066 and M096 survive | M059 (a fifth decompressor matrix) shows only with five matrices of different block sizes queued, M062 (a fault abort that forgets a planned history read) needs an abort while a history read is planned, M064 (the draft's valid length shown a cycle early) needs a statement of when the length may change, M066 (the weight ring released one word early) needs a ring filled to that word, and M096 is a default self-assignment that no simulation can tell apart, with both waivers taken. The tensor, controller and decompressor units are out of `dv/mutants_units.list` until these are settled ("Mutants" in `doc/verification.rst`) |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`) |
-| Layout of the other units | only `fn_regs` and `fn_fault` reached GDS (both met at WC and BC). The runs shared an 8-core machine whose load stayed at 90 to 120 with its memory full, so `fn_regs` took 87 minutes. `fn_sched` reached clock tree synthesis after 101 minutes and `fn_spec` clock tree synthesis after 23 minutes when they were stopped at 22:15 for lack of time. `fn_vqdec` and `fn_dma` were not started. `fn_rot`'s synthesis was stopped by the kernel for lack of memory after 27 minutes, and `fn_spad`'s was stopped after 27 minutes in its first step. Their layout settings are written but have not run ("Layout" in `doc/microarchitecture.rst`) |
+| Layout of the other units | only `fn_regs` and `fn_fault` reached GDS (both met at WC and BC). The runs shared an 8-core machine whose load stayed at 90 to 120 with its memory full, so `fn_regs` took 87 minutes. `fn_sched` reached clock tree synthesis after 101 minutes and `fn_spec` clock tree synthesis after 23 minutes when they were stopped for lack of time. `fn_vqdec` and `fn_dma` were not started. `fn_rot`'s synthesis was stopped by the kernel for lack of memory after 27 minutes, and `fn_spad`'s was stopped after 27 minutes in its first step. Their layout settings are written but have not run ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | the router was stopped by the kernel for lack of memory in floorplan, 12 minutes into the run (522,727 cells, peak 2.4 GB), and was not repeated |
-| Vector unit and whole-block layout | `fn_vec` is not laid out, because its netlist changes with a redesign on another branch. `fn_npu` was not tried |
+| Vector unit and whole-block layout | `fn_vec` is not laid out, because the layouts ran while its table functions were being redesigned. `fn_npu` was not tried |
 | Equivalence | proved for the synthesized netlists of `fn_spec`, `fn_fault`, `fn_regs` and `fn_sched` and the routed netlist of `fn_fault`. `fn_vqdec` (1,800 s) and the routed `fn_regs` (1,500 s) had no answer within their budgets on the loaded machine, and `fn_dma` was stopped for lack of time after about 630 s without an answer. Each of these fails `make eq` |
 | Gate-level simulation of the whole design | a top-level decode on the whole design's netlist was not run, because its synthesis needs up to 13 GB and the machine had less than 2 GB free. The routed netlists were not simulated |
 | Layout power | the power figures use the flow's default switching activity, not that of a test |
