@@ -156,9 +156,10 @@ suite exercises the case yet.
        slices of up to 3,584 channels, and the microarchitecture carries an
        allocation table.
      - partly, one limit at a time with the other sizes reduced:
-       ``tb_fn_npu_limit_rotate_14336`` passes (14,336 channels, 101.66 dB).
-       ``tb_fn_npu_limit_depth7`` and ``tb_fn_npu_limit_argmax_131072``
-       (depth 7, vocabulary 131,072) have no result yet. C = 8,192 and the FFN
+       ``tb_fn_npu_limit_rotate_14336`` passes (14,336 channels, 101.66 dB)
+       and ``tb_fn_npu_limit_argmax_131072`` passes (vocabulary 131,072 at
+       eight positions, depth 7). ``tb_fn_npu_limit_depth7`` (depth 7 on the
+       four-layer test target) has no result yet. C = 8,192 and the FFN
        in 3,584-channel slices are not yet covered by a run.
    * - R13
      - Per-lane codebooks of 4,096 bits for blocks of 4 rows by 1,024 columns

@@ -1353,7 +1353,8 @@ must equal target-only decoding in the model.
      - ``tb_fn_npu_limit_argmax_131072``
      - depth 7, hidden 128, one layer, FFN 448, five-token prompt, MAX_TOKENS
        9. Every verify reduces eight lanes of 131,072 logits.
-     - no result yet: seed 1 had not ended after 40 minutes on the loaded machine
+     - passed on seed 1: the nine tokens equal target-only decoding, two
+       verifies accept 7 of 7 drafts, 1,705,105 cycles
    * - rotation of 14,336 channels
      - ``tb_fn_npu_limit_rotate_14336``
      - upper pass of 7 blocks of 2^6 x 28, lower pass of 3 blocks of 2^5 x 28,
