@@ -475,8 +475,8 @@ other units did not reach GDS:
      - floorplan: the router was stopped by the kernel for lack of memory after
        12 minutes (peak 2.4 GB), and the run was not repeated
    * - ``fn_vec``
-     - left out, because its netlist changes with a redesign of the unit on
-       another branch
+     - left out, because the layouts ran while its table functions were
+       being redesigned
    * - ``fn_npu``
      - not tried, as its units did not finish alone
 
