@@ -1318,11 +1318,11 @@ module tb_fn_npu;
 
   always @(posedge clk) begin
     if (rst_n && test_name == "vector_window" && parked_at != 0) begin
-      if (lpr0_req.ar_valid && lpr0_rsp.ar_ready && lpr0_req.ar.id.client == ClientData &&
-          lpr0_req.ar.id.ctx == 1'b1)
+      if (lpr_req[0].ar_valid && lpr_rsp[0].ar_ready && lpr_req[0].ar.id.client == ClientData &&
+          lpr_req[0].ar.id.ctx == 1'b1)
         draft_reads_after_fault_park++;
-      if (lpr1_req.ar_valid && lpr1_rsp.ar_ready && lpr1_req.ar.id.client == ClientData &&
-          lpr1_req.ar.id.ctx == 1'b1)
+      if (lpr_req[1].ar_valid && lpr_rsp[1].ar_ready && lpr_req[1].ar.id.client == ClientData &&
+          lpr_req[1].ar.id.ctx == 1'b1)
         draft_reads_after_fault_park++;
       if (nm_req.ar_valid && nm_rsp.ar_ready) draft_reads_after_fault_park++;
     end
@@ -1463,13 +1463,13 @@ module tb_fn_npu;
   always @(posedge clk) begin
     if (rst_n && reset_quiet) begin
       quiet_cycles++;
-      if (lpr0_req.ar_valid !== 1'b0 || lpr1_req.ar_valid !== 1'b0 ||
+      if (lpr_req[0].ar_valid !== 1'b0 || lpr_req[1].ar_valid !== 1'b0 ||
           lpw_req.aw_valid !== 1'b0 || lpw_req.w_valid !== 1'b0 || nm_req.ar_valid !== 1'b0 ||
           irq !== 1'b0) begin
         fail($sformatf(
              "request or interrupt after reset: lpr0 %b lpr1 %b lpw %b%b nm %b irq %b",
-             lpr0_req.ar_valid,
-             lpr1_req.ar_valid,
+             lpr_req[0].ar_valid,
+             lpr_req[1].ar_valid,
              lpw_req.aw_valid,
              lpw_req.w_valid,
              nm_req.ar_valid,
