@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist with its RTL: eq_check.sh TOP FILES.f NETLIST STAGES OUT BUDGET LIB... [-- MACRO_MODEL...]
+# EQ_NET_TOP names the netlist's module where it differs from TOP (a copy such as unit$1).
+# EQ_BOXES lists submodules that become boxes on both sides, for a hierarchical netlist.
 set -euo pipefail
 
 top=$1
@@ -32,9 +34,31 @@ boxes=()
 for model in "${macro_models[@]}"; do
   boxes+=(--blackbox "$(basename "$model" .sv)")
 done
-gatesyn ref --top "$top" "${boxes[@]}" --findings "$out/in/findings.txt" -o "$out/in/ref.v" \
+submodules=(${EQ_BOXES:-})
+hierarchical=()
+for module in "${submodules[@]}"; do
+  boxes+=(--blackbox "$module")
+done
+if [ ${#submodules[@]} -gt 0 ]; then
+  hierarchical=(--hierarchical)
+fi
+gatesyn ref --top "$top" "${hierarchical[@]}" "${boxes[@]}" --findings "$out/in/findings.txt" -o "$out/in/ref.v" \
   -f "$file_list" "${macro_models[@]}" > "$out/ref.log" 2>&1
-cp "$netlist" "$out/in/net.v"
+
+# Boxed submodules leave the netlist, and their numbered copies (unit$1)
+# are instantiated by the name of the box.
+strip_boxes() {
+  awk -v names="${EQ_BOXES:-}" '
+    BEGIN { count = split(names, list, " "); for (i = 1; i <= count; i++) boxed[list[i]] = 1 }
+    /^module / { name = $2; sub(/\(.*/, "", name); base = name; sub(/\$[0-9]+$/, "", base); skip = (base in boxed) }
+    !skip {
+      for (i = 1; i <= count; i++) gsub("^  " list[i] "\\$[0-9]+ ", "  " list[i] " ")
+      print
+    }
+    /^endmodule/ { skip = 0 }
+  ' "$1"
+}
+strip_boxes "$netlist" > "$out/in/net.v"
 if [ -d "$stages" ]; then
   cp -r "$stages" "$out/in/stages"
 
@@ -61,7 +85,7 @@ quoted_libs=$(printf "'%s', " "${libs[@]}")
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
   echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
+  echo "verilog_design2_top: '${EQ_NET_TOP:-$top}'"
   echo "liberty_files: [${quoted_libs%, }]"
   echo "mode: replace"
   echo "golden_x: $golden_x"
