@@ -60,7 +60,7 @@ all: lint test elab
 
 help:
 	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | coverage | formal | elab"
-	@echo "make synth | synth-UNIT | pnr | pnr-UNIT | eq | eq-UNIT | eq-routed-UNIT | gatesim | model"
+	@echo "make synth | synth-UNIT | pnr | pnr-UNIT | eq | eq-UNIT | eq-routed-UNIT | eq-parts-UNIT | gatesim | model"
 	@echo "make format-check | mutants UNITS=\"unit ...\" [IDS=M036-M085] | ci | clean"
 	@echo "builds: $(BUILDS)"
 
@@ -275,6 +275,34 @@ eq-routed-%:
 
 eq-%: netlist-%
 	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(UNIT_SYN_OUT)/$*/$*.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/synth/$*,$(EQ_MACRO_MODELS))
+
+# Equivalence part by part, for a unit that is too large to prove whole. The
+# unit is synthesized again with the listed submodules kept, every submodule
+# copy of that netlist is proved against its RTL module, and then the top with
+# the submodules as boxes. This proves the kept-hierarchy netlist, not the flat
+# one that layout takes.
+EQ_PARTS_fn_vqdec := fn_vqdec_gen fn_vqdec_rd fn_vqdec_books fn_vqdec_stream
+EQ_PARTS_fn_dma := fn_dma_hist fn_dma_rd fn_dma_wr
+eq-parts-%: SYN_UNITS = $(EQ_PARTS_$*)
+eq-parts-%:
+	@test -n "$(EQ_PARTS_$*)" || { echo "eq: no parts listed for $*"; exit 1; }
+	@rm -rf $(EQ_OUT)/parts/$*
+	@mkdir -p $(EQ_OUT)/parts/$*/eq
+	$(FLIST) $(PREFIX_ARGS) rtl/$*.f -o $(EQ_OUT)/parts/$*/files.f
+	$(call syn_run,$*,$(EQ_OUT)/parts/$*/files.f,syn/fn_npu.sdc,$(EQ_OUT)/parts/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
+	  > $(EQ_OUT)/parts/$*/synth.log 2>&1
+	@status=0; report=""; netlist=$(EQ_OUT)/parts/$*/$*.v; \
+	for module in $$(sed -n 's/^module \([^(]*\)(.*/\1/p' $$netlist); do \
+	  base=$$(echo "$$module" | sed 's/[$$][0-9]*$$//'); \
+	  out=$(EQ_OUT)/parts/$*/eq/$$(echo "$$module" | tr '$$' _); \
+	  if [ "$$base" = $* ]; then boxes="$(EQ_PARTS_$*)"; else boxes=""; fi; \
+	  start=$$(date +%s); \
+	  if EQ_NET_TOP=$$module EQ_BOXES="$$boxes" $(call eq_run,$$base,$(EQ_OUT)/parts/$*/files.f,$$netlist,none,$$out,$(EQ_MACRO_MODELS)) \
+	    > $$out.log 2>&1; then result=proved; else result=FAILED; status=1; fi; \
+	  report+="$$(printf '%-24s %-7s %5d s' $$module $$result $$(( $$(date +%s) - start )))"$$'\n'; \
+	done; \
+	printf '%s' "$$report" | tee $(EQ_OUT)/parts/$*/summary.txt; \
+	exit $$status
 
 # Gate-level simulation: each control unit's own testbench on its synthesized
 # netlist with the PDK's cell models, from unknown state, one seed each
