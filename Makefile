@@ -233,7 +233,7 @@ netlist-%:
 	  || { test -f $(UNIT_SYN_OUT)/$*/$*.v && echo "netlist: $* missed timing in synthesis"; }
 
 # Layout: the stock flow, one run per unit in its own folder, with the router in place of OpenROAD
-PNR_DESIGNS ?= fn_regs fn_spec fn_fault fn_sched fn_dma fn_vqdec fn_rot fn_spad fn_tensor
+PNR_DESIGNS ?= fn_regs fn_spec fn_fault fn_sched fn_dma fn_vqdec fn_rot fn_vec fn_spad fn_tensor
 PNR_OUT := $(BUILD)/pnr
 PNR_CORES ?= 4
 pnr: $(addprefix pnr-,$(PNR_DESIGNS))

@@ -1,0 +1,11 @@
+export DESIGN_NAME = fn_vec
+export DESIGN_NICKNAME = fn_vec
+include $(dir $(DESIGN_CONFIG))../layout.mk
+export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
+
+# Feed and writer buffers
+export ADDITIONAL_LEFS = $(call FAKERAM_LEF,fakeregfile_128x64)
+export ADDITIONAL_LIBS = $(call FAKERAM_LIB,fakeregfile_128x64)
+
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.62
