@@ -21,11 +21,12 @@ def unit_list(unit, netlist, cells, testbench_list, out):
     """Packages of the unit's RTL, then its netlist, the cell models and the testbench."""
     rtl = flist.Flat()
     rtl.read(f"rtl/{unit}.f")
-    lines = ["+define+FN_GATE_LEVEL"]
+    lines = ["+define+FN_GATE_LEVEL", "+incdir+dv/gatesim"]
     lines += [f"+incdir+{folder}" for folder in rtl.incdirs]
     lines += [path for path in rtl.files if path.endswith("_pkg.sv")]
     lines.append(netlist)
     lines += [f"-v {cell}" for cell in cells]
+    lines.append("dv/gatesim/fn_known_check.sv")
     lines.append(f"dv/gatesim/{unit}_known.sv")
 
     # The testbench without the unit's RTL, and without binds into its submodules,

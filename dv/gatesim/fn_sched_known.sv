@@ -1,4 +1,6 @@
-// Control outputs of the scheduler netlist must be known once reset has been applied
+// Control outputs of the scheduler netlist
+
+`include "fn_known.svh"
 
 module fn_sched_known
   import fn_pkg::*;
@@ -29,55 +31,12 @@ module fn_sched_known
     input logic [NumCmpEngines-1:0] cmp_cmd_valid_o
 );
 
-  logic reset_seen;
-  int unsigned checked_cycles;
-
-  initial begin
-    reset_seen = 1'b0;
-    checked_cycles = 0;
-  end
-
-  always @(negedge rst_ni) reset_seen <= 1'b1;
-
-  always @(posedge clk_i) begin
-    if (rst_ni === 1'b0) reset_seen <= 1'b1;
-    if (reset_seen && rst_ni === 1'b1) begin
-      checked_cycles <= checked_cycles + 1;
-      if ($isunknown(
-              {
-                layer_marker_o,
-                step_start_o,
-                bank_switch_o,
-                prog_load_ready_o,
-                prog_load_done_o,
-                prog_load_error_o,
-                bank_valid_o,
-                active_bank_o,
-                first_issue_o,
-                squash_done_o,
-                squash_fault_o,
-                abort_o,
-                ctx_has_work_o,
-                ctx_progress_o,
-                ld_cmd_valid_o,
-                st_cmd_valid_o,
-                dwl_cmd_valid_o,
-                prog_rd_valid_o,
-                launch_ready_o,
-                end_valid_o,
-                fault_valid_o,
-                cmp_cmd_valid_o
-              }
-          )) begin
-        $error("fn_sched: a control output is unknown after reset");
-      end
-    end
-  end
-
-  final begin
-    if (checked_cycles == 0) $error("fn_sched: reset never released, no output checked");
-    else $display("gate level: fn_sched control outputs known over %0d cycles", checked_cycles);
-  end
+  `FN_KNOWN_OUTPUTS("fn_sched", {layer_marker_o, step_start_o, bank_switch_o, prog_load_ready_o,
+                                 prog_load_done_o, prog_load_error_o, bank_valid_o, active_bank_o,
+                                 first_issue_o, squash_done_o, squash_fault_o, abort_o,
+                                 ctx_has_work_o, ctx_progress_o, ld_cmd_valid_o, st_cmd_valid_o,
+                                 dwl_cmd_valid_o, prog_rd_valid_o, launch_ready_o, end_valid_o,
+                                 fault_valid_o, cmp_cmd_valid_o})
 
 endmodule
 

@@ -1,4 +1,6 @@
-// Control outputs of the speculation controller netlist must be known once reset has been applied
+// Control outputs of the speculation controller netlist
+
+`include "fn_known.svh"
 
 module fn_spec_known
   import fn_pkg::*;
@@ -19,45 +21,9 @@ module fn_spec_known
     input logic                    squash_event_o
 );
 
-  logic reset_seen;
-  int unsigned checked_cycles;
-
-  initial begin
-    reset_seen = 1'b0;
-    checked_cycles = 0;
-  end
-
-  always @(negedge rst_ni) reset_seen <= 1'b1;
-
-  always @(posedge clk_i) begin
-    if (rst_ni === 1'b0) reset_seen <= 1'b1;
-    if (reset_seen && rst_ni === 1'b1) begin
-      checked_cycles <= checked_cycles + 1;
-      if ($isunknown(
-              {
-                launch_valid_o,
-                squash_req_o,
-                parked_o,
-                ctx_state_o,
-                hist_fault_valid_o,
-                cmd_ready_o,
-                cpl_valid_o,
-                hist_req_valid_o,
-                run_active_o,
-                run_done_o,
-                token_commit_o,
-                squash_event_o
-              }
-          )) begin
-        $error("fn_spec: a control output is unknown after reset");
-      end
-    end
-  end
-
-  final begin
-    if (checked_cycles == 0) $error("fn_spec: reset never released, no output checked");
-    else $display("gate level: fn_spec control outputs known over %0d cycles", checked_cycles);
-  end
+  `FN_KNOWN_OUTPUTS("fn_spec", {launch_valid_o, squash_req_o, parked_o, ctx_state_o,
+                                hist_fault_valid_o, cmd_ready_o, cpl_valid_o, hist_req_valid_o,
+                                run_active_o, run_done_o, token_commit_o, squash_event_o})
 
 endmodule
 
