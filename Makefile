@@ -255,12 +255,14 @@ pnr-%: netlist-%
 # answer within EQ_BUDGET seconds or a missing netlist fails.
 EQ_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
 EQ_ROUTED_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
+EQ_PARTS_UNITS ?= fn_vqdec fn_dma
 EQ_OUT := $(BUILD)/eq
 EQ_MACRO_MODELS = $(shell $(FLIST) --files $(MACRO_LIST))
 eq:
 	@mkdir -p $(EQ_OUT)
 	@status=0; report=""; \
-	for target in $(addprefix eq-,$(EQ_UNITS)) $(addprefix eq-routed-,$(EQ_ROUTED_UNITS)); do \
+	for target in $(addprefix eq-,$(EQ_UNITS)) $(addprefix eq-parts-,$(EQ_PARTS_UNITS)) \
+	  $(addprefix eq-routed-,$(EQ_ROUTED_UNITS)); do \
 	  start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory $$target > $(EQ_OUT)/$$target.log 2>&1; then result=proved; \
 	  else result=FAILED; status=1; fi; \
@@ -277,10 +279,10 @@ eq-%: netlist-%
 	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(UNIT_SYN_OUT)/$*/$*.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/synth/$*,$(EQ_MACRO_MODELS))
 
 # Equivalence part by part, for a unit that is too large to prove whole. The
-# unit is synthesized again with the listed submodules kept, every submodule
-# copy of that netlist is proved against its RTL module, and then the top with
-# the submodules as boxes. This proves the kept-hierarchy netlist, not the flat
-# one that layout takes.
+# unit is synthesized again with the listed submodules kept, and every module
+# of that netlist, copies and top included, is proved against its RTL module
+# with the other listed submodules as boxes. This proves the kept-hierarchy
+# netlist, not the flat one that layout takes.
 EQ_PARTS_fn_vqdec := fn_vqdec_gen fn_vqdec_rd fn_vqdec_books fn_vqdec_stream
 EQ_PARTS_fn_dma := fn_dma_hist fn_dma_rd fn_dma_wr
 eq-parts-%: SYN_UNITS = $(EQ_PARTS_$*)
@@ -295,7 +297,7 @@ eq-parts-%:
 	for module in $$(sed -n 's/^module \([^(]*\)(.*/\1/p' $$netlist); do \
 	  base=$$(echo "$$module" | sed 's/[$$][0-9]*$$//'); \
 	  out=$(EQ_OUT)/parts/$*/eq/$$(echo "$$module" | tr '$$' _); \
-	  if [ "$$base" = $* ]; then boxes="$(EQ_PARTS_$*)"; else boxes=""; fi; \
+	  boxes=$$(echo " $(EQ_PARTS_$*) " | sed "s/ $$base / /"); \
 	  start=$$(date +%s); \
 	  if EQ_NET_TOP=$$module EQ_BOXES="$$boxes" $(call eq_run,$$base,$(EQ_OUT)/parts/$*/files.f,$$netlist,none,$$out,$(EQ_MACRO_MODELS)) \
 	    > $$out.log 2>&1; then result=proved; else result=FAILED; status=1; fi; \
