@@ -534,6 +534,25 @@ module tb_fn_vec;
     end
   endtask
 
+  // SOFTMAX with every score negative, so the maximum must start below zero
+  task automatic sweep_softmax_negative(int unsigned commands);
+    int unsigned rows;
+    logic [31:0] value;
+    rows = 16;
+    set_window(longint'(rows - 1), 0, 8, 7);
+    for (int unsigned command = 0; command < commands; command++) begin
+      fill_random(0, MemWords, 0);
+      for (int unsigned row = 0; row < rows; row++) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          value = random_pattern(118, 130);
+          value[31] = 1'b1;
+          put_row(100, row, lane, value);
+        end
+      end
+      run_command(VecSoftmax, 100, 700, 1300, rows, 32'h3F80_0000, ElemFp32, 1'b0);
+    end
+  endtask
+
   // QUANTIZE takes rcp of its FP16 scale: zero, subnormal, normal and infinite scales and NaN
   task automatic sweep_quantize(int unsigned commands);
     logic [31:0] amax;
@@ -623,6 +642,7 @@ module tb_fn_vec;
     stall_percent = 20;
     sweep_swiglu(24);
     sweep_softmax(8);
+    sweep_softmax_negative(4);
     sweep_quantize(64);
     sweep_rmsnorm(320);
 
