@@ -59,6 +59,8 @@ module tb_fn_tensor;
   localparam int ModelCases = 256;
   localparam int NumRingsTb = 3;
   localparam int ReadLanes = 5;
+  localparam int WbHalfWords = WbWords / 2;
+  localparam int KvbSlotWords = KvbCtxWords / 2;
 
   class Job;
     int index;
@@ -177,6 +179,7 @@ module tb_fn_tensor;
   Job ring_jobs[NumRingsTb][$];
   int ring_index[NumRingsTb];
   int unsigned ring_end[NumRingsTb];
+  int unsigned stream_ends[NumRingsTb][$];
 
   // Knobs
   int ready_pct = 80;
@@ -228,6 +231,16 @@ module tb_fn_tensor;
 
   function automatic int ring_owner(int ring);
     return ring == 0 ? 0 : ring - 1;
+  endfunction
+
+  // A ring is released a half at a time, or up to the end of a command's stream
+  function automatic bit release_allowed(int ring, int unsigned released);
+    int unsigned half = ring == 0 ? WbHalfWords : KvbSlotWords;
+    if (released % half == 0) return 1'b1;
+    foreach (stream_ends[ring][i]) begin
+      if (stream_ends[ring][i] == released) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Job construction
@@ -572,6 +585,7 @@ module tb_fn_tensor;
     ring_jobs[ring].delete();
     ring_index[ring] = 0;
     ring_end[ring]   = 0;
+    stream_ends[ring].delete();
     if (ring == 0) begin
       foreach (wb_written[i]) wb_written[i] = 1'b0;
     end else begin
@@ -648,6 +662,7 @@ module tb_fn_tensor;
       if (presenting.ring >= 0) begin
         ring_end[presenting.ring] += presenting.stream_words;
         presenting.stream_end = ring_end[presenting.ring];
+        stream_ends[presenting.ring].push_back(presenting.stream_end);
       end
       cpl_queue[presenting.ctx].push_back(presenting);
       presenting = null;
@@ -709,6 +724,10 @@ module tb_fn_tensor;
       end
       if (earlier(ring_landed[ring], released)) begin
         fail($sformatf("ring %0d released %0d past landed %0d", ring, released, ring_landed[ring]));
+      end
+      if (released != ring_release_seen[ring] && !release_allowed(ring, released)) begin
+        fail($sformatf("ring %0d released %0d, inside a half and not at a stream end", ring,
+                       released));
       end
       ring_release_seen[ring] = released;
     end
