@@ -726,8 +726,8 @@ module tb_fn_tensor;
         fail($sformatf("ring %0d released %0d past landed %0d", ring, released, ring_landed[ring]));
       end
       if (released != ring_release_seen[ring] && !release_allowed(ring, released)) begin
-        fail($sformatf("ring %0d released %0d, inside a half and not at a stream end", ring,
-                       released));
+        fail($sformatf(
+             "ring %0d released %0d, inside a half and not at a stream end", ring, released));
       end
       ring_release_seen[ring] = released;
     end
