@@ -14,6 +14,11 @@ MATRIX_PITCH = 0x10_0000
 LANE_CHOICES = [1, 2, 4, 8, 16, 32]
 CYCLE_BUDGET = 24_000
 
+# Small matrices of different K, G and span, whose reads all fit in the index and codebook FIFOs,
+# so that five can be queued while the tensor engine takes nothing
+QUEUE_SHAPES = [(100, 16, 32, 20), (128, 24, 16, 20), (40, 8, 32, 2), (128, 32, 8, 20),
+                (64, 20, 32, 3)]
+
 
 def row_cycles(k_size, span, lanes):
     """Rough cost of one matrix row: the stream or the codebook writer, whichever is slower."""
@@ -51,7 +56,7 @@ def main():
                   [(32, 4), (32, 5), (32, 6), (16, 6), (16, 7), (8, 7), (8, 8), (4, 8), (4, 9),
                    (1, 10)]]
     else:
-        shapes = [random_matrix(rng) for _ in range(args.matrices)]
+        shapes = [random_matrix(rng) for _ in range(args.matrices)] + QUEUE_SHAPES
 
     os.makedirs(args.out, exist_ok=True)
     spans = []

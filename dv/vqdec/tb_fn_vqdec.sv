@@ -10,6 +10,8 @@ module tb_fn_vqdec;
   localparam int unsigned BusyDropCycles = 40;
   localparam real RateTarget = 0.90;
   localparam addr_t CopyBase = 40'h1_0000_0000;
+  localparam int unsigned QueueMatrices = 5;
+  localparam int unsigned QueueHold = 3000;
 
   logic clk_i = 1'b0;
   logic rst_ni;
@@ -635,6 +637,34 @@ module tb_fn_vqdec;
     end
   endtask
 
+  // The case ends with five small matrices of different shapes. They are offered back to back
+  // while the tensor engine takes nothing, and the last one only after the first four have been
+  // taken, so a DLOAD taken without room for its matrix spoils a waiting one.
+  task automatic queue_matrices();
+    int unsigned first = matrices.size() - QueueMatrices;
+    int unsigned completed_before = matrix_cpl;
+    int unsigned taken_count = 0;
+    u_nms.clear_read_counts();
+    draft_ready_pct = 0;
+    fork
+      begin
+        while (taken_count < QueueMatrices - 1) @(posedge clk_i);
+        repeat (QueueHold) @(posedge clk_i);
+        draft_ready_pct = 80;
+      end
+      for (int unsigned matrix = first; matrix < matrices.size(); matrix++) begin
+        automatic job_t job = draft_job(matrix);
+        run_job(1, job);
+        taken_count++;
+      end
+    join
+    drain();
+    if (matrix_cpl - completed_before != QueueMatrices) begin
+      fail($sformatf(
+           "%0d of %0d queued matrices completed", matrix_cpl - completed_before, QueueMatrices));
+    end
+  endtask
+
   initial begin
     rst_ni = 1'b0;
     void'($value$plusargs("test=%s", test_name));
@@ -714,6 +744,7 @@ module tb_fn_vqdec;
              books_started
              ));
       end
+      queue_matrices();
     end
 
     if (weight_count != 128 * longint'(consumed + flushed))
