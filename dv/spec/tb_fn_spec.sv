@@ -102,6 +102,11 @@ module tb_fn_spec;
 
   // Statistics
   int stat_runs, stat_launches, stat_verifies, stat_accepted, stat_commits, stat_faults;
+  int stat_read_faults;
+
+  // Draft valid length at the last edge, and the last cycle of another event that moves it
+  logic [31:0] draft_length_seen = '0;
+  int length_event_at = 0;
   int stat_parks, stat_hist_errors, stat_wraps, stat_eos_stops, stat_limit_stops, stat_user_stops;
   int stat_catch_up, stat_ignored_starts;
 
@@ -283,6 +288,7 @@ module tb_fn_spec;
   endfunction
 
   function automatic void model_commit();
+    length_event_at = cycle;
     m_lt = pc_lt;
     m_gen = pc_gen;
     m_c = pc_c;
@@ -338,6 +344,7 @@ module tb_fn_spec;
 
   // History client model
   int h_last_end;
+  int read_fault_ctx = -1;
 
   function automatic void hist_accept(hist_req_t request);
     int offset, index, count;
@@ -353,6 +360,10 @@ module tb_fn_spec;
     h_last_end = index + count;
     h_busy = 1'b1;
     h_timer = $urandom_range(20, 1);
+
+    // One read in eight gets a fault on one context while it is out, which hits the context
+    // whose step waits for it half the time
+    read_fault_ctx = !request.write && $urandom_range(7, 0) == 0 ? $urandom_range(1, 0) : -1;
     h_rsp = '0;
     h_rsp.write = request.write;
     h_rsp.error = $urandom_range(99, 0) < hist_error_percent;
@@ -735,6 +746,18 @@ module tb_fn_spec;
       // Observe the cycle that just ended
       if (cpl_valid) check_completion('{25, 25});
 
+      // The draft's valid length is a register, so the END that moves it shows a cycle later.
+      // Commits, aborts, starts and launches move it too and are left a few cycles.
+      if (end_valid && end_ctx == ctx_t'(Draft) && kv_len[Draft] != draft_length_seen &&
+          cycle - length_event_at > 3) begin
+        fail($sformatf(
+             "draft valid length moved from %0d to %0d in the cycle of its END",
+             draft_length_seen,
+             kv_len[Draft]
+             ));
+      end
+      draft_length_seen = kv_len[Draft];
+
       // Restart latency, from the edge that raises squash done to the edge that sees the relaunch
       if (launch_valid && restart_from[launch.ctx] != 0) begin
         if (cycle - restart_from[launch.ctx] < restart_best)
@@ -744,6 +767,7 @@ module tb_fn_spec;
 
       if (launch_valid && launch_ready && !fault_abort[launch.ctx]) begin
         model_launch(int'(launch.ctx), launch.step);
+        length_event_at = cycle;
         if (s_phase[launch.ctx] != SchedIdle)
           fail("launch while the scheduler still runs the context");
         sched_start(int'(launch.ctx), launch.step, 12);
@@ -792,13 +816,19 @@ module tb_fn_spec;
               stat_parks++;
             end
           end
-        end else if (m_active && run_faults && !m_parked[ctx] && !m_abort[ctx] && $urandom_range(
+        end else if (m_active && run_faults && !m_parked[ctx] && !m_abort[ctx] &&
+                     ((read_fault_ctx == ctx && h_busy) || ($urandom_range(
                 fault_rate, 0
             ) == 0 && (s_phase[ctx] != SchedIdle || $urandom_range(
                 7, 0
-            ) == 0)) begin
+            ) == 0)))) begin
+          if (read_fault_ctx == ctx) begin
+            read_fault_ctx = -1;
+            stat_read_faults++;
+          end
           fault_now[ctx] = 1'b1;
           fault_abort[ctx] <= 1'b1;
+          length_event_at = cycle;
           epoch[ctx] <= epoch[ctx] + epoch_t'(1);
           if (cmd_valid && !cmd_ready && s_cmd_owner == ctx) begin
             cmd_valid <= 1'b0;
@@ -860,6 +890,7 @@ module tb_fn_spec;
         // START while a run is active changes nothing
         if (run_cycles == 50 && !m_stopping) begin
           run_start <= 1'b1;
+          length_event_at = cycle;
           stat_ignored_starts++;
         end
       end else if (abort_timer[0] == 0 && abort_timer[1] == 0 && !h_busy) begin
@@ -877,8 +908,9 @@ module tb_fn_spec;
                 "tb_fn_spec: %0d runs, %0d launches, %0d verifies, %0d drafts accepted, %0d commits",
                 stat_runs, stat_launches, stat_verifies, stat_accepted, stat_commits);
             $display(
-                "tb_fn_spec: %0d faults, %0d parks, %0d history errors, %0d split at the ring end, %0d catch-up steps",
-                stat_faults, stat_parks, stat_hist_errors, stat_wraps, stat_catch_up);
+                "tb_fn_spec: %0d faults (%0d during a history read), %0d parks, %0d history errors, %0d split at the ring end, %0d catch-up steps",
+                stat_faults, stat_read_faults, stat_parks, stat_hist_errors, stat_wraps,
+                stat_catch_up);
             $display("tb_fn_spec: stops by EOS %0d, by limit %0d, by STOP %0d, %0d ignored starts",
                      stat_eos_stops, stat_limit_stops, stat_user_stops, stat_ignored_starts);
             // A pulse driven at one edge is seen by the controller in the next cycle, and its
