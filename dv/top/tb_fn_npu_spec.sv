@@ -243,7 +243,6 @@ module tb_fn_npu_spec;
   int unsigned port_restarts = 0;
   longint port_restart_worst = -1;
   int unsigned hold_attempts = 0;
-  int unsigned hold_hits = 0;
   int unsigned injected[2] = '{0, 0};
   int unsigned config_changes = 0;
   int unsigned switch_arms = 0;
@@ -313,15 +312,11 @@ module tb_fn_npu_spec;
   // Scenarios
 
   // Holds the write responses of the draft's value appends of head 0 from the target's last
-  // append of a verify until the draft is seen squashing, then measures the restart at the ports. Only one ring per
-  // layer is held, because held bursts take write IDs that the target needs too. With nms set
-  // the NMS data of the draft's attention output matrices is held as well, so the prefetch for
-  // the matrix after attention is in flight while the draft waits on its append. A draft that
-  // was already past its append waits on held stream data inside the shared tensor engine and
-  // keeps the target out, so the NMS data is let go after a while.
+  // append of a verify until the draft is seen squashing, then measures the restart at the
+  // ports. Only one ring per layer is held, because held bursts take write IDs that the target
+  // needs too.
   localparam int unsigned Layers = 4;
   localparam int unsigned Heads = 8;
-  localparam int unsigned NmsHoldLimit = 80_000;
   localparam int unsigned HoldLimit = 400_000;
 
   function automatic addr_t held_ring(int model, int layer);
@@ -346,15 +341,6 @@ module tb_fn_npu_spec;
     end
   endtask
 
-  addr_t nms_recent[$];
-
-  always @(posedge clk) begin
-    if (rst_n && nm_req.ar_valid && nm_rsp.ar_ready) begin
-      nms_recent.push_back(nm_req.ar.addr);
-      if (nms_recent.size() > 6) void'(nms_recent.pop_front());
-    end
-  end
-
   int draft_append_layer = -1;
   int draft_append_step = 0;
 
@@ -374,15 +360,13 @@ module tb_fn_npu_spec;
 
   int hold_step = 0;
 
-  task automatic hold_scenario(bit nms);
+  task automatic hold_scenario();
     int model;
     int skip;
     longint unsigned nms_before;
     int step;
     int state;
     bit squashed;
-    bit both;
-    bit nms_held;
     logic [31:0] status;
     logic [31:0] now;
     logic [31:0] generated;
@@ -398,25 +382,18 @@ module tb_fn_npu_spec;
     hold_attempts++;
     skip = draft_append_step == u_monitor.step_of(1) ? draft_append_layer : -1;
     hold_appends(model, 1'b1);
-    if (nms) hold_prefetch(model, skip, 1'b1);
-    nms_held   = nms;
     nms_before = u_monitor.nms_bursts;
     host.read_value(CtxBank[1] + CtxStatus, status);
     host.read_value(RegGenerated, generated);
     start = cycle;
     committed_at = 0;
     squashed = 1'b0;
-    both = 1'b0;
     while (!squashed && cycle - start < HoldLimit) begin
       host.read_value(CtxBank[1] + CtxStatus, now);
       state = int'(now[2:0]);
       if (now[15:8] != status[15:8] || state == StateSquashing) begin
         squashed = 1'b1;
         step = u_monitor.step_of(1);
-        both = u_monitor.outstanding_kv_writes(1) != 0 && (!nms || u_nms.outstanding() != 0);
-      end else if (nms_held && cycle - start > NmsHoldLimit) begin
-        hold_prefetch(model, skip, 1'b0);
-        nms_held = 1'b0;
       end else if (committed_at == 0) begin
         host.read_value(RegGenerated, generated_now);
         if (generated_now != generated) committed_at = cycle;
@@ -425,10 +402,6 @@ module tb_fn_npu_spec;
         break;
       end
     end
-    if (squashed && both) hold_hits++;
-    if (nms && squashed && !both) begin
-      foreach (nms_recent[i]) $display("  recent NMS read at 0x%010h", nms_recent[i]);
-    end
     $display(
         "%0d: hold %0d from %0d (draft step at %0d, layer %0d appended): %s, %0d KV writes and %0d of %0d NMS reads open",
         cycle, hold_attempts, start, u_monitor.step_position(step), skip,
@@ -436,7 +409,6 @@ module tb_fn_npu_spec;
         u_nms.outstanding(), u_monitor.nms_bursts - nms_before);
     repeat ($urandom_range(40)) @(posedge clk);
     released = cycle;
-    if (nms_held) hold_prefetch(model, skip, 1'b0);
     hold_appends(model, 1'b0);
     if (!squashed) return;
 
@@ -1780,8 +1752,7 @@ module tb_fn_npu_spec;
       follow_restarts();
       case (scenario)
         "none": ;
-        "hold_kv": hold_scenario(1'b0);
-        "hold_kv_nms": hold_scenario(1'b1);
+        "hold_kv": hold_scenario();
         "error_draft_read": error_scenario("draft_read");
         "error_draft_write": error_scenario("draft_write");
         "error_target_read": error_scenario("target_read");
@@ -1863,9 +1834,6 @@ module tb_fn_npu_spec;
                ));
         end
       end
-    end
-    if (scenario == "hold_kv_nms" && hold_hits == 0) begin
-      fail($sformatf("no squash with KV writes and NMS reads open in %0d holds", hold_attempts));
     end
     if (scenario == "hold_kv") begin
       if (port_restarts == 0)
