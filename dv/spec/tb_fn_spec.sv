@@ -102,13 +102,12 @@ module tb_fn_spec;
 
   // Statistics
   int stat_runs, stat_launches, stat_verifies, stat_accepted, stat_commits, stat_faults;
-  int stat_read_faults;
+  int stat_parks, stat_hist_errors, stat_wraps, stat_eos_stops, stat_limit_stops, stat_user_stops;
+  int stat_catch_up, stat_ignored_starts, stat_read_faults;
 
   // Draft valid length at the last edge, and the last cycle of another event that moves it
   logic [31:0] draft_length_seen = '0;
   int length_event_at = 0;
-  int stat_parks, stat_hist_errors, stat_wraps, stat_eos_stops, stat_limit_stops, stat_user_stops;
-  int stat_catch_up, stat_ignored_starts;
 
   function automatic int limit_now();
     return m_prompt_done ? m_lt : prompt_len;
@@ -340,6 +339,12 @@ module tb_fn_spec;
       s_stale_epoch[ctx] = epoch[ctx];
     end
     s_phase[ctx] = SchedIdle;
+  endfunction
+
+  // Faults at random, mostly while the scheduler runs the context
+  function automatic bit random_fault_due(int ctx);
+    if ($urandom_range(fault_rate, 0) != 0) return 1'b0;
+    return s_phase[ctx] != SchedIdle || $urandom_range(7, 0) == 0;
   endfunction
 
   // History client model
@@ -817,11 +822,9 @@ module tb_fn_spec;
             end
           end
         end else if (m_active && run_faults && !m_parked[ctx] && !m_abort[ctx] &&
-                     ((read_fault_ctx == ctx && h_busy) || ($urandom_range(
-                fault_rate, 0
-            ) == 0 && (s_phase[ctx] != SchedIdle || $urandom_range(
-                7, 0
-            ) == 0)))) begin
+                     ((read_fault_ctx == ctx && h_busy) || random_fault_due(
+                ctx
+            ))) begin
           if (read_fault_ctx == ctx) begin
             read_fault_ctx = -1;
             stat_read_faults++;

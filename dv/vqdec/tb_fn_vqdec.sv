@@ -638,8 +638,8 @@ module tb_fn_vqdec;
   endtask
 
   // The case ends with five small matrices of different shapes. They are offered back to back
-  // while the tensor engine takes nothing, and the last one only after the first four have been
-  // taken, so a DLOAD taken without room for its matrix spoils a waiting one.
+  // while the tensor engine takes nothing, until 3,000 cycles after the fourth has been taken, so
+  // a DLOAD taken without room for its matrix spoils one that waits.
   task automatic queue_matrices();
     int unsigned first = matrices.size() - QueueMatrices;
     int unsigned completed_before = matrix_cpl;
