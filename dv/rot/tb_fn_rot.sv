@@ -182,6 +182,16 @@ module tb_fn_rot;
     for (int row = 0; row < 32; row++) count = $fscanf(case_fd, "%h", c.hmat_lower[row]);
   endtask
 
+  // FP32 bits as a real, decoded by hand: Verilator keeps no shortreal, so $bitstoshortreal reads
+  // the 32 bits as the low half of a double there
+  function automatic real fp32_value(logic [31:0] bits);
+    real magnitude;
+    if (bits[30:23] == 8'hFF) magnitude = 1.0e300;
+    else if (bits[30:23] == '0) magnitude = real'(bits[22:0]) * 2.0 ** -149;
+    else magnitude = (1.0 + real'(bits[22:0]) / 8388608.0) * 2.0 ** (real'(bits[30:23]) - 127.0);
+    return bits[31] ? -magnitude : magnitude;
+  endfunction
+
   function automatic rot_pass_t pass_of(int k, int m, int blocks);
     rot_pass_t pass;
     pass.k = 3'(k);
@@ -315,7 +325,7 @@ module tb_fn_rot;
     for (int channel = 0; channel < c.n; channel++) begin
       for (int token = 0; token < 8; token++) begin
         real got, expected;
-        got = real'($bitstoshortreal(memory[c.work+channel][32*token+:32]));
+        got = fp32_value(memory[c.work+channel][32*token+:32]);
         expected = $bitstoreal(reference_bits[8*channel+token]);
         signal[token] += expected * expected;
         noise[token] += (got - expected) * (got - expected);
