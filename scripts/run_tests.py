@@ -69,6 +69,31 @@ def read_known(path, root):
     return known, problems
 
 
+def read_pick(path, root, tests):
+    """A selection from the list: one test a line, with the one of its seeds to run."""
+    picked, problems = {}, []
+    if not os.path.isfile(os.path.join(root, path)):
+        return picked, [f"{path}: not found"]
+    seeds_of = {test.name: test.seeds for test in tests}
+    with open(os.path.join(root, path)) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split("#")[0].split()
+            if not fields:
+                continue
+            where = f"{path}:{number}"
+            if len(fields) != 2:
+                problems.append(f"{where}: expected <name> <seed>")
+            elif fields[0] not in seeds_of:
+                problems.append(f"{where}: {fields[0]}: no such test")
+            elif fields[1] not in seeds_of[fields[0]]:
+                problems.append(f"{where}: seed {fields[1]} is not one of {fields[0]}'s")
+            elif fields[0] in picked:
+                problems.append(f"{where}: {fields[0]} picked twice")
+            else:
+                picked[fields[0]] = fields[1]
+    return picked, problems
+
+
 def run(command, log_path, timeout, cwd, mode="w"):
     """Run a shell command into a log; return (exit code or None on time-out, seconds)."""
     start = time.monotonic()
@@ -178,6 +203,7 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--root", default=".", help="tree that the paths count from")
     parser.add_argument("--only", action="append", default=[], help="run this test alone")
+    parser.add_argument("--pick", help="run only the tests this file names, each on its one seed")
     parser.add_argument("--prefix", action="append", default=[],
                         help="file list put ahead of every test's own, if present")
     parser.add_argument("--lib", action="append", default=[],
@@ -189,6 +215,8 @@ def main():
     parser.add_argument("--random-init", default=os.environ.get("TEST_RANDOM_INIT", ""),
                         help="run options that start {module} from random state, seeded by {seed}")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="builds at a time, within --jobs (default: as many as --jobs)")
     parser.add_argument("--timeout", type=float, default=600)
     args = parser.parse_args()
     if not args.run:
@@ -206,6 +234,12 @@ def main():
         absent = [name for name in args.only if name not in {t.name for t in tests}]
         problems += [f"{name}: no such test" for name in absent]
         tests = [t for t in tests if t.name in args.only]
+    if args.pick:
+        picked, pick_problems = read_pick(args.pick, args.root, tests)
+        problems += pick_problems
+        tests = [t for t in tests if t.name in picked]
+        for test in tests:
+            test.seeds = [picked[test.name]]
 
     results = []
     groups = {}
@@ -216,22 +250,38 @@ def main():
         else:
             groups.setdefault(build_key(test, args), []).append(test)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # Builds with the most runs behind them start first
-        order = sorted(groups.values(), key=lambda group: -sum(len(t.seeds) for t in group))
-        builds = {pool.submit(build, group[0], args): group for group in order}
-        runs = []
-        for future in concurrent.futures.as_completed(builds):
-            group = builds[future]
-            for test in group:
-                if future.result():
-                    results += [(test, seed, "build", future.result(), 0.0, "")
-                                for seed in test.seeds]
+    # At most --jobs builds and runs at a time, of which at most --build-jobs are builds. A free
+    # slot takes the next build while fewer than that run, and otherwise the next run.
+    jobs = max(1, args.jobs)
+    build_jobs = max(1, min(jobs, args.build_jobs or jobs))
+    # Builds with the most runs behind them start first
+    pending_builds = sorted(groups.values(), key=lambda group: -sum(len(t.seeds) for t in group))
+    pending_runs = []
+    building, running = {}, {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        while pending_builds or pending_runs or building or running:
+            while len(building) + len(running) < jobs and (pending_builds or pending_runs):
+                if pending_builds and len(building) < build_jobs:
+                    group = pending_builds.pop(0)
+                    building[pool.submit(build, group[0], args)] = group
+                elif pending_runs:
+                    test, seed, group = pending_runs.pop(0)
+                    running[pool.submit(judge, test, seed, args, group[0])] = (test, seed)
                 else:
-                    runs += [(test, seed, pool.submit(judge, test, seed, args, group[0]))
-                             for seed in test.seeds]
-        for test, seed, future in runs:
-            results.append((test, seed) + future.result())
+                    break
+            done, _ = concurrent.futures.wait(list(building) + list(running),
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future in building:
+                    group = building.pop(future)
+                    for test in group:
+                        if future.result():
+                            results += [(test, seed, "build", future.result(), 0.0, "")
+                                        for seed in test.seeds]
+                        else:
+                            pending_runs += [(test, seed, group) for seed in test.seeds]
+                else:
+                    results.append(running.pop(future) + future.result())
 
     order = {test.name: index for index, test in enumerate(tests)}
     results.sort(key=lambda result: (order[result[0].name], int(result[1])))
