@@ -118,6 +118,21 @@ def kind_of_source(path):
     return "continuous"
 
 
+def ranges(numbers):
+    """12, 13, 14, 20 as 12-14,20."""
+    parts, start, last = [], None, None
+    for number in numbers:
+        if start is not None and number == last + 1:
+            last = number
+            continue
+        if start is not None:
+            parts.append(f"{start}-{last}" if last != start else f"{start}")
+        start = last = number
+    if start is not None:
+        parts.append(f"{start}-{last}" if last != start else f"{start}")
+    return ",".join(parts)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -190,11 +205,14 @@ def main():
         if waiver.hit:
             problems.append(f"{waiver.where}: excludes code that ran ({', '.join(waiver.hit[:4])})")
 
-    # Per file
+    # Per file, and per unit: the folder under rtl/, or top for the files in rtl/ itself
     rows = []
     totals = [0, 0, 0, 0]
-    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    units = {}
     for path in sorted(sources):
+        parts = path.split("/")
+        unit = parts[1] if len(parts) > 2 else "top"
+        units.setdefault(unit, [[0, 0, 0, 0], []])
         lines = [(line, count) for (file, line), count in line_counts.items()
                  if file == path and (file, line) not in waived_lines]
         branches = [(key, count) for key, count in branch_counts.items()
@@ -208,30 +226,56 @@ def main():
                 rows.append((path, "package", "", "", ""))
             else:
                 rows.append((path, "assigns only", "", "", ""))
+            units[unit][1].append(kind)
             continue
         figures = (sum(1 for _, count in lines if count), len(lines),
                    sum(1 for _, count in branches if count), len(branches))
         totals = [total + figure for total, figure in zip(totals, figures)]
-        parts = path.split("/")
-        unit = parts[1] if len(parts) > 2 else "top"
-        units[unit] = [total + figure for total, figure in zip(units[unit], figures)]
+        units[unit][0] = [total + figure for total, figure in zip(units[unit][0], figures)]
         rows.append((path, f"{figures[0]}/{figures[1]}", f"{percent(*figures[:2]):.1f}",
                      f"{figures[2]}/{figures[3]}", f"{percent(*figures[2:]):.1f}"))
-    width = max(len(row[0]) for row in rows) if rows else 10
+    width = max([len(row[0]) for row in rows] + [10])
     say(f"{'file':<{width}}  {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}")
     for row in rows:
         say(f"{row[0]:<{width}}  {row[1]:>11} {row[2]:>6}  {row[3]:>11} {row[4]:>6}")
+
+    # Every unit with lines or branches must reach the minimum in both on its own
     say("")
     say(f"{'unit':<{width}}  {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}")
-    for unit, figures in sorted(units.items()):
-        say(f"{unit:<{width}}  {figures[0]:>5}/{figures[1]:<5} {percent(*figures[:2]):>6.1f}  "
-            f"{figures[2]:>5}/{figures[3]:<5} {percent(*figures[2:]):>6.1f}")
+    for unit, (figures, unmeasured) in sorted(units.items()):
+        if figures[1] + figures[3] == 0:
+            what = ("not measured" if "procedural" in unmeasured else
+                    "packages only" if set(unmeasured) == {"package"} else
+                    "instances and assignments only")
+            say(f"{unit:<{width}}  {what}, no lines or branches")
+            continue
+        unit_lines, unit_branches = percent(*figures[:2]), percent(*figures[2:])
+        low = [f"{name} {value:.1f}%" for name, value in
+               (("lines", unit_lines), ("branches", unit_branches)) if value < args.min]
+        say(f"{unit:<{width}}  {figures[0]:>5}/{figures[1]:<5} {unit_lines:>6.1f}  "
+            f"{figures[2]:>5}/{figures[3]:<5} {unit_branches:>6.1f}"
+            f"{'  below ' + format(args.min, 'g') + '%' if low else ''}")
+        if low:
+            problems.append(f"unit {unit}: {' and '.join(low)}, below {args.min:g}%")
     line_percent = percent(*totals[:2])
     branch_percent = percent(*totals[2:])
     say(f"{'total':<{width}}  {totals[0]:>5}/{totals[1]:<5} {line_percent:>6.1f}  "
         f"{totals[2]:>5}/{totals[3]:<5} {branch_percent:>6.1f}")
     say(f"excluded: {len(waived_lines)} lines and {len(waived_branches)} branches "
         f"by {len(waivers)} entries of {args.waivers}")
+
+    # What no test reached, so that a test can be written for it or the reason waived
+    say("")
+    say("Missed lines and branches")
+    for path in sorted(sources):
+        lines = sorted(line for (file, line), count in line_counts.items()
+                       if file == path and not count and (file, line) not in waived_lines)
+        branches = sorted((key[1], key[3]) for key, count in branch_counts.items()
+                          if key[0] == path and not count and key not in waived_branches)
+        if lines:
+            say(f"  {path} lines {ranges(lines)}")
+        if branches:
+            say(f"  {path} branches " + ", ".join(f"{line} {comment}" for line, comment in branches))
 
     # Cover properties in the RTL
     say("")
