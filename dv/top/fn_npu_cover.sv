@@ -3,18 +3,27 @@
 module fn_npu_cover
   import fn_pkg::*;
   import fn_axi_pkg::*;
+  import fn_regs_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input lite_req_t               s_axil_req_i,
-    input lite_rsp_t               s_axil_rsp_o,
-    input lp_rd_req_t              m_axi_lpr0_req_o,
-    input lp_rd_rsp_t              m_axi_lpr0_rsp_i,
-    input lp_rd_req_t              m_axi_lpr1_req_o,
-    input lp_rd_rsp_t              m_axi_lpr1_rsp_i,
-    input lp_wr_req_t              m_axi_lpw_req_o,
-    input lp_wr_rsp_t              m_axi_lpw_rsp_i,
-    input ctx_state_e [NumCtx-1:0] ctx_state
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input lite_req_t                     s_axil_req_i,
+    input lite_rsp_t                     s_axil_rsp_o,
+    input lp_rd_req_t                    m_axi_lpr0_req_o,
+    input lp_rd_rsp_t                    m_axi_lpr0_rsp_i,
+    input lp_rd_req_t                    m_axi_lpr1_req_o,
+    input lp_rd_rsp_t                    m_axi_lpr1_rsp_i,
+    input lp_wr_req_t                    m_axi_lpw_req_o,
+    input lp_wr_rsp_t                    m_axi_lpw_rsp_i,
+    input nm_rd_req_t                    m_axi_nm_req_o,
+    input nm_rd_rsp_t                    m_axi_nm_rsp_i,
+    // Commit events and the target's committed length, from the speculation controller
+    input ctx_state_e [NumCtx-1:0]       ctx_state,
+    input ctx_cfg_t   [NumCtx-1:0]       ctx_cfg,
+    input logic                          token_commit,
+    input logic       [       3:0]       accepted,
+    input logic       [       3:0]       rejected,
+    input logic       [NumCtx-1:0][31:0] kv_len
 );
 
   localparam int unsigned Slots = 1 << $bits(m_axi_lpw_req_o.aw.id.slot);
@@ -116,6 +125,54 @@ module fn_npu_cover
 
   cp_write_response_reordered :
   cover property (@(posedge clk_i) disable iff (!rst_ni) response_taken && older_open);
+
+  // All-accept runs: the target's committed length where the run of commits that accepted every
+  // draft began, that is at the last commit that rejected a draft or verified none
+  logic all_accept, streak_wrapped;
+  logic [31:0] streak_from_q;
+
+  assign all_accept = token_commit && accepted != '0 && rejected == '0;
+  assign streak_wrapped = (kv_len[0] >> ctx_cfg[0].kv_cap_log2)
+      != (streak_from_q >> ctx_cfg[0].kv_cap_log2);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      streak_from_q <= '0;
+    end else if (token_commit && !all_accept) begin
+      streak_from_q <= kv_len[0];
+    end
+  end
+
+  cp_all_accept_ring_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) all_accept && streak_wrapped);
+
+  // Rejection at position 0: the last commit accepted none of its drafts. While the draft
+  // squashes after it, its codebook reads on the NMS port and its writes are still outstanding.
+  logic reject0_q;
+  logic [5:0] nms_open_q, draft_writes_open_q;
+  logic nms_ar, nms_last, draft_aw, draft_b;
+
+  assign nms_ar = m_axi_nm_req_o.ar_valid && m_axi_nm_rsp_i.ar_ready;
+  assign nms_last = m_axi_nm_rsp_i.r_valid && m_axi_nm_req_o.r_ready && m_axi_nm_rsp_i.r.last;
+  assign draft_aw = m_axi_lpw_req_o.aw_valid && m_axi_lpw_rsp_i.aw_ready
+      && m_axi_lpw_req_o.aw.id.ctx == 1'b1;
+  assign draft_b = response_taken && m_axi_lpw_rsp_i.b.id.ctx == 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reject0_q <= 1'b0;
+      nms_open_q <= '0;
+      draft_writes_open_q <= '0;
+    end else begin
+      if (token_commit) reject0_q <= accepted == '0 && rejected != '0;
+      nms_open_q <= nms_open_q + 6'(nms_ar) - 6'(nms_last);
+      draft_writes_open_q <= draft_writes_open_q + 6'(draft_aw) - 6'(draft_b);
+    end
+  end
+
+  cp_reject_pos0_inflight :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ctx_state[1] == CtxSquashing && reject0_q && nms_open_q != '0 && draft_writes_open_q != '0);
 
 endmodule
 

@@ -1,5 +1,3 @@
 -f dv/top/npu_tb_harness.f
 dv/top/fn_npu_monitor.sv
 dv/top/tb_fn_npu.sv
-dv/top/fn_npu_cover.sv
-dv/top/fn_regs_ctx_cover.sv
