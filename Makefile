@@ -34,9 +34,13 @@ VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
 SLANG_LINT = $(SLANG) -Wextra -Werror --error-limit 0 -f lint/slang.args
 
 # Simulator choice
-VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-assign unique \
-  --x-initial unique -j $(VERILATOR_JOBS) -Mdir {dir}/obj -o sim --top-module {top} \
-  -f {flist} {sources}
+# Verilator writes the C++ and exits before the compile, so that its memory (about 2 GB for a
+# top-level testbench) is free again while the compile jobs run. $(1) adds Verilator options and
+# $(2) settings of the compile.
+verilator_build = $(VERILATOR) --cc --exe --main --timing --assert -Wno-fatal --x-assign unique \
+  --x-initial unique -Mdir {dir}/obj -o sim --top-module {top} -f {flist} {sources} $(1) \
+  && make -C {dir}/obj -f V{top}.mk -j $(VERILATOR_JOBS) $(2)
+VERILATOR_BUILD = $(call verilator_build)
 VERILATOR_RUN = {build}/obj/sim +verilator+seed+{seed} +verilator+rand+reset+2
 ifeq ($(SIM),verilator)
 TEST_BUILD = $(VERILATOR_BUILD)
@@ -53,19 +57,19 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
-.PHONY: all ci lint model-test test test-one test-long coverage formal elab elab-all synth pnr eq gatesim model \
+.PHONY: all ci lint model-test test test-one test-long coverage coverage-ci formal elab elab-all synth pnr eq gatesim model \
   format-check mutants mutants-ci clean help
 
 all: lint test elab
 
 help:
-	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | coverage | formal | elab"
+	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | coverage | coverage-ci | formal | elab"
 	@echo "make synth | synth-UNIT | pnr | pnr-UNIT | eq | eq-UNIT | eq-routed-UNIT | gatesim | model"
 	@echo "make format-check | mutants UNITS=\"unit ...\" [IDS=M036-M085] | ci | clean"
 	@echo "builds: $(BUILDS)"
 
 # Continuous integration: every step runs, also after a failure
-CI_STEPS := lint model-test test elab formal mutants-ci
+CI_STEPS := lint model-test test elab formal mutants-ci coverage-ci
 ci:
 	@rm -f $(BUILD)/test/summary.txt; \
 	status=0; report=""; \
@@ -116,19 +120,33 @@ LONG_TIMEOUT ?= 7200
 test-long:
 	$(RUN_TESTS) --list $(LONG_LIST) --timeout $(LONG_TIMEOUT) --out $(TEST_OUT)-long
 
-# Line and branch coverage of the RTL over the test list, in Verilator
+# Line and branch coverage of the RTL over the test list, in Verilator, with every unit and the
+# test plan's cover points checked. CI measures the tests and seeds of COVERAGE_CI_PICK alone.
 COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= $(NPROC)
+# An instrumented top-level build holds about 2 GB in Verilator and up to 2 GB per compile job
+COVERAGE_BUILD_JOBS ?= $(COVERAGE_JOBS)
 COVERAGE_TIMEOUT ?= 3600
+# Optimization of the instrumented C++: -O0 compiles in half the time of Verilator's -Os, and an
+# instrumented top-level testbench is about 220 MB of C++
+COVERAGE_OPT ?= -O0
+COVERAGE_OPT_ARGS = $(if $(COVERAGE_OPT),OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT))
+COVERAGE_PICK ?=
+COVERAGE_CI_PICK := dv/coverage_ci.list
 VERILATOR_COVERAGE ?= verilator_coverage
+coverage-ci:
+	@$(MAKE) --no-print-directory coverage COVERAGE_PICK=$(COVERAGE_CI_PICK)
+
 coverage:
 	@rm -rf $(COVERAGE_OUT)
 	@mkdir -p $(COVERAGE_OUT)
 	@status=0; \
-	$(PYTHON) scripts/run_tests.py --jobs $(COVERAGE_JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	$(PYTHON) scripts/run_tests.py --jobs $(COVERAGE_JOBS) --build-jobs $(COVERAGE_BUILD_JOBS) \
+	  --timeout $(COVERAGE_TIMEOUT) \
+	  $(addprefix --pick ,$(COVERAGE_PICK)) \
 	  $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
-	  --build '$(VERILATOR_BUILD) --coverage-line --coverage-user' \
+	  --build '$(call verilator_build,--coverage-line --coverage-user,$(COVERAGE_OPT_ARGS))' \
 	  --run '$(VERILATOR_RUN) +verilator+coverage+file+{dir}/coverage.s{seed}.dat {plusargs}' \
 	  --out $(COVERAGE_OUT) || status=1; \
 	files=$$(find $(COVERAGE_OUT) -name 'coverage.s*.dat' | sort); \

@@ -1449,8 +1449,13 @@ Verilator runs
 
 Every testbench also builds and runs in Verilator, which is the tool that
 measures line and branch coverage. ``make test SIM=verilator`` builds each
-test of ``dv/tests.list`` with ``--binary --timing --assert``, runs its seeds
-and writes the logs to ``build/test-verilator``. Each run gets
+test of ``dv/tests.list`` with ``--cc --exe --main --timing --assert`` and
+then compiles the C++ with the Makefile that Verilator wrote, runs its seeds
+and writes the logs to ``build/test-verilator``. The two steps give the same
+program as ``--binary``, but Verilator, which holds about 2 GB for a top-level
+testbench, has ended before the compile jobs start, so a build needs half the
+memory at its peak (the shared machine ran out of memory with three
+instrumented top-level builds at once). Each run gets
 ``+verilator+seed+N`` and ``+verilator+rand+reset+2``, so every variable that
 no reset sets starts from a value drawn from the seed. Every Verilator run is
 therefore a random start of the whole design, and the ``_random_init`` tests
@@ -1481,6 +1486,12 @@ keep to three rules so that a testbench checks the same thing in both:
   first clock edge, where the assertions already sample. The top-level
   testbenches start reset high and drop it before that edge. Checks of X
   (``$isunknown``) never fire in Verilator and count only in the simulator.
+* Verilator has no ``shortreal``. ``$bitstoshortreal`` reads the 32 bits as
+  the low half of a double there, so 1.0 (``32'h3F80_0000``) comes out as
+  5.3e-315. The testbenches decode FP32 bits by hand. ``tb_fn_rot`` used
+  ``$bitstoshortreal`` for its float64 comparison and failed every case in
+  Verilator with 0 dB, although its words matched the model bit for bit; it
+  now decodes by hand as well.
 
 Coverage
 --------
