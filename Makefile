@@ -125,8 +125,9 @@ test-long:
 COVERAGE_OUT := $(BUILD)/coverage
 COVERAGE_MIN ?= 90
 COVERAGE_JOBS ?= $(NPROC)
-# An instrumented top-level build holds about 2 GB in Verilator and up to 2 GB per compile job
-COVERAGE_BUILD_JOBS ?= $(COVERAGE_JOBS)
+# An instrumented top-level build holds about 2 GB in Verilator and up to 2 GB per compile job,
+# so two builds at a time at most, whatever NPROC is
+COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_TIMEOUT ?= 3600
 # Optimization of the instrumented C++: -O0 compiles in half the time of Verilator's -Os, and an
 # instrumented top-level testbench is about 220 MB of C++
@@ -154,6 +155,7 @@ coverage:
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_OUT)/merged.dat $$files; \
 	$(PYTHON) scripts/coverage_report.py --min $(COVERAGE_MIN) --waivers dv/coverage_waivers \
 	  --plan dv/cover_points.list --report $(COVERAGE_OUT)/report.txt \
+	  --runs $(COVERAGE_OUT)/results.tsv \
 	  $$(find rtl -name '*.sv' -not -path 'rtl/macros/*' | sort | sed 's/^/--source /') \
 	  $(COVERAGE_OUT)/merged.dat || status=1; \
 	if [ $$status != 0 ]; then echo "coverage: FAILED"; fi; \

@@ -28,16 +28,60 @@ def expand(text):
 
 
 def read_points(path):
-    """The file holds one point a line: C '<key>' <count>, keys as \\1name\\2value pairs."""
-    points = []
+    """The file holds one point a line: C '<key>' <count>, keys as \\1name\\2value pairs.
+    Return the points and the numbers of the lines that are neither points nor comments."""
+    points, unparsed = [], []
     with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
                 continue
-            key, _, count = line[3:].rstrip("\n").rpartition("' ")
+            match = re.fullmatch(r"C '(.*)' (\d+)\n?", line)
+            if not match:
+                unparsed.append(number)
+                continue
+            key, count = match.groups()
             fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
             points.append(Point(fields, int(count)))
-    return points
+    return points, unparsed
+
+
+def check_data(path):
+    """None when the file holds coverage points and nothing else, else what is wrong."""
+    if not os.path.isfile(path):
+        return "no coverage file"
+    points, unparsed = read_points(path)
+    if unparsed:
+        return f"{len(unparsed)} lines not understood, first line {unparsed[0]}"
+    if not points:
+        return "no coverage points"
+    return None
+
+
+def check_runs(results):
+    """Every run that passed must have left a whole coverage file. A failed run's file is
+    checked when it is there, and a missing one is only reported, since the failure is."""
+    problems, notes = [], []
+    if not os.path.isfile(results):
+        return [f"{results}: not found"], notes
+    folder = os.path.dirname(results)
+    with open(results) as handle:
+        rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+    for row in rows:
+        if len(row) < 3:
+            problems.append(f"{results}: row not understood: {' '.join(row)}")
+            continue
+        name, seed, status = row[:3]
+        if status == "build":
+            continue
+        path = os.path.join(folder, name, f"coverage.s{seed}.dat")
+        fault = check_data(path)
+        if fault and (status == "pass" or fault != "no coverage file"):
+            problems.append(f"{name} seed {seed}: {fault} ({path})")
+        elif fault:
+            notes.append(f"{name} seed {seed}: {status}, no coverage file")
+    if not rows:
+        problems.append(f"{results}: no runs")
+    return problems, notes
 
 
 class Waiver:
@@ -146,6 +190,7 @@ def main():
     parser.add_argument("--known", default="dv/known_issues.list")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--report", help="also write the report here")
+    parser.add_argument("--runs", help="results of the runs, whose coverage files are checked")
     args = parser.parse_args()
 
     out = []
@@ -157,7 +202,17 @@ def main():
     if not args.source:
         print("coverage: no RTL sources given")
         return 1
-    points = read_points(args.data)
+    points, unparsed = read_points(args.data)
+    if unparsed:
+        problems.append(f"{args.data}: {len(unparsed)} lines not understood, "
+                        f"first line {unparsed[0]}")
+    if not points:
+        problems.append(f"{args.data}: no coverage points")
+    if args.runs:
+        run_problems, run_notes = check_runs(args.runs)
+        problems += run_problems
+        for note in run_notes:
+            say(f"note: {note}")
     waivers, waiver_problems = read_waivers(args.waivers)
     plan, plan_problems = read_plan(args.plan)
     known = read_known(args.known)
