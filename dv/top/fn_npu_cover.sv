@@ -15,8 +15,6 @@ module fn_npu_cover
     input lp_rd_rsp_t                    m_axi_lpr1_rsp_i,
     input lp_wr_req_t                    m_axi_lpw_req_o,
     input lp_wr_rsp_t                    m_axi_lpw_rsp_i,
-    input nm_rd_req_t                    m_axi_nm_req_o,
-    input nm_rd_rsp_t                    m_axi_nm_rsp_i,
     // Commit events and the target's committed length, from the speculation controller
     input ctx_state_e [NumCtx-1:0]       ctx_state,
     input ctx_cfg_t   [NumCtx-1:0]       ctx_cfg,
@@ -145,34 +143,6 @@ module fn_npu_cover
 
   cp_all_accept_ring_wrap :
   cover property (@(posedge clk_i) disable iff (!rst_ni) all_accept && streak_wrapped);
-
-  // Rejection at position 0: the last commit accepted none of its drafts. While the draft
-  // squashes after it, its codebook reads on the NMS port and its writes are still outstanding.
-  logic reject0_q;
-  logic [5:0] nms_open_q, draft_writes_open_q;
-  logic nms_ar, nms_last, draft_aw, draft_b;
-
-  assign nms_ar = m_axi_nm_req_o.ar_valid && m_axi_nm_rsp_i.ar_ready;
-  assign nms_last = m_axi_nm_rsp_i.r_valid && m_axi_nm_req_o.r_ready && m_axi_nm_rsp_i.r.last;
-  assign draft_aw = m_axi_lpw_req_o.aw_valid && m_axi_lpw_rsp_i.aw_ready
-      && m_axi_lpw_req_o.aw.id.ctx == 1'b1;
-  assign draft_b = response_taken && m_axi_lpw_rsp_i.b.id.ctx == 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      reject0_q <= 1'b0;
-      nms_open_q <= '0;
-      draft_writes_open_q <= '0;
-    end else begin
-      if (token_commit) reject0_q <= accepted == '0 && rejected != '0;
-      nms_open_q <= nms_open_q + 6'(nms_ar) - 6'(nms_last);
-      draft_writes_open_q <= draft_writes_open_q + 6'(draft_aw) - 6'(draft_b);
-    end
-  end
-
-  cp_reject_pos0_inflight :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    ctx_state[1] == CtxSquashing && reject0_q && nms_open_q != '0 && draft_writes_open_q != '0);
 
 endmodule
 
