@@ -134,10 +134,14 @@ COVERAGE_TIMEOUT ?= 3600
 COVERAGE_OPT ?= -O0
 COVERAGE_OPT_ARGS = $(if $(COVERAGE_OPT),OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT))
 COVERAGE_PICK ?=
+COVERAGE_OUTSIDE ?=
 COVERAGE_CI_PICK := dv/coverage_ci.list
+# Reached only by long runs of the speculative testbench, which CI leaves to make coverage
+COVERAGE_CI_OUTSIDE := cp_all_accept_ring_wrap cp_reject_pos0_inflight
 VERILATOR_COVERAGE ?= verilator_coverage
 coverage-ci:
-	@$(MAKE) --no-print-directory coverage COVERAGE_PICK=$(COVERAGE_CI_PICK)
+	@$(MAKE) --no-print-directory coverage COVERAGE_PICK=$(COVERAGE_CI_PICK) \
+	  COVERAGE_OUTSIDE="$(COVERAGE_CI_OUTSIDE)"
 
 coverage:
 	@rm -rf $(COVERAGE_OUT)
@@ -155,7 +159,7 @@ coverage:
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_OUT)/merged.dat $$files; \
 	$(PYTHON) scripts/coverage_report.py --min $(COVERAGE_MIN) --waivers dv/coverage_waivers \
 	  --plan dv/cover_points.list --report $(COVERAGE_OUT)/report.txt \
-	  --runs $(COVERAGE_OUT)/results.tsv \
+	  --runs $(COVERAGE_OUT)/results.tsv $(addprefix --outside ,$(COVERAGE_OUTSIDE)) \
 	  $$(find rtl -name '*.sv' -not -path 'rtl/macros/*' | sort | sed 's/^/--source /') \
 	  $(COVERAGE_OUT)/merged.dat || status=1; \
 	if [ $$status != 0 ]; then echo "coverage: FAILED"; fi; \

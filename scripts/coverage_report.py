@@ -191,6 +191,8 @@ def main():
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--report", help="also write the report here")
     parser.add_argument("--runs", help="results of the runs, whose coverage files are checked")
+    parser.add_argument("--outside", action="append", default=[],
+                        help="cover point that the chosen tests do not run, reported but not failed")
     args = parser.parse_args()
 
     out = []
@@ -215,6 +217,8 @@ def main():
             say(f"note: {note}")
     waivers, waiver_problems = read_waivers(args.waivers)
     plan, plan_problems = read_plan(args.plan)
+    problems += [f"--outside {name}: not a cover point of {args.plan}"
+                 for name in args.outside if name not in {point for point, _ in plan}]
     known = read_known(args.known)
     problems += waiver_problems + plan_problems
     sources = set(args.source)
@@ -355,6 +359,8 @@ def main():
         status = "absent" if count is None else ("hit" if count else "MISSED")
         if status != "hit" and name in known:
             say(f"  {'KNOWN':<7} {count or 0:>9}  {name}: {description} [{known[name]}]")
+        elif status != "hit" and name in args.outside:
+            say(f"  {'outside':<7} {count or 0:>9}  {name}: {description} [not in the chosen tests]")
         else:
             say(f"  {status:<7} {count or 0:>9}  {name}: {description}")
             if status != "hit":
