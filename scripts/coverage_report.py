@@ -28,16 +28,60 @@ def expand(text):
 
 
 def read_points(path):
-    """The file holds one point a line: C '<key>' <count>, keys as \\1name\\2value pairs."""
-    points = []
+    """The file holds one point a line: C '<key>' <count>, keys as \\1name\\2value pairs.
+    Return the points and the numbers of the lines that are neither points nor comments."""
+    points, unparsed = [], []
     with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
                 continue
-            key, _, count = line[3:].rstrip("\n").rpartition("' ")
+            match = re.fullmatch(r"C '(.*)' (\d+)\n?", line)
+            if not match:
+                unparsed.append(number)
+                continue
+            key, count = match.groups()
             fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
             points.append(Point(fields, int(count)))
-    return points
+    return points, unparsed
+
+
+def check_data(path):
+    """None when the file holds coverage points and nothing else, else what is wrong."""
+    if not os.path.isfile(path):
+        return "no coverage file"
+    points, unparsed = read_points(path)
+    if unparsed:
+        return f"{len(unparsed)} lines not understood, first line {unparsed[0]}"
+    if not points:
+        return "no coverage points"
+    return None
+
+
+def check_runs(results):
+    """Every run that passed must have left a whole coverage file. A failed run's file is
+    checked when it is there, and a missing one is only reported, since the failure is."""
+    problems, notes = [], []
+    if not os.path.isfile(results):
+        return [f"{results}: not found"], notes
+    folder = os.path.dirname(results)
+    with open(results) as handle:
+        rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+    for row in rows:
+        if len(row) < 3:
+            problems.append(f"{results}: row not understood: {' '.join(row)}")
+            continue
+        name, seed, status = row[:3]
+        if status == "build":
+            continue
+        path = os.path.join(folder, name, f"coverage.s{seed}.dat")
+        fault = check_data(path)
+        if fault and (status == "pass" or fault != "no coverage file"):
+            problems.append(f"{name} seed {seed}: {fault} ({path})")
+        elif fault:
+            notes.append(f"{name} seed {seed}: {status}, no coverage file")
+    if not rows:
+        problems.append(f"{results}: no runs")
+    return problems, notes
 
 
 class Waiver:
@@ -118,6 +162,21 @@ def kind_of_source(path):
     return "continuous"
 
 
+def ranges(numbers):
+    """12, 13, 14, 20 as 12-14,20."""
+    parts, start, last = [], None, None
+    for number in numbers:
+        if start is not None and number == last + 1:
+            last = number
+            continue
+        if start is not None:
+            parts.append(f"{start}-{last}" if last != start else f"{start}")
+        start = last = number
+    if start is not None:
+        parts.append(f"{start}-{last}" if last != start else f"{start}")
+    return ",".join(parts)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -131,6 +190,9 @@ def main():
     parser.add_argument("--known", default="dv/known_issues.list")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--report", help="also write the report here")
+    parser.add_argument("--runs", help="results of the runs, whose coverage files are checked")
+    parser.add_argument("--outside", action="append", default=[],
+                        help="cover point that the chosen tests do not run, reported but not failed")
     args = parser.parse_args()
 
     out = []
@@ -142,9 +204,21 @@ def main():
     if not args.source:
         print("coverage: no RTL sources given")
         return 1
-    points = read_points(args.data)
+    points, unparsed = read_points(args.data)
+    if unparsed:
+        problems.append(f"{args.data}: {len(unparsed)} lines not understood, "
+                        f"first line {unparsed[0]}")
+    if not points:
+        problems.append(f"{args.data}: no coverage points")
+    if args.runs:
+        run_problems, run_notes = check_runs(args.runs)
+        problems += run_problems
+        for note in run_notes:
+            say(f"note: {note}")
     waivers, waiver_problems = read_waivers(args.waivers)
     plan, plan_problems = read_plan(args.plan)
+    problems += [f"--outside {name}: not a cover point of {args.plan}"
+                 for name in args.outside if name not in {point for point, _ in plan}]
     known = read_known(args.known)
     problems += waiver_problems + plan_problems
     sources = set(args.source)
@@ -190,11 +264,14 @@ def main():
         if waiver.hit:
             problems.append(f"{waiver.where}: excludes code that ran ({', '.join(waiver.hit[:4])})")
 
-    # Per file
+    # Per file, and per unit: the folder under rtl/, or top for the files in rtl/ itself
     rows = []
     totals = [0, 0, 0, 0]
-    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    units = {}
     for path in sorted(sources):
+        parts = path.split("/")
+        unit = parts[1] if len(parts) > 2 else "top"
+        units.setdefault(unit, [[0, 0, 0, 0], []])
         lines = [(line, count) for (file, line), count in line_counts.items()
                  if file == path and (file, line) not in waived_lines]
         branches = [(key, count) for key, count in branch_counts.items()
@@ -208,30 +285,56 @@ def main():
                 rows.append((path, "package", "", "", ""))
             else:
                 rows.append((path, "assigns only", "", "", ""))
+            units[unit][1].append(kind)
             continue
         figures = (sum(1 for _, count in lines if count), len(lines),
                    sum(1 for _, count in branches if count), len(branches))
         totals = [total + figure for total, figure in zip(totals, figures)]
-        parts = path.split("/")
-        unit = parts[1] if len(parts) > 2 else "top"
-        units[unit] = [total + figure for total, figure in zip(units[unit], figures)]
+        units[unit][0] = [total + figure for total, figure in zip(units[unit][0], figures)]
         rows.append((path, f"{figures[0]}/{figures[1]}", f"{percent(*figures[:2]):.1f}",
                      f"{figures[2]}/{figures[3]}", f"{percent(*figures[2:]):.1f}"))
-    width = max(len(row[0]) for row in rows) if rows else 10
+    width = max([len(row[0]) for row in rows] + [10])
     say(f"{'file':<{width}}  {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}")
     for row in rows:
         say(f"{row[0]:<{width}}  {row[1]:>11} {row[2]:>6}  {row[3]:>11} {row[4]:>6}")
+
+    # Every unit with lines or branches must reach the minimum in both on its own
     say("")
     say(f"{'unit':<{width}}  {'lines':>11} {'%':>6}  {'branches':>11} {'%':>6}")
-    for unit, figures in sorted(units.items()):
-        say(f"{unit:<{width}}  {figures[0]:>5}/{figures[1]:<5} {percent(*figures[:2]):>6.1f}  "
-            f"{figures[2]:>5}/{figures[3]:<5} {percent(*figures[2:]):>6.1f}")
+    for unit, (figures, unmeasured) in sorted(units.items()):
+        if figures[1] + figures[3] == 0:
+            what = ("not measured" if "procedural" in unmeasured else
+                    "packages only" if set(unmeasured) == {"package"} else
+                    "instances and assignments only")
+            say(f"{unit:<{width}}  {what}, no lines or branches")
+            continue
+        unit_lines, unit_branches = percent(*figures[:2]), percent(*figures[2:])
+        low = [f"{name} {value:.1f}%" for name, value in
+               (("lines", unit_lines), ("branches", unit_branches)) if value < args.min]
+        say(f"{unit:<{width}}  {figures[0]:>5}/{figures[1]:<5} {unit_lines:>6.1f}  "
+            f"{figures[2]:>5}/{figures[3]:<5} {unit_branches:>6.1f}"
+            f"{'  below ' + format(args.min, 'g') + '%' if low else ''}")
+        if low:
+            problems.append(f"unit {unit}: {' and '.join(low)}, below {args.min:g}%")
     line_percent = percent(*totals[:2])
     branch_percent = percent(*totals[2:])
     say(f"{'total':<{width}}  {totals[0]:>5}/{totals[1]:<5} {line_percent:>6.1f}  "
         f"{totals[2]:>5}/{totals[3]:<5} {branch_percent:>6.1f}")
     say(f"excluded: {len(waived_lines)} lines and {len(waived_branches)} branches "
         f"by {len(waivers)} entries of {args.waivers}")
+
+    # What no test reached, so that a test can be written for it or the reason waived
+    say("")
+    say("Missed lines and branches")
+    for path in sorted(sources):
+        lines = sorted(line for (file, line), count in line_counts.items()
+                       if file == path and not count and (file, line) not in waived_lines)
+        branches = sorted((key[1], key[3]) for key, count in branch_counts.items()
+                          if key[0] == path and not count and key not in waived_branches)
+        if lines:
+            say(f"  {path} lines {ranges(lines)}")
+        if branches:
+            say(f"  {path} branches " + ", ".join(f"{line} {comment}" for line, comment in branches))
 
     # Cover properties in the RTL
     say("")
@@ -256,6 +359,8 @@ def main():
         status = "absent" if count is None else ("hit" if count else "MISSED")
         if status != "hit" and name in known:
             say(f"  {'KNOWN':<7} {count or 0:>9}  {name}: {description} [{known[name]}]")
+        elif status != "hit" and name in args.outside:
+            say(f"  {'outside':<7} {count or 0:>9}  {name}: {description} [not in the chosen tests]")
         else:
             say(f"  {status:<7} {count or 0:>9}  {name}: {description}")
             if status != "hit":
