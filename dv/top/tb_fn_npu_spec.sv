@@ -1741,6 +1741,21 @@ module tb_fn_npu_spec;
     registers_draft();
   endtask
 
+  // Progress lines
+  // A long run prints where it stands every +progress=N cycles, so a slow run can be told from a
+  // hung one while it is still going.
+  longint unsigned progress_period = 0;
+
+  always @(posedge clk) begin
+    if (progress_period != 0 && cycle % progress_period == 0) begin
+      $display(
+          "PROGRESS cycle %0d: %0d target and %0d draft steps, %0d commits, %0d tokens, positions %0d and %0d, %0d rejections",
+          cycle, u_monitor.steps_seen[0], u_monitor.steps_seen[1], u_monitor.commits,
+          u_monitor.tokens_checked, u_monitor.max_position[0], u_monitor.max_position[1],
+          u_monitor.rejections);
+    end
+  end
+
   // Run
 
   task automatic run_case();
@@ -1916,6 +1931,7 @@ module tb_fn_npu_spec;
     int unsigned value;
     void'($value$plusargs("scenario=%s", scenario));
     if ($value$plusargs("cycles=%d", value)) watchdog_limit = value;
+    if ($value$plusargs("progress=%d", value)) progress_period = value;
     start_host();
     if (scenario == "registers") test_registers();
     else run_case();
