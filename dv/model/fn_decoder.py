@@ -34,7 +34,7 @@ def hmat_rows(matrix):
 
 class Shape:
     def __init__(self, hidden=512, layers=4, ffn=1792, heads=8, head_dim=64, vocab=4096,
-                 rot_k=6, rot_m=28):
+                 rot_k=6, rot_m=28, ffn_slice=None):
         self.hidden = hidden
         self.layers = layers
         self.ffn = ffn
@@ -43,7 +43,13 @@ class Shape:
         self.vocab = vocab
         self.rot_k = rot_k
         self.rot_m = rot_m
+        self.ffn_slice = ffn_slice or ffn
         assert (rot_m << rot_k) == ffn
+        assert ffn % self.ffn_slice == 0 and (self.ffn_slice == ffn or self.ffn_slice % 128 == 0)
+
+    @property
+    def slices(self):
+        return self.ffn // self.ffn_slice
 
 
 class Model:
@@ -62,8 +68,11 @@ class Model:
         hm = paley_hadamard_28() if s.rot_m == 28 else fm.hmat(
             [rng.integers(0, 1 << s.rot_m) for _ in range(s.rot_m)], s.rot_m)
         self.hmat = hm
-        self.rotation = np.kron(hm, fm.hadamard(1 << s.rot_k)).astype(np.float64) / math.sqrt(
-            s.ffn)
+        # Only a rotated model builds the n x n matrix, which at the 8B width would take 1.6 GB
+        self.rotation = None
+        if rotated:
+            self.rotation = np.kron(hm, fm.hadamard(1 << s.rot_k)).astype(np.float64) / math.sqrt(
+                s.ffn)
         self.matrices = []
         for _ in range(s.layers):
             layer = {}
@@ -99,6 +108,18 @@ class Model:
 
     def dequant(self, matrix):
         return matrix["w"].astype(np.float64) * float(fp.fp16_to_fp32(np.uint16(matrix["scale"])))
+
+
+def gu_slice(matrix, ffn, width, index):
+    """Gate and up rows of FFN channels index x width onwards, as one matrix of 2 x width rows."""
+    gate = np.arange(index * width, (index + 1) * width)
+    rows = np.concatenate([gate, ffn + gate])
+    sliced = dict(matrix, w=matrix["w"][rows], n=2 * width)
+    tiles = rows[::128] // 128
+    for name in ("books", "indices"):
+        if name in matrix:
+            sliced[name] = matrix[name][tiles]
+    return sliced
 
 
 def perturbed_copy(model, fraction, seed):
@@ -192,7 +213,8 @@ def calibrate(model, tokens, capacity):
 class Layout:
     """LPDDR and NMS addresses of one context's model, and its TB map."""
 
-    def __init__(self, model, ctx, lpddr_base, nms_base, tb_base, capacity_log2, draft=None):
+    def __init__(self, model, ctx, lpddr_base, nms_base, tb_base, capacity_log2, draft=None,
+                 tb_words=16384):
         s = model.shape
         self.ctx = ctx
         self.model = model
@@ -213,9 +235,9 @@ class Layout:
         self.streams = {}
         if draft is None:
             for index in range(s.layers):
-                for name in ("qkv", "wo", "gu", "down"):
-                    self.streams[(index, name)] = address
-                    address += self._stream_words(model.matrices[index][name]) * 32
+                for key in self.matrix_keys(index):
+                    self.streams[key] = address
+                    address += self._stream_words(self.matrix(key)) * 32
             self.streams["lm"] = address
             address += self._stream_words(model.lm) * 32
         address = (address + 4095) & ~4095
@@ -227,12 +249,32 @@ class Layout:
         if draft is not None:
             position = nms_base
             for index in range(s.layers):
-                for name in ("qkv", "wo", "gu", "down"):
-                    self.nms[(index, name)] = position
-                    position += self._nms_bytes(draft["layers"][index][name])
+                for key in self.matrix_keys(index):
+                    self.nms[key] = position
+                    position += self._nms_bytes(self.matrix(key, draft))
             self.nms["lm"] = position
             position += self._nms_bytes(draft["lm"])
-        self._tb(tb_base)
+        self._tb(tb_base, tb_words)
+
+    def gu_keys(self, layer):
+        s = self.model.shape
+        if s.slices == 1:
+            return [(layer, "gu")]
+        return [(layer, "gu", index) for index in range(s.slices)]
+
+    def matrix_keys(self, layer):
+        return [(layer, "qkv"), (layer, "wo")] + self.gu_keys(layer) + [(layer, "down")]
+
+    def matrix(self, key, weights=None):
+        """The target's matrix of a stream key, or the draft's from weights."""
+        if key == "lm":
+            return weights["lm"] if weights else self.model.lm
+        layers = weights["layers"] if weights else self.model.matrices
+        matrix = layers[key[0]][key[1]]
+        if len(key) == 3:
+            s = self.model.shape
+            matrix = gu_slice(matrix, s.ffn, s.ffn_slice, key[2])
+        return matrix
 
     @staticmethod
     def _stream_words(matrix):
@@ -248,7 +290,7 @@ class Layout:
     def ring(self, layer, head, kind):
         return ((layer * self.model.shape.heads + head) * 2 + kind) * self.ring_bytes
 
-    def _tb(self, base):
+    def _tb(self, base, limit_words):
         s = self.model.shape
         window = self.capacity - 9
         sizes = [("emb_tok", 8 * s.hidden // 8), ("rope_tok", 8 * s.head_dim // 8),
@@ -257,8 +299,13 @@ class Layout:
                  ("qkv", 3 * s.hidden), ("k8", s.hidden // 4), ("v8", s.hidden // 4),
                  ("vtok", s.heads * 8 * s.head_dim // 32), ("qh8", s.head_dim // 4 + 1),
                  ("scores", window), ("p8", -(-window // 4)), ("attn", s.hidden),
-                 ("aq", s.hidden // 4 + 1), ("o", s.hidden), ("gu", 2 * s.ffn), ("h", s.ffn),
-                 ("h16", s.ffn // 2), ("hq", s.ffn // 4 + 1), ("work", s.ffn), ("d", s.hidden)]
+                 ("aq", s.hidden // 4 + 1), ("o", s.hidden), ("gu", 2 * s.ffn_slice),
+                 ("h", s.ffn), ("h16", s.ffn // 2), ("hq", s.ffn // 4 + 1), ("work", s.ffn),
+                 ("d", s.hidden)]
+        # A sliced FFN without rotation has no use for the rotation buffers, and at the 8B width
+        # they alone would take two thirds of the TB
+        if s.slices > 1 and not self.model.rotated:
+            sizes = [entry for entry in sizes if entry[0] not in ("h16", "work")]
         self.tb = {}
         address = base
         for name, words in sizes:
@@ -266,7 +313,7 @@ class Layout:
             address += words
         self.tb_base = base
         self.tb_limit = address
-        assert address - base <= 16384, "TB map over half the buffer"
+        assert address - base <= limit_words, "TB map over the context's window"
 
 
 def write_model(machine, layout, rope_rows=None):
@@ -280,14 +327,14 @@ def write_model(machine, layout, rope_rows=None):
     machine.lpddr.write_block(layout.const, const.tobytes())
     if layout.draft is None:
         for key, address in layout.streams.items():
-            matrix = model.lm if key == "lm" else model.matrices[key[0]][key[1]]
+            matrix = layout.matrix(key)
             groups = -(-matrix["k"] // 128)
             scales = np.full((groups, matrix["n"]), matrix["scale"], dtype=np.uint16)
             machine.lpddr.write_block(address, fm.weight_stream(matrix["w"], scales, 128,
                                                                 isa.FMT_INT4))
     else:
         for key, address in layout.nms.items():
-            matrix = layout.draft["lm"] if key == "lm" else layout.draft["layers"][key[0]][key[1]]
+            matrix = layout.matrix(key, layout.draft)
             write_draft_matrix(machine.nms, address, matrix, model.span_log2)
     del s
 
@@ -321,7 +368,7 @@ def step_program(layout):
     base_stream = 2
 
     def matmul_weights(key, act, act_scale, dest, k, n, out_mode=isa.OUT_TB):
-        matrix = model.lm if key == "lm" else model.matrices[key[0]][key[1]]
+        matrix = layout.matrix(key)
         if draft:
             e(isa.encode("DLOAD", base=base_stream,
                          index_offset=layout.nms[key] - layout.nms_base_register,
@@ -414,10 +461,11 @@ def step_program(layout):
         vec("RMSNORM", src_a=tb["x"], src_b=gamma, dest=tb["xn"], length=isa.size_imm(s.hidden),
             imm=eps)
         vec("QUANTIZE", src_a=tb["xn"], dest=tb["xq"], length=isa.size_imm(s.hidden))
-        matmul_weights((layer, "gu"), tb["xq"], tb["xq"] + s.hidden // 4, tb["gu"], s.hidden,
-                       2 * s.ffn)
-        vec("SWIGLU", src_a=tb["gu"], src_b=tb["gu"] + s.ffn, dest=tb["h"],
-            length=isa.size_imm(s.ffn))
+        width = s.ffn_slice
+        for index, key in enumerate(layout.gu_keys(layer)):
+            matmul_weights(key, tb["xq"], tb["xq"] + s.hidden // 4, tb["gu"], s.hidden, 2 * width)
+            vec("SWIGLU", src_a=tb["gu"], src_b=tb["gu"] + width, dest=tb["h"] + index * width,
+                length=isa.size_imm(width))
         if model.rotated:
             vec("TOFP16", src_a=tb["h"], dest=tb["h16"], length=isa.size_imm(s.ffn))
             e(isa.encode("ROTATE", src=tb["h16"], dest=tb["hq"], work=tb["work"],
@@ -462,16 +510,22 @@ def _base_registers(layout, nms_base):
 
 
 def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacity_log2=7,
-               calibrate_tokens=None, perturb=0.0, rotated=True, rope_rows=None, sizes=None):
+               calibrate_tokens=None, perturb=0.0, rotated=True, rope_rows=None, sizes=None,
+               tb_split=16384):
     """Target in context 0 and a draft in context 1, both written into a fresh machine.
-    sizes holds Shape arguments other than the vocabulary, to shrink the model."""
+    sizes holds Shape arguments other than the vocabulary, to shrink the model. The target's
+    TB window ends at tb_split, where the draft's begins. A draft_kind of "none" leaves out the
+    draft, whose layout is then None."""
     machine = fm.Machine()
     sizes = sizes or {}
     target = Model(Shape(vocab=vocab, **sizes), target_seed, rotated=rotated)
     calibrate(target, calibrate_tokens or list(range(1, 17)), 1 << capacity_log2)
-    target_layout = Layout(target, 0, 0x1000_0000, 0, 0, capacity_log2)
+    target_layout = Layout(target, 0, 0x1000_0000, 0, 0, capacity_log2, tb_words=tb_split)
     _base_registers(target_layout, 0)
-    if draft_kind == "vq":
+    layouts = [target_layout]
+    if draft_kind == "none":
+        draft_layout = None
+    elif draft_kind == "vq":
         draft_model = target
         draft_weights = perturbed_copy(target, perturb, draft_seed)
     else:
@@ -480,10 +534,12 @@ def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacit
         draft_model.v_scale = target.v_scale
         calibrate(draft_model, calibrate_tokens or list(range(1, 17)), 1 << capacity_log2)
         draft_weights = perturbed_copy(draft_model, 0.0, draft_seed)
-    draft_layout = Layout(draft_model, 1, 0x4000_0000, 0x0100_0000, 16384, capacity_log2,
-                          draft=draft_weights)
-    _base_registers(draft_layout, 0x0100_0000)
-    for layout in (target_layout, draft_layout):
+    if draft_kind != "none":
+        draft_layout = Layout(draft_model, 1, 0x4000_0000, 0x0100_0000, tb_split, capacity_log2,
+                              draft=draft_weights, tb_words=32768 - tb_split)
+        _base_registers(draft_layout, 0x0100_0000)
+        layouts.append(draft_layout)
+    for layout in layouts:
         write_model(machine, layout, rope_rows)
         configure(machine, layout)
         layout.code = step_program(layout)

@@ -93,7 +93,7 @@ def row_bytes(rows, elem, lanes):
 
 def tensor_lines(machine, layout, step, window):
     s = layout.model.shape
-    sizes = {"hidden": s.hidden, "qkv": 3 * s.hidden, "gu": 2 * s.ffn, "ffn": s.ffn,
+    sizes = {"hidden": s.hidden, "qkv": 3 * s.hidden, "gu": 2 * s.ffn_slice, "ffn": s.ffn,
              "window": window}
     lines = []
     for name, size, elem in TENSORS + (ROTATED_TENSORS if layout.model.rotated else []):
@@ -214,6 +214,24 @@ def draft_fault(machine, layout, prompt):
     return 0, -1
 
 
+def fill_rings(machine, layouts, seed, rng):
+    """Random INT8 entries in every ring slot of positions 0 to seed - 1, in place of the prompt
+    steps that would have written them."""
+    for layout in layouts:
+        s = layout.model.shape
+        capacity = layout.capacity
+        for layer in range(s.layers):
+            for head in range(s.heads):
+                keys = layout.kv_base + layout.ring(layer, head, 0)
+                values = layout.kv_base + layout.ring(layer, head, 1)
+                entries = np.clip(np.rint(rng.standard_normal((s.head_dim, seed)) * 40), -127, 127)
+                entries = entries.astype(np.int8)
+                for channel in range(s.head_dim):
+                    machine.lpddr.write_block(keys + channel * capacity, entries[channel].tobytes())
+                entries = np.clip(np.rint(rng.standard_normal((seed, s.head_dim)) * 40), -127, 127)
+                machine.lpddr.write_block(values, entries.astype(np.int8).tobytes())
+
+
 class SeededRun(fn_spec.Run):
     """A run whose contexts start from KV_SEED_LEN, so prompt steps begin at the seed."""
 
@@ -233,8 +251,10 @@ def shape_sizes(args):
     rot_k = (args.ffn // 28).bit_length() - 1
     if args.hidden % 64 or (28 << rot_k) != args.ffn:
         raise SystemExit("--hidden must be a multiple of 64 and --ffn 28 x 2^k")
+    if args.ffn_slice and (args.ffn % args.ffn_slice or args.ffn_slice % 128):
+        raise SystemExit("--ffn-slice must divide --ffn and be a multiple of 128")
     return {"hidden": args.hidden, "layers": args.layers, "ffn": args.ffn,
-            "heads": args.hidden // 64, "rot_k": rot_k, "rot_m": 28}
+            "heads": args.hidden // 64, "rot_k": rot_k, "rot_m": 28, "ffn_slice": args.ffn_slice}
 
 
 def main():
@@ -244,7 +264,8 @@ def main():
     parser.add_argument("--depth", type=int, default=3)
     parser.add_argument("--tokens", type=int, default=6, help="MAX_TOKENS")
     parser.add_argument("--prompt", type=int, default=5)
-    parser.add_argument("--draft", default="vq", choices=["vq", "random"])
+    parser.add_argument("--draft", default="vq", choices=["vq", "random", "none"],
+                        help="none leaves context 1 unarmed, for target-only runs")
     parser.add_argument("--perturb", type=float, default=0.0)
     parser.add_argument("--vocab", type=int, default=1024)
     parser.add_argument("--seed", type=int, default=1)
@@ -254,6 +275,9 @@ def main():
                         "its weights stored unrotated")
     parser.add_argument("--kv-seed", type=int, default=0,
                         help="KV_SEED_LEN of both contexts; the model fills the rings up to it")
+    parser.add_argument("--kv-fill", default="model", choices=["model", "random"],
+                        help="how the rings are filled up to KV_SEED_LEN: by the model's prompt "
+                        "steps, or with random INT8 entries for seeds too long to run")
     parser.add_argument("--second-draft", action="store_true",
                         help="also write a draft of the other kind for model switches")
     parser.add_argument("--no-float", action="store_true", help="skip the float64 comparison")
@@ -262,6 +286,10 @@ def main():
     parser.add_argument("--hidden", type=int, default=512, help="hidden size, 64 per head")
     parser.add_argument("--layers", type=int, default=4)
     parser.add_argument("--ffn", type=int, default=1792, help="FFN channels, 28 x 2^k")
+    parser.add_argument("--ffn-slice", type=int, default=0,
+                        help="FFN channels per gate and up matmul, all of them by default")
+    parser.add_argument("--tb-split", type=int, default=16384,
+                        help="TB word where the target's window ends and the draft's begins")
     parser.add_argument("--hist-log2", type=int, default=HIST_SIZE_LOG2,
                         help="HIST_SIZE_LOG2, raised to hold the prompt and the generated tokens")
     parser.add_argument("--draft-expect", action="store_true",
@@ -273,6 +301,8 @@ def main():
                         help="put a VECTOR into the draft program whose dest starts inside the "
                         "draft's TB window and runs past it, so decode faults the draft")
     args = parser.parse_args()
+    if args.draft == "none" and (args.mode != 0 or args.second_draft or args.bad_vector):
+        raise SystemExit("--draft=none needs --mode=0 and no other draft")
     while (1 << args.hist_log2) < args.prompt + args.tokens + 8:
         args.hist_log2 += 1
 
@@ -281,7 +311,7 @@ def main():
     machine, target_layout, draft_layout = fd.build_pair(
         target_seed=args.seed, draft_kind=args.draft, draft_seed=args.seed + 1, vocab=args.vocab,
         perturb=args.perturb, capacity_log2=args.kv_cap_log2, rotated=not args.no_rotate,
-        rope_rows=args.prompt + args.tokens + 8, sizes=shape_sizes(args))
+        rope_rows=args.prompt + args.tokens + 8, sizes=shape_sizes(args), tb_split=args.tb_split)
     bad_vector = insert_bad_vector(machine, draft_layout) if args.bad_vector else None
     target_only = fd.step_function(machine, target_layout)
     checks = []
@@ -294,9 +324,9 @@ def main():
             start, end = machine.window(0, step)
             checks.append(tensor_lines(machine, target_layout, step, end - start))
         return out
-    draft = fd.step_function(machine, draft_layout)
+    draft = fd.step_function(machine, draft_layout) if draft_layout else None
 
-    layouts = [target_layout, draft_layout]
+    layouts = [layout for layout in (target_layout, draft_layout) if layout]
     if args.second_draft:
         layouts.append(second_draft(machine, target_layout,
                                     "random" if args.draft == "vq" else "vq", args.seed + 2,
@@ -306,7 +336,12 @@ def main():
     # Seeded rings hold what prompt steps up to the seed write, for both contexts
     seed = min(args.kv_seed, args.prompt - 1)
     recording = False
-    for function in (target_only, draft) if seed else ():
+    if args.kv_fill == "random":
+        fill_rings(machine, layouts, seed,
+                   np.random.default_rng([args.seed, 1]))
+    for function in (target_only, draft) if seed and args.kv_fill == "model" else ():
+        if function is None:
+            continue
         for start in range(0, seed, 8):
             function(prompt[start:min(start + 8, seed)], start, 0)
 
@@ -359,7 +394,7 @@ def main():
         print(f"acceptance rate {speculative.accepted / drafted:.3f}")
 
     with open(os.path.join(args.out, "host.txt"), "w") as handle:
-        for write in host_writes((target_layout, draft_layout), args.mode, args.depth,
+        for write in host_writes(layouts[:2], args.mode, args.depth,
                                  args.tokens, len(prompt), seed, args.hist_log2):
             handle.write(" ".join(write[:1] + tuple(f"{v:x}" for v in write[1:])) + "\n")
     with open(os.path.join(args.out, "monitor.txt"), "w") as handle:
@@ -377,7 +412,7 @@ def main():
                              f"{layout.nms_base_register + 0x0100_0000:x}\n")
                 for layer in range(s.layers):
                     handle.write(f"nms_wo {number} {layer} {layout.nms[(layer, 'wo')]:x} "
-                                 f"{layout.nms[(layer, 'gu')]:x}\n")
+                                 f"{layout.nms[layout.gu_keys(layer)[0]]:x}\n")
     for number, layout in enumerate(layouts[1:], 1):
         with open(os.path.join(args.out, f"draft{number}.txt"), "w") as handle:
             handle.writelines(f"{0x400 + offset:x} {value:x}\n"
