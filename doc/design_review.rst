@@ -155,12 +155,14 @@ suite exercises the case yet.
      - C is at most 8,192, KV windows stream through the KVB, the FFN runs in
        slices of up to 3,584 channels, and the microarchitecture carries an
        allocation table.
-     - partly, one limit at a time with the other sizes reduced:
-       ``tb_fn_npu_limit_rotate_14336`` passes (14,336 channels, 101.66 dB)
-       and ``tb_fn_npu_limit_argmax_131072`` passes (vocabulary 131,072 at
-       eight positions, depth 7). ``tb_fn_npu_limit_depth7`` (depth 7 on the
-       four-layer test target) has no result yet. C = 8,192 and the FFN
-       in 3,584-channel slices are not yet covered by a run.
+     - one limit at a time with the other sizes reduced, each passing on
+       seed 1 in ``make test-long``: ``tb_fn_npu_limit_kv8192`` (C = 8,192,
+       ring wrapped from a seeded length of 8,188),
+       ``tb_fn_npu_limit_ffn_slices`` (14,336-channel FFN in four 3,584-channel
+       slices), ``tb_fn_npu_limit_rotate_14336`` (14,336 channels, 101.66 dB),
+       ``tb_fn_npu_limit_argmax_131072`` (vocabulary 131,072 at eight
+       positions) and ``tb_fn_npu_limit_depth7`` (depth 7, 21 of 21 drafts
+       accepted). No run combines them in one 8B-sized model.
    * - R13
      - Per-lane codebooks of 4,096 bits for blocks of 4 rows by 1,024 columns
        cost one extra bit per weight and saturate the NMS port.

@@ -497,12 +497,22 @@ Tests
        windows slide from position 48 on and the ring wraps at 64
      - ``make test-long``
    * - ``tb_fn_npu_limit_depth7``
-     - adaptive parallel decoding at draft depth 7 with the VQ copy of the
-       test target, so each verify covers eight positions (see `Limit sizes`_)
+     - adaptive parallel decoding at draft depth 7 with the VQ copy of a
+       two-layer target of hidden size 128, so each verify covers eight
+       positions (see `Limit sizes`_)
      - ``make test-long``
    * - ``tb_fn_npu_limit_argmax_131072``
      - the same with a 131,072-token LM head on a one-layer model of hidden
        size 128, so every verify takes eight argmaxes over the full vocabulary
+     - ``make test-long``
+   * - ``tb_fn_npu_limit_kv8192``
+     - target-only decoding at KV_CAP_LOG2 13 from a KV_SEED_LEN of 8,188, so
+       the prompt step appends across the wrap and every window holds 8,176 to
+       8,183 positions
+     - ``make test-long``
+   * - ``tb_fn_npu_limit_ffn_slices``
+     - target-only decoding of a one-layer model with a 14,336-channel FFN,
+       whose gate and up projections run in four slices of 3,584 channels
      - ``make test-long``
    * - ``tb_fn_npu_limit_rotate_14336``
      - one ROTATE of 14,336 channels (2^9 x 28) in two overlapping passes,
@@ -1329,13 +1339,19 @@ run one at a time, not together in one 8B model. ``gen_case.py`` shrinks the
 test decoder with ``--hidden`` (64 channels per head), ``--layers`` and
 ``--ffn`` (28 x 2^k channels), and raises HIST_SIZE_LOG2 from 10 when the
 prompt and the generated tokens do not fit the ring (``--hist-log2``).
+``--ffn-slice`` splits the gate and up projections into slices,
+``--tb-split`` moves the boundary between the two contexts' TB windows,
+``--draft=none`` leaves context 1 unarmed in target-only runs, and
+``--kv-fill=random`` fills the seeded part of the rings with random entries.
 ``gen_rotate_case.py --test=full`` takes ``--channels`` for the full-size
 rotation.
 
 The speculative limits run in ``tb_fn_npu_spec`` with the VQ copy of the
 target as draft. Its argmax equals the target's at every position, so every
 draft token must be accepted (``+expect_all_accept``), and the token stream
-must equal target-only decoding in the model.
+must equal target-only decoding in the model. The KV and FFN limits run in
+the decode test of ``tb_fn_npu``, which also compares the TB tensors of every
+target step and the KV rings at the end with the model.
 
 .. list-table::
    :header-rows: 1
@@ -1346,9 +1362,11 @@ must equal target-only decoding in the model.
      - Result
    * - draft depth 7
      - ``tb_fn_npu_limit_depth7``
-     - test target (hidden 512, four layers, vocabulary 1,024), five-token
-       prompt, MAX_TOKENS 15
-     - no result yet: seed 1 had not ended after 40 minutes on the loaded machine
+     - VQ copy of a target of hidden 128, two layers, FFN 448 and vocabulary
+       1,024, five-token prompt, MAX_TOKENS 25, so a prompt step is followed
+       by three verifies of eight positions
+     - passed on seed 1: the 25 tokens equal target-only decoding, 21 of 21
+       drafts accepted, 26 draft steps, 469,408 cycles, 155 s
    * - vocabulary of 131,072 at eight positions
      - ``tb_fn_npu_limit_argmax_131072``
      - depth 7, hidden 128, one layer, FFN 448, five-token prompt, MAX_TOKENS
@@ -1362,19 +1380,54 @@ must equal target-only decoding in the model.
      - passed on seed 1: INT8 rows, scale word and work rows equal the model,
        101.66 dB worst against float64 (at least 70 dB), 75,448 cycles, 121 s
    * - KV capacity of 8,192 (KV_CAP_LOG2 13)
-     - none
-     - the full test decoder cannot be laid out at C = 8,192, because the
-       score and P rows of W = 8,176 positions on top of its other tensors
-       overflow a context's 16,384 TB words (``fn_decoder.Layout`` stops on
-       this). A run would use the one-layer model above with ``--kv-seed``
-       close to 8,192, which needs the model to fill both rings first.
-     - not run
-   * - FFN slices of 3,584 channels of a 14,336-channel layer
-     - none
-     - the step program of ``fn_decoder.py`` holds the whole FFN in the TB
-       and has no sliced form, and the gate and up outputs of 14,336 channels
-       (28,672 words) do not fit a context's half of the TB
-     - not run
+     - ``tb_fn_npu_limit_kv8192``
+     - rotated target of hidden 64 (one head), one layer, FFN 448, 8,196-token
+       prompt, KV_SEED_LEN 8,188, six generated tokens, target-only
+     - passed on seed 1: the six tokens, 77,187 TB tensor words of six steps
+       and all 32,768 words of the two rings equal the model, last position
+       8,200, 371,297 cycles, 209 s
+   * - FFN of 14,336 channels in slices of 3,584
+     - ``tb_fn_npu_limit_ffn_slices``
+     - hidden 64, one layer, vocabulary 1,024, no rotation, five-token prompt,
+       three generated tokens, target-only
+     - passed on seed 1: the three tokens (also those of float64) and 76,833
+       TB tensor words of three steps equal the model, 234,961 cycles, 134 s
+
+The depth-7 run first used the four-layer test target of hidden 512 with
+MAX_TOKENS 15, and it had no result after 40 minutes on the loaded machine.
+It was slow, not hung. That run later passed on seed 1 in 3,874,019 cycles
+(14 drafts accepted), after about 98 minutes. The set-up was then reduced to
+the one above. A run that stops making progress still fails at the watchdog
+(``+cycles``, 4 million here), and ``+progress=N`` makes ``tb_fn_npu_spec``
+print the step, commit and token counts every N cycles, so a slow run can be
+told from a hung one while it goes on.
+
+At C = 8,192 the full test decoder does not fit its TB window, because the
+8,183 score rows and 2,046 P words of a full window come on top of its other
+tensors. A target of hidden 64 fits in 13,178 words. Running the model over
+8,188 prompt positions would take hours, since the model evaluates each
+softmax row by row, so the generator writes random INT8 entries (normal, sigma
+40, clipped to 127) into every K and V slot below the seed, in the LPDDR image
+and in the model's memory alike. KV_SEED_LEN 8,188 then starts the run there,
+and only the last eight prompt tokens run. The prompt step appends positions
+8,188 to 8,195, across the wrap into slots 0 to 3, and reads a window of 8,183
+positions (C - 9, the longest there is) that wraps the ring. Every later step
+reads a wrapping window of 8,176 positions. Because the keys are random
+rather than computed, the float64 comparison is off in this run.
+
+The sliced FFN follows the allocation in "Scratchpad allocation for an 8B
+verify" in :doc:`microarchitecture`. Slice j holds gate channels 3,584 j to
+3,584 j + 3,583 and the up rows of the same channels, stored as its own
+weight stream. Its MATMUL writes 7,168 rows into one gate and up area, and
+its SWIGLU writes 3,584 rows of the 14,336-row SwiGLU output. The next slice's
+MATMUL overwrites the area only after the SWIGLU has completed, because CMP
+instructions of a context issue in order. QUANTIZE then takes all 14,336
+channels, and the down projection runs with K = 14,336. The target's TB
+window ends at word 26,058 (814 KB), more than half of the TB as in the
+allocation table, so the draft context is not armed, which target-only mode
+allows. The run leaves out rotation, because the decoder model's rotation is
+one block of 2^k x 28 and 14,336 channels need two passes. Rotation at that
+width is covered by ``tb_fn_npu_limit_rotate_14336``.
 
 ROT_UPPER and ROT_LOWER allow k up to 6, so the 14,336 channels cannot run
 as one block of 2^9 x 28. They run as eight 1,792-channel blocks of the same
