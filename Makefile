@@ -53,14 +53,14 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
-.PHONY: all ci lint model-test test test-one test-long coverage formal elab elab-all synth pnr eq gatesim model \
+.PHONY: all ci lint model-test test test-one test-long coverage formal elab elab-all synth pnr eq gatesim gatesim-top model \
   format-check mutants mutants-ci clean help
 
 all: lint test elab
 
 help:
 	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | coverage | formal | elab"
-	@echo "make synth | synth-UNIT | pnr | pnr-UNIT | eq | eq-UNIT | eq-routed-UNIT | gatesim | model"
+	@echo "make synth | synth-UNIT | pnr | pnr-UNIT | eq | eq-UNIT | eq-routed-UNIT | gatesim | gatesim-top | model"
 	@echo "make format-check | mutants UNITS=\"unit ...\" [IDS=M036-M085] | ci | clean"
 	@echo "builds: $(BUILDS)"
 
@@ -290,6 +290,17 @@ gatesim: $(addprefix netlist-,$(GATESIM_UNITS))
 	$(PYTHON) scripts/run_tests.py --list $(GATESIM_OUT)/tests.list --jobs $(NPROC) \
 	  --timeout $(GATESIM_TIMEOUT) $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
 	  --build '$(GATESIM_BUILD)' --run '$(GATESIM_RUN)' --out $(GATESIM_OUT)/runs
+
+# One short decode on the whole design's netlist from make synth, from unknown state
+GATESIM_TOP_TIMEOUT ?= 14400
+gatesim-top:
+	@test -f $(SYN_OUT)/$(MAIN_BUILD).v || { echo "gatesim-top: no netlist $(SYN_OUT)/$(MAIN_BUILD).v, run make synth"; exit 1; }
+	@mkdir -p $(GATESIM_OUT)/top
+	$(PYTHON) scripts/gatesim.py --out $(GATESIM_OUT)/top --tests dv/gatesim/tests_top.list \
+	  $(addprefix --cell ,$(GATESIM_CELLS)) $(MAIN_BUILD)=$(SYN_OUT)/$(MAIN_BUILD).v
+	$(PYTHON) scripts/run_tests.py --list $(GATESIM_OUT)/top/tests.list --jobs 1 \
+	  --timeout $(GATESIM_TOP_TIMEOUT) $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
+	  --build '$(GATESIM_BUILD)' --run '$(GATESIM_RUN)' --out $(GATESIM_OUT)/top/runs
 
 # Murphi models, each with its own time limit
 MODELS := $(wildcard formal/murphi/*.m)

@@ -17,6 +17,26 @@ def binds(path):
         return any(line.lstrip().startswith("bind ") for line in handle)
 
 
+def testbench_words(testbench_list, unit):
+    """The testbench without the unit's RTL, and without binds into its submodules, which the
+    netlist no longer has. Nested testbench lists under dv/ are opened in place, because they
+    may hold the unit's RTL list, as the harness of the top-level testbenches does."""
+    kept = []
+    stream = iter(words(testbench_list))
+    for word in stream:
+        if word in ("-f", "-F", "-v"):
+            name = next(stream)
+            if word == "-f" and os.path.normpath(name) == f"rtl/{unit}.f":
+                continue
+            if word in ("-f", "-F") and os.path.normpath(name).startswith("dv" + os.sep):
+                kept += testbench_words(name, unit)
+                continue
+            kept.append(f"{word} {name}")
+        elif word.startswith("+") or not binds(word):
+            kept.append(word)
+    return kept
+
+
 def unit_list(unit, netlist, cells, testbench_list, out):
     """Packages of the unit's RTL, then its netlist, the cell models and the testbench."""
     rtl = flist.Flat()
@@ -28,17 +48,7 @@ def unit_list(unit, netlist, cells, testbench_list, out):
     lines += [f"-v {cell}" for cell in cells]
     lines.append(f"dv/gatesim/{unit}_known.sv")
 
-    # The testbench without the unit's RTL, and without binds into its submodules,
-    # which the flat netlist no longer has
-    stream = iter(words(testbench_list))
-    for word in stream:
-        if word in ("-f", "-F", "-v"):
-            name = next(stream)
-            if word == "-f" and os.path.normpath(name) == f"rtl/{unit}.f":
-                continue
-            lines.append(f"{word} {name}")
-        elif word.startswith("+") or not binds(word):
-            lines.append(word)
+    lines += testbench_words(testbench_list, unit)
     path = os.path.join(out, unit, "files.f")
     os.makedirs(os.path.dirname(path), exist_ok=True)
     with open(path, "w") as handle:

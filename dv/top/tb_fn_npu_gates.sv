@@ -1,0 +1,168 @@
+// Short target-only decode of fn_npu judged at its ports only, so it also runs on the netlist
+`timescale 1ns / 1ps
+
+module tb_fn_npu_gates;
+  import fn_axi_pkg::*;
+  import fn_host_pkg::*;
+
+  // Registers
+  localparam logic [11:0] RegRunCtrl = 12'h008;
+  localparam logic [11:0] RegCommitted = 12'h028;
+  localparam logic [11:0] RegGenerated = 12'h02C;
+  localparam logic [11:0] RegStatus = 12'h030;
+  localparam logic [11:0] RegIrqStatus = 12'h034;
+  localparam logic [11:0] RegIrqEnable = 12'h038;
+  localparam logic [11:0] RegCyclesLo = 12'h050;
+  localparam logic [11:0] CtxBank[2] = '{12'h200, 12'h400};
+  localparam logic [11:0] CtxFaultInfo = 12'h078;
+
+  localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqFault0 = 1;
+  localparam int unsigned IrqParked0 = 3;
+
+  localparam longint unsigned DefaultWatchdog = 1_000_000;
+  localparam string TbName = "tb_fn_npu_gates";
+
+  function automatic string run_label();
+    return "";
+  endfunction
+
+  `include "npu_tb_harness.svh"
+
+  // Case
+
+  string case_dir;
+  int unsigned expected_committed;
+  int unsigned expected_generated;
+
+  task automatic make_case(string options);
+    string command = {"python3 dv/model/gen_case.py ", case_dir};
+    int status;
+    foreach (options[i]) begin
+      if (options[i] == ",") options[i] = " ";
+    end
+    command = {command, " ", options};
+    $display("%s", command);
+    status = $system(command);
+    if (status != 0) fail($sformatf("case generator exited with %0d", status));
+  endtask
+
+  task automatic load_case();
+    int fd;
+    string key;
+    string line;
+    if (u_lpddr.load_image({case_dir, "/lpddr.img"}) < 0) fail("no LPDDR image");
+    if (u_nms.load_image({case_dir, "/nms.img"}) < 0) fail("no NMS image");
+    fd = $fopen({case_dir, "/expect.txt"}, "r");
+    if (fd == 0) begin
+      fail("no expect.txt");
+      return;
+    end
+    while ($fscanf(
+        fd, "%s", key
+    ) == 1) begin
+      if (key == "committed") void'($fscanf(fd, "%d", expected_committed));
+      else if (key == "generated") void'($fscanf(fd, "%d", expected_generated));
+      else void'($fgets(line, fd));
+    end
+    $fclose(fd);
+    u_monitor.load_case(case_dir);
+  endtask
+
+  task automatic apply_host_writes();
+    int fd;
+    string kind;
+    logic [11:0] addr;
+    logic [31:0] data;
+    fd = $fopen({case_dir, "/host.txt"}, "r");
+    if (fd == 0) begin
+      fail("no host.txt");
+      return;
+    end
+    while ($fscanf(
+        fd, "%s %h %h", kind, addr, data
+    ) == 3) begin
+      if (kind == "W") begin
+        host.write_ok(addr, data);
+      end else if (kind == "P") begin
+        logic [31:0] expected;
+        bit met;
+        void'($fscanf(fd, "%h", expected));
+        host.poll(addr, data, expected, 200000, met);
+        if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Run
+
+  task automatic run_case();
+    string case_args;
+    logic [31:0] seen;
+    logic [31:0] value;
+    bit raised;
+    bit done = 1'b0;
+    longint unsigned start;
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      fail("no +case=DIR");
+      return;
+    end
+    if ($value$plusargs("case_args=%s", case_args)) make_case(case_args);
+    if (errors != 0) return;
+    load_case();
+    if (errors != 0) return;
+    u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+    apply_host_writes();
+    host.write_ok(RegIrqEnable, 32'h1F);
+    host.write_ok(RegRunCtrl, 32'h1);
+    start = cycle;
+    while (!done) begin
+      host.service_irq(RegIrqStatus, int'(watchdog_limit), seen, raised);
+      if (!raised) break;
+      for (int c = 0; c < 2; c++) begin
+        if (seen[IrqFault0+c] || seen[IrqParked0+c]) begin
+          host.read_value(CtxBank[c] + CtxFaultInfo, value);
+          fail($sformatf(
+               "context %0d fault or park, IRQ_STATUS 0x%02h, FAULT_INFO 0x%08h", c, seen, value));
+          return;
+        end
+      end
+      if (seen[IrqDone]) done = 1'b1;
+    end
+    if (!done) begin
+      fail("run did not finish");
+      return;
+    end
+    $display("%0d: run done after %0d cycles", cycle, cycle - start);
+
+    // Results
+    host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
+    host.read_expect(RegGenerated, expected_generated, '1, RespOkay, "GENERATED at done");
+    host.read_expect(RegStatus, 32'h2, 32'h3, RespOkay, "STATUS at done");
+    for (int c = 0; c < 2; c++) begin
+      host.read_expect(CtxBank[c] + CtxFaultInfo, 32'h0, 32'h8000_0000, RespOkay,
+                       "no fault recorded");
+    end
+    if (u_lpddr.compare_image({case_dir, "/history.img"}) != 0) begin
+      fail("token history differs from target-only decoding");
+    end
+    if (u_monitor.tokens_checked != expected_generated) begin
+      fail($sformatf(
+           "monitor checked %0d tokens of %0d", u_monitor.tokens_checked, expected_generated));
+    end
+    host.read_value(RegCyclesLo, value);
+    $display("MEASURE cycles %0d", cycle - start);
+    $display("MEASURE cycles_register %0d", value);
+  endtask
+
+  initial begin
+    int unsigned value;
+    if ($value$plusargs("cycles=%d", value)) watchdog_limit = value;
+    start_host();
+    run_case();
+    repeat (20) @(posedge clk);
+    end_test();
+  end
+
+endmodule
