@@ -95,6 +95,16 @@ module tb_fn_npu_gates;
     $fclose(fd);
   endtask
 
+  // Progress lines, every +progress=N cycles
+  longint unsigned progress_period = 0;
+
+  always @(posedge clk) begin
+    if (progress_period != 0 && cycle % progress_period == 0) begin
+      $display("PROGRESS cycle %0d: %0d target steps, %0d commits, %0d tokens", cycle,
+               u_monitor.steps_seen[0], u_monitor.commits, u_monitor.tokens_checked);
+    end
+  end
+
   // Run
 
   task automatic run_case();
@@ -159,6 +169,7 @@ module tb_fn_npu_gates;
   initial begin
     int unsigned value;
     if ($value$plusargs("cycles=%d", value)) watchdog_limit = value;
+    if ($value$plusargs("progress=%d", value)) progress_period = value;
     start_host();
     run_case();
     repeat (20) @(posedge clk);
