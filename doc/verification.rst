@@ -1398,9 +1398,12 @@ MAX_TOKENS 15, and it had no result after 40 minutes on the loaded machine.
 It was slow, not hung. That run later passed on seed 1 in 3,874,019 cycles
 (14 drafts accepted), after about 98 minutes. The set-up was then reduced to
 the one above. A run that stops making progress still fails at the watchdog
-(``+cycles``, 4 million here), and ``+progress=N`` makes ``tb_fn_npu_spec``
-print the step, commit and token counts every N cycles, so a slow run can be
-told from a hung one while it goes on.
+(``+cycles``, 4 million here). The reduced case run with ``+cycles=100000``
+ended with the watchdog's FAIL line and exit code 1, as it should.
+``+progress=N`` makes ``tb_fn_npu_spec`` print the step, commit and token
+counts every N cycles, so a slow run can be told from a hung one while it
+goes on. The reduced run printed a new draft step every 15,000 to 20,000
+cycles and a commit about every 150,000.
 
 At C = 8,192 the full test decoder does not fit its TB window, because the
 8,183 score rows and 2,046 P words of a full window come on top of its other
