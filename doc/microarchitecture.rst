@@ -270,13 +270,15 @@ of a read port. Those paths are about 20 cells deep and pass three
 unbuffered nets with fan-outs of 89, 52 and 104, which take about half of
 the time and which layout buffers.
 
-The whole design was synthesized once more with every unit in it, the
-decompressor and the rotation unit included (``make synth``, slow corner,
-2.6 ns, built for 90% of the period). It has 2,249,568 cells, of them 438,423
-registers, and 1,014,795 um² with the RAM macros. The worst slack is -227 ps
-over 5,432 failing endpoints (-366,891 ps in total), and the layout estimate of
-synthesis meets the clock with 225 ps to spare. The rotation unit was not kept
-apart in that run and counts with the top level.
+The whole design was synthesized once more with every unit in it, after the
+vector unit's table functions moved to fixed point (``make synth``, slow
+corner, 2.6 ns, built for 90% of the period). It has 1,667,384 cells, of them
+305,473 registers, and 929,769 um² with the RAM macros. The worst slack is
+-128 ps over 441 failing endpoints (-20,263 ps in total), and the layout
+estimate of synthesis meets the clock with 264 ps to spare. The run took
+1,445 s of CPU time and at most 10.3 GB of memory. The earlier run, before
+the table functions changed, had 2,249,568 cells and 5,432 failing endpoints
+with -227 ps worst.
 
 .. list-table:: Whole design, ``make synth``, instances kept apart
    :header-rows: 1
@@ -286,29 +288,33 @@ apart in that run and counts with the top level.
      - Failing endpoints
      - Worst slack (ps)
    * - ``u_dma``
-     - 97,333
-     - 2,015
-     - -203
+     - 96,723
+     - 162
+     - -124
    * - ``u_spad``
-     - 289,336
-     - 80
-     - -111
+     - 290,675
+     - 4
+     - -24
    * - ``u_tensor``
-     - 517,237
-     - 2
-     - -43
+     - 513,373
+     - 1
+     - -18
    * - ``u_vec``
-     - 902,748
-     - 1,930
-     - -115
+     - 332,019
+     - 10
+     - -67
+   * - ``u_rot``
+     - 235,760
+     - 44
+     - -67
    * - ``u_vqdec``
-     - 53,955
-     - 528
-     - -227
+     - 54,210
+     - 220
+     - -128
    * - ``u_regs``, ``u_sched``, ``u_spec``, ``u_fault``
-     - 41,745, 78,419, 22,431, 1,193
+     - 41,885, 78,825, 22,489, 1,192
      - 0
-     - 39, 92, 167, 890
+     - 113, 102, 139, 855
 
 The failing paths fall into two groups, which stay open:
 
@@ -319,11 +325,14 @@ The failing paths fall into two groups, which stay open:
   registers and the DMA write trackers. This is logic depth across three
   units, not load. Only a registered request stage in front of the banks
   breaks it, and that changes the lane protocol and its write-to-read
-  ordering.
+  ordering. This grouping was made on the earlier run. In the last run the
+  worst ``u_dma`` path starts at the read pointer of the write side's plan
+  (``u_wr.u_plan``) and also crosses the scratchpad, and its endpoints were
+  not sorted again.
 * Unbuffered fan-out in the decompressor. The worst path, from the stream's
   read register to the codebook end position of the read manager, spends
-  657 ps in one inverter driving 25 loads (96 fF) and about 300 ps more in two
-  nets of fan-out 75 and 89, which layout buffers. Its logic alone fits the
+  654 ps in one inverter driving 23 loads (95 fF) and about 360 ps more in two
+  nets of fan-out 74 and 91, which layout buffers. Its logic alone fits the
   period.
 
 The vector unit was the largest logic block, 891,561 cells and 136,024 um²
