@@ -2102,11 +2102,54 @@ registers have no reset. The checker was shown to fire on a copy of the
 ``tb_fn_regs`` checks the wrap of the cycle counter by forcing a register of
 the RTL, which the netlist does not have under that name. With
 ``FN_GATE_LEVEL`` defined, as ``make gatesim`` does, that check is left out.
-The routed netlists and the whole design were not simulated at gate level.
-A short top-level decode on the netlist of the whole design was not run. It
-needs the whole-design synthesis, which takes 10 to 18 minutes and up to
-13 GB, and while these runs were made the shared machine had less than 2 GB
-of memory free and the kernel was stopping processes for lack of it.
+The routed netlists were not simulated at gate level.
+
+Whole design
+~~~~~~~~~~~~
+
+``make gatesim-top`` runs one short decode on the netlist that ``make synth``
+writes, with the units kept apart in it. The testbench ``tb_fn_npu_gates``
+judges the run at the ports only, because the netlist has none of the RTL's
+internal signals: the port monitor checks every committed token and KV access
+against the case, and at the end the testbench reads COMMITTED, GENERATED,
+STATUS and both FAULT_INFO registers and compares the token history in LPDDR
+with the model's. ``dv/gatesim/fn_npu_known.sv`` is bound into the netlist
+and fails the run if a handshake output or ``irq_o`` is unknown in any cycle
+after reset. ``scripts/gatesim.py`` opens the testbench's nested file lists
+under ``dv/`` so that the harness's RTL list and its binds are left out. The
+case is a target-only decode of a one-layer rotated target of hidden 64, FFN
+448 and vocabulary 1,024, with a one-token prompt and two generated tokens,
+and no draft armed.
+
+.. list-table:: ``make gatesim-top``, seed 1
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+     - Cycles
+     - Run time
+   * - RTL, for comparison (random start state)
+     - pass, both tokens equal the model
+     - 18,758 to done, CYCLES 18,751
+     - 56 s
+   * - ``make synth`` netlist, 1,667,384 cells, from unknown state
+     - pass, both tokens equal the model, handshake outputs known over 19,184
+       cycles
+     - 18,759 to done, CYCLES 18,751
+     - 970 s, 3.8 GB
+
+The checker was not shown to fire on a faulty netlist of the whole design.
+Started from an all-unknown state in RTL simulation instead of random
+values, the same decode passes, but the known-value assertions of the
+arithmetic units (``fn_fp32_add``, ``fn_fp16_to_fp32``, ``fn_fp32_to_fp16``
+and others) fail 66,262 times. They fire in unused token lanes, such as the
+activation scales of lanes 1 to 7 in the tensor engine during one-token
+steps, which carry TB contents that the step never wrote. Every other
+top-level test starts ``fn_npu`` from random values, which hides this.
+
+The RTL row comes from the same list run through the RTL flow
+(``scripts/run_tests.py --list dv/gatesim/tests_top.list`` with the commands
+of ``make test``).
 
 Mutants
 -------
