@@ -86,8 +86,9 @@ the RTL over that list in Verilator, with the test plan's cover points, and
 synthesizes one unit alone, `make pnr` (or `make pnr-UNIT`) lays each unit out
 in the stock ASAP7 flow with the router and prints its sign-off figures
 ("Layout" in `doc/microarchitecture.rst`), `make eq` proves the control units'
-netlists equal to their RTL, and `make gatesim` runs the control units'
-testbenches on their netlists ("Equivalence" and "Gate-level simulation" in
+netlists equal to their RTL, `make gatesim` runs the control units'
+testbenches on their netlists, and `make gatesim-top` runs a short decode on
+the netlist of `make synth` ("Equivalence" and "Gate-level simulation" in
 `doc/verification.rst`). `make ci` runs the proofs too, but
 not yet the coverage (see the known issues). The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
