@@ -149,7 +149,7 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Tensor engine layout | the router was stopped by the kernel for lack of memory in floorplan, 12 minutes into the run (522,727 cells, peak 2.4 GB), and was not repeated |
 | Vector unit and whole-block layout | `fn_vec` is not laid out, because the layouts ran while its table functions were being redesigned. `fn_npu` was not tried |
 | Equivalence | proved for the synthesized netlists of `fn_spec`, `fn_fault`, `fn_regs` and `fn_sched` and the routed netlist of `fn_fault`. `fn_vqdec` (1,800 s) and the routed `fn_regs` (1,500 s) had no answer within their budgets on the loaded machine, and `fn_dma` was stopped for lack of time after about 630 s without an answer. Each of these fails `make eq` |
-| Gate-level simulation of the whole design | only one short decode (two tokens, one layer of hidden 64) has run on the whole design's netlist, and its output check was not shown to fire on a faulty netlist. The routed netlists were not simulated |
+| Gate-level simulation of the whole design | only one short decode (two tokens, one layer of hidden 64) has run on the whole design's netlist. The routed netlists were not simulated |
 | Known-value assertions from unknown state | started from all-unknown values in RTL simulation instead of random ones, a two-token decode passes but the arithmetic units' known-value assertions fail 66,262 times, in unused token lanes whose TB rows the step never wrote ("Gate-level simulation" in `doc/verification.rst`) |
 | Layout power | the power figures use the flow's default switching activity, not that of a test |
 | Coverage in CI | `make coverage` runs every test again in Verilator and takes 20 to 45 minutes on this machine, so it is not in `make ci`. Its last full run predates the decompressor and the rotation unit |
