@@ -2136,11 +2136,12 @@ and no draft armed.
      - pass, both tokens equal the model, handshake outputs known over 19,184
        cycles
      - 18,759 to done, CYCLES 18,751
-     - 970 s, 3.8 GB
+     - 970 s, 3.8 GB of memory
 
 The checker was shown to fire on a copy of the netlist in which the reset
 input of ``u_regs`` is tied high. It reported unknown outputs in 2,990 of
 2,990 cycles after reset, and the run, cut by ``+cycles=3000``, failed.
+
 Started from an all-unknown state in RTL simulation instead of random
 values, the same decode passes, but the known-value assertions of the
 arithmetic units (``fn_fp32_add``, ``fn_fp16_to_fp32``, ``fn_fp32_to_fp16``
