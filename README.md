@@ -86,8 +86,9 @@ the RTL over that list in Verilator, with the test plan's cover points, and
 synthesizes one unit alone, `make pnr` (or `make pnr-UNIT`) lays each unit out
 in the stock ASAP7 flow with the router and prints its sign-off figures
 ("Layout" in `doc/microarchitecture.rst`), `make eq` proves the control units'
-netlists equal to their RTL, and `make gatesim` runs the control units'
-testbenches on their netlists ("Equivalence" and "Gate-level simulation" in
+netlists equal to their RTL, `make gatesim` runs the control units'
+testbenches on their netlists, and `make gatesim-top` runs a short decode on
+the netlist of `make synth` ("Equivalence" and "Gate-level simulation" in
 `doc/verification.rst`). `make ci` runs the proofs too, but
 not yet the coverage (see the known issues). The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
@@ -111,8 +112,10 @@ of the requirements.
 | Speculative decoding, token stream against target-only decoding | bit-exact | bit-exact in sequential mode (rotated target) and adaptive parallel mode, with acceptance 100% for the VQ copy of the target and 0% for the random draft, as the model predicts | `make test` (`tb_fn_npu_decode_seq_vq`, `tb_fn_npu_decode_seq_random`, `tb_fn_npu_parallel_*`) |
 | Target-only decoding of the rotated test target, 40 generated tokens, tokens and tensors against the reference model | bit-exact | bit-exact, also with a 64-slot KV ring that wraps | `make test-long` (`tb_fn_npu_decode_long`, `tb_fn_npu_decode_long_kv64`) |
 | Rotation at the 8B FFN width, 14,336 channels in two overlapping passes, 8 tokens | at least 70 dB, rows bit-exact | 101.66 dB worst, INT8 rows, scales and work rows equal the model, 75,448 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_rotate_14336`) |
-| Draft depth 7, adaptive parallel mode with the VQ copy of the test target | bit-exact, every draft accepted | no result yet | `make test-long` (`tb_fn_npu_limit_depth7`) |
+| Draft depth 7, adaptive parallel mode with the VQ copy of a target of hidden 128, two layers | bit-exact, every draft accepted | bit-exact: 25 tokens equal target-only decoding, three verifies of eight positions, 21 of 21 drafts accepted, 469,408 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_depth7`) |
 | Argmax over 131,072 tokens at eight positions (depth 7, hidden 128, one layer) | bit-exact, every draft accepted | bit-exact: 9 tokens equal target-only decoding, two verifies of eight positions, 7 of 7 drafts accepted, 1,705,105 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_argmax_131072`) |
+| KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
+| FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Line and branch coverage of the RTL over the test list | at least 90% each | 99.2% of lines and 98.3% of branches, measured before the decompressor and the rotation unit were added | `make coverage` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 14 of 14 proved, unbounded; every squash rule holds | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 87 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions): 68 killed, 12 proved equivalent, 2 waived, 5 open (M059, M062, M064, M066, M096); every squash-logic row settled | `make mutants-ci` (units with open rows left out) |
@@ -120,9 +123,10 @@ of the requirements.
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 700.4 ps (WC) and 848.1 ps (BC), worst hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults. 1,817 cells, 220 um², 56.1% utilization, 0.23 mW (WC) and 0.38 mW (BC) | `make pnr-fn_fault` |
 | Equivalence of the control units' synthesized netlists with the RTL | every unit proved | 4 of 6 proved: `fn_spec` (96 s), `fn_fault` (14 s), `fn_regs` (808 s), `fn_sched` (1,724 s). `fn_vqdec` had no answer within 1,800 s, and `fn_dma` was stopped without one. Routed netlists: `fn_fault` proved (29 s), `fn_regs` no answer within 1,500 s | `make eq` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1) | `make gatesim` |
+| Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles, 970 s (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns, after the table functions moved to fixed point | no negative slack, area at most the tensor engine's | +84 ps, 0 failing endpoints. 337,140 cells and 54,548 um² (891,561 cells and 136,024 um² before), 69% of the tensor engine's 79,503 um² | `make synth MAIN_BUILD=fn_vec SYN_UNITS=` |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -227 ps worst over 5,432 failing endpoints before layout repair, met by the synthesis estimate of the layout (225 ps). 2,249,568 cells, 1,014,795 um² with the RAM macros. Measured before the vector unit's fixed-point table functions and not run again | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -128 ps worst over 441 failing endpoints before layout repair (decompressor 220, DMA 162, rotation unit 44, vector unit 10, scratchpad 4, tensor engine 1), met by the synthesis estimate of the layout (264 ps). 1,667,384 cells, 929,769 um² with the RAM macros, peak memory 10.3 GB. Run after the vector unit's fixed-point table functions | `make synth` |
 
 ## Known issues
 
@@ -140,12 +144,13 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | LAST_RESTART origin | the restart meter counts from squash done, while the register map defines LAST_RESTART from the squashed context's last write response. The restart figure above is therefore from squash done; the first read after the last write response is measured separately by the monitor |
 | Scheduler epoch hold | the squash proofs assume `epoch_hold_i` low, as `fn_npu` ties it. With the hold free, a taken squash would wait while the context kept issuing |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
-| Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`) |
+| Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`). In the last whole-design run the worst path (-128 ps) is again in the decompressor, from its stream read pointer through fan-outs of 74 and 91 loads to its codebook end position |
 | Layout of the other units | only `fn_regs` and `fn_fault` reached GDS (both met at WC and BC). The runs shared an 8-core machine whose load stayed at 90 to 120 with its memory full, so `fn_regs` took 87 minutes. `fn_sched` reached clock tree synthesis after 101 minutes and `fn_spec` clock tree synthesis after 23 minutes when they were stopped for lack of time. `fn_vqdec` and `fn_dma` were not started. `fn_rot`'s synthesis was stopped by the kernel for lack of memory after 27 minutes, and `fn_spad`'s was stopped after 27 minutes in its first step. Their layout settings are written but have not run ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | the router was stopped by the kernel for lack of memory in floorplan, 12 minutes into the run (522,727 cells, peak 2.4 GB), and was not repeated |
 | Vector unit and whole-block layout | `fn_vec` is not laid out, because the layouts ran while its table functions were being redesigned. `fn_npu` was not tried |
 | Equivalence | proved for the synthesized netlists of `fn_spec`, `fn_fault`, `fn_regs` and `fn_sched` and the routed netlist of `fn_fault`. `fn_vqdec` (1,800 s) and the routed `fn_regs` (1,500 s) had no answer within their budgets on the loaded machine, and `fn_dma` was stopped for lack of time after about 630 s without an answer. Each of these fails `make eq` |
-| Gate-level simulation of the whole design | a top-level decode on the whole design's netlist was not run, because its synthesis needs up to 13 GB and the machine had less than 2 GB free. The routed netlists were not simulated |
+| Gate-level simulation of the whole design | only one short decode (two tokens, one layer of hidden 64) has run on the whole design's netlist. The routed netlists were not simulated |
+| Known-value assertions from unknown state | started from all-unknown values in RTL simulation instead of random ones, a two-token decode passes but the arithmetic units' known-value assertions fail 66,262 times, in unused token lanes whose TB rows the step never wrote ("Gate-level simulation" in `doc/verification.rst`) |
 | Layout power | the power figures use the flow's default switching activity, not that of a test |
 | Coverage in CI | `make coverage` runs every test again in Verilator and takes 20 to 45 minutes on this machine, so it is not in `make ci`. Its last full run predates the decompressor and the rotation unit |
 | Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25. The 1,792-channel ROTATE still fits its MATMUL (`doc/uarch/rot.rst`) |
