@@ -2151,10 +2151,10 @@ chosen rows of the named units.
    * - tensor
      - ``tb_fn_tensor``
      - 11
-     - 7
-     - 2
+     - 8
+     - 3
      - 0
-     - 2
+     - 0
    * - vec
      - ``tb_fn_vec``
      - 10
@@ -2165,10 +2165,10 @@ chosen rows of the named units.
    * - spec
      - ``tb_fn_spec``, ``tb_fn_spec_parallel``, ``tb_fn_spec_argmax``
      - 10
-     - 6
+     - 8
      - 2
      - 0
-     - 2
+     - 0
    * - fault
      - ``tb_fn_fault``
      - 3
@@ -2186,21 +2186,21 @@ chosen rows of the named units.
    * - vqdec
      - ``tb_fn_vqdec``
      - 7
-     - 5
+     - 6
      - 1
      - 0
-     - 1
+     - 0
    * - Total
      - 
      - 87
-     - 68
-     - 12
+     - 72
+     - 13
      - 2
-     - 5
+     - 0
 
-Of the 80 rows of the first two draws, 61 are killed by their tests, 12 are proved equivalent, two
-are waived and five survive. Of the 50 rows of the second draw, 35 are killed,
-eight are proved equivalent, two are waived and five survive. The eleven rows
+Of the 80 rows of the first two draws, 65 are killed by their tests, 13 are
+proved equivalent and two are waived. Of the 50 rows of the second draw, 39 are
+killed, nine are proved equivalent and two are waived. The eleven rows
 in the squash and epoch logic are all settled: eight are killed, and M037,
 M038 and M046 are proved equivalent. The rows of the first draw were run again with the
 second, and all of them are killed or, as before, proved equivalent (M002's
@@ -2216,7 +2216,7 @@ carries on far more slowly, so that the run passes the time-out.
 That hit one clean run of ``tb_fn_dma`` and the first runs of M030, and M030
 and M086 were then run by hand with the same command.
 
-Six kills needed new checks or stimulus, each from the specification:
+Eleven kills needed new checks or stimulus, each from the specification:
 
 * M056 (the K realigner no longer marks rows of an aborted context):
   ``tb_fn_dma`` now aborts a K window load while its rows wait for their words
@@ -2234,8 +2234,38 @@ Six kills needed new checks or stimulus, each from the specification:
   from squash done to the first issue.
 * M086 (the store generator takes a command while busy): ``tb_fn_dma`` offers
   two stores of one context back to back and checks that both land whole.
+* M022 (SOFTMAX starts its maximum at zero and QUANTIZE at minus infinity):
+  ``tb_fn_vec`` now runs four SOFTMAX commands whose scores are all negative,
+  so a maximum that starts at zero moves every exp input. Before, only a
+  random SOFTMAX whose short window happened to hold no positive score could
+  kill it. The directed exp, rcp and rsqrt sweeps changed the random sequence,
+  and most likely because of that CI's ``make mutants-ci`` reported it as the
+  one survivor, on all three seeds.
+* M059 (the decompressor takes a fifth matrix): the case generator ends every
+  random case with five small matrices of different K, G and span, whose reads
+  fit in the index and codebook FIFOs. ``tb_fn_vqdec`` offers them back to back
+  while the tensor engine takes nothing and lets it go on only 3,000 cycles
+  after the fourth has been taken. A fifth matrix taken early overwrites the
+  first one's descriptor, and the first matrix's beats no longer match.
+* M062 (a fault abort forgets a history read in flight instead of dropping
+  it): ``tb_fn_spec`` now faults one of the two contexts, picked at random,
+  while one history read in eight is out. The mutated context has left its
+  read state when the answer comes back, which the controller's assertion
+  ``one_hist_client_a`` catches. Without that assertion the answer would plan
+  a launch during the abort. Each seed of ``tb_fn_spec`` now sees 6 to 9 such
+  faults.
+* M064 (the draft's valid length shown a cycle early): the status table of the
+  controller now states that ``kv_len_o[1]`` moves in the cycle after the
+  event that changes it. ``tb_fn_spec`` checks that it does not change in the
+  cycle of a draft END, unless a commit, abort, START or launch came within the
+  three cycles before.
+* M066 (the weight ring released one word past the half being read):
+  ``tb_fn_tensor`` now checks every new release pointer of a ring, which must be
+  the start of a half (a multiple of 8,192 words for WB, 2,048 for a KVB slot)
+  or the end of an issued command's stream. The mutant fails on the first seed,
+  at a release of word 8,193.
 
-Twelve rows are proved equivalent. M002 and M054 compare the two trees with
+Thirteen rows are proved equivalent. M002 and M054 compare the two trees with
 eqy, M018, M021 and M026 likewise. M037 is proved in the mutated scheduler, and
 M038, M046, M060, M068, M089 and M092, each a register kept through reset, are
 proved on the clean tree, because the mutated register loads itself
@@ -2246,26 +2276,58 @@ the default of a combinational block, which keeps the value registered at the
 last edge, so no simulation can tell the two apart, and synthesis reads it as
 a logic loop.
 
-Five rows survive and are open:
+M096 is the same kind of fault in the tensor issue stage (``scale_half_d =
+scale_half_d``), and with both waivers taken it is proved instead. The walk
+assigns the flag at every command start and scales beat, and the register loads
+it at every edge, so from the first assignment on the held value is
+``scale_half_q``. Only a reset separates the two trees, because it clears the
+register and not the held value. The proof (``formal/mutants/M096.sby``, on the
+clean tree) shows that the walk is in its scales state, the only one that reads
+the flag, only after it has assigned the flag since the last reset. The
+argument reads the mutated block as settling once per cycle. A simulator that
+evaluates it on an input that changes twice within one time step could keep
+the first value, and none of our tests produces such a glitch. The same proof
+turned into a failure, as it should, when the checker was changed to require
+the assignment in the rows state, which the walk also enters from idle.
 
-* M059 (the decompressor takes a fifth matrix): its matrix slots are indexed
-  by two bits, so a fifth matrix overwrites the first one's descriptor, which
-  only shows if five matrices of different block sizes are queued at once, as
-  no decompressor test does yet.
-* M062 (a fault abort forgets a planned history read instead of dropping it):
-  no controller test aborts a context while its history read is planned, the
-  point the coverage report lists as not reached.
-* M064 (the draft's valid length is shown one cycle early): the controller and
-  its tests only see the length a cycle later, and a check needs a statement of
-  when the length may change.
-* M066 (the weight ring is released one word past the half being read): the
-  tests never fill the ring to the word that is released early.
-* M096 (a ``x_d = x_d`` default in the tensor issue stage, as M052 and M083):
-  no simulation can tell it apart, and the two waivers are taken.
+The rows of the three units were run again with ``make mutants`` on two jobs
+while other work kept the shared machine at a load of about 35. The eqy proofs
+of M018 and M026 compare every flop and port bit of the issue stage and of the
+controller and had decided 1,337 of 5,544 and 633 of 3,444 partitions after
+about 16 minutes, so they were stopped. The other rows were run by unit with
+``IDS`` and are all killed or proved:
 
-Their units, the tensor engine, the speculation controller and the
-decompressor, are taken out of ``dv/mutants_units.list`` until these rows are
-settled.
+.. list-table:: Mutant run times
+   :header-rows: 1
+
+   * - Unit
+     - Rows run
+     - Killed
+     - Proved
+     - Wall time
+   * - vqdec
+     - 7
+     - 6
+     - 1
+     - 107 s
+   * - tensor (without M018)
+     - 10
+     - 8
+     - 2
+     - 106 s
+   * - spec (without M026)
+     - 9
+     - 8
+     - 1
+     - 60 s
+
+The decompressor is listed in ``dv/mutants_units.list`` again. The tensor
+engine and the speculation controller are left out, because each of their eqy
+proofs would add more than an hour to CI, and ``make mutants UNITS=tensor``
+and ``make mutants UNITS=spec`` run them. A targeted SymbiYosys proof of the
+changed signal, as for M037, would take them back in. The proofs of M018 and
+M026 were not run to the end this time, so their rows count as proved from
+earlier runs.
 
 The fixed-point table functions added seven rows to the vector unit (M097 to
 M103), in exp, the reciprocal, the reciprocal square root, the final rounding,
@@ -2286,7 +2348,7 @@ scratchpad bank.
 ``make mutants UNITS="sched dma"`` runs the rows of the named units, and
 ``make mutants-ci`` runs those of the units listed in
 ``dv/mutants_units.list``, which CI calls. A unit is listed once all its rows
-are killed, proved or waived.
+are killed, proved or waived, and they run within a few minutes.
 
 Open points
 -----------

@@ -99,7 +99,8 @@ the run ends when no plan, step, commit or abort is left.
    * - ``generated_o``
      - tokens committed in this run
    * - ``kv_len_o[1]``
-     - the draft's valid length register
+     - the draft's valid length register, which moves in the cycle after the
+       END, commit, abort, switch or START that changes it
    * - ``token_commit_o``
      - one-cycle pulse at each commit, with the new Lt already on
        ``committed_o``
@@ -377,6 +378,12 @@ seeds, rings of 64 entries crossed by long prompts, MAX_TOKENS, EOS, STOP,
 ignored STARTs, history errors, fault aborts with and without retry, and
 random back-pressure. ``tb_fn_spec_big_vocab`` runs one sequential run with a
 vocabulary of 131,072.
+
+One history read in eight gets a fault abort on a context picked at random
+while the read is out, so half of them hit the context that waits for the
+read, which must then drop the answer. At a draft END the testbench checks that
+``kv_len_o[1]`` has not moved yet, unless a commit, abort, START or launch came
+within the three cycles before.
 
 The model also keeps the input token that every draft position was last
 written with. At each draft launch, every position below the step's own must

@@ -307,14 +307,17 @@ abort, and the AXI rules (no ID reused while outstanding, at most 16 beats, no
    * - Test
      - Checks
    * - ``tb_fn_vqdec`` (seeds 1 to 3)
-     - 14 matrices with N and K from 1 to 399, G from 1 to 32 and spans from 1
-       to 2^20, NMS latency 16 to 320 cycles, 20% tensor and 15% write-lane
+     - 14 random matrices with N and K from 1 to 399, G from 1 to 32 and spans
+       from 1 to 2^20, and five small ones of different K, G and span, NMS latency 16 to 320 cycles, 20% tensor and 15% write-lane
        backpressure; 40 NMSCOPY commands in context 0 and some in context 1
        while the DLOADs stream; SLVERR and DECERR on copies and matrices, each
        followed by an abort; aborts in mid-stream, after which the next DLOAD
        must stream exact weights; errors on bursts that are aborted before
        their response; commands of an old epoch. Then every matrix runs again
-       without errors, and CB_READS must equal the number of codebooks
+       without errors, and CB_READS must equal the number of codebooks.
+       Last, the five small matrices are offered back to back while the
+       tensor engine takes nothing, which resumes 3,000 cycles after the
+       fourth has been taken, and all five must stream exact weights
    * - ``tb_fn_vqdec_random_init`` (seed 4)
      - the same from a random start state of ``fn_vqdec``
    * - ``tb_fn_vqdec_rate``
