@@ -2290,8 +2290,9 @@ the first value, and none of our tests produces such a glitch. The same proof
 turned into a failure, as it should, when the checker was changed to require
 the assignment in the rows state, which the walk also enters from idle.
 
-The rows of the three units were run again with ``make mutants`` on two jobs
-while other work kept the shared machine at a load of about 35. The eqy proofs
+The rows of the tensor engine, the controller, the decompressor and the vector
+unit were run again with ``make mutants`` on two jobs while other work kept the
+shared machine at a load of about 35. The eqy proofs
 of M018 and M026 compare every flop and port bit of the issue stage and of the
 controller and had decided 1,337 of 5,544 and 633 of 3,444 partitions after
 about 16 minutes, so they were stopped. The other rows were run by unit with
@@ -2320,8 +2321,15 @@ about 16 minutes, so they were stopped. The other rows were run by unit with
      - 8
      - 1
      - 60 s
+   * - vec
+     - 10
+     - 9
+     - 1
+     - 739 s
 
-The decompressor is listed in ``dv/mutants_units.list`` again. The tensor
+Most of the vector unit's time went to the eqy proof of M021, which took 52 s
+in the last CI run. The decompressor is listed in ``dv/mutants_units.list``
+again. The tensor
 engine and the speculation controller are left out, because each of their eqy
 proofs would add more than an hour to CI, and ``make mutants UNITS=tensor``
 and ``make mutants UNITS=spec`` run them. A targeted SymbiYosys proof of the
