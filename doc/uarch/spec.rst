@@ -380,10 +380,10 @@ random back-pressure. ``tb_fn_spec_big_vocab`` runs one sequential run with a
 vocabulary of 131,072.
 
 One history read in eight gets a fault abort on a context picked at random
-while the read is out, so half of them hit the context that waits for the
-read, which must then drop the answer. At a draft END the testbench checks that
-``kv_len_o[1]`` has not moved yet, unless a commit, abort, START or launch came
-within the three cycles before.
+while the read is out, so about half of them hit the context that waits for
+the read, which must then drop the answer. At a draft END the testbench checks
+that ``kv_len_o[1]`` has not moved yet, unless a commit, abort, START or launch
+came within the three cycles before.
 
 The model also keeps the input token that every draft position was last
 written with. At each draft launch, every position below the step's own must
