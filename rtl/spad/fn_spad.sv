@@ -1,7 +1,10 @@
 // Banked scratchpad: TB, WB and KVB behind one crossbar of client lanes.
-// Words are interleaved across banks on their low address bits, and every bank grants one lane a
-// cycle, the DMA write lanes first in the WB and KVB and round robin elsewhere. A read returns two
-// cycles after its grant, so each lane sees its responses in request order.
+// Words are interleaved across banks on their low address bits. Every lane first enters a
+// request stage of two entries, and each bank arbitrates among the stage heads, so the
+// arbitration starts from flops and req_ready_o comes from a flop. A bank grants one lane a
+// cycle, the DMA write lanes first in the WB and KVB and round robin elsewhere. A read returns
+// two cycles after its grant and a write pulses wr_done_o one cycle after it, so each lane sees
+// its responses and write completions in request order.
 
 `include "fn_assert.svh"
 
@@ -14,7 +17,8 @@ module fn_spad
     output logic      [NumSpadLanes-1:0] req_ready_o,
     input  spad_req_t [NumSpadLanes-1:0] req_i,
     output logic      [NumSpadLanes-1:0] rsp_valid_o,
-    output spad_rsp_t [NumSpadLanes-1:0] rsp_o
+    output spad_rsp_t [NumSpadLanes-1:0] rsp_o,
+    output logic      [NumSpadLanes-1:0] wr_done_o
 );
 
   localparam int unsigned WbBanks = 2 * WbBanksPerHalf;
@@ -28,7 +32,6 @@ module fn_spad
   localparam int unsigned KvbBankWords = KvbWords / KvbBanks;
   localparam int unsigned RowW = $clog2(TbBankWords);
   localparam int unsigned NumDmaLanes = 2;
-  localparam int unsigned NumOtherLanes = NumSpadLanes - NumDmaLanes;
 
   typedef logic [BankW-1:0] bank_t;
   typedef logic [RowW-1:0] row_t;
@@ -42,9 +45,41 @@ module fn_spad
       (NumSpadLanes'(1) << LaneRotWrite1);
   localparam logic [NumSpadLanes-1:0] ReadLanes = ~WriteLanes;
 
-  // Bank and row of every lane's request
-  bank_t [NumSpadLanes-1:0] lane_bank;
-  row_t  [NumSpadLanes-1:0] lane_row;
+  // Regions each lane reaches: the tensor engine's weight lanes read only the WB and KVB, the DMA
+  // write lanes reach every region, and the other lanes work in the TB only. A bank takes
+  // requests only from the lanes that reach it, which keeps its arbiter, its write data select
+  // and each read lane's answer select to the banks that lane can use.
+  localparam logic [NumSpadLanes-1:0] RingReadLanes =
+      (NumSpadLanes'(1) << LaneTensorW0) | (NumSpadLanes'(1) << LaneTensorW1) |
+      (NumSpadLanes'(1) << LaneTensorW2) | (NumSpadLanes'(1) << LaneTensorW3);
+  localparam logic [NumSpadLanes-1:0] RingLanes =
+      RingReadLanes | (NumSpadLanes'(1) << LaneDmaWrite0) | (NumSpadLanes'(1) << LaneDmaWrite1);
+  localparam logic [NumSpadLanes-1:0] TbLanes = ~RingReadLanes;
+
+  // A staged request: bank and row are decoded before the stage, so the banks see flops
+  typedef struct packed {
+    bank_t bank;
+    row_t  row;
+  } place_t;
+
+  typedef struct packed {
+    place_t place;
+    word_t  wdata;
+  } write_entry_t;
+
+  // Requests are taken only once the out-of-reset flag is set, never while in reset
+  logic enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
+
+  // Bank and row of every lane's incoming request
+  place_t [NumSpadLanes-1:0] lane_place;
 
   always_comb begin
     for (int lane = 0; lane < NumSpadLanes; lane++) begin
@@ -52,21 +87,70 @@ module fn_spad
       addr   = req_i[lane].addr;
       offset = '0;
       if (addr < SpadWbBase) begin
-        lane_bank[lane] = bank_t'(addr[$clog2(TbBanks)-1:0]);
-        lane_row[lane]  = row_t'(addr[$clog2(TbWords)-1:$clog2(TbBanks)]);
+        lane_place[lane].bank = bank_t'(addr[$clog2(TbBanks)-1:0]);
+        lane_place[lane].row  = row_t'(addr[$clog2(TbWords)-1:$clog2(TbBanks)]);
       end else if (addr < SpadKvbBase) begin
         offset = addr - SpadWbBase;
-        lane_bank[lane] = bank_t'(FirstWbBank) +
+        lane_place[lane].bank = bank_t'(FirstWbBank) +
             bank_t'({offset[$clog2(WbWords)-1], offset[$clog2(WbBanksPerHalf)-1:0]});
-        lane_row[lane] = row_t'(offset[$clog2(WbHalfWords)-1:$clog2(WbBanksPerHalf)]);
+        lane_place[lane].row = row_t'(offset[$clog2(WbHalfWords)-1:$clog2(WbBanksPerHalf)]);
       end else begin
         offset = addr - SpadKvbBase;
-        lane_bank[lane] = bank_t'(FirstKvbBank) +
+        lane_place[lane].bank = bank_t'(FirstKvbBank) +
             bank_t'({offset[$clog2(KvbWords)-1], offset[$clog2(KvbBanksPerHalf)-1:0]});
-        lane_row[lane] = row_t'(offset[$clog2(KvbCtxWords)-1:$clog2(KvbBanksPerHalf)]);
+        lane_place[lane].row = row_t'(offset[$clog2(KvbCtxWords)-1:$clog2(KvbBanksPerHalf)]);
       end
     end
   end
+
+  // Request stages: a main register, which takes part in the arbitration, and a skid register,
+  // which catches the request taken in the cycle the main register loses its bank. A lane is
+  // ready while its skid register is empty, so a granted head is replaced in the same cycle and a
+  // lane that wins every cycle moves one request a cycle.
+  logic [NumSpadLanes-1:0] stage_in_ready, head_valid, granted;
+  place_t [NumSpadLanes-1:0] head_place;
+  word_t [NumSpadLanes-1:0] head_wdata;
+
+  for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_stage
+    if (WriteLanes[lane]) begin : g_write
+      write_entry_t in_entry, head_entry;
+
+      assign in_entry = '{place: lane_place[lane], wdata: req_i[lane].wdata};
+
+      fn_skid #(
+          .WIDTH($bits(write_entry_t))
+      ) u_stage (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (req_valid_i[lane] && enable_q),
+          .in_ready_o (stage_in_ready[lane]),
+          .in_data_i  (in_entry),
+          .out_valid_o(head_valid[lane]),
+          .out_ready_i(granted[lane]),
+          .out_data_o (head_entry)
+      );
+
+      assign head_place[lane] = head_entry.place;
+      assign head_wdata[lane] = head_entry.wdata;
+    end else begin : g_read
+      fn_skid #(
+          .WIDTH($bits(place_t))
+      ) u_stage (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (req_valid_i[lane] && enable_q),
+          .in_ready_o (stage_in_ready[lane]),
+          .in_data_i  (lane_place[lane]),
+          .out_valid_o(head_valid[lane]),
+          .out_ready_i(granted[lane]),
+          .out_data_o (head_place[lane])
+      );
+
+      assign head_wdata[lane] = '0;
+    end
+  end
+
+  assign req_ready_o = stage_in_ready & {NumSpadLanes{enable_q}};
 
   // Banks
   logic [NumBanks-1:0][NumSpadLanes-1:0] grant;
@@ -77,78 +161,44 @@ module fn_spad
         (bank < FirstKvbBank ? WbBankWords : KvbBankWords);
     localparam int unsigned DepthW = $clog2(Depth);
 
+    localparam logic [NumSpadLanes-1:0] Reach = bank < FirstWbBank ? TbLanes : RingLanes;
+
     logic [NumSpadLanes-1:0] request;
-    logic [$clog2(NumSpadLanes)-1:0] winner;
     logic enable, write;
     logic [DepthW-1:0] row;
     word_t write_data;
 
     for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_request
-      assign request[lane] = req_valid_i[lane] && lane_bank[lane] == bank_t'(bank);
-    end
-
-    if (bank >= FirstWbBank) begin : g_dma_first
-      // The DMA lanes win in the rings, so returning read data never waits for a bank
-      logic [NumOtherLanes-1:0] other_grant;
-      logic [$clog2(NumOtherLanes)-1:0] other_index;
-      logic dma_request;
-
-      assign dma_request = |request[NumDmaLanes-1:0];
-
-      fn_arb_rr #(
-          .N(NumOtherLanes)
-      ) u_arb (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .request_i    (request[NumSpadLanes-1:NumDmaLanes]),
-          .accept_i     (!dma_request && |request[NumSpadLanes-1:NumDmaLanes]),
-          .grant_o      (other_grant),
-          .grant_index_o(other_index)
-      );
-
-      always_comb begin
-        grant[bank] = '0;
-        if (request[LaneDmaWrite0]) begin
-          grant[bank][LaneDmaWrite0] = 1'b1;
-          winner = ($clog2(NumSpadLanes))'(LaneDmaWrite0);
-        end else if (request[LaneDmaWrite1]) begin
-          grant[bank][LaneDmaWrite1] = 1'b1;
-          winner = ($clog2(NumSpadLanes))'(LaneDmaWrite1);
-        end else begin
-          grant[bank][NumSpadLanes-1:NumDmaLanes] = other_grant;
-          winner = ($clog2(NumSpadLanes))'(other_index) + ($clog2(NumSpadLanes))'(NumDmaLanes);
-        end
+      if (Reach[lane]) begin : g_reach
+        assign request[lane] = head_valid[lane] && head_place[lane].bank == bank_t'(bank);
+      end else begin : g_out
+        assign request[lane] = 1'b0;
       end
-    end else begin : g_round_robin
-      logic [NumSpadLanes-1:0] rr_grant;
-      logic [$clog2(NumSpadLanes)-1:0] rr_index;
-
-      fn_arb_rr #(
-          .N(NumSpadLanes)
-      ) u_arb (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_ni),
-          .request_i    (request),
-          .accept_i     (|request),
-          .grant_o      (rr_grant),
-          .grant_index_o(rr_index)
-      );
-
-      assign grant[bank] = rr_grant;
-      assign winner = rr_index;
     end
 
-    // Granted request
+    // The DMA lanes win in the rings, so returning read data never waits long for a bank
+    fn_spad_arb #(
+        .N    (NumSpadLanes),
+        .FIXED(bank >= FirstWbBank ? NumDmaLanes : 0)
+    ) u_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .request_i(request),
+        .grant_o  (grant[bank])
+    );
+
+    // Granted request, selected by the one-hot grant
     always_comb begin
       write_data = '0;
+      row = '0;
       for (int lane = 0; lane < NumSpadLanes; lane++) begin
-        if (WriteLanes[lane] && grant[bank][lane]) write_data |= req_i[lane].wdata;
+        if (Reach[lane] && WriteLanes[lane] && grant[bank][lane]) write_data |= head_wdata[lane];
+        if (Reach[lane] && grant[bank][lane]) row |= DepthW'(head_place[lane].row);
       end
     end
 
     assign enable = |grant[bank];
-    assign write = WriteLanes[winner] && req_i[winner].write;
-    assign row = DepthW'(lane_row[winner]);
+    assign write  = |(grant[bank] & WriteLanes & Reach);
 
     fn_ram_1p #(
         .WIDTH(WordW),
@@ -167,36 +217,54 @@ module fn_spad
     `FN_ASSERT(grant_when_requested_a, |request |-> enable)
   end
 
-  // Ready and read responses
-  logic [NumSpadLanes-1:0] read_q, read_d;
-  logic [NumSpadLanes-1:0] rsp_valid_q;
-  spad_rsp_t [NumSpadLanes-1:0] rsp_q;
-
+  // A head leaves its stage when its bank grants it
   always_comb begin
-    for (int lane = 0; lane < NumSpadLanes; lane++) begin
-      req_ready_o[lane] = rst_ni && grant[lane_bank[lane]][lane];
-      read_d[lane] = ReadLanes[lane] && req_valid_i[lane] && req_ready_o[lane] &&
-          !req_i[lane].write;
+    granted = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      granted |= grant[bank];
     end
   end
+
+  // Read responses and write completions
+  logic [NumSpadLanes-1:0] read_q;
+  logic [NumSpadLanes-1:0] rsp_valid_q;
+  logic [NumSpadLanes-1:0] wr_done_q;
+  spad_rsp_t [NumSpadLanes-1:0] rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= '0;
       rsp_valid_q <= '0;
+      wr_done_q <= '0;
     end else begin
-      read_q <= read_d;
+      read_q <= granted & ReadLanes;
       rsp_valid_q <= read_q;
+      wr_done_q <= granted & WriteLanes;
     end
   end
 
+  // Each read lane selects its answer among the banks it reaches
+  word_t [TbBanks-1:0] tb_read_data;
+  word_t [63:0] ring_read_data;
+
+  assign tb_read_data = bank_read_data[TbBanks-1:0];
+  assign ring_read_data = {{(64 - WbBanks - KvbBanks) {word_t'('0)}},
+                           bank_read_data[NumBanks-1:FirstWbBank]};
+
   for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_response
-    if (ReadLanes[lane]) begin : g_read
-      bank_t read_bank_q;
+    if (ReadLanes[lane] && TbLanes[lane]) begin : g_tb_read
+      logic [$clog2(TbBanks)-1:0] read_bank_q;
 
       always_ff @(posedge clk_i) begin
-        read_bank_q <= lane_bank[lane];
-        if (read_q[lane]) rsp_q[lane].rdata <= bank_read_data[read_bank_q];
+        read_bank_q <= head_place[lane].bank[$clog2(TbBanks)-1:0];
+        if (read_q[lane]) rsp_q[lane].rdata <= tb_read_data[read_bank_q];
+      end
+    end else if (ReadLanes[lane]) begin : g_ring_read
+      logic [5:0] read_bank_q;
+
+      always_ff @(posedge clk_i) begin
+        read_bank_q <= 6'(head_place[lane].bank - bank_t'(FirstWbBank));
+        if (read_q[lane]) rsp_q[lane].rdata <= ring_read_data[read_bank_q];
       end
     end else begin : g_write
       assign rsp_q[lane] = '0;
@@ -205,17 +273,22 @@ module fn_spad
 
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
+  assign wr_done_o = wr_done_q;
 
   // Checks
   for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_checks
     `FN_ASSERT(mapped_a, req_valid_i[lane] |-> req_i[lane].addr < SpadEnd)
     `FN_ASSERT(lane_direction_a,
                req_valid_i[lane] |-> (req_i[lane].write ? WriteLanes[lane] : ReadLanes[lane]))
+    `FN_ASSERT(region_a,
+               req_valid_i[lane] |-> (req_i[lane].addr < SpadWbBase ? TbLanes[lane] : RingLanes[lane]))
+    `FN_ASSERT(granted_head_a, granted[lane] |-> head_valid[lane])
     `FN_ASSERT_KNOWN(valid_known_a, req_valid_i[lane])
     `FN_ASSERT_KNOWN(address_known_a, req_valid_i[lane] ? req_i[lane].addr : '0)
   end
-  `FN_COVER(
-      dma_beats_tensor_c,
-      req_valid_i[LaneDmaWrite0] && req_valid_i[LaneTensorW0] && !req_ready_o[LaneTensorW0] && lane_bank[LaneDmaWrite0] == lane_bank[LaneTensorW0])
+  `FN_COVER(dma_beats_tensor_c,
+            head_valid[LaneDmaWrite0] && head_valid[LaneTensorW0] && !granted[LaneTensorW0] &&
+                head_place[LaneDmaWrite0].bank == head_place[LaneTensorW0].bank)
+  `FN_COVER(stage_full_c, head_valid[LaneDmaWrite1] && !req_ready_o[LaneDmaWrite1] && enable_q)
 
 endmodule
