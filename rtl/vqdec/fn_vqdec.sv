@@ -34,6 +34,7 @@ module fn_vqdec
     output logic      [1:0] spad_wr_valid_o,
     input  logic      [1:0] spad_wr_ready_i,
     output spad_req_t [1:0] spad_wr_o,
+    input  logic      [1:0] spad_wr_done_i,
 
     output logic   fault_valid_o,
     output fault_t fault_o,
@@ -169,6 +170,7 @@ module fn_vqdec
       .spad_wr_valid_o    (spad_wr_valid_o),
       .spad_wr_ready_i    (spad_wr_ready_i),
       .spad_wr_o          (spad_wr_o),
+      .spad_wr_done_i     (spad_wr_done_i),
       .fault_valid_o      (fault_valid_o),
       .fault_o            (fault_o),
       .stale_error_o      (stale_error_o)

@@ -30,6 +30,8 @@ package fn_vqdec_pkg;
   localparam int unsigned MatrixPtrW = 3;
   localparam int unsigned PendingW = 12;
   localparam int unsigned CopyQueueDepth = 8;
+  // Copy words of a write lane taken by the scratchpad and not yet written
+  localparam int unsigned UnwrittenDepth = 4;
 
   typedef enum logic [1:0] {
     KindCopy  = 2'd0,

@@ -45,6 +45,7 @@ module fn_vqdec_rd
     output logic      [1:0] spad_wr_valid_o,
     input  logic      [1:0] spad_wr_ready_i,
     output spad_req_t [1:0] spad_wr_o,
+    input  logic      [1:0] spad_wr_done_i,
 
     output logic   fault_valid_o,
     output fault_t fault_o,
@@ -77,14 +78,34 @@ module fn_vqdec_rd
   end
   assign any_free = |tracker_free;
 
-  // FIFO room, reserved at issue
+  // FIFO room, reserved one cycle after issue. The free counts are registered from the
+  // reservations, the reservation still on its way from the issue register and the readers'
+  // pointers, so neither the pointers nor the subtraction sit in front of the issue decision. A
+  // registered count misses the reservation of the burst issued in the cycle before, so no index
+  // or codebook burst goes in the cycle after one went (a generator offers one burst every other
+  // cycle at most). A count that misses the latest reads only understates the room.
   logic [IndexPtrW-1:0] index_reserve_q;
   logic [ BookPtrW-1:0] book_reserve_q;
-  logic [IndexPtrW-1:0] index_free;
-  logic [ BookPtrW-1:0] book_free;
+  logic [IndexPtrW-1:0] index_free_q, index_coming;
+  logic [ BookPtrW-1:0] book_free_q, book_coming;
+  logic fifo_issued_q;
+  logic issue_q, issue_flush_q;
+  burst_t issue_burst_q;
 
-  assign index_free = IndexPtrW'(IndexDepth) - (index_reserve_q - index_read_i);
-  assign book_free  = BookPtrW'(BookDepth) - (book_reserve_q - book_read_i);
+  assign index_coming = (issue_q && issue_burst_q.kind == KindIndex) ?
+      IndexPtrW'(issue_burst_q.beats) : '0;
+  assign book_coming = (issue_q && issue_burst_q.kind == KindBook) ?
+      BookPtrW'(issue_burst_q.beats) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_free_q <= '0;
+      book_free_q  <= '0;
+    end else begin
+      index_free_q <= IndexPtrW'(IndexDepth) - (index_reserve_q + index_coming - index_read_i);
+      book_free_q  <= BookPtrW'(BookDepth) - (book_reserve_q + book_coming - book_read_i);
+    end
+  end
 
   // Issue
   logic [NumCtx-1:0] can_issue;
@@ -97,8 +118,8 @@ module fn_vqdec_rd
     logic room;
     always_comb begin
       case (burst_i[ctx].kind)
-        KindIndex: room = index_free >= IndexPtrW'(burst_i[ctx].beats);
-        KindBook:  room = book_free >= BookPtrW'(burst_i[ctx].beats);
+        KindIndex: room = !fifo_issued_q && index_free_q >= IndexPtrW'(burst_i[ctx].beats);
+        KindBook:  room = !fifo_issued_q && book_free_q >= BookPtrW'(burst_i[ctx].beats);
         default:   room = 1'b1;
       endcase
     end
@@ -148,7 +169,36 @@ module fn_vqdec_rd
       .out_data_o (m_axi_nm_req_o.ar)
   );
 
-  // Codebook walk ends are marked one cycle after issue, long before the beat can land
+  // The issue is registered, and the tracker's contents, the codebook walk end and the FIFO
+  // reservations are written from that register one cycle later, so the issue decision drives
+  // only the tracker's valid bit, the AR register and the generators. The first beat of a burst
+  // comes back three cycles after its issue at the earliest.
+  logic [TrackerW-1:0] issue_slot_q;
+  ctx_t issue_ctx_q;
+  epoch_t issue_epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= 1'b0;
+      issue_flush_q <= 1'b0;
+      fifo_issued_q <= 1'b0;
+    end else begin
+      issue_q <= issue;
+      issue_flush_q <= draft_flush_i;
+      fifo_issued_q <= issue && burst.kind != KindCopy;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      issue_slot_q  <= free_slot;
+      issue_ctx_q   <= pick;
+      issue_epoch_q <= epoch_i[pick];
+      issue_burst_q <= burst;
+    end
+  end
+
+  // Codebook walk ends are marked two cycles after issue, long before the beat can land
   logic book_end_q;
   logic [BookPtrW-2:0] book_end_position_q;
 
@@ -157,9 +207,10 @@ module fn_vqdec_rd
       book_end_q <= 1'b0;
       book_end_position_q <= '0;
     end else begin
-      book_end_q <= issue && burst.kind == KindBook && burst.matrix_end && !draft_flush_i;
+      book_end_q <= issue_q && issue_burst_q.kind == KindBook && issue_burst_q.matrix_end &&
+          !issue_flush_q && !draft_flush_i;
       book_end_position_q <=
-          (BookPtrW - 1)'(book_reserve_q + BookPtrW'(burst.beats) - BookPtrW'(1));
+          (BookPtrW - 1)'(book_reserve_q + BookPtrW'(issue_burst_q.beats) - BookPtrW'(1));
     end
   end
 
@@ -173,9 +224,13 @@ module fn_vqdec_rd
     end else if (draft_flush_i) begin
       index_reserve_q <= '0;
       book_reserve_q  <= '0;
-    end else if (issue) begin
-      if (burst.kind == KindIndex) index_reserve_q <= index_reserve_q + IndexPtrW'(burst.beats);
-      if (burst.kind == KindBook) book_reserve_q <= book_reserve_q + BookPtrW'(burst.beats);
+    end else if (issue_q && !issue_flush_q) begin
+      if (issue_burst_q.kind == KindIndex) begin
+        index_reserve_q <= index_reserve_q + IndexPtrW'(issue_burst_q.beats);
+      end
+      if (issue_burst_q.kind == KindBook) begin
+        book_reserve_q <= book_reserve_q + BookPtrW'(issue_burst_q.beats);
+      end
     end
   end
 
@@ -263,29 +318,30 @@ module fn_vqdec_rd
         if (failed) trackers_q[slot].error <= 1'b1;
         if (r.last) trackers_q[slot].valid <= 1'b0;
       end
-      if (issue) begin
-        trackers_q[free_slot] <= '{
+      if (issue_q) begin
+        trackers_q[issue_slot_q] <= '{
             valid: 1'b1,
-            stale: 1'b0,
+            stale: abort_i[issue_ctx_q],
             error: 1'b0,
-            ctx: pick,
-            epoch: epoch_i[pick],
-            kind: burst.kind,
-            addr: burst.addr,
+            ctx: issue_ctx_q,
+            epoch: issue_epoch_q,
+            kind: issue_burst_q.kind,
+            addr: issue_burst_q.addr,
             position:
-            burst.kind
+            issue_burst_q.kind
             ==
             KindBook
             ?
             (IndexPtrW - 1)'(book_reserve_q[BookPtrW-2:0])
             :
             index_reserve_q[IndexPtrW-2:0],
-            tb_addr: burst.tb_addr,
-            half_last: burst.half_last,
+            tb_addr: issue_burst_q.tb_addr,
+            half_last: issue_burst_q.half_last,
             beat: '0,
-            last_beat: TrackerW'(burst.beats - BeatCountW'(1))
+            last_beat: TrackerW'(issue_burst_q.beats - BeatCountW'(1))
         };
       end
+      if (issue) trackers_q[free_slot].valid <= 1'b1;
     end
   end
 
@@ -332,7 +388,9 @@ module fn_vqdec_rd
   copy_word_t [1:0] lane_head;
   logic [1:0] out_valid_q, out_stale_q;
   copy_word_t [1:0] out_q;
-  logic [1:0] lane_taken;
+  logic [1:0] lane_taken, written;
+  ctx_t [1:0] written_ctx;
+  logic [1:0][NumCtx-1:0] unwritten;
 
   // A beat that meets the abort of its context is dropped here too, so the drop does not rely on
   // the epoch changing in the abort cycle
@@ -396,6 +454,53 @@ module fn_vqdec_rd
 
     assign spad_wr_valid_o[lane] = out_valid_q[lane];
     assign spad_wr_o[lane] = '{write: 1'b1, addr: out_q[lane].addr, wdata: out_q[lane].data};
+
+    // Words taken by the scratchpad wait here, with their context, until it reports them written.
+    // At most three wait. An abort of their context marks them stale, so they count no more.
+    logic [UnwrittenDepth-1:0] track_valid_q, track_stale_q;
+    ctx_t [UnwrittenDepth-1:0] track_ctx_q;
+    logic [1:0] track_head_q, track_tail_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        track_valid_q <= '0;
+        track_stale_q <= '0;
+        track_ctx_q <= '0;
+        track_head_q <= '0;
+        track_tail_q <= '0;
+      end else begin
+        for (int place = 0; place < UnwrittenDepth; place++) begin
+          if (abort_i[track_ctx_q[place]]) track_stale_q[place] <= 1'b1;
+        end
+        if (spad_wr_done_i[lane]) begin
+          track_valid_q[track_head_q] <= 1'b0;
+          track_head_q <= track_head_q + 1'b1;
+        end
+        if (lane_taken[lane]) begin
+          track_valid_q[track_tail_q] <= 1'b1;
+          track_stale_q[track_tail_q] <= out_stale_q[lane] || abort_i[out_q[lane].ctx];
+          track_ctx_q[track_tail_q] <= out_q[lane].ctx;
+          track_tail_q <= track_tail_q + 1'b1;
+        end
+      end
+    end
+
+    assign written[lane] = spad_wr_done_i[lane] && !track_stale_q[track_head_q];
+    assign written_ctx[lane] = track_ctx_q[track_head_q];
+    for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_unwritten
+      always_comb begin
+        unwritten[lane][ctx] = 1'b0;
+        for (int place = 0; place < UnwrittenDepth; place++) begin
+          if (track_valid_q[place] && track_ctx_q[place] == ctx_t'(ctx)) begin
+            unwritten[lane][ctx] = 1'b1;
+          end
+        end
+      end
+    end
+
+    `FN_ASSERT(done_expected_a, spad_wr_done_i[lane] |-> track_valid_q[track_head_q])
+    `FN_ASSERT(track_room_a, lane_taken[lane] |-> !track_valid_q[track_tail_q] ||
+                                 spad_wr_done_i[lane] && track_head_q == track_tail_q)
   end
 
   // Words of each context's command not yet in place
@@ -424,7 +529,7 @@ module fn_vqdec_rd
       removed = '0;
       if (fifo_write && entry.ctx == Ctx) removed = PendingW'(2);
       for (int lane = 0; lane < 2; lane++) begin
-        if (lane_taken[lane] && !out_stale_q[lane] && out_q[lane].ctx == Ctx) begin
+        if (written[lane] && written_ctx[lane] == Ctx) begin
           removed = removed + PendingW'(1);
         end
       end
@@ -443,7 +548,7 @@ module fn_vqdec_rd
     assign pending_zero_o[ctx] = pending_q[ctx] == '0 && !added_valid_q;
     `FN_ASSERT(pending_no_underflow_a, !abort_i[ctx] |-> pending_q[ctx] + added >= removed)
     assign lane_busy_o[ctx] = (out_valid_q[0] && out_q[0].ctx == Ctx) ||
-        (out_valid_q[1] && out_q[1].ctx == Ctx);
+        (out_valid_q[1] && out_q[1].ctx == Ctx) || unwritten[0][ctx] || unwritten[1][ctx];
   end
 
   // Checks
@@ -451,6 +556,10 @@ module fn_vqdec_rd
   `FN_ASSERT(issue_to_free_tracker_a, issue |-> !trackers_q[free_slot].valid)
   `FN_ASSERT(last_beat_count_a, r_valid |-> r.last == (entry.beat == entry.last_beat))
   `FN_ASSERT(index_room_a, index_reserve_q - index_read_i <= IndexPtrW'(IndexDepth))
+  `FN_ASSERT(free_counts_safe_a,
+             index_free_q <= IndexPtrW'(IndexDepth) - (index_reserve_q + index_coming - index_read_i) &&
+                 book_free_q <= BookPtrW'(BookDepth) - (book_reserve_q + book_coming - book_read_i) ||
+                 fifo_issued_q)
   `FN_ASSERT(book_room_a, book_reserve_q - book_read_i <= BookPtrW'(BookDepth))
   `FN_ASSERT_HANDSHAKE(ar_handshake_a, m_axi_nm_req_o.ar_valid, m_axi_nm_rsp_i.ar_ready,
                        m_axi_nm_req_o.ar)

@@ -3,7 +3,9 @@
 // lookup takes half a beat (32 indices, one per lane) per input channel, reads one word of
 // each lane's codebook RAM from the slot of the current row, picks the entry in the next cycle
 // and queues 128 weights for the tensor engine. A slot is released at the last channel of its
-// row, and the matrix is retired at its last beat.
+// row, and the matrix is retired at its last beat. The lookup decision and the registers that
+// steer all 32 lanes are kept in several copies, each driving a share of the lanes, because
+// synthesis leaves the buffering of a heavy net to layout.
 
 `include "fn_assert.svh"
 
@@ -158,54 +160,124 @@ module fn_vqdec_stream
   assign slot_ready_o = slot_ready_q;
 
   // Matrix walk of the lookup
+  localparam int unsigned GoCopies = 6;
+  localparam int unsigned LaneGroups = 4;
+  localparam int unsigned HalfCopies = 8;
+
   matrix_t matrix;
   logic [SizeW-1:0] k_q;
   logic [10:0] tile_q;
   logic half_q;
-  logic last_k, last_tile, last, row_end, go;
+  logic last_k, last_tile, last, row_end, go, go_next;
   logic s2_valid_q, s2_last_q;
   logic out_valid;
   logic [$clog2(OutQueueDepth+1)-1:0] out_count;
 
+  // The decision of a cycle is a register, made in the cycle before from the next state of
+  // everything it tests, and kept in copies: copy 0 moves the walk and the queues, copy 1 the
+  // row and tile counters, and the others the read enables of a group of lane RAMs each. A flush
+  // in the cycle of a decision only keeps its beat out of the output queue; every register that
+  // the decision moves is cleared by the flush anyway.
+  (* keep *) logic [GoCopies-1:0] go_q;
+
+  assign go = go_q[0];
   assign matrix = matrices_q[retire_q[MatrixPtrW-2:0]];
   assign last_k = k_q == matrix.k_last;
   assign last_tile = tile_q == matrix.tile_last;
   assign last = last_k && last_tile;
   assign row_end = last_k || (k_q & matrix.span_mask) == matrix.span_mask;
 
-  assign go = !flush_i && retire_q != write_q && beats_valid && slot_ready_q[slot_q] &&
-      32'(out_count) + 32'(s2_valid_q) < OutQueueDepth;
   assign beats_pop = go && (half_q || last);
   assign release_slot = go && row_end;
   assign retire = go && last;
+
+  // Next state of what the decision tests
+  logic [MatrixPtrW-1:0] write_next, retire_next;
+  logic [$clog2(BeatQueueDepth+1)-1:0] beats_next;
+  logic [$clog2(OutQueueDepth+1)-1:0] out_next;
+  logic [1:0] slot_ready_next;
+  logic slot_next, half_next, s2_valid_next;
+
+  always_comb begin
+    write_next = write_q + MatrixPtrW'(matrix_valid_i);
+    retire_next = retire_q + MatrixPtrW'(retire);
+    beats_next = beats_count + ($clog2(BeatQueueDepth + 1))'(read_valid_q &&
+        32'(beats_count) < BeatQueueDepth) - ($clog2(BeatQueueDepth + 1))'(beats_pop);
+    out_next = out_count + ($clog2(OutQueueDepth + 1))'(s2_valid_q) -
+        ($clog2(OutQueueDepth + 1))'(out_valid && draft_ready_i);
+    slot_ready_next = slot_ready_q;
+    if (release_slot) slot_ready_next[slot_q] = 1'b0;
+    if (slot_set_i) slot_ready_next[slot_set_index_i] = 1'b1;
+    slot_next = release_slot ? !slot_q : slot_q;
+    half_next = go ? (last ? 1'b0 : !half_q) : half_q;
+    s2_valid_next = go;
+    go_next = !flush_i && retire_next != write_next && beats_next != '0 &&
+        slot_ready_next[slot_next] && 32'(out_next) + 32'(s2_valid_next) < OutQueueDepth;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      go_q <= '0;
+    end else begin
+      go_q <= {GoCopies{go_next}};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       k_q <= '0;
       tile_q <= '0;
-      half_q <= 1'b0;
-      slot_q <= 1'b0;
     end else if (flush_i) begin
       k_q <= '0;
       tile_q <= '0;
-      half_q <= 1'b0;
-      slot_q <= 1'b0;
-    end else if (go) begin
+    end else if (go_q[1]) begin
       k_q <= last_k ? '0 : k_q + SizeW'(1);
       tile_q <= last ? '0 : last_k ? tile_q + 11'd1 : tile_q;
-      half_q <= last ? 1'b0 : !half_q;
-      if (row_end) slot_q <= !slot_q;
     end
   end
 
-  // Lane RAMs: word {slot, index[7:2]} holds four entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_q <= 1'b0;
+      slot_q <= 1'b0;
+    end else if (flush_i) begin
+      half_q <= 1'b0;
+      slot_q <= 1'b0;
+    end else begin
+      half_q <= half_next;
+      slot_q <= slot_next;
+    end
+  end
+
+  // Copies of the slot and the half for the lane RAM addresses and index selects
+  (* keep *) logic [LaneGroups-1:0] slot_copy_q;
+  (* keep *) logic [HalfCopies-1:0] half_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_copy_q <= '0;
+      half_copy_q <= '0;
+    end else if (flush_i) begin
+      slot_copy_q <= '0;
+      half_copy_q <= '0;
+    end else begin
+      slot_copy_q <= {LaneGroups{slot_next}};
+      half_copy_q <= {HalfCopies{half_next}};
+    end
+  end
+
+  // Lane RAMs: word {slot, index[7:2]} holds four entries. The entry pick follows the read of
+  // the cycle before, so it loads every cycle.
   logic [Lanes-1:0][1:0] pick_q;
   logic [Lanes-1:0][LaneWordW-1:0] lane_word;
   logic [WeightLanes*4-1:0] weights;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    localparam int unsigned Group = lane / (Lanes / LaneGroups);
+    localparam int unsigned HalfCopy = lane / (Lanes / HalfCopies);
     logic [7:0] index;
-    assign index = half_q ? beats_head[NmDataW/2+lane*8+:8] : beats_head[lane*8+:8];
+    assign index = half_copy_q[HalfCopy] ? beats_head[NmDataW/2+lane*8+:8] :
+        beats_head[lane*8+:8];
 
     fn_ram_1r1w #(
         .WIDTH(LaneWordW),
@@ -216,13 +288,13 @@ module fn_vqdec_stream
         .write_enable_i (lane_write_i[lane]),
         .write_address_i(lane_address_i),
         .write_data_i   (lane_data_i),
-        .read_enable_i  (go),
-        .read_address_i ({slot_q, index[7:2]}),
+        .read_enable_i  (go_q[2+Group]),
+        .read_address_i ({slot_copy_q[Group], index[7:2]}),
         .read_data_o    (lane_word[lane])
     );
 
     always_ff @(posedge clk_i) begin
-      if (go) pick_q[lane] <= index[1:0];
+      pick_q[lane] <= index[1:0];
     end
 
     assign weights[lane*EntryW+:EntryW] = lane_word[lane][pick_q[lane]*EntryW+:EntryW];
@@ -233,7 +305,7 @@ module fn_vqdec_stream
       s2_valid_q <= 1'b0;
       s2_last_q  <= 1'b0;
     end else begin
-      s2_valid_q <= go;
+      s2_valid_q <= go && !flush_i;
       s2_last_q  <= last;
     end
   end
@@ -281,5 +353,10 @@ module fn_vqdec_stream
   `FN_ASSERT(beats_room_a, read_valid_q |-> 32'(beats_count) < BeatQueueDepth)
   `FN_ASSERT(matrix_push_with_room_a, matrix_valid_i |-> matrix_room_o)
   `FN_ASSERT(read_of_ready_slot_a, go |-> slot_ready_q[slot_q])
+  `FN_ASSERT(decision_a,
+             go == (retire_q != write_q && beats_valid && slot_ready_q[slot_q] &&
+                    32'(out_count) + 32'(s2_valid_q) < OutQueueDepth))
+  `FN_ASSERT(copies_agree_a, (go_q == '0 || go_q == '1) && slot_copy_q == {LaneGroups{slot_q}} &&
+                                 half_copy_q == {HalfCopies{half_q}})
 
 endmodule
