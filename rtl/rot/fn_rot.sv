@@ -35,11 +35,15 @@ module fn_rot
     input  spad_rsp_t [1:0] spad_rd_rsp_i,
     output logic      [1:0] spad_wr_valid_o,
     input  logic      [1:0] spad_wr_ready_i,
-    output spad_req_t [1:0] spad_wr_o
+    output spad_req_t [1:0] spad_wr_o,
+    input  logic      [1:0] spad_wr_done_i
 );
 
   localparam int unsigned ReaderLanes = fn_vec_pkg::ReadLanes;
   localparam int unsigned WriterDepth = 32;
+  // Reads in flight per lane: a read is answered three cycles after the scratchpad takes it, so
+  // eight keep a lane busy every cycle
+  localparam int unsigned ReadDepth = 8;
   localparam int unsigned WriterCountW = $clog2(WriterDepth + 1);
   localparam int unsigned ShiftBias = FP32_BIAS + FractionBits;
 
@@ -225,7 +229,7 @@ module fn_rot
 
   fn_vec_reader #(
       .DESC_W($bits(read_desc_t)),
-      .DEPTH (4)
+      .DEPTH (ReadDepth)
   ) u_reader (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -521,7 +525,8 @@ module fn_rot
       .empty_o(writer_empty),
       .spad_valid_o(spad_wr_valid_o),
       .spad_ready_i(spad_wr_ready_i),
-      .spad_req_o(spad_wr_o)
+      .spad_req_o(spad_wr_o),
+      .spad_done_i(spad_wr_done_i)
   );
 
   // Pass setup

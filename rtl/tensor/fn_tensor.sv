@@ -51,6 +51,7 @@ module fn_tensor
     output logic            spad_out_valid_o,
     input  logic            spad_out_ready_i,
     output spad_req_t       spad_out_o,
+    input  logic            spad_out_done_i,
 
     // Argmax updates
     output logic        argmax_valid_o,
@@ -467,6 +468,7 @@ module fn_tensor
       .spad_valid_o    (spad_out_valid_o),
       .spad_ready_i    (spad_out_ready_i),
       .spad_o          (spad_out_o),
+      .spad_done_i     (spad_out_done_i),
       .argmax_valid_o  (argmax_valid_o),
       .argmax_o        (argmax_o),
       .retire_valid_o  (retire_valid),

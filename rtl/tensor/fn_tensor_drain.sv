@@ -30,6 +30,7 @@ module fn_tensor_drain
     output logic      spad_valid_o,
     input  logic      spad_ready_i,
     output spad_req_t spad_o,
+    input  logic      spad_done_i,
 
     output logic        argmax_valid_o,
     output argmax_upd_t argmax_o,
@@ -288,19 +289,51 @@ module fn_tensor_drain
       .count_o    (out_data_count)
   );
 
+  // A command retires once the scratchpad has written every word it took before the retire
+  // marker, so its completion follows its data. The marker waits in a register with the count of
+  // words still to be written, and a second marker waits behind it.
+  logic retire_wait_q, block, taken;
+  slot_t retire_slot_q;
+  logic [1:0] outstanding_q, outstanding_d, left_q;
+
+  assign block = out_head_valid && out_head.retire && retire_wait_q;
+
   // A write already shown to the scratchpad stays until taken, even if its command is aborted
-  assign present = out_head_valid && out_head.write &&
+  assign present = out_head_valid && out_head.write && !block &&
       (!slot_aborted_i[out_head.slot] || presented_q);
-  assign out_pop = out_head_valid && (!present || spad_ready_i);
+  assign out_pop = out_head_valid && !block && (!present || spad_ready_i);
   assign presented_d = present && !spad_ready_i;
+  assign taken = present && spad_ready_i;
+  assign outstanding_d = outstanding_q + 2'(taken) - 2'(spad_done_i);
 
   assign spad_valid_o = present;
   assign spad_o.write = 1'b1;
   assign spad_o.addr = SpadTbBase | spad_addr_t'(out_head.addr);
   assign spad_o.wdata = out_data;
 
-  assign retire_valid_o = out_pop && out_head.retire;
-  assign retire_slot_o = out_head.slot;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      retire_wait_q <= 1'b0;
+      left_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_d;
+      if (out_pop && out_head.retire) begin
+        retire_wait_q <= 1'b1;
+        left_q <= outstanding_d;
+      end else begin
+        if (retire_valid_o) retire_wait_q <= 1'b0;
+        left_q <= left_q - 2'(spad_done_i && left_q != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_pop && out_head.retire) retire_slot_q <= out_head.slot;
+  end
+
+  assign retire_valid_o = retire_wait_q && left_q == '0;
+  assign retire_slot_o = retire_slot_q;
 
   always_comb begin
     credits_d = credits_q;
@@ -354,6 +387,9 @@ module fn_tensor_drain
   `FN_ASSERT(product_aligned_a, product_valid[0] == (at_add.valid && !at_add.marker))
   `FN_ASSERT(sum_aligned_a, sum_valid[0] == (at_out.valid && !at_out.marker))
   `FN_ASSERT_HANDSHAKE(out_a, spad_valid_o, spad_ready_i, spad_o)
+  `FN_ASSERT(done_expected_a, spad_done_i |-> outstanding_q != '0)
+  `FN_ASSERT(outstanding_bound_a, outstanding_q != 2'd3 || !taken)
+  `FN_COVER(retire_waits_c, retire_wait_q && left_q != '0)
   `FN_COVER(credit_stall_c, remaining_q != '0 && needs_credit && credits_q == '0)
 
 endmodule

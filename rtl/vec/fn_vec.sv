@@ -34,7 +34,8 @@ module fn_vec
     input  spad_rsp_t [3:0] spad_rd_rsp_i,
     output logic      [1:0] spad_wr_valid_o,
     input  logic      [1:0] spad_wr_ready_i,
-    output spad_req_t [1:0] spad_wr_o
+    output spad_req_t [1:0] spad_wr_o,
+    input  logic      [1:0] spad_wr_done_i
 );
 
   localparam int unsigned QuietCycles = FP32_ADD_LATENCY + FormatLatency + 2;
@@ -265,7 +266,8 @@ module fn_vec
       .idle_o(output_idle),
       .spad_wr_valid_o(spad_wr_valid_o),
       .spad_wr_ready_i(spad_wr_ready_i),
-      .spad_wr_o(spad_wr_o)
+      .spad_wr_o(spad_wr_o),
+      .spad_wr_done_i(spad_wr_done_i)
   );
 
   // Checks

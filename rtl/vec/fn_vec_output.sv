@@ -33,7 +33,8 @@ module fn_vec_output
 
     output logic      [1:0] spad_wr_valid_o,
     input  logic      [1:0] spad_wr_ready_i,
-    output spad_req_t [1:0] spad_wr_o
+    output spad_req_t [1:0] spad_wr_o,
+    input  logic      [1:0] spad_wr_done_i
 );
 
   vector_ops_t ops;
@@ -235,7 +236,8 @@ module fn_vec_output
       .empty_o(queue_empty),
       .spad_valid_o(spad_wr_valid_o),
       .spad_ready_i(spad_wr_ready_i),
-      .spad_req_o(spad_wr_o)
+      .spad_req_o(spad_wr_o),
+      .spad_done_i(spad_wr_done_i)
   );
 
   assign release_o = queue_write || pack_release;

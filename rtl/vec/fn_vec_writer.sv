@@ -1,7 +1,8 @@
 // Write side of the vector unit: a RAM queue of output entries and the two write lanes.
 // Every entry holds up to two words with their addresses. The producer reserves room before
 // a group enters the lanes, because the lane pipelines cannot stall, and free_o counts only
-// the RAM. Four staging entries cover the read latency of the RAM.
+// the RAM. Four staging entries cover the read latency of the RAM. The writer is empty only
+// once the scratchpad has reported every word it took as written.
 
 `include "fn_assert.svh"
 
@@ -23,7 +24,8 @@ module fn_vec_writer
     output logic                       empty_o,
     output logic      [WriteLanes-1:0] spad_valid_o,
     input  logic      [WriteLanes-1:0] spad_ready_i,
-    output spad_req_t [WriteLanes-1:0] spad_req_o
+    output spad_req_t [WriteLanes-1:0] spad_req_o,
+    input  logic      [WriteLanes-1:0] spad_done_i
 );
 
   localparam int unsigned AddressW = $clog2(DEPTH);
@@ -99,7 +101,7 @@ module fn_vec_writer
   );
 
   // Write lanes: an entry moves on when both lane registers can take it
-  logic [WriteLanes-1:0] lane_valid_q, lane_free;
+  logic [WriteLanes-1:0] lane_valid_q, lane_free, lane_written;
   tb_addr_t [WriteLanes-1:0] lane_addr_q;
   word_t [WriteLanes-1:0] lane_data_q;
 
@@ -124,16 +126,33 @@ module fn_vec_writer
       end
     end
 
+    // Words taken by the scratchpad and not yet written, at most three
+    logic [1:0] unwritten_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        unwritten_q <= '0;
+      end else begin
+        unwritten_q <= unwritten_q + 2'(lane_valid_q[lane] && spad_ready_i[lane]) -
+            2'(spad_done_i[lane]);
+      end
+    end
+
+    assign lane_written[lane] = unwritten_q == '0;
+
     assign spad_valid_o[lane] = lane_valid_q[lane];
     assign spad_req_o[lane].write = 1'b1;
     assign spad_req_o[lane].addr = SpadTbBase | spad_addr_t'(lane_addr_q[lane]);
     assign spad_req_o[lane].wdata = lane_data_q[lane];
 
     `FN_ASSERT_HANDSHAKE(write_hs_a, spad_valid_o[lane], spad_ready_i[lane], spad_req_o[lane])
+    `FN_ASSERT(done_expected_a, spad_done_i[lane] |-> unwritten_q != '0)
+    `FN_ASSERT(unwritten_bound_a, unwritten_q != 2'd3 || !(lane_valid_q[lane] && spad_ready_i[lane]))
   end
 
   assign free_o  = CountW'(DEPTH) - count_q;
-  assign empty_o = count_q == '0 && !reading_q && !staged_valid && lane_valid_q == '0;
+  assign empty_o = count_q == '0 && !reading_q && !staged_valid && lane_valid_q == '0 &&
+      lane_written == '1;
 
   `FN_ASSERT(no_overflow_a, in_valid_i |-> count_q < CountW'(DEPTH))
   `FN_ASSERT(staged_room_a, reading_q && !flush_i |-> staged_ready)
