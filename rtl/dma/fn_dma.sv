@@ -70,6 +70,7 @@ module fn_dma
     output logic      [1:0] spad_wr_valid_o,
     input  logic      [1:0] spad_wr_ready_i,
     output spad_req_t [1:0] spad_wr_o,
+    input  logic      [1:0] spad_wr_done_i,
     output logic            spad_rd_valid_o,
     input  logic            spad_rd_ready_i,
     output spad_req_t       spad_rd_o,
@@ -81,6 +82,18 @@ module fn_dma
     output fault_t fault_o,
     output logic   stale_error_o
 );
+
+  // Out-of-reset flag: commands and requests are taken, and responses accepted, only once it is
+  // set, so nothing is taken in reset and no reset net feeds the handshakes
+  logic enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
 
   // History client
   logic hist_rd_valid, hist_rd_ready, hist_wr_valid, hist_wr_ready;
@@ -96,7 +109,7 @@ module fn_dma
   fn_dma_hist u_hist (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .req_valid_i (hist_req_valid_i && rst_ni),
+      .req_valid_i (hist_req_valid_i && enable_q),
       .req_ready_o (hist_ready),
       .req_i       (hist_req_i),
       .rsp_valid_o (hist_rsp_valid_o),
@@ -136,12 +149,12 @@ module fn_dma
       .epoch_i          (epoch_i),
       .abort_i          (abort_i),
       .busy_o           (rd_busy_o),
-      .ld_cmd_valid_i   (ld_cmd_valid_i & {NumCtx{rst_ni}}),
+      .ld_cmd_valid_i   (ld_cmd_valid_i & {NumCtx{enable_q}}),
       .ld_cmd_ready_o   (ld_ready),
       .ld_cmd_i         (ld_cmd_i),
       .ld_cpl_valid_o   (ld_cpl_valid_o),
       .ld_cpl_o         (ld_cpl_o),
-      .prog_rd_valid_i  (prog_rd_valid_i && rst_ni),
+      .prog_rd_valid_i  (prog_rd_valid_i && enable_q),
       .prog_rd_ready_o  (prog_ready),
       .prog_rd_i        (prog_rd_i),
       .prog_data_valid_o(prog_data_valid_o),
@@ -161,22 +174,24 @@ module fn_dma
       .spad_wr_valid_o  (spad_wr_valid_o),
       .spad_wr_ready_i  (spad_wr_ready_i),
       .spad_wr_o        (spad_wr_o),
+      .spad_wr_done_i   (spad_wr_done_i),
       .fault_valid_o    (rd_fault_valid),
       .fault_o          (rd_fault),
       .stale_error_o    (rd_stale_error)
   );
 
-  // Readies are held low in reset, where the state behind them already looks idle
+  // Readies are held low until the flag is set, because in reset the state behind them already
+  // looks idle
   always_comb begin
     m_axi_lpr0_req_o = lpr0_req;
     m_axi_lpr1_req_o = lpr1_req;
-    m_axi_lpr0_req_o.r_ready = lpr0_req.r_ready && rst_ni;
-    m_axi_lpr1_req_o.r_ready = lpr1_req.r_ready && rst_ni;
+    m_axi_lpr0_req_o.r_ready = lpr0_req.r_ready && enable_q;
+    m_axi_lpr1_req_o.r_ready = lpr1_req.r_ready && enable_q;
   end
 
-  assign ld_cmd_ready_o   = ld_ready & {NumCtx{rst_ni}};
-  assign prog_rd_ready_o  = prog_ready && rst_ni;
-  assign hist_req_ready_o = hist_ready && rst_ni;
+  assign ld_cmd_ready_o   = ld_ready & {NumCtx{enable_q}};
+  assign prog_rd_ready_o  = prog_ready && enable_q;
+  assign hist_req_ready_o = hist_ready && enable_q;
 
   // Write side
   logic [NumCtx-1:0] st_ready;
@@ -193,7 +208,7 @@ module fn_dma
       .epoch_i            (epoch_i),
       .abort_i            (abort_i),
       .busy_o             (wr_busy_o),
-      .st_cmd_valid_i     (st_cmd_valid_i & {NumCtx{rst_ni}}),
+      .st_cmd_valid_i     (st_cmd_valid_i & {NumCtx{enable_q}}),
       .st_cmd_ready_o     (st_ready),
       .st_cmd_i           (st_cmd_i),
       .st_cpl_valid_o     (st_cpl_valid_o),
@@ -215,7 +230,7 @@ module fn_dma
       .stale_error_o      (wr_stale_error)
   );
 
-  assign st_cmd_ready_o = st_ready & {NumCtx{rst_ni}};
+  assign st_cmd_ready_o = st_ready & {NumCtx{enable_q}};
 
   // Faults: the first error of an epoch is kept per context and shown one context a cycle
   localparam int unsigned NumFaultSources = NumReadPorts + 1;

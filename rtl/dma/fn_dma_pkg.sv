@@ -16,6 +16,9 @@ package fn_dma_pkg;
 
   // Queue of each DMA write lane
   localparam int unsigned LaneDepth = 8;
+  // Beats of a write lane taken by the scratchpad and not yet reported written
+  localparam int unsigned WrittenDepth = 4;
+  localparam int unsigned WrittenCountW = $clog2(WrittenDepth + 1);
 
   // Words of a 4 KB page
   localparam int unsigned PageWords = 4096 / WordBytes;
@@ -107,6 +110,14 @@ package fn_dma_pkg;
     ctx_t ctx;
     logic [UnitW-1:0] unit;
   } lane_beat_t;
+
+  // Landing report of a beat that waits for the scratchpad to write it
+  typedef struct packed {
+    ctx_t ctx;
+    logic [UnitW-1:0] unit;
+    logic done;
+    logic error;
+  } landing_t;
 
   // K row kept by the realigner
   typedef struct packed {

@@ -2,7 +2,8 @@
 // Four clients offer bursts (the LD generators of both contexts, program fetch and token history)
 // and one is issued per cycle, round robin, to whichever read manager has a free tracker. Data
 // lands through two scratchpad write lanes, one per manager, and the K realigner borrows the
-// second lane when it has a word ready. Landing is put back in order per context.
+// second lane when it has a word ready. A beat counts as landed once the scratchpad reports it
+// written, and landing is put back in order per context.
 
 `include "fn_assert.svh"
 
@@ -55,6 +56,7 @@ module fn_dma_rd
     output logic      [1:0] spad_wr_valid_o,
     input  logic      [1:0] spad_wr_ready_i,
     output spad_req_t [1:0] spad_wr_o,
+    input  logic      [1:0] spad_wr_done_i,
 
     output logic   [NumReadPorts-1:0] fault_valid_o,
     output fault_t [NumReadPorts-1:0] fault_o,
@@ -192,6 +194,7 @@ module fn_dma_rd
   );
 
   logic [NumCtx-1:0] unit_alloc, unit_full, landed_busy;
+  logic [NumCtx-1:0][WrittenCountW:0] unwritten_q;
   logic [NumCtx-1:0][UnitW-1:0] tail_unit;
   logic [NumCtx-1:0][1:0] done_valid;
   logic [1:0][UnitW-1:0] done_unit;
@@ -224,7 +227,7 @@ module fn_dma_rd
     );
 
     assign ld_cpl_o[ctx] = '{ctx: 1'(ctx), epoch: cpl_epoch};
-    assign busy_o[ctx]   = gen_busy[ctx] || landed_busy[ctx];
+    assign busy_o[ctx]   = gen_busy[ctx] || landed_busy[ctx] || unwritten_q[ctx] != '0;
   end
 
   assign wb_landed_o = wb_landed[0];
@@ -309,30 +312,105 @@ module fn_dma_rd
 
   // Write lanes: lane 0 for manager 0, lane 1 shared by manager 1 and the realigner
   lane_beat_t [1:0] lane_out;
-  logic [1:0] lane_out_valid, lane_pop;
+  logic [1:0] lane_out_valid, lane_pop, written_push;
+  landing_t [1:0] written_head;
+  logic [1:0][WrittenCountW-1:0] written_count;
 
+  // The realigner takes lane 1 when it has a word ready, unless a beat of manager 1 is already
+  // shown to the scratchpad and waits, because a shown request stays until taken
+  logic use_align, hold_port_q;
+
+  assign use_align = align_valid && !hold_port_q;
   assign lane_out[0] = lane[0];
   assign lane_out_valid[0] = lane_valid[0];
-  assign lane_out[1] = align_valid ? align_beat : lane[1];
-  assign lane_out_valid[1] = align_valid || lane_valid[1];
+  assign lane_out[1] = use_align ? align_beat : lane[1];
+  assign lane_out_valid[1] = use_align || lane_valid[1];
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_port_q <= 1'b0;
+    end else begin
+      hold_port_q <= spad_wr_valid_o[1] && !spad_wr_ready_i[1] && !use_align;
+    end
+  end
+
+  // A beat taken by the scratchpad waits in a queue of its lane until the scratchpad reports it
+  // written, and only then marks its unit, so the landed watermarks never run ahead of the data.
+  // A stale beat, which writes nothing, passes only when its lane has no beat waiting, so the
+  // marks of a lane keep their order. At most three beats wait: two in the scratchpad's request
+  // stage and one written in the cycle before its report.
   for (genvar index = 0; index < 2; index++) begin : g_lane
+    logic written_ready, written_valid;
+    landing_t written_in;
+
+    assign written_in = '{
+            ctx: lane_out[index].ctx,
+            unit: lane_out[index].unit,
+            done: lane_out[index].done,
+            error: lane_out[index].error
+        };
+
     assign spad_wr_valid_o[index] = lane_out_valid[index] && lane_out[index].write;
     assign spad_wr_o[index] = lane_out[index].req;
     assign lane_pop[index] = lane_out_valid[index] &&
-        (spad_wr_ready_i[index] || !lane_out[index].write);
-    assign done_unit[index] = lane_out[index].unit;
-    assign done_error[index] = lane_out[index].error;
+        (lane_out[index].write ? spad_wr_ready_i[index] : written_count[index] == '0);
+    assign written_push[index] = lane_pop[index] && lane_out[index].write;
+
+    fn_fifo #(
+        .WIDTH($bits(landing_t)),
+        .DEPTH(WrittenDepth)
+    ) u_written (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (written_push[index]),
+        .in_ready_o (written_ready),
+        .in_data_i  (written_in),
+        .out_valid_o(written_valid),
+        .out_ready_i(spad_wr_done_i[index]),
+        .out_data_o (written_head[index]),
+        .count_o    (written_count[index])
+    );
+
+    assign done_unit[index] = spad_wr_done_i[index] ? written_head[index].unit :
+        lane_out[index].unit;
+    assign done_error[index] = spad_wr_done_i[index] ? written_head[index].error :
+        lane_out[index].error;
+
+    `FN_ASSERT(written_room_a, written_push[index] |-> written_count[index] < WrittenCountW'(3))
+    `FN_ASSERT(written_done_expected_a, spad_wr_done_i[index] |-> written_valid)
+    `FN_ASSERT(written_ready_a, written_push[index] |-> written_ready)
   end
 
   assign lane_ready[0] = lane_pop[0];
-  assign lane_ready[1] = lane_pop[1] && !align_valid;
-  assign align_ready   = lane_pop[1] && align_valid;
+  assign lane_ready[1] = lane_pop[1] && !use_align;
+  assign align_ready   = lane_pop[1] && use_align;
 
   always_comb begin
     done_valid = '0;
     for (int index = 0; index < 2; index++) begin
-      done_valid[lane_out[index].ctx][index] = lane_pop[index] && lane_out[index].done;
+      if (spad_wr_done_i[index]) begin
+        done_valid[written_head[index].ctx][index] = written_head[index].done;
+      end else begin
+        done_valid[lane_out[index].ctx][index] = lane_pop[index] && !lane_out[index].write &&
+            lane_out[index].done;
+      end
+    end
+  end
+
+  // Beats of each context taken by the scratchpad and not yet written keep the context busy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unwritten_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        logic [WrittenCountW:0] count;
+        count = unwritten_q[ctx];
+        for (int index = 0; index < 2; index++) begin
+          if (written_push[index] && lane_out[index].ctx == ctx_t'(ctx)) count = count + 1'b1;
+          if (spad_wr_done_i[index] && written_head[index].ctx == ctx_t'(ctx)) count = count - 1'b1;
+        end
+        unwritten_q[ctx] <= count;
+      end
     end
   end
 
@@ -364,6 +442,9 @@ module fn_dma_rd
       };
 
   // Checks
+  for (genvar index = 0; index < 2; index++) begin : g_lane_checks
+    `FN_ASSERT_HANDSHAKE(lane_a, spad_wr_valid_o[index], spad_wr_ready_i[index], spad_wr_o[index])
+  end
   `FN_ASSERT(issue_has_port_a, |port_issue |-> port_ready[issue_port])
   `FN_ASSERT_ONEHOT0(one_port_a, port_issue)
   `FN_ASSERT(weights_only_target_a, wb_landed[1] == '0)

@@ -334,8 +334,19 @@ module fn_dma_wr
   logic b_take, b_error, b_stale;
 
   assign b = m_axi_lpw_rsp_i.b;
+  // Responses are taken once the out-of-reset flag is set, never in reset
+  logic b_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_enable_q <= 1'b0;
+    end else begin
+      b_enable_q <= 1'b1;
+    end
+  end
+
   assign b_take = m_axi_lpw_rsp_i.b_valid && m_axi_lpw_req_o.b_ready;
-  assign m_axi_lpw_req_o.b_ready = rst_ni;
+  assign m_axi_lpw_req_o.b_ready = b_enable_q;
   assign b_entry = tracker_q[b.id.slot];
   assign b_error = resp_error(b.resp);
   assign b_stale = b_entry.client == ClientData &&
