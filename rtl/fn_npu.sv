@@ -28,13 +28,14 @@ module fn_npu
     output logic irq_o
 );
 
-  // Reset
-  logic rst_sync_n;
+  // Reset, and the out-of-reset flag that gates the register port's handshake
+  logic rst_sync_n, run;
 
   fn_rst_sync u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .rst_no(rst_sync_n)
+      .rst_no(rst_sync_n),
+      .run_o (run)
   );
 
   // Register port signals
@@ -168,11 +169,13 @@ module fn_npu
   spad_req_t [NumSpadLanes-1:0] spad_req;
   logic [NumSpadLanes-1:0] spad_rsp_valid;
   spad_rsp_t [NumSpadLanes-1:0] spad_rsp;
+  logic [NumSpadLanes-1:0] spad_wr_done;
 
   // Register port
   fn_regs u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
+      .run_i            (run),
       .s_axil_req_i     (s_axil_req_i),
       .s_axil_rsp_o     (s_axil_rsp_o),
       .irq_o            (irq_o),
@@ -330,6 +333,7 @@ module fn_npu
       .spad_wr_valid_o    (spad_req_valid[LaneDmaWrite1:LaneDmaWrite0]),
       .spad_wr_ready_i    (spad_req_ready[LaneDmaWrite1:LaneDmaWrite0]),
       .spad_wr_o          (spad_req[LaneDmaWrite1:LaneDmaWrite0]),
+      .spad_wr_done_i     (spad_wr_done[LaneDmaWrite1:LaneDmaWrite0]),
       .spad_rd_valid_o    (spad_req_valid[LaneDmaRead]),
       .spad_rd_ready_i    (spad_req_ready[LaneDmaRead]),
       .spad_rd_o          (spad_req[LaneDmaRead]),
@@ -348,7 +352,8 @@ module fn_npu
       .req_ready_o(spad_req_ready),
       .req_i      (spad_req),
       .rsp_valid_o(spad_rsp_valid),
-      .rsp_o      (spad_rsp)
+      .rsp_o      (spad_rsp),
+      .wr_done_o  (spad_wr_done)
   );
 
   // Tensor engine
@@ -384,6 +389,7 @@ module fn_npu
       .spad_out_valid_o    (spad_req_valid[LaneTensorOut]),
       .spad_out_ready_i    (spad_req_ready[LaneTensorOut]),
       .spad_out_o          (spad_req[LaneTensorOut]),
+      .spad_out_done_i     (spad_wr_done[LaneTensorOut]),
       .argmax_valid_o      (argmax_valid),
       .argmax_o            (argmax),
       .mac_busy_o          (mac_busy)
@@ -410,7 +416,8 @@ module fn_npu
       .spad_rd_rsp_i      (spad_rsp[LaneVecRead3:LaneVecRead0]),
       .spad_wr_valid_o    (spad_req_valid[LaneVecWrite1:LaneVecWrite0]),
       .spad_wr_ready_i    (spad_req_ready[LaneVecWrite1:LaneVecWrite0]),
-      .spad_wr_o          (spad_req[LaneVecWrite1:LaneVecWrite0])
+      .spad_wr_o          (spad_req[LaneVecWrite1:LaneVecWrite0]),
+      .spad_wr_done_i     (spad_wr_done[LaneVecWrite1:LaneVecWrite0])
   );
 
   // Draft decompressor
@@ -433,6 +440,7 @@ module fn_npu
       .spad_wr_valid_o(spad_req_valid[LaneDraftWrite1:LaneDraftWrite0]),
       .spad_wr_ready_i(spad_req_ready[LaneDraftWrite1:LaneDraftWrite0]),
       .spad_wr_o      (spad_req[LaneDraftWrite1:LaneDraftWrite0]),
+      .spad_wr_done_i (spad_wr_done[LaneDraftWrite1:LaneDraftWrite0]),
       .fault_valid_o  (nms_fault_valid),
       .fault_o        (nms_fault),
       .stale_error_o  (nms_stale_error),
@@ -558,7 +566,8 @@ module fn_npu
       .spad_rd_rsp_i      (spad_rsp[LaneRotRead1:LaneRotRead0]),
       .spad_wr_valid_o    (spad_req_valid[LaneRotWrite1:LaneRotWrite0]),
       .spad_wr_ready_i    (spad_req_ready[LaneRotWrite1:LaneRotWrite0]),
-      .spad_wr_o          (spad_req[LaneRotWrite1:LaneRotWrite0])
+      .spad_wr_o          (spad_req[LaneRotWrite1:LaneRotWrite0]),
+      .spad_wr_done_i     (spad_wr_done[LaneRotWrite1:LaneRotWrite0])
   );
 
   // Assertions

@@ -12,6 +12,9 @@ module fn_regs
 (
     input logic clk_i,
     input logic rst_ni,
+    // Out-of-reset flag from a flop beside the reset synchronizer's last stage: low in reset,
+    // high from the first cycle after it
+    input logic run_i,
 
     input  lite_req_t s_axil_req_i,
     output lite_rsp_t s_axil_rsp_o,
@@ -77,9 +80,9 @@ module fn_regs
   lite_r_t r_q;
   logic busy;
 
-  // The synchronized reset gates the readies directly, so no transfer is taken in reset
-  // and the first one is taken in the first cycle after it
-  assign busy = b_valid_q || r_valid_q || access_q || !rst_ni;
+  // The out-of-reset flag gates the readies, so no transfer is taken in reset and the first one
+  // is taken in the first cycle after it, while the reset net feeds only reset pins
+  assign busy = b_valid_q || r_valid_q || access_q || !run_i;
   assign accept_write = s_axil_req_i.aw_valid && s_axil_req_i.w_valid && !busy;
   assign accept_read = s_axil_req_i.ar_valid && !accept_write && !busy;
 
