@@ -109,14 +109,15 @@ module tb_fn_arb_rr;
 
   // Reset synchronizers under test
   logic sync_reset_n;
-  logic sync_out_two, sync_out_three;
+  logic sync_out_two, sync_out_three, sync_run_two, sync_run_three;
 
   fn_rst_sync #(
       .STAGES(2)
   ) u_sync_two (
       .clk_i (clk),
       .rst_ni(sync_reset_n),
-      .rst_no(sync_out_two)
+      .rst_no(sync_out_two),
+      .run_o (sync_run_two)
   );
 
   fn_rst_sync #(
@@ -124,7 +125,8 @@ module tb_fn_arb_rr;
   ) u_sync_three (
       .clk_i (clk),
       .rst_ni(sync_reset_n),
-      .rst_no(sync_out_three)
+      .rst_no(sync_out_three),
+      .run_o (sync_run_three)
   );
 
   task automatic check_synchronizer();
@@ -135,6 +137,7 @@ module tb_fn_arb_rr;
       sync_reset_n = 1'b0;
       #1;
       if (sync_out_two !== 1'b0 || sync_out_three !== 1'b0) fail("reset not asserted at once");
+      if (sync_run_two !== 1'b0 || sync_run_three !== 1'b0) fail("run flag not cleared at once");
       repeat ($urandom_range(1, 4)) @(posedge clk);
       @(negedge clk);
       sync_reset_n = 1'b1;
@@ -142,6 +145,9 @@ module tb_fn_arb_rr;
         @(posedge clk);
         edges++;
         #1;
+        if (sync_run_two !== sync_out_two || sync_run_three !== sync_out_three) begin
+          fail($sformatf("run flags %b %b after %0d edges", sync_run_two, sync_run_three, edges));
+        end
         if (sync_out_two !== (edges >= 2)) begin
           fail($sformatf("two-stage output %b after %0d edges", sync_out_two, edges));
         end

@@ -10,7 +10,7 @@ module tb_fn_dma;
   localparam int MaxReports = 30;
   localparam int NumRings = 3;
   localparam int RingWb = 0;
-  localparam int ConsumerDepth = 3;
+  localparam int ConsumerDepth = 4;
   localparam int StreamWords = 65536;
   localparam real MinBytesPerCycle = 57.0;
   localparam ext_addr_t StreamBase = 40'h01_0000_0000;
@@ -73,7 +73,7 @@ module tb_fn_dma;
   logic fault_valid, stale_error;
   fault_t fault;
 
-  logic [NumSpadLanes-1:0] lane_valid, lane_ready, rsp_valid;
+  logic [NumSpadLanes-1:0] lane_valid, lane_ready, rsp_valid, wr_done;
   spad_req_t [NumSpadLanes-1:0] lane_req;
   spad_rsp_t [NumSpadLanes-1:0] rsp;
   logic tb_valid[NumSpadLanes];
@@ -121,6 +121,7 @@ module tb_fn_dma;
       .ring_reset_i       (ring_reset),
       .spad_wr_valid_o    (lane_valid[1:0]),
       .spad_wr_ready_i    (lane_ready[1:0]),
+      .spad_wr_done_i     (wr_done[1:0]),
       .spad_wr_o          (lane_req[1:0]),
       .spad_rd_valid_o    (lane_valid[LaneDmaRead]),
       .spad_rd_ready_i    (lane_ready[LaneDmaRead]),
@@ -144,7 +145,8 @@ module tb_fn_dma;
       .req_ready_o(lane_ready),
       .req_i      (lane_req),
       .rsp_valid_o(rsp_valid),
-      .rsp_o      (rsp)
+      .rsp_o      (rsp),
+      .wr_done_o  (wr_done)
   );
 
   fn_lpddr_model #(
@@ -259,88 +261,27 @@ module tb_fn_dma;
     end
   end
 
-  // Bank arbitration: the DMA write lanes first in the WB and KVB, round robin among the rest
-  localparam int NumSpadBanks = TbBanks + 2 * WbBanksPerHalf + 2 * KvbBanksPerHalf;
-  localparam int FirstRingBank = TbBanks;
-  int last_served[NumSpadBanks];
-  longint arbitration_checks = 0;
+  // Bank arbitration: the DMA write lanes first in the WB and KVB, round robin among the rest,
+  // checked on the heads of the scratchpad's request stages
+  logic [NumSpadLanes-1:0][6:0] head_bank;
 
-  function automatic int spad_bank(spad_addr_t addr);
-    if (addr < SpadWbBase) return int'(addr % TbBanks);
-    if (addr < SpadKvbBase) begin
-      return FirstRingBank + int'(addr[13]) * WbBanksPerHalf + int'(addr % WbBanksPerHalf);
-    end
-    if (addr < SpadKvbBase + KvbWords) begin
-      return FirstRingBank + 2 * WbBanksPerHalf + int'(addr[12]) * KvbBanksPerHalf +
-          int'(addr % KvbBanksPerHalf);
-    end
-    return -1;
-  endfunction
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      foreach (last_served[bank]) last_served[bank] = -1;
-    end else begin
-      logic [NumSpadLanes-1:0] asking[NumSpadBanks];
-      foreach (asking[bank]) asking[bank] = '0;
-      for (int lane = 0; lane < NumSpadLanes; lane++) begin
-        int bank;
-        bank = lane_valid[lane] ? spad_bank(lane_req[lane].addr) : -1;
-        if (bank >= 0) asking[bank][lane] = 1'b1;
-      end
-
-      for (int bank = 0; bank < NumSpadBanks; bank++) begin
-        logic [NumSpadLanes-1:0] granted;
-        int first, lanes, winner;
-        bit dma_first;
-        if (asking[bank] == '0) continue;
-        first = bank < FirstRingBank ? 0 : LaneDmaRead;
-        lanes = NumSpadLanes - first;
-        dma_first = bank >= FirstRingBank && asking[bank][LaneDmaWrite1:LaneDmaWrite0] != '0;
-        winner = -1;
-        if (dma_first) begin
-          winner = asking[bank][LaneDmaWrite0] ? LaneDmaWrite0 : LaneDmaWrite1;
-        end else if (last_served[bank] >= 0) begin
-          for (int step = 1; step <= lanes && winner < 0; step++) begin
-            int lane;
-            lane = first + (last_served[bank] - first + step) % lanes;
-            if (asking[bank][lane]) winner = lane;
-          end
-        end
-
-        granted = asking[bank] & lane_ready;
-        if (winner >= 0 ? granted != (NumSpadLanes'(1) << winner) : !$onehot(granted)) begin
-          fail($sformatf(
-               "bank %0d granted lanes %b of %b, expected lane %0d",
-               bank,
-               granted,
-               asking[bank],
-               winner
-               ));
-        end
-        if (winner >= 0 && $countones(asking[bank]) > 1) arbitration_checks++;
-        if (!dma_first) begin
-          for (int lane = 0; lane < NumSpadLanes; lane++) begin
-            if (granted[lane]) last_served[bank] = lane;
-          end
-        end
-      end
-    end
+  for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_head
+    assign head_bank[lane] = u_spad.head_place[lane].bank;
   end
+
+  fn_spad_arb_check u_arb_check (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .head_valid_i(u_spad.head_valid),
+      .head_bank_i (head_bank),
+      .granted_i   (u_spad.granted)
+  );
 
   // Ring consumers: read behind the landed watermark, check, release whole halves
   expect_t ring_expect[NumRings][longint];
   longint ring_pushed[NumRings], ring_next[NumRings], ring_checked[NumRings];
   bit ring_done_at[NumRings][longint];
   bit ring_enable[NumRings];
-  longint consumer_ptr[NumSpadLanes];
-  longint consumer_queue[NumSpadLanes][$];
-  int ring_lanes[NumRings][$] = '{
-      '{LaneTensorW0, LaneTensorW1, LaneTensorW2, LaneTensorW3},
-      '{LaneVecRead1},
-      '{LaneVecRead2}
-  };
-
   function automatic longint ring_size(int ring);
     return ring == RingWb ? WbWords : KvbCtxWords;
   endfunction
@@ -361,54 +302,69 @@ module tb_fn_dma;
     return 1'b1;
   endfunction
 
+  // The four tensor weight lanes, the only lanes besides the DMA's that reach the rings, serve
+  // all three rings: each lane takes its next word from the rings in turn
+  typedef struct {
+    int ring;
+    longint ptr;
+  } consumer_read_t;
+  localparam int ConsumerLanes[4] = '{LaneTensorW0, LaneTensorW1, LaneTensorW2, LaneTensorW3};
+  consumer_read_t consumer_next[NumSpadLanes];
+  consumer_read_t consumer_queue[NumSpadLanes][$];
+  int consumer_turn = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int ring = 0; ring < NumRings; ring++) begin
-        for (int i = 0; i < ring_lanes[ring].size(); i++) begin
-          consumer_queue[ring_lanes[ring][i]].delete();
-          tb_valid[ring_lanes[ring][i]] <= 1'b0;
-        end
+      foreach (ConsumerLanes[i]) begin
+        consumer_queue[ConsumerLanes[i]].delete();
+        tb_valid[ConsumerLanes[i]] <= 1'b0;
       end
     end else begin
-      for (int ring = 0; ring < NumRings; ring++) begin
-        for (int i = 0; i < ring_lanes[ring].size(); i++) begin
-          automatic int lane = ring_lanes[ring][i];
-          if (rsp_valid[lane]) begin
-            automatic longint ptr = consumer_queue[lane].pop_front();
-            if (!ring_expect[ring].exists(ptr)) begin
-              fail($sformatf("ring %0d: word %0d read with nothing expected", ring, ptr));
-            end else if (!word_matches(rsp[lane].rdata, ring_expect[ring][ptr])) begin
-              fail($sformatf(
-                   "ring %0d word %0d: %h, expected %h",
-                   ring,
-                   ptr,
-                   rsp[lane].rdata,
-                   ring_expect[ring][ptr].data
-                   ));
-            end
-            ring_expect[ring].delete(ptr);
-            checks++;
-            ring_done_at[ring][ptr] = 1'b1;
-            while (ring_done_at[ring].exists(
-                ring_checked[ring]
-            )) begin
-              ring_done_at[ring].delete(ring_checked[ring]);
-              ring_checked[ring]++;
-            end
+      foreach (ConsumerLanes[i]) begin
+        automatic int lane = ConsumerLanes[i];
+        if (rsp_valid[lane]) begin
+          automatic consumer_read_t read = consumer_queue[lane].pop_front();
+          automatic int ring = read.ring;
+          automatic longint ptr = read.ptr;
+          if (!ring_expect[ring].exists(ptr)) begin
+            fail($sformatf("ring %0d: word %0d read with nothing expected", ring, ptr));
+          end else if (!word_matches(rsp[lane].rdata, ring_expect[ring][ptr])) begin
+            fail($sformatf(
+                 "ring %0d word %0d: %h, expected %h",
+                 ring,
+                 ptr,
+                 rsp[lane].rdata,
+                 ring_expect[ring][ptr].data
+                 ));
           end
-          if (tb_valid[lane] && lane_ready[lane]) begin
-            consumer_queue[lane].push_back(consumer_ptr[lane]);
-            tb_valid[lane] <= 1'b0;
+          ring_expect[ring].delete(ptr);
+          checks++;
+          ring_done_at[ring][ptr] = 1'b1;
+          while (ring_done_at[ring].exists(
+              ring_checked[ring]
+          )) begin
+            ring_done_at[ring].delete(ring_checked[ring]);
+            ring_checked[ring]++;
           end
-          if ((!tb_valid[lane] || lane_ready[lane]) && ring_enable[ring] &&
-              consumer_queue[lane].size() + 1 < ConsumerDepth &&
-              ring_next[ring] < ring_landed(
-                  ring
-              ) && ring_next[ring] < ring_pushed[ring]) begin
-            consumer_ptr[lane] = ring_next[ring];
-            ring_next[ring]++;
-            tb_valid[lane] <= 1'b1;
-            tb_req[lane]   <= '{write: 1'b0, addr: ring_addr(ring, consumer_ptr[lane]), wdata: '0};
+        end
+        if (tb_valid[lane] && lane_ready[lane]) begin
+          consumer_queue[lane].push_back(consumer_next[lane]);
+          tb_valid[lane] <= 1'b0;
+        end
+        if ((!tb_valid[lane] || lane_ready[lane]) &&
+            consumer_queue[lane].size() + 1 < ConsumerDepth) begin
+          for (int step = 0; step < NumRings; step++) begin
+            automatic int ring = (consumer_turn + step) % NumRings;
+            if (ring_enable[ring] && ring_next[ring] < ring_landed(ring) &&
+                ring_next[ring] < ring_pushed[ring]) begin
+              consumer_next[lane] = '{ring: ring, ptr: ring_next[ring]};
+              ring_next[ring]++;
+              tb_valid[lane] <= 1'b1;
+              tb_req[lane] <= '{write: 1'b0, addr: ring_addr(ring, consumer_next[lane].ptr),
+                                wdata: '0};
+              consumer_turn = (ring + 1) % NumRings;
+              break;
+            end
           end
         end
       end
@@ -443,6 +399,50 @@ module tb_fn_dma;
     ring_expect[ring][ring_pushed[ring]] = '{data: data, mask: mask};
     ring_pushed[ring]++;
   endfunction
+
+  // A landed watermark never covers a word that the scratchpad has taken from a DMA write lane and
+  // not yet reported written
+  int unsigned unwritten_words[spad_addr_t];
+  spad_addr_t dma_unwritten[2][$];
+  longint landed_seen[NumRings];
+  longint landed_covered = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unwritten_words.delete();
+      foreach (dma_unwritten[lane]) dma_unwritten[lane].delete();
+      foreach (landed_seen[ring]) landed_seen[ring] = 0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (wr_done[lane]) begin
+          spad_addr_t addr;
+          if (dma_unwritten[lane].size() == 0) begin
+            fail($sformatf("DMA lane %0d reported a write it has not made", lane));
+          end else begin
+            addr = dma_unwritten[lane].pop_front();
+            if (--unwritten_words[addr] == 0) unwritten_words.delete(addr);
+          end
+        end
+      end
+      for (int ring = 0; ring < NumRings; ring++) begin
+        longint landed = ring_landed(ring);
+        if (landed < landed_seen[ring]) landed_seen[ring] = 0;
+        for (longint ptr = landed_seen[ring]; ptr < landed; ptr++) begin
+          if (unwritten_words.exists(ring_addr(ring, ptr))) begin
+            fail($sformatf("ring %0d landed word %0d before the scratchpad wrote it", ring, ptr));
+          end
+        end
+        if (landed > landed_seen[ring]) landed_covered += landed - landed_seen[ring];
+        landed_seen[ring] = landed;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_valid[lane] && lane_ready[lane]) begin
+          dma_unwritten[lane].push_back(lane_req[lane].addr);
+          unwritten_words[lane_req[lane].addr]++;
+        end
+      end
+    end
+  end
 
   // No ring lands more than its size past its release pointer
   function automatic longint ring_release(int ring);
@@ -479,6 +479,7 @@ module tb_fn_dma;
     check_lane.put();
   endtask
 
+  // A write counts as done once the scratchpad reports it written, so a later read sees it
   task automatic spad_write(spad_addr_t addr, word_t data);
     write_lane.get();
     @(negedge clk);
@@ -487,6 +488,7 @@ module tb_fn_dma;
     do @(posedge clk); while (!lane_ready[LaneVecWrite1]);
     @(negedge clk);
     tb_valid[LaneVecWrite1] = 1'b0;
+    while (!wr_done[LaneVecWrite1]) @(negedge clk);
     write_lane.put();
   endtask
 
@@ -534,7 +536,7 @@ module tb_fn_dma;
         tb_valid[LaneTensorAct] <= noise && $urandom_range(0, 3) == 0;
         tb_req[LaneTensorAct] <= '{
             write: 1'b0,
-            addr: SpadWbBase + spad_addr_t'($urandom_range(0, 24575)),
+            addr: spad_addr_t'($urandom_range(0, TbWords - 1)),
             wdata: '0
         };
       end
@@ -1134,7 +1136,17 @@ module tb_fn_dma;
         guard_hi   = spad_addr_t'(8000 + 40 * 64);
         guard_from = cycle + 4;
         abort_ctx(1);
-        if (rd_busy[1]) fail("read side still busy after the abort");
+        // The read side stays busy only until the beats already taken by the scratchpad are
+        // written, which takes a few cycles
+        begin
+          int waited = 0;
+          while (rd_busy[1] && waited < 16) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (rd_busy[1]) fail("read side still busy 16 cycles after the abort");
+          else $display("[%0d] read side idle %0d cycles after the abort", cycle, waited + 1);
+        end
         while (wr_busy[1]) begin
           @(negedge clk);
         end
@@ -1248,14 +1260,17 @@ module tb_fn_dma;
     st_done = '{default: 0};
     faults.delete();
 
-    // A command already waiting in the first cycle after reset
+    // A command already waiting in the first cycle after reset is taken in the second, once the
+    // out-of-reset flag is set
     count_before = ld_done[0];
     ld_valid[0] = 1'b1;
     ld_cmd[0] = make_move(0, OpLoad2d, LoadBase + 32'h900000, 9500, 8, 2, 256, 8);
     @(negedge clk);
     rst_n = 1'b1;
     @(posedge clk);
-    if (!ld_ready[0]) fail("command not taken in the first cycle after reset");
+    if (ld_ready[0]) fail("command taken in the first cycle after reset, before the flag is set");
+    @(posedge clk);
+    if (!ld_ready[0]) fail("command not taken in the second cycle after reset");
     @(negedge clk);
     ld_valid[0] = 1'b0;
     wait (ld_done[0] == count_before + 1);
@@ -1317,8 +1332,10 @@ module tb_fn_dma;
     if (faults.size() != 0) fail($sformatf("%0d unexpected faults", faults.size()));
     if (u_mem.protocol_errors != 0) fail("AXI protocol errors");
     u_mem.report();
-    $display("%0d contended bank grants checked", arbitration_checks);
-    if (only == "" && arbitration_checks == 0) fail("no contended bank grant");
+    $display("%0d contended bank grants checked", u_arb_check.checks);
+    $display("%0d landed ring words checked against the scratchpad's reports", landed_covered);
+    if (only == "" && u_arb_check.checks == 0) fail("no contended bank grant");
+    errors += u_arb_check.errors;
     $display("%0d burst pairs after idle read managers", turn_checks);
     if (only == "" && turn_checks == 0) fail("no burst pair after idle read managers");
     $display("%0d words and bytes checked in %0d cycles", checks, cycle);

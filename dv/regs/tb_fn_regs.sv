@@ -46,6 +46,7 @@ module tb_fn_regs;
   fn_regs dut (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .run_i            (rst_ni),
       .s_axil_req_i     (req),
       .s_axil_rsp_o     (rsp),
       .irq_o            (irq),

@@ -6,7 +6,6 @@ module tb_fn_rot;
   import fn_regs_pkg::*;
 
   localparam int unsigned ChannelsMax = 16384;
-  localparam int unsigned ReadLatency = 2;
   localparam int unsigned CommandTimeout = 400_000;
   localparam int unsigned AbortTimeout = 5_000;
   localparam int unsigned PerfLimit = 8_000;
@@ -26,7 +25,7 @@ module tb_fn_rot;
   logic [1:0] rd_valid, rd_ready, rd_rsp_valid;
   spad_req_t [1:0] rd_req;
   spad_rsp_t [1:0] rd_rsp;
-  logic [1:0] wr_valid, wr_ready;
+  logic [1:0] wr_valid, wr_ready, wr_done;
   spad_req_t [1:0] wr_req;
 
   fn_rot u_dut (
@@ -48,41 +47,62 @@ module tb_fn_rot;
       .spad_rd_rsp_i(rd_rsp),
       .spad_wr_valid_o(wr_valid),
       .spad_wr_ready_i(wr_ready),
-      .spad_wr_o(wr_req)
+      .spad_wr_o(wr_req),
+      .spad_wr_done_i(wr_done)
   );
 
-  // Scratchpad model: random grants, responses two cycles after the grant
+  // Scratchpad model as the scratchpad serves each lane: a request stage of two entries, ready
+  // while it holds at most one, whose head is granted at random. A read is made at its grant and
+  // answered two cycles later, and a write is made at its grant and reported written one cycle
+  // later, so a sweep that reads before the last write of the sweep before it is reported
+  // written reads stale rows.
   word_t memory[TbWords];
   int unsigned ready_percent = 100;
   int unsigned errors = 0;
   longint unsigned cycle = 0;
   int unsigned write_low[2], write_high[2];
-  logic [ReadLatency-1:0] pipe_valid[2];
-  word_t pipe_data[2][ReadLatency];
+  tb_addr_t rd_stage[2][$];
+  spad_req_t wr_stage[2][$];
+  logic [1:0] rd_pipe_valid;
+  word_t [1:0] rd_pipe_data;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    for (int lane = 0; lane < 2; lane++) begin
-      rd_ready[lane] <= $urandom_range(99) < ready_percent;
-      wr_ready[lane] <= $urandom_range(99) < ready_percent;
-    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        pipe_valid[lane] <= '0;
-      end
+      foreach (rd_stage[lane]) rd_stage[lane].delete();
+      foreach (wr_stage[lane]) wr_stage[lane].delete();
+      rd_ready <= '0;
+      wr_ready <= '0;
+      rd_pipe_valid <= '0;
+      rd_rsp_valid <= '0;
+      wr_done <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        pipe_valid[lane]   <= {pipe_valid[lane][ReadLatency-2:0], rd_valid[lane] && rd_ready[lane]};
-        pipe_data[lane][0] <= memory[rd_req[lane].addr[TbAddrW-1:0]];
-        for (int stage = 1; stage < ReadLatency; stage++) begin
-          pipe_data[lane][stage] <= pipe_data[lane][stage-1];
+        rd_rsp_valid[lane] <= rd_pipe_valid[lane];
+        rd_rsp[lane].rdata <= rd_pipe_data[lane];
+        rd_pipe_valid[lane] <= 1'b0;
+        if (rd_stage[lane].size() != 0 && $urandom_range(99) < ready_percent) begin
+          rd_pipe_valid[lane] <= 1'b1;
+          rd_pipe_data[lane]  <= memory[rd_stage[lane].pop_front()];
         end
-        if (rd_valid[lane] && rd_ready[lane] && rd_req[lane].write) begin
-          $error("read lane %0d issued a write", lane);
-          errors++;
+        if (rd_valid[lane] && rd_ready[lane]) begin
+          if (rd_req[lane].write) begin
+            $error("read lane %0d issued a write", lane);
+            errors++;
+          end
+          rd_stage[lane].push_back(rd_req[lane].addr[TbAddrW-1:0]);
+        end
+        rd_ready[lane] <= rd_stage[lane].size() < 2;
+
+        wr_done[lane] <= 1'b0;
+        if (wr_stage[lane].size() != 0 && $urandom_range(99) < ready_percent) begin
+          spad_req_t request;
+          request = wr_stage[lane].pop_front();
+          memory[request.addr[TbAddrW-1:0]] = request.wdata;
+          wr_done[lane] <= 1'b1;
         end
         if (wr_valid[lane] && wr_ready[lane]) begin
           int unsigned address;
@@ -95,16 +115,12 @@ module tb_fn_rot;
             $error("write to TB word %0d outside work and dest", address);
             errors++;
           end else begin
-            memory[address] <= wr_req[lane].wdata;
+            wr_stage[lane].push_back(wr_req[lane]);
           end
         end
+        wr_ready[lane] <= wr_stage[lane].size() < 2;
       end
     end
-  end
-
-  for (genvar lane = 0; lane < 2; lane++) begin : g_response
-    assign rd_rsp_valid[lane] = pipe_valid[lane][ReadLatency-1];
-    assign rd_rsp[lane].rdata = pipe_data[lane][ReadLatency-1];
   end
 
   // Completion monitor: only the running command's completion, with the current epoch

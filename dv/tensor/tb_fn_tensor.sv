@@ -118,7 +118,7 @@ module tb_fn_tensor;
   logic [3:0] w_valid, w_ready, w_rsp_valid;
   spad_req_t [3:0] w_req;
   spad_rsp_t [3:0] w_rsp;
-  logic out_valid, out_ready;
+  logic out_valid, out_ready, out_done;
   spad_req_t out_req;
   logic argmax_valid;
   argmax_upd_t argmax;
@@ -156,6 +156,7 @@ module tb_fn_tensor;
       .spad_out_valid_o    (out_valid),
       .spad_out_ready_i    (out_ready),
       .spad_out_o          (out_req),
+      .spad_out_done_i     (out_done),
       .argmax_valid_o      (argmax_valid),
       .argmax_o            (argmax),
       .mac_busy_o          (mac_busy)
@@ -180,11 +181,20 @@ module tb_fn_tensor;
 
   // Knobs
   int ready_pct = 80;
+  // Read latency beyond the scratchpad's least, three cycles from the request to its answer
   int max_latency = 4;
   int dma_pct = 60;
   int dma_burst = 6;
   int landed_pct = 50;
+  // Chance that the output lane's stage head is written in a cycle
   int out_ready_pct = 75;
+
+  // Output lane as the scratchpad serves it: a request stage of two entries whose head is written
+  // at random, and the written report one cycle later. A word counts as written when the DUT has
+  // seen its report.
+  spad_req_t out_stage[$], out_written[$];
+  spad_req_t out_granted;
+  bit out_granted_valid = 1'b0;
   int draft_pct = 70;
   int gap_max = 30;
 
@@ -632,6 +642,9 @@ module tb_fn_tensor;
     draft_jobs.delete();
     draft_beat_index = 0;
     presenting = null;
+    out_stage.delete();
+    out_written.delete();
+    out_granted_valid = 1'b0;
   endtask
 
   // One clock edge of the environment
@@ -657,7 +670,7 @@ module tb_fn_tensor;
     end
     if (act_valid && act_ready) begin
       check_read(0, act_req, data);
-      response.due = cycle + longint'($urandom_range(0, max_latency - 1));
+      response.due = cycle + 2 + longint'($urandom_range(0, max_latency - 1));
       if (responses[0].size() != 0 && response.due < responses[0][$].due) begin
         response.due = responses[0][$].due;
       end
@@ -667,7 +680,7 @@ module tb_fn_tensor;
     for (int lane = 0; lane < 4; lane++) begin
       if (w_valid[lane] && w_ready[lane]) begin
         check_read(lane + 1, w_req[lane], data);
-        response.due = cycle + longint'($urandom_range(0, max_latency - 1));
+        response.due = cycle + 2 + longint'($urandom_range(0, max_latency - 1));
         if (responses[lane+1].size() != 0 && response.due < responses[lane+1][$].due) begin
           response.due = responses[lane+1][$].due;
         end
@@ -675,7 +688,7 @@ module tb_fn_tensor;
         responses[lane+1].push_back(response);
       end
     end
-    if (out_valid && out_ready) check_write(out_req);
+    if (out_valid && out_ready) out_stage.push_back(out_req);
     if (draft_valid && draft_ready) begin
       draft_beat_index++;
       if (draft_beat_index == tm_mac_cycles(draft_jobs[0].model)) begin
@@ -685,6 +698,7 @@ module tb_fn_tensor;
     end
     if (argmax_valid) check_argmax(argmax);
     if (cpl_valid) check_completion(cpl);
+    if (out_done) check_write(out_written.pop_front());
     if (mac_busy) begin
       int running = 0;
       mac_busy_cycles++;
@@ -762,7 +776,14 @@ module tb_fn_tensor;
     end
     w_ready   <= ready_next;
     act_ready <= $urandom_range(99) < ready_pct;
-    out_ready <= $urandom_range(99) < out_ready_pct;
+    out_done <= out_granted_valid;
+    if (out_granted_valid) out_written.push_back(out_granted);
+    out_granted_valid = 1'b0;
+    out_ready <= out_stage.size() < 2;
+    if (out_stage.size() != 0 && $urandom_range(99) < out_ready_pct) begin
+      out_granted = out_stage.pop_front();
+      out_granted_valid = 1'b1;
+    end
 
     // Rings
     for (int ring = 0; ring < NumRingsTb; ring++) begin
@@ -860,6 +881,8 @@ module tb_fn_tensor;
     draft_valid <= 1'b0;
     act_rsp_valid <= 1'b0;
     w_rsp_valid <= '0;
+    out_ready <= 1'b0;
+    out_done <= 1'b0;
     wb_landed <= '0;
     kvb_landed <= '0;
     reset_models();
@@ -906,6 +929,7 @@ module tb_fn_tensor;
     w_rsp_valid = '0;
     w_rsp = '0;
     out_ready = 1'b0;
+    out_done = 1'b0;
     wb_landed = '0;
     kvb_landed = '0;
     abort_state = '{default: 0};

@@ -52,7 +52,7 @@ module tb_fn_vec;
   logic [3:0] rd_valid, rd_ready, rd_rsp_valid;
   spad_req_t [3:0] rd_req;
   spad_rsp_t [3:0] rd_rsp;
-  logic [1:0] wr_valid, wr_ready;
+  logic [1:0] wr_valid, wr_ready, wr_done;
   spad_req_t [1:0] wr_req;
 
   fn_vec u_dut (
@@ -75,68 +75,71 @@ module tb_fn_vec;
       .spad_rd_rsp_i(rd_rsp),
       .spad_wr_valid_o(wr_valid),
       .spad_wr_ready_i(wr_ready),
-      .spad_wr_o(wr_req)
+      .spad_wr_o(wr_req),
+      .spad_wr_done_i(wr_done)
   );
 
-  // Scratchpad model with random grants and read latency
+  // Scratchpad model as the scratchpad serves each lane: a request stage of two entries, ready
+  // while it holds at most one, whose head is granted at random. A read is made at its grant and
+  // answered two cycles later, and a write is made at its grant and reported written one cycle
+  // later.
   word_t memory[MemWords];
   longint unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned stall_percent = 30;
 
-  typedef struct {
-    word_t data;
-    longint unsigned due;
-  } pending_t;
-
-  pending_t pending[4][$];
-  longint unsigned last_due[4];
+  spad_addr_t rd_stage[4][$];
+  logic [3:0] rd_pipe_valid;
+  word_t [3:0] rd_pipe_data;
+  spad_req_t wr_stage[2][$];
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  always @(negedge clk) begin
-    for (int lane = 0; lane < 4; lane++) begin
-      rd_ready[lane] <= $urandom_range(99) >= stall_percent;
-    end
-    for (int lane = 0; lane < 2; lane++) begin
-      wr_ready[lane] <= $urandom_range(99) >= stall_percent;
-    end
-  end
-
   always @(posedge clk) begin
-    for (int lane = 0; lane < 4; lane++) begin
-      if (rst_n && rd_valid[lane] && rd_ready[lane]) begin
-        pending_t entry;
-        if (rd_req[lane].write || rd_req[lane].addr >= MemWords) begin
-          $error("read lane %0d: bad request to %0h", lane, rd_req[lane].addr);
-          errors++;
+    if (!rst_n) begin
+      foreach (rd_stage[lane]) rd_stage[lane].delete();
+      foreach (wr_stage[lane]) wr_stage[lane].delete();
+      rd_ready <= '0;
+      wr_ready <= '0;
+      rd_rsp_valid <= '0;
+      rd_pipe_valid <= '0;
+      wr_done <= '0;
+    end else begin
+      for (int lane = 0; lane < 4; lane++) begin
+        // Answer of the read granted two cycles ago, grant of this cycle, then the new request
+        rd_rsp_valid[lane] <= rd_pipe_valid[lane];
+        rd_rsp[lane].rdata <= rd_pipe_data[lane];
+        rd_pipe_valid[lane] <= 1'b0;
+        if (rd_stage[lane].size() != 0 && $urandom_range(99) >= stall_percent) begin
+          rd_pipe_valid[lane] <= 1'b1;
+          rd_pipe_data[lane]  <= memory[rd_stage[lane].pop_front()%MemWords];
         end
-        entry.data = memory[rd_req[lane].addr%MemWords];
-        entry.due  = cycle + 1 + $urandom_range(3);
-        if (entry.due < last_due[lane]) entry.due = last_due[lane];
-        last_due[lane] = entry.due;
-        pending[lane].push_back(entry);
-      end
-    end
-    for (int lane = 0; lane < 2; lane++) begin
-      if (rst_n && wr_valid[lane] && wr_ready[lane]) begin
-        if (!wr_req[lane].write || wr_req[lane].addr >= MemWords) begin
-          $error("write lane %0d: bad request to %0h", lane, wr_req[lane].addr);
-          errors++;
-        end else begin
-          memory[wr_req[lane].addr] = wr_req[lane].wdata;
+        if (rd_valid[lane] && rd_ready[lane]) begin
+          if (rd_req[lane].write || rd_req[lane].addr >= MemWords) begin
+            $error("read lane %0d: bad request to %0h", lane, rd_req[lane].addr);
+            errors++;
+          end
+          rd_stage[lane].push_back(rd_req[lane].addr);
         end
+        rd_ready[lane] <= rd_stage[lane].size() < 2;
       end
-    end
-  end
-
-  always @(negedge clk) begin
-    for (int lane = 0; lane < 4; lane++) begin
-      rd_rsp_valid[lane] <= 1'b0;
-      if (pending[lane].size() != 0 && pending[lane][0].due <= cycle) begin
-        rd_rsp_valid[lane] <= 1'b1;
-        rd_rsp[lane].rdata <= pending[lane][0].data;
-        void'(pending[lane].pop_front());
+      for (int lane = 0; lane < 2; lane++) begin
+        wr_done[lane] <= 1'b0;
+        if (wr_stage[lane].size() != 0 && $urandom_range(99) >= stall_percent) begin
+          spad_req_t request;
+          request = wr_stage[lane].pop_front();
+          memory[request.addr] = request.wdata;
+          wr_done[lane] <= 1'b1;
+        end
+        if (wr_valid[lane] && wr_ready[lane]) begin
+          if (!wr_req[lane].write || wr_req[lane].addr >= MemWords) begin
+            $error("write lane %0d: bad request to %0h", lane, wr_req[lane].addr);
+            errors++;
+          end else begin
+            wr_stage[lane].push_back(wr_req[lane]);
+          end
+        end
+        wr_ready[lane] <= wr_stage[lane].size() < 2;
       end
     end
   end
@@ -608,7 +611,6 @@ module tb_fn_vec;
     ctx_cfg = '0;
     rd_rsp_valid = '0;
     rd_rsp = '0;
-    for (int lane = 0; lane < 4; lane++) last_due[lane] = 0;
     for (int context_index = 0; context_index < NumCtx; context_index++) begin
       ctx_cfg[context_index].kv_cap_log2 = 4'd6;
     end

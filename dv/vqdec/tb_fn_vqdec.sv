@@ -31,6 +31,7 @@ module tb_fn_vqdec;
   draft_beat_t draft;
   logic [1:0] spad_valid;
   logic [1:0] spad_ready = '0;
+  logic [1:0] spad_done = '0;
   spad_req_t [1:0] spad;
   logic fault_valid;
   fault_t fault;
@@ -57,6 +58,7 @@ module tb_fn_vqdec;
       .spad_wr_valid_o(spad_valid),
       .spad_wr_ready_i(spad_ready),
       .spad_wr_o      (spad),
+      .spad_wr_done_i (spad_done),
       .fault_valid_o  (fault_valid),
       .fault_o        (fault),
       .stale_error_o  (stale_error),
@@ -429,13 +431,33 @@ module tb_fn_vqdec;
     end
   end
 
-  // Scratchpad lanes
+  // Scratchpad lanes as the scratchpad serves them: a request stage of two entries, ready while it
+  // holds at most one, whose head is written at random in the middle of a cycle and reported
+  // written at the end of it. A completion is checked against the words written so far.
+  spad_req_t spad_stage[2][$];
+  logic [1:0] spad_granted = '0;
+
   always @(negedge clk_i) begin
-    for (int lane = 0; lane < 2; lane++) spad_ready[lane] <= chance(spad_ready_pct);
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rst_ni && spad_stage[lane].size() != 0 && chance(spad_ready_pct)) begin
+        automatic spad_req_t request = spad_stage[lane].pop_front();
+        automatic int a = int'(request.addr);
+        tb_mem[a] = request.wdata;
+        spad_granted[lane] = 1'b1;
+        if ($test$plusargs("trace") && a == trace_word) begin
+          $display("%0d: lane %0d writes TB word %0d", cycle, lane, a);
+        end
+      end
+    end
   end
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (!rst_ni) begin
+      foreach (spad_stage[lane]) spad_stage[lane].delete();
+      spad_granted = '0;
+      spad_done <= '0;
+      spad_ready <= '0;
+    end else begin
       for (int lane = 0; lane < 2; lane++) begin
         if (spad_valid[lane] && spad_ready[lane]) begin
           automatic int a = int'(spad[lane].addr);
@@ -444,11 +466,11 @@ module tb_fn_vqdec;
           end else if (!tb_expect.exists(a) || spad[lane].wdata !== tb_expect[a]) begin
             fail($sformatf("lane %0d: TB word %0d written with wrong data", lane, a));
           end
-          tb_mem[a] = spad[lane].wdata;
-          if ($test$plusargs("trace") && a == trace_word) begin
-            $display("%0d: lane %0d writes TB word %0d", cycle, lane, a);
-          end
+          spad_stage[lane].push_back(spad[lane]);
         end
+        spad_done[lane]  <= spad_granted[lane];
+        spad_granted[lane] = 1'b0;
+        spad_ready[lane] <= spad_stage[lane].size() < 2;
       end
     end
   end
