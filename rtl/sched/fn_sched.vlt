@@ -10,6 +10,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/fn_sched_*.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/fn_sched_*.sv" -match "*'step_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/fn_sched_*.sv" -match "*'entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sched/fn_sched_*.sv" -match "*'cmp_head'*"
-
-// Assertions are disabled while rst_ni is low, which Verilator takes for a synchronous use.
-lint_off -rule SYNCASYNCNET -file "*rtl/sched/fn_sched.sv" -match "*'rst_ni'*"
