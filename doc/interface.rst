@@ -58,7 +58,13 @@ While ``rst_ni`` is low every valid and ready output is low, so no port
 accepts or starts a transfer. The reset is released through a two-stage
 synchronizer, so the block takes its first transfer on the third rising edge
 after ``rst_ni`` rises. A register access presented in that first cycle is
-accepted and answered normally. After reset every register holds its reset
+accepted and answered normally. Inside the block no ready or valid is gated by
+the reset net itself, which feeds only the reset pins of the registers: the
+register port's readies are gated by an out-of-reset flag held in a register
+beside the synchronizer's last stage, which rises on the same edge as the
+synchronized reset, and each unit that could otherwise take a transfer in
+reset gates its readies with a flag register of its own, set on the first edge
+after its reset. After reset every register holds its reset
 value, both contexts are idle, both program banks of each context are invalid,
 every counter is zero and every epoch is zero.
 
@@ -754,7 +760,10 @@ Scratchpad
 
 The scratchpad is addressed in 32-byte words. Instructions address the TB
 only, with 15-bit word addresses. The WB and KVB are reached through the
-rings. Every scratchpad write is a whole word. Two engines that touch the
+rings. Every scratchpad write is a whole word. An engine counts a word as
+written, for its completion, a landed watermark or its busy state, only once
+the scratchpad has written it into its bank, so a completion and a watermark
+always follow the data they announce. Two engines that touch the
 same word are not ordered by the scratchpad. Their order is the program's,
 through the counter matrix, and a program that lets two unordered
 instructions write one word, or read a word that an unordered instruction

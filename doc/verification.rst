@@ -2142,7 +2142,7 @@ chosen rows of the named units.
      - 1
      - 0
    * - spad
-     - ``tb_fn_dma``
+     - ``tb_fn_spad``
      - 2
      - 2
      - 0
@@ -2276,6 +2276,25 @@ script. After the change, ``tb_fn_vec`` killed M097 to M103 and again M022
 and M031 (the mutant run with a table of those nine rows). The proof of M021
 was not run again. M033 moved with the quantization scale pipeline into the
 vector unit's folder, and ``tb_fn_rot`` still kills it.
+
+The scratchpad's two rows, M015 and M030, left the table when the request
+stage and the prefix arbiter replaced their lines, and M036 (control) and M037
+(data) were drawn in their place with the seed ``felting-npu-stage`` for the
+new scratchpad testbench ``tb_fn_spad``. Both survive and are equivalent, which
+takes the two waivers: M036 forms a weight lane's answer bank as bank + 32
+instead of bank - 32, and the result is cut to six bits, where the two are the
+same; M037 runs a loop one lane past the last, which reads bit 21 of 21-bit
+vectors and takes no branch. An eqy proof of M036 over the whole scratchpad,
+with the macros as black boxes, did not finish partitioning in 30 minutes.
+The faults that matter most for the new lane protocol were also planted by
+hand in the clients, once each, and every one was caught by its unit test: a
+vector writer that counts as empty before the reports (``tb_fn_vec``), a
+tensor drain that retires without waiting for them (``tb_fn_tensor``), a
+decompressor that takes a copy word out of its count when the lane takes it
+(``tb_fn_vqdec``), and a DMA that marks a beat landed when the lane takes it
+(``tb_fn_dma``, whose check that no landed watermark covers a word still
+unwritten was added for it; without that check the DMA's priority in the ring
+banks hid the fault).
 
 Some kills needed new checks. The scheduler testbench checks its work and
 progress flags, which feed the fault unit's watchdog, against the issues and

@@ -132,9 +132,20 @@ through write lane 1. Each lane has a queue of eight beats, because the two
 DMA lanes now and then ask for the same bank and the lane that loses has to
 catch up in the cycles where its manager has nothing to deliver.
 
+A beat taken by the scratchpad is not yet written: it waits in the lane's
+request stage until its bank grants it (see "Lane protocol" in :doc:`spad`).
+So each write lane keeps the landing report of every beat it handed over
+(context, unit, last-word and error bits) in a queue of four, and a beat marks
+its unit only when the scratchpad's ``wr_done`` pulse for it comes, one cycle
+after the write. At most three beats of a lane wait there. A stale beat, which
+writes nothing, passes the lane only when no beat of that lane waits, so the
+marks of a lane stay in order. The landed watermarks and the LD completions
+therefore never run ahead of the data, and a reader that follows a watermark
+reads written words.
+
 Every burst is a unit in the landing order of its context (a K row is one
-unit), entered at issue and marked when its last word has been written. The
-landing order holds 64 units per context. Units leave in issue order, one per
+unit), entered at issue and marked when the scratchpad has reported its last
+word written. The landing order holds 64 units per context. Units leave in issue order, one per
 cycle. A unit that leaves raises the landed watermark of its ring by its word
 count, and the last unit of a command posts the command's completion, unless
 some burst of the command had an error response.
@@ -152,7 +163,9 @@ manager and their decode reaches every bit of the table. A reader then takes one
 source words in order and writes each KVB word from the top of one source
 word and the bottom of the next, one word per cycle, on write lane 1. The
 realigner wins lane 1 over manager 1 when it has a word ready. An aligned row
-needs only four source words.
+needs only four source words. A beat of manager 1 that is already shown to
+the scratchpad and waits keeps lane 1 until it is taken, because a shown
+request stays unchanged until taken; the realigner takes the lane after it.
 
 Program fetch and token history
 -------------------------------
@@ -203,9 +216,11 @@ An abort of context c (``abort_i[c]``) does the following in the same cycle:
 * Write bursts of c whose address has been issued are finished: their data is
   sent and their responses are awaited.
 
-``rd_busy_o[c]`` is high while c has a command in its generator or a landing
-unit of the current epoch, so it drops in the cycle after the abort even
-though old bursts are still on their way back. ``wr_busy_o[c]`` is high while
+``rd_busy_o[c]`` is high while c has a command in its generator, a landing
+unit of the current epoch, or a beat taken by the scratchpad and not yet
+written. It therefore drops once the beats already handed to the scratchpad
+are written, one to a few cycles after the abort (one in every run of the
+testbench), even though old bursts are still on their way back. ``wr_busy_o[c]`` is high while
 c has a store in its generator, a store unit of the current epoch, or any
 write burst without its response, and so stays high after an abort until the
 last response of c has returned. A beat whose tracker epoch differs from
@@ -250,12 +265,16 @@ Ports
      - ring watermarks and release pointers in words since the ring reset.
        ``ring_reset_i[0]`` resets the WB and the KVB half of context 0.
    * - ``spad_wr_*``, ``spad_rd_*``
-     - write lanes 0 and 1, and the read lane
+     - write lanes 0 and 1 with their ``spad_wr_done_i`` reports, and the
+       read lane
    * - ``fault_*``, ``stale_error_o``
      - errors
 
-While ``rst_ni`` is low every valid and ready output is low, and a command
-offered in the first cycle after reset is taken in that cycle.
+While ``rst_ni`` is low every valid and ready output is low. The readies of
+the command, program, history and LPDDR response ports are gated by a
+registered out-of-reset flag, set on the first clock edge after reset, so a
+command offered in the first cycle after reset is taken in the second. No
+ready or valid is gated by the reset net itself.
 
 Verification
 ------------
@@ -265,9 +284,13 @@ model (latency 154 cycles on average, spread 40, refresh stalls, 10% random
 backpressure on every channel, out-of-order and interleaved responses). The
 expected scratchpad and LPDDR contents are computed in the testbench from the
 move rules above. Ring streams are read back by a consumer that follows the
-landed watermark on the tensor lanes, checks every word and releases whole
-halves, and no ring may land more than its size past its release pointer.
-Other lanes read and write the scratchpad at random meanwhile.
+landed watermark on the four tensor weight lanes, which serve the three rings
+in turn, checks every word and releases whole halves, and no ring may land
+more than its size past its release pointer. Other lanes read and write the
+TB at random meanwhile, and a checker follows the bank arbitration of the
+scratchpad (see :doc:`spad`). Every DMA write taken by the scratchpad is
+followed to its ``wr_done`` report, and no landed watermark may cover a word
+before its report.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -287,16 +310,16 @@ Other lanes read and write the scratchpad at random meanwhile.
    * - abort
      - abort of the draft during a load and a store with write bursts
        started, program fetch across the abort, no old-epoch word written,
-       ``rd_busy_o`` low at once, ``wr_busy_o`` low only after the last
-       response, no old completion, a normal load afterwards, the target's
-       stream running throughout
+       ``rd_busy_o`` low within 16 cycles (it takes one), ``wr_busy_o`` low
+       only after the last response, no old completion, a normal load
+       afterwards, the target's stream running throughout
    * - errors
      - SLVERR on a load and DECERR on a store fault their context with epoch,
        cause and address and do not complete, an error on an aborted load only
        raises ``stale_error_o``
    * - reset
      - reset during a stream, a load and a store, and a load offered in the
-       first cycle after reset
+       first cycle after reset, which must wait for the second
    * - throughput
      - a 2 MB WLOAD with the consumer releasing halves, no refresh stalls
    * - s1 (``tb_fn_dma_s1``, run alone)
@@ -307,10 +330,11 @@ Other lanes read and write the scratchpad at random meanwhile.
        full KVB ring while the target's KV windows, a LOAD2D and a WLOAD
        longer than the WB complete
 
-The weight stream runs at 57.6 to 57.8 B per cycle while it flows, from the
-first landed words to the last (three seeds), against 57 required and 57.6
-that 10% R backpressure leaves. Over the whole command, with about 300 to 400
-cycles of fill and drain, it is 57.0 to 57.2 B per cycle. With the model's
+The weight stream runs at 57.6 to 57.7 B per cycle while it flows, from the
+first landed words to the last (three seeds, with the scratchpad's request
+stage), against 57 required and 57.6 that 10% R backpressure leaves. Over the
+whole command, with its fill and drain, it is 57.1 to 57.3 B per cycle (57.0
+to 57.2 before the stage). With the model's
 refresh stalls (30 cycles in 1,498) on, the ceiling falls to about 56.5 B per
 cycle, and we measured 56.5 while the stream flows and 55.9 over the whole
 command.

@@ -133,10 +133,14 @@ Rate
 ----
 
 Every sweep runs at two rows per cycle with full grants, except that the copy
-sweep reads one word of two FP16 rows per cycle (its writes are the limit).
+sweep reads one word of two FP16 rows per cycle (its writes are the limit). The
+read side keeps up to eight reads in flight on each lane, because a read
+returns three cycles after the scratchpad takes it; with four, as before the
+request stage, the ROTATE below took 6,673 cycles.
 The ROTATE of 1,792 channels for eight tokens with one k = 6, m = 28 block
-(the input of the 512 x 1,792 down projection) takes 5,995 cycles against the
-budget of 8,000:
+(the input of the 512 x 1,792 down projection) takes 6,004 cycles against the
+budget of 8,000 (5,995 before the scratchpad's request stage; the steps below
+are from then, and each sweep's last writes now end a few cycles later):
 
 .. list-table:: ROTATE of 1,792 channels, k = 6, m = 28, one upper block
    :header-rows: 1
@@ -219,9 +223,12 @@ Verification
 ``tb_fn_rot`` runs ROTATE cases written by a generator that calls the
 reference model (``rotate_int`` and ``quantize``) and checks work and dest bit
 for bit. It also compares the FP32 work rows of every token with a float64
-rotation of the same input and fails below 70 dB. The scratchpad model grants
-at random (40% to 100%) and answers two cycles after the grant, and a write
-outside work and dest fails.
+rotation of the same input and fails below 70 dB. The scratchpad model serves
+each lane through a stage of two entries whose head is granted at random (40%
+to 100%), answers a read two cycles after its grant, makes a write at its grant
+and reports it one cycle later, and a write outside work and dest fails. A
+sweep that read back rows before the writes of the sweep before it were
+reported would read old rows and fail.
 
 .. list-table:: Tests
    :header-rows: 1

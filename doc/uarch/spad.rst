@@ -6,6 +6,8 @@ single-port RAM, and connects them to the 21 client lanes of ``spad_lane_e``.
 Words of 32 bytes are interleaved across the banks of each region on their low
 address bits, so a lane that walks consecutive words visits every bank in
 turn. Each bank grants one lane per cycle, and a lane asks one bank per cycle.
+Every lane enters through a request stage of its own, so the bank arbitration
+starts from flops (see "Lane protocol").
 
 .. list-table:: Regions
    :header-rows: 1
@@ -35,45 +37,156 @@ Each bank is an ``fn_ram_1p`` of 256-bit words, built from ``fakeram7_256x256``
 macros (four per TB bank and two per WB or KVB bank, 224 in all). The row
 inside a bank is the rest of the word address above the bank bits.
 
-Arbitration
------------
-
-A bank's request vector is every lane whose address falls in it. In the WB and
-KVB the DMA write lanes win (lane 0 before lane 1), because DMA read data has
-nowhere to wait, and the other lanes share what is left in round-robin order.
-In the TB all 21 lanes are served round robin. ``req_ready_o`` of a lane is its
-grant in the same cycle, so a lane holds its request until it sees ready.
+Lanes and regions
+-----------------
 
 Nine lanes write (the two DMA write lanes, the two draft write lanes, the
 tensor output, two vector writes and two rotation writes) and the other twelve
-read. Writes take whole words and get no response.
+read. Writes take whole words and get no data back. The four tensor weight
+lanes read only the WB and KVB, the two DMA write lanes reach every region,
+and every other lane works in the TB only. A bank takes requests only from the
+lanes that reach it, so a TB bank arbitrates among 17 lanes and a WB or KVB
+bank among six, and each read lane selects its answer among 32 or 48 banks
+instead of 80.
+
+Lane protocol
+-------------
+
+A lane offers a request with ``req_valid_i`` and ``req_i`` and holds it,
+unchanged, until ``req_ready_o`` is high, as in any valid/ready handshake. The
+request is then taken: it enters the lane's request stage, and the lane may
+offer its next request in the next cycle.
+
+* ``req_ready_o`` comes from flops of the scratchpad. It does not depend on
+  ``req_valid_i`` or on any other lane in the same cycle, and it says only
+  that the lane's stage has room, not that a bank has been won.
+* The stage of a lane holds two requests, a head and a second one behind it.
+  The head takes part in its bank's arbitration from the cycle after it was
+  taken. When the head is granted, the second request (or the one taken in
+  that cycle) becomes the head in the same cycle, so a lane that wins its bank
+  every cycle moves one request a cycle with ``req_ready_o`` high throughout:
+  the stage costs latency, not rate. ``req_ready_o`` falls only after the head
+  lost its bank while a second request waited, and rises again in the cycle
+  after the head is granted.
+* Requests of one lane are performed in the order they were taken, at most one
+  a cycle. A request is performed in the cycle its bank grants it.
+* A read granted in cycle g returns in cycle g + 2 on ``rsp_valid_o``: the bank
+  is read at the end of cycle g and the word is registered into the lane's
+  response in cycle g + 1. A read taken in cycle t therefore returns in cycle
+  t + 3 at the earliest, and later when its bank is contended. Answers come in
+  request order and the lane has to take them, so a lane asks only for reads
+  it has room for, counting from the cycle a request is taken.
+* A write granted in cycle g is in the bank at the end of cycle g, and
+  ``wr_done_o`` of its lane pulses in cycle g + 1. Every write of a lane gets
+  one pulse, in the order the writes were taken. At most three writes of a
+  lane are taken and not yet reported: two in the stage and one granted in the
+  cycle before its pulse. ``wr_done_o`` of a read lane stays low.
+* ``req_ready_o`` is low in reset and in the first cycle after it, from a
+  registered out-of-reset flag, so nothing is taken while the banks are in
+  reset.
+
+Write-to-read ordering
+~~~~~~~~~~~~~~~~~~~~~~
+
+A read taken in or after the cycle of a write's ``wr_done_o`` pulse returns the
+written word, unless a later write changed it. A read taken before that cycle
+may return the old or the new word, because the write may still wait in its
+stage behind a contended bank. Two lanes are therefore ordered only through the
+pulse: a client counts a write as written, for anything another lane may
+read after it, only once its pulse has come.
+
+The clients follow this rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - What waits for ``wr_done_o``
+   * - DMA write lanes
+     - the landing mark of a beat (and so the landed watermarks of the rings
+       and the LD completions); ``rd_busy_o`` of a context while any beat of
+       it is taken and not yet written
+   * - draft write lanes
+     - the NMSCOPY word count behind the completion, and ``busy_o`` of a
+       context while a copy word of it is taken and not yet written
+   * - tensor output
+     - the retirement of a MATMUL, and with it the completion and the busy of
+       its context
+   * - vector and rotation writes
+     - the writer's empty flag, which ends a pass or a sweep, the command and
+       the busy of its context
+
+Two writes of different lanes to one word, or a write and a read in one cycle,
+are still not ordered by the scratchpad; a bank grants one lane a cycle, so
+they never meet in a bank.
+
+Arbitration
+-----------
+
+A bank's request vector is every stage head that reaches it and names it. In
+the WB and KVB the DMA write lanes win (lane 0 before lane 1), because DMA
+read data has nowhere to wait, and the other lanes share what is left in
+round-robin order. In the TB all its lanes are served round robin. The
+arbiter (``fn_spad_arb``) gives the grant of ``fn_arb_rr`` but finds the
+lowest request at or above the round-robin pointer with prefix ORs of
+logarithmic depth instead of a subtraction, because the grant sits between
+the stage flops and the macro pins of every bank. The bank and row of a
+request are decoded before the stage, so each bank compares flops only.
 
 Read responses
 --------------
 
-A read granted in cycle t returns in cycle t + 2 on ``rsp_valid_o`` of its
-lane: the bank is read at the end of cycle t and the word is registered into
-the lane's response in cycle t + 1. Every lane therefore gets its answers in
-request order, at a fixed distance, and has to take them, so a lane asks only
-for reads it has room for.
+The bank of a granted read is registered beside it, and in the next cycle the
+bank's output word is registered into the lane's response. Every lane therefore
+gets its answers in request order, two cycles after the grant.
 
-Two lanes that touch the same word in one cycle are not ordered by the
-scratchpad, and a write and a read of one word in the same cycle cannot occur
-because a bank grants one lane.
+Timing and area
+---------------
+
+Before the request stage a bank arbitrated the requests of its lanes as they
+came, so the slowest path of the whole design ran from the read pointer of a
+DMA read port's lane FIFO, through the address decode, the bank arbitration
+and the grant, to the macro address pins, the vector writer's staging
+registers and the DMA landing state: -203 ps over 2,015 endpoints of the DMA,
+80 of the scratchpad and 1,930 of the vector unit. The stage cuts it in two:
+a client's request logic ends at the stage flops, and the arbitration starts
+from them and ends at the macro pins and the stage's own registers, while
+``req_ready_o`` and ``wr_done_o`` come from flops. With the stage alone, the
+subtraction-based round-robin arbiter of 21 lanes was a carry chain of 1.4 ns
+and the scratchpad still missed by 102 ps on its own; the prefix arbiter and
+the lane regions removed that. Synthesized alone
+(``make synth MAIN_BUILD=fn_spad SYN_UNITS=``) the scratchpad now has 172,952
+cells, 9,374 of them registers, and 640,016 um² with its 224 macros, and meets
+the clock with 364 ps to spare before repair. Before the stage and the lane
+regions it had 289,336 cells in the whole design; most of that was the answer
+select of every read lane over 80 banks and the write data select of every
+bank over nine lanes.
 
 Checks
 ------
 
 An access to an address at or above 0xE000 fails an assertion, as does a
-write on a read lane or a read on a write lane. Each bank checks that at most
-one lane is granted and that a requested bank grants someone.
+write on a read lane, a read on a write lane, or an access to a region the lane
+does not reach. Each bank checks that at most one lane is granted and that a
+requested bank grants someone, and every granted lane has a head.
 
 Verification
 ------------
 
 The scratchpad is tested inside the DMA testbench (see :doc:`dma`). All DMA
 data passes through it, the ring consumers read the WB and KVB behind the DMA
-writes on six lanes, a checker lane reads back every TB word of the loads, a
-write lane fills the sources of the stores, and three more lanes read and write
-at random at a quarter of the cycles. The WB stream test runs the DMA write
-lanes against four consumer lanes and a random reader in the same banks.
+writes on the four tensor weight lanes, a checker lane reads back every TB word
+of the loads, a write lane fills the sources of the stores and waits for each
+write's ``wr_done_o`` before the stores read them, and three more lanes read
+and write the TB at random at a quarter of the cycles. The WB stream test runs
+the DMA write lanes against the four consumer lanes. A checker bound to the
+request stages (``dv/spad/fn_spad_arb_check.sv``) follows every bank's
+arbitration: each cycle it computes the expected winner from the stage heads
+(DMA first in the rings, then round robin) and compares it with the grant.
+
+The unit testbenches of the clients (tensor, vector, rotation, decompressor)
+model a lane the same way: a stage of two entries that is ready while it holds
+at most one, whose head is granted at random, a read answered two cycles after
+its grant and a write made at its grant and reported one cycle later. Their
+memory models change only at the grant, so a client that completed or read
+back before the report would see old words and fail.

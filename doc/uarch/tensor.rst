@@ -178,8 +178,14 @@ Completion, abort and busy
 --------------------------
 
 The last lane of a command's last group carries a retire mark into the output
-queue. When that entry leaves the queue the slot is freed and the completion
-is posted one cycle later, so it always follows every TB write of the command.
+queue. A TB write taken by the write lane is not yet written: it may wait in
+the lane's request stage (see "Lane protocol" in :doc:`spad`), and the
+scratchpad reports it with ``spad_out_done_i`` one cycle after the bank takes
+it. So when the retire mark leaves the queue it waits in a register with the
+count of writes taken and not yet reported (at most three), which each report
+lowers, and the slot is freed when the count is zero. The completion is posted
+one cycle later, so it always follows every TB write of the command into its
+bank. A second retire mark waits in the queue until the first has gone.
 
 ``abort_i[c]`` marks every slot of context c as aborted, and so does a command
 that arrives with an epoch other than ``epoch_i`` of its context. From then on
@@ -189,7 +195,8 @@ home, drops the slot's words from the lane and row FIFOs, clears the scale
 queue and then issues a marker into the hold bank, which retires the slot
 through the drain without a completion. Drain output of an aborted command is
 dropped, except a TB write already shown on the write lane, which stays until
-it is taken. The engine does not reset the aborted context's ring pointers
+it is taken and is written; the slot retires only after its report, so
+``busy_o`` covers it. The engine does not reset the aborted context's ring pointers
 itself, because the owner's ring reset follows the abort. ``busy_o[c]`` is high
 while any slot or intake stage holds a command of context c. A completion is
 never posted for a command that retires in the cycle its context aborts.
@@ -230,7 +237,9 @@ Results
    * - Item
      - Result
    * - MAC busy, 512 x 4,096 INT4 WB matrix, no stalls
-     - 0.9756, from command acceptance to completion
+     - 0.9753, from command acceptance to completion, with the scratchpad's
+       three-cycle reads and the retirement behind the last write's report
+       (0.9756 before)
    * - Synthesis at the slow corner, 2,604 ps clock
      - 512,801 cells, 113,135 of them registers, area 78,718 um\ :sup:`2`
    * - Timing, by the synthesis estimate of the layout
@@ -250,7 +259,11 @@ a hash and computes each expected row in the order of :doc:`../numerics`. The
 testbench holds the TB, WB and KVB contents, produces each ring stream as a
 DMA would (writing only into released words, with random bursts and random
 landed progress) and serves the five read lanes with random grant stalls and
-latencies. It checks every TB write and argmax update bit for bit, the order
+latencies of three to six cycles. The write lane is served as the scratchpad
+serves it: a stage of two entries, ready while it holds at most one, whose
+head is written at random, and a report one cycle after the write. A row counts
+as written only once the engine has seen its report, so a completion that came
+before the report of its last row would fail. It checks every TB write and argmax update bit for bit, the order
 and epoch of completions, that every ring read is of a landed and unreleased
 word on the right lane, that release pointers never move back or pass the
 landed pointer, and that no valid or ready output is high in reset.

@@ -182,8 +182,13 @@ Verification
 
 ``dv/vec/tb_fn_vec.sv`` runs directed sweeps of the table functions (see
 :doc:`../verification`), then 160 random commands per seed, and aborts every
-tenth random one. Its scratchpad model grants each lane at random, returns reads after
-one to four cycles and checks every write address. The expected TB image comes
+tenth random one. Its scratchpad model serves each lane as the scratchpad does:
+a request stage of two entries, ready while it holds at most one, whose head is
+granted at random. A read is made at its grant and answered two cycles later,
+and a write is made at its grant and reported on ``spad_wr_done_i`` one cycle
+later. It checks every write address. The write queue counts as empty, for the
+end of a pass or of the command, only once every word it handed to a lane has
+been reported written. The expected TB image comes
 from ``dv/vec/model.c``, a C model written from the numerics in C float with the
 flush rule and with the table functions in 64-bit integers, and every one of the 2,048 modelled words is compared bit for bit
 after each command. The model also checks every exp, reciprocal and reciprocal

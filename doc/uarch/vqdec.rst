@@ -72,9 +72,10 @@ so each codebook is read exactly once per DLOAD.
    * - tracker
      - a free one of 16; the AXI ID is the tracker number, bit 4 zero
    * - index burst
-     - the index FIFO has room for every beat, which is reserved now
+     - the index FIFO has room for every beat, which is reserved in the next
+       cycle, and no index or codebook burst went in the cycle before
    * - codebook burst
-     - the codebook FIFO has room for every beat, which is reserved now
+     - the codebook FIFO has room for every beat, reserved likewise
    * - copy burst
      - no room check; the write lanes drain at TB speed
    * - aborting context
@@ -83,6 +84,18 @@ so each codebook is read exactly once per DLOAD.
 Since a blocked DLOAD of one context only stops that context's generator, an
 NMSCOPY of the other context keeps issuing while the draft stream waits for the
 tensor engine.
+
+The room checks compare the burst's beats with free counts that are registered
+from the reservations, the reservation still on its way from the issue
+register and the FIFO readers' pointers, so the read pointers and the
+subtractions are out of the issue decision. A registered count misses the
+reservation of the burst issued in the cycle before, which the one-cycle gap
+after an index or codebook burst covers; a generator offers at most one burst
+every other cycle, so the gap costs nothing. The issue decision itself drives
+only the new tracker's valid bit, the AR register and the generators: the
+tracker's contents, the FIFO reservation and the codebook walk end are written
+from a register of the issued burst one cycle later, well before its first
+beat can come back (three cycles after issue at the earliest).
 
 Trackers and read beats
 -----------------------
@@ -98,9 +111,13 @@ one queue per write lane and leave through a register on ``spad_wr_*``.
 
 A command completes one cycle after its generator has issued its last burst
 and every word of it is in place: every index and codebook beat landed for
-DLOAD, every TB word taken by the scratchpad for NMSCOPY. A per-context count
-of words issued and not yet in place tells this. Completions are in order
-because each context holds one command.
+DLOAD, every TB word written by the scratchpad for NMSCOPY. A per-context count
+of words issued and not yet in place tells this. A copy word taken by a write
+lane is not yet written, because it may wait in the lane's request stage (see
+"Lane protocol" in :doc:`spad`): each lane keeps the context of the words it
+handed over, at most three, and a word leaves the count only with its
+``wr_done`` pulse. Completions are in order because each context holds one
+command.
 
 Codebooks and lane RAMs
 -----------------------
@@ -145,8 +162,17 @@ beat, the 32 indices of one input channel, per cycle.
 
 The lookup goes when a matrix is waiting, an index half is at hand, the row's
 slot is ready and the four-entry output queue has room counting the beat in
-cycle 1. The row ends at the last channel of a block (k mod 2^span = 2^span -
-1) or of K, where the slot is released. At the end of a matrix an unused upper
+cycle 1. That decision moves every register of the walk and the read enables
+of all 32 lane RAMs, so it is a register of its own: it is made in the cycle
+before, from the next state of everything it tests, and kept in six copies
+(the walk and queues, the channel and tile counters, and the read enables of
+four groups of eight lanes). The slot and the half that steer the lane
+addresses and index selects are kept in four and eight copies. An abort in the
+cycle of a decision only keeps its beat out of the output queue, since every
+other register it moves is cleared by the abort. The lane RAMs of a group are
+read whenever the decision is set, and the entry pick loads every cycle. The
+row ends at the last channel of a block (k mod 2^span = 2^span - 1) or of K,
+where the slot is released. At the end of a matrix an unused upper
 half of the last index beat is dropped. ``weights_o`` is 128 in the cycle
 after a beat is taken and 0 otherwise.
 
@@ -220,13 +246,38 @@ Timing and area
 ---------------
 
 Synthesized alone at the slow corner with the top-level constraints (``make
-synth MAIN_BUILD=fn_vqdec SYN_UNITS=``), the unit has 54,341 cells, 14,454 of
-them registers, and 23,733 um² with its 56 register files (32 lane RAMs,
-sixteen for the index FIFO and eight for the codebook FIFO). Before repair the
-worst slack is -368 ps, on the path from the index FIFO's read pointer
-through the room check and the issue decision to the trackers, where the
-issue decision fans out unbuffered. By its estimate of the layout,
-synthesis meets the 2.6 ns clock with 122 ps to spare. The wide sums of the
+synth MAIN_BUILD=fn_vqdec SYN_UNITS=``), the unit has 54,915 cells, 14,601 of
+them registers, and 23,836 um² with its 56 register files (32 lane RAMs,
+sixteen for the index FIFO and eight for the codebook FIFO). It meets the
+2.6 ns clock before any repair, with a worst slack of 260 ps and no failing
+endpoint, and by its estimate of the layout with 368 ps to spare.
+
+Synthesis leaves the buffering of a heavy net to layout, so a register or a
+decision that drives many pins is slow in its report even where the logic
+before it is short. The unit had two such paths. The issue path ran from the
+index FIFO's read pointer (one inverter driving 22 to 25 loads, 96 fF, 609 to
+657 ps) through the room check and the issue decision, which drove every
+tracker bit and the reservations unbuffered (fan-out 75 to 96), to the
+codebook end position and the generators: -368 ps alone and -227 ps in the
+whole design. Once the issue path was shorter, a build showed the same kind of
+path in the lookup, from the slot register (35 loads, 174 fF) through the
+lookup decision (fan-out 47 and 123, to all 32 lane RAM read enables, the entry
+picks and the walk registers), at -1,946 ps. What was done:
+
+* The free counts of the two FIFOs are registers (see "Commands and bursts"),
+  so the read pointers and the subtractions are out of the issue decision.
+* The issue is registered, and the tracker contents, the reservations and the
+  codebook walk end are written from that register one cycle later; the issue
+  decision drives only the new tracker's valid bit, the AR register and the
+  generators.
+* The lookup decision is a register made a cycle ahead from the next state of
+  what it tests, in six copies, and the slot and half registers that steer
+  the 32 lanes are kept in four and eight copies. The copies carry
+  ``(* keep *)``, because synthesis joins equal registers otherwise. The entry
+  picks load every cycle and need no enable.
+
+The rates and the weight stream are unchanged to the cycle
+(``tb_fn_vqdec_rate`` gives 0.958 and 0.972 as before). The wide sums of the
 generator (the first codebook address, the index beats of a row and the tile
 offset) each have an adder of their own and are registered a cycle ahead of
 their use, because a shared adder behind the state decode was the slowest
@@ -244,17 +295,19 @@ Abort and errors
   enough, so an epoch that wraps cannot revive an old burst.
 * Copy words of c that wait in the queues are dropped when they reach the
   head, by their epoch. A word already shown on a write lane stays until it is
-  taken.
+  taken, and a word taken by the scratchpad is still written; both are marked
+  stale, so their reports change no count.
 * The word count and error flag of c are cleared, so no completion follows.
 * For context 1, the index and codebook FIFOs, their reservations, the
   matrix records, the index queue, the lookup, the output queue and both
   codebook slots are emptied. A restarted DLOAD loads its codebooks again
   from the start and cannot use an entry of the old matrix.
 
-``busy_o[c]`` is high while c has a command, a copy word shown on a write lane,
-or (context 1) a matrix that has not been fully streamed or a beat in the
-lookup or output queue. It therefore drops in the cycle after the abort unless
-a copy word still waits for its lane.
+``busy_o[c]`` is high while c has a command, a copy word shown on a write lane
+or taken by the scratchpad and not yet written, or (context 1) a matrix that
+has not been fully streamed or a beat in the lookup or output queue. It
+therefore drops in the cycle after the abort unless a copy word still waits
+for its lane or its bank.
 
 An SLVERR or DECERR on a beat of a live burst raises ``fault_o`` with the
 context, the burst's epoch, cause 10 or 11 and the burst's address, for the
@@ -279,7 +332,8 @@ Ports
    * - ``draft_valid_o``, ``draft_ready_i``, ``draft_o``
      - weight beats to the tensor engine
    * - ``spad_wr_*``
-     - TB writes of NMSCOPY on lanes LaneDraftWrite0 and LaneDraftWrite1
+     - TB writes of NMSCOPY on lanes LaneDraftWrite0 and LaneDraftWrite1, with
+       their ``spad_wr_done_i`` reports
    * - ``fault_valid_o``, ``fault_o``, ``stale_error_o``
      - errors, to the fault unit
    * - ``cb_read_o``, ``weights_o``
