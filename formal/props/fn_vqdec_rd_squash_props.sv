@@ -3,7 +3,7 @@
 // index or codebook FIFO place, queues no copy word and raises no fault. A copy word leaves its
 // queue for the TB write lane only in its context's current epoch, and a word shown on the lane,
 // which stays until the scratchpad takes it, keeps its context busy. A tracker records the
-// context and epoch of its burst.
+// context and epoch of its burst in the cycle after the issue.
 
 `include "fn_assert.svh"
 
@@ -41,10 +41,11 @@ module fn_vqdec_rd_squash_props
   logic [TrackerW-1:0] slot;
   tracker_t beat_entry;
   logic old, dropped, old_q, dropped_q;
-  logic issued_q;
-  logic [TrackerW-1:0] issued_slot_q;
-  ctx_t issued_ctx_q;
-  epoch_t issued_epoch_q;
+  logic issued_q, recorded_q;
+  logic [TrackerW-1:0] issued_slot_q, recorded_slot_q;
+  ctx_t issued_ctx_q, recorded_ctx_q;
+  epoch_t issued_epoch_q, recorded_epoch_q;
+  ctx_t [NumTrackers-1:0] tracker_ctx;
 
   assign slot = r.id[TrackerW-1:0];
   assign beat_entry = trackers_q[slot];
@@ -59,9 +60,10 @@ module fn_vqdec_rd_squash_props
       old_q <= 1'b0;
       dropped_q <= 1'b0;
       issued_q <= 1'b0;
+      recorded_q <= 1'b0;
     end else begin
       for (int index = 0; index < NumTrackers; index++) begin
-        if (tracked_q[index] && abort_i[trackers_q[index].ctx]) aborted_q[index] <= 1'b1;
+        if (tracked_q[index] && abort_i[tracker_ctx[index]]) aborted_q[index] <= 1'b1;
       end
       if (r_pop && r.last) tracked_q[slot] <= 1'b0;
       if (issue) begin
@@ -71,18 +73,31 @@ module fn_vqdec_rd_squash_props
       old_q <= old;
       dropped_q <= dropped;
       issued_q <= issue;
+      recorded_q <= issued_q;
     end
   end
 
-  // The tracker of the burst issued last cycle holds its context and epoch
+  // The tracker is written in the cycle after the issue, so in that cycle its context comes from
+  // the issue and not from the tracker
+  always_comb begin
+    for (int index = 0; index < NumTrackers; index++) begin
+      tracker_ctx[index] = issued_q && issued_slot_q == TrackerW'(index) ? issued_ctx_q :
+          trackers_q[index].ctx;
+    end
+  end
+
+  // The tracker of the burst issued two cycles ago holds its context and epoch
   logic recorded;
-  assign recorded = trackers_q[issued_slot_q].ctx == issued_ctx_q &&
-      trackers_q[issued_slot_q].epoch == issued_epoch_q;
+  assign recorded = trackers_q[recorded_slot_q].ctx == recorded_ctx_q &&
+      trackers_q[recorded_slot_q].epoch == recorded_epoch_q;
 
   always_ff @(posedge clk_i) begin
-    issued_slot_q  <= free_slot;
-    issued_ctx_q   <= pick;
+    issued_slot_q <= free_slot;
+    issued_ctx_q <= pick;
     issued_epoch_q <= epoch_i[pick];
+    recorded_slot_q <= issued_slot_q;
+    recorded_ctx_q <= issued_ctx_q;
+    recorded_epoch_q <= issued_epoch_q;
   end
 
 `ifdef FORMAL
@@ -123,7 +138,7 @@ module fn_vqdec_rd_squash_props
       dropped_beat_no_fifo_place_i : assert (!(dropped_q && fifo_write_o));
       old_beat_no_copy_i : assert (!(dropped && lane_push != '0));
       old_beat_no_fault_i : assert (!(old_q && fault_valid_o));
-      tracker_records_issue_i : assert (!issued_q || recorded);
+      tracker_records_issue_i : assert (!recorded_q || recorded);
     end
   end
 
@@ -142,7 +157,7 @@ module fn_vqdec_rd_squash_props
   `FN_ASSERT(dropped_beat_no_fifo_place_a, dropped |=> !fifo_write_o)
   `FN_ASSERT(old_beat_no_copy_a, dropped |-> lane_push == '0)
   `FN_ASSERT(old_beat_no_fault_a, old |=> !fault_valid_o)
-  `FN_ASSERT(tracker_records_issue_a, issued_q |-> recorded)
+  `FN_ASSERT(tracker_records_issue_a, recorded_q |-> recorded)
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     `FN_ASSERT(copy_word_current_a,
                lane_load[lane] |-> lane_head[lane].epoch == epoch_i[lane_head[lane].ctx])
