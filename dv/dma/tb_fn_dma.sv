@@ -280,8 +280,8 @@ module tb_fn_dma;
   // Ring consumers: read behind the landed watermark, check, release whole halves
   expect_t ring_expect[NumRings][longint];
   longint ring_pushed[NumRings], ring_next[NumRings], ring_checked[NumRings];
-  bit ring_done_at[NumRings][longint];
-  bit ring_enable[NumRings];
+  bit ring_done_at[NumRings] [longint];
+  bit ring_enable [NumRings];
   function automatic longint ring_size(int ring);
     return ring == RingWb ? WbWords : KvbCtxWords;
   endfunction
@@ -355,13 +355,17 @@ module tb_fn_dma;
             consumer_queue[lane].size() + 1 < ConsumerDepth) begin
           for (int step = 0; step < NumRings; step++) begin
             automatic int ring = (consumer_turn + step) % NumRings;
-            if (ring_enable[ring] && ring_next[ring] < ring_landed(ring) &&
-                ring_next[ring] < ring_pushed[ring]) begin
+            if (ring_enable[ring] && ring_next[ring] < ring_landed(
+                    ring
+                ) && ring_next[ring] < ring_pushed[ring]) begin
               consumer_next[lane] = '{ring: ring, ptr: ring_next[ring]};
               ring_next[ring]++;
               tb_valid[lane] <= 1'b1;
-              tb_req[lane] <= '{write: 1'b0, addr: ring_addr(ring, consumer_next[lane].ptr),
-                                wdata: '0};
+              tb_req[lane] <= '{
+                  write: 1'b0,
+                  addr: ring_addr(ring, consumer_next[lane].ptr),
+                  wdata: '0
+              };
               consumer_turn = (ring + 1) % NumRings;
               break;
             end

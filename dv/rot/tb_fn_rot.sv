@@ -81,8 +81,8 @@ module tb_fn_rot;
       wr_done <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        rd_rsp_valid[lane] <= rd_pipe_valid[lane];
-        rd_rsp[lane].rdata <= rd_pipe_data[lane];
+        rd_rsp_valid[lane]  <= rd_pipe_valid[lane];
+        rd_rsp[lane].rdata  <= rd_pipe_data[lane];
         rd_pipe_valid[lane] <= 1'b0;
         if (rd_stage[lane].size() != 0 && $urandom_range(99) < ready_percent) begin
           rd_pipe_valid[lane] <= 1'b1;
@@ -97,7 +97,7 @@ module tb_fn_rot;
         end
         rd_ready[lane] <= rd_stage[lane].size() < 2;
 
-        wr_done[lane] <= 1'b0;
+        wr_done[lane]  <= 1'b0;
         if (wr_stage[lane].size() != 0 && $urandom_range(99) < ready_percent) begin
           spad_req_t request;
           request = wr_stage[lane].pop_front();

@@ -135,7 +135,7 @@ module tb_fn_spad;
           if (enabled[lane] && $urandom_range(99) < offer_pct) begin
             spad_req_t next;
             next.write = WriteLanes[lane];
-            next.addr = stream_mode ? stream_next[lane] : random_addr(lane);
+            next.addr  = stream_mode ? stream_next[lane] : random_addr(lane);
             next.wdata = WriteLanes[lane] ? random_word() : '0;
             stream_next[lane] <= stream_mode ? stream_next[lane] + 1'b1 : stream_next[lane];
             req[lane] <= next;
@@ -176,8 +176,8 @@ module tb_fn_spad;
             bit allowed;
             read = pending_reads[lane].pop_front();
             if (cycle < read.taken + 3) begin
-              fail($sformatf("lane %0d answered %0d cycles after taking the read", lane,
-                             cycle - read.taken));
+              fail($sformatf(
+                   "lane %0d answered %0d cycles after taking the read", lane, cycle - read.taken));
             end
             // A word never written before the read was taken holds whatever the RAM held
             allowed = !read.known || read.committed === rsp[lane].rdata;
@@ -227,8 +227,9 @@ module tb_fn_spad;
           end else begin
             write = pending_writes[lane].pop_front();
             if (cycle < write.taken + 2) begin
-              fail($sformatf("lane %0d reported a write %0d cycles after taking it", lane,
-                             cycle - write.taken));
+              fail($sformatf(
+                   "lane %0d reported a write %0d cycles after taking it", lane, cycle - write.taken
+                   ));
             end
             committed[write.addr] = write.data;
             uncertain.delete(write.addr);
@@ -249,31 +250,29 @@ module tb_fn_spad;
         if (req_valid[lane] && req_ready[lane]) begin
           taken_count[lane]++;
           if (WriteLanes[lane]) begin
-            automatic write_t write = '{
-                lane: lane,
-                addr: req[lane].addr,
-                data: req[lane].wdata,
-                taken: cycle
-            };
+            automatic
+            write_t
+            write = '{lane: lane, addr: req[lane].addr, data: req[lane].wdata, taken: cycle};
             pending_writes[lane].push_back(write);
             open_writes[req[lane].addr].push_back(write);
             if (pending_writes[lane].size() > 3) begin
-              fail($sformatf("lane %0d has %0d writes taken and not reported", lane,
-                             pending_writes[lane].size()));
+              fail($sformatf(
+                   "lane %0d has %0d writes taken and not reported",
+                   lane,
+                   pending_writes[lane].size()
+                   ));
             end
           end else begin
-            pending_reads[lane].push_back('{
-                addr: req[lane].addr,
-                taken: cycle,
-                known: committed.exists(req[lane].addr),
-                committed: committed.exists(req[lane].addr) ? committed[req[lane].addr] : 'x
-            });
+            pending_reads[lane].push_back(
+                '{addr: req[lane].addr, taken: cycle, known: committed.exists(req[lane].addr),
+                committed: committed.exists(req[lane].addr) ? committed[req[lane].addr] : 'x});
           end
         end
         // A request waits a bounded time
         if (req_valid[lane] && !req_ready[lane]) waited[lane]++;
         else waited[lane] = 0;
-        if (waited[lane] == MaxHeadWait) fail($sformatf("lane %0d waits %0d cycles", lane, MaxHeadWait));
+        if (waited[lane] == MaxHeadWait)
+          fail($sformatf("lane %0d waits %0d cycles", lane, MaxHeadWait));
       end
       checks++;
     end
@@ -302,8 +301,12 @@ module tb_fn_spad;
     run(200);
     for (int lane = 0; lane < NumSpadLanes; lane++) begin
       if (pending_writes[lane].size() != 0 || pending_reads[lane].size() != 0) begin
-        fail($sformatf("lane %0d still has %0d writes and %0d reads open after the drain", lane,
-                       pending_writes[lane].size(), pending_reads[lane].size()));
+        fail($sformatf(
+             "lane %0d still has %0d writes and %0d reads open after the drain",
+             lane,
+             pending_writes[lane].size(),
+             pending_reads[lane].size()
+             ));
       end
     end
     enabled = '1;
@@ -345,8 +348,10 @@ module tb_fn_spad;
       run(200);
       stream_mode = 1'b0;
       if (taken_count[lane] - taken_before < 198) begin
-        fail($sformatf("lane %0d alone took %0d requests in 200 cycles", lane,
-                       taken_count[lane] - taken_before));
+        fail(
+            $sformatf(
+            "lane %0d alone took %0d requests in 200 cycles", lane, taken_count[lane] - taken_before
+            ));
       end
       enabled = '0;
       run(20);

@@ -776,7 +776,7 @@ module tb_fn_tensor;
     end
     w_ready   <= ready_next;
     act_ready <= $urandom_range(99) < ready_pct;
-    out_done <= out_granted_valid;
+    out_done  <= out_granted_valid;
     if (out_granted_valid) out_written.push_back(out_granted);
     out_granted_valid = 1'b0;
     out_ready <= out_stage.size() < 2;

@@ -107,8 +107,8 @@ module tb_fn_vec;
     end else begin
       for (int lane = 0; lane < 4; lane++) begin
         // Answer of the read granted two cycles ago, grant of this cycle, then the new request
-        rd_rsp_valid[lane] <= rd_pipe_valid[lane];
-        rd_rsp[lane].rdata <= rd_pipe_data[lane];
+        rd_rsp_valid[lane]  <= rd_pipe_valid[lane];
+        rd_rsp[lane].rdata  <= rd_pipe_data[lane];
         rd_pipe_valid[lane] <= 1'b0;
         if (rd_stage[lane].size() != 0 && $urandom_range(99) >= stall_percent) begin
           rd_pipe_valid[lane] <= 1'b1;
@@ -570,8 +570,8 @@ module tb_fn_vec;
       else if (command % 2 == 0) epsilon = random_pattern(command % 256, command % 256);
       else epsilon = random_pattern(0, 255);
       for (int lane = 0; lane < 8; lane++) begin
-        put_row(100, 0, lane, lane == 0 ? 32'h0 : lane == 1 ? 32'h3F80_0000 :
-                random_pattern(lane == 7 ? 0 : 40, lane == 7 ? 255 : 190));
+        put_row(100, 0, lane, lane == 0 ? 32'h0 : lane == 1 ? 32'h3F80_0000 : random_pattern(
+                lane == 7 ? 0 : 40, lane == 7 ? 255 : 190));
         put_row(100, 1, lane, 32'h1F80_0000);
       end
       memory[700][0+:32]  = 32'h3F80_0000;

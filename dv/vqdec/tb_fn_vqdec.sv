@@ -455,7 +455,7 @@ module tb_fn_vqdec;
     if (!rst_ni) begin
       foreach (spad_stage[lane]) spad_stage[lane].delete();
       spad_granted = '0;
-      spad_done <= '0;
+      spad_done  <= '0;
       spad_ready <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
@@ -468,7 +468,7 @@ module tb_fn_vqdec;
           end
           spad_stage[lane].push_back(spad[lane]);
         end
-        spad_done[lane]  <= spad_granted[lane];
+        spad_done[lane] <= spad_granted[lane];
         spad_granted[lane] = 1'b0;
         spad_ready[lane] <= spad_stage[lane].size() < 2;
       end

@@ -109,7 +109,7 @@ module fn_spad
   // lane that wins every cycle moves one request a cycle.
   logic [NumSpadLanes-1:0] stage_in_ready, head_valid, granted;
   place_t [NumSpadLanes-1:0] head_place;
-  word_t [NumSpadLanes-1:0] head_wdata;
+  word_t  [NumSpadLanes-1:0] head_wdata;
 
   for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_stage
     if (WriteLanes[lane]) begin : g_write
@@ -248,8 +248,9 @@ module fn_spad
   word_t [63:0] ring_read_data;
 
   assign tb_read_data = bank_read_data[TbBanks-1:0];
-  assign ring_read_data = {{(64 - WbBanks - KvbBanks) {word_t'('0)}},
-                           bank_read_data[NumBanks-1:FirstWbBank]};
+  assign ring_read_data = {
+    {(64 - WbBanks - KvbBanks) {word_t'('0)}}, bank_read_data[NumBanks-1:FirstWbBank]
+  };
 
   for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_response
     if (ReadLanes[lane] && TbLanes[lane]) begin : g_tb_read
@@ -280,15 +281,16 @@ module fn_spad
     `FN_ASSERT(mapped_a, req_valid_i[lane] |-> req_i[lane].addr < SpadEnd)
     `FN_ASSERT(lane_direction_a,
                req_valid_i[lane] |-> (req_i[lane].write ? WriteLanes[lane] : ReadLanes[lane]))
-    `FN_ASSERT(region_a,
-               req_valid_i[lane] |-> (req_i[lane].addr < SpadWbBase ? TbLanes[lane] : RingLanes[lane]))
+    `FN_ASSERT(
+        region_a,
+        req_valid_i[lane] |-> (req_i[lane].addr < SpadWbBase ? TbLanes[lane] : RingLanes[lane]))
     `FN_ASSERT(granted_head_a, granted[lane] |-> head_valid[lane])
     `FN_ASSERT_KNOWN(valid_known_a, req_valid_i[lane])
     `FN_ASSERT_KNOWN(address_known_a, req_valid_i[lane] ? req_i[lane].addr : '0)
   end
-  `FN_COVER(dma_beats_tensor_c,
-            head_valid[LaneDmaWrite0] && head_valid[LaneTensorW0] && !granted[LaneTensorW0] &&
-                head_place[LaneDmaWrite0].bank == head_place[LaneTensorW0].bank)
+  `FN_COVER(
+      dma_beats_tensor_c,
+      head_valid[LaneDmaWrite0] && head_valid[LaneTensorW0] && !granted[LaneTensorW0] && head_place[LaneDmaWrite0].bank == head_place[LaneTensorW0].bank)
   `FN_COVER(stage_full_c, head_valid[LaneDmaWrite1] && !req_ready_o[LaneDmaWrite1] && enable_q)
 
 endmodule

@@ -333,7 +333,7 @@ module fn_tensor_drain
   end
 
   assign retire_valid_o = retire_wait_q && left_q == '0;
-  assign retire_slot_o = retire_slot_q;
+  assign retire_slot_o  = retire_slot_q;
 
   always_comb begin
     credits_d = credits_q;

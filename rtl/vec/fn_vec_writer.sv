@@ -147,10 +147,11 @@ module fn_vec_writer
 
     `FN_ASSERT_HANDSHAKE(write_hs_a, spad_valid_o[lane], spad_ready_i[lane], spad_req_o[lane])
     `FN_ASSERT(done_expected_a, spad_done_i[lane] |-> unwritten_q != '0)
-    `FN_ASSERT(unwritten_bound_a, unwritten_q != 2'd3 || !(lane_valid_q[lane] && spad_ready_i[lane]))
+    `FN_ASSERT(unwritten_bound_a,
+               unwritten_q != 2'd3 || !(lane_valid_q[lane] && spad_ready_i[lane]))
   end
 
-  assign free_o  = CountW'(DEPTH) - count_q;
+  assign free_o = CountW'(DEPTH) - count_q;
   assign empty_o = count_q == '0 && !reading_q && !staged_valid && lane_valid_q == '0 &&
       lane_written == '1;
 

@@ -87,7 +87,7 @@ module fn_vqdec_rd
   logic [IndexPtrW-1:0] index_reserve_q;
   logic [ BookPtrW-1:0] book_reserve_q;
   logic [IndexPtrW-1:0] index_free_q, index_coming;
-  logic [ BookPtrW-1:0] book_free_q, book_coming;
+  logic [BookPtrW-1:0] book_free_q, book_coming;
   logic fifo_issued_q;
   logic issue_q, issue_flush_q;
   burst_t issue_burst_q;
@@ -465,9 +465,9 @@ module fn_vqdec_rd
       if (!rst_ni) begin
         track_valid_q <= '0;
         track_stale_q <= '0;
-        track_ctx_q <= '0;
-        track_head_q <= '0;
-        track_tail_q <= '0;
+        track_ctx_q   <= '0;
+        track_head_q  <= '0;
+        track_tail_q  <= '0;
       end else begin
         for (int place = 0; place < UnwrittenDepth; place++) begin
           if (abort_i[track_ctx_q[place]]) track_stale_q[place] <= 1'b1;
@@ -499,7 +499,8 @@ module fn_vqdec_rd
     end
 
     `FN_ASSERT(done_expected_a, spad_wr_done_i[lane] |-> track_valid_q[track_head_q])
-    `FN_ASSERT(track_room_a, lane_taken[lane] |-> !track_valid_q[track_tail_q] ||
+    `FN_ASSERT(track_room_a,
+               lane_taken[lane] |-> !track_valid_q[track_tail_q] ||
                                  spad_wr_done_i[lane] && track_head_q == track_tail_q)
   end
 
@@ -556,10 +557,9 @@ module fn_vqdec_rd
   `FN_ASSERT(issue_to_free_tracker_a, issue |-> !trackers_q[free_slot].valid)
   `FN_ASSERT(last_beat_count_a, r_valid |-> r.last == (entry.beat == entry.last_beat))
   `FN_ASSERT(index_room_a, index_reserve_q - index_read_i <= IndexPtrW'(IndexDepth))
-  `FN_ASSERT(free_counts_safe_a,
-             index_free_q <= IndexPtrW'(IndexDepth) - (index_reserve_q + index_coming - index_read_i) &&
-                 book_free_q <= BookPtrW'(BookDepth) - (book_reserve_q + book_coming - book_read_i) ||
-                 fifo_issued_q)
+  `FN_ASSERT(
+      free_counts_safe_a,
+      index_free_q <= IndexPtrW'(IndexDepth) - (index_reserve_q + index_coming - index_read_i) && book_free_q <= BookPtrW'(BookDepth) - (book_reserve_q + book_coming - book_read_i) || fifo_issued_q)
   `FN_ASSERT(book_room_a, book_reserve_q - book_read_i <= BookPtrW'(BookDepth))
   `FN_ASSERT_HANDSHAKE(ar_handshake_a, m_axi_nm_req_o.ar_valid, m_axi_nm_rsp_i.ar_ready,
                        m_axi_nm_req_o.ar)

@@ -201,8 +201,9 @@ module fn_vqdec_stream
   always_comb begin
     write_next = write_q + MatrixPtrW'(matrix_valid_i);
     retire_next = retire_q + MatrixPtrW'(retire);
-    beats_next = beats_count + ($clog2(BeatQueueDepth + 1))'(read_valid_q &&
-        32'(beats_count) < BeatQueueDepth) - ($clog2(BeatQueueDepth + 1))'(beats_pop);
+    beats_next = beats_count +
+        ($clog2(BeatQueueDepth + 1))'(read_valid_q && 32'(beats_count) < BeatQueueDepth) -
+        ($clog2(BeatQueueDepth + 1))'(beats_pop);
     out_next = out_count + ($clog2(OutQueueDepth + 1))'(s2_valid_q) -
         ($clog2(OutQueueDepth + 1))'(out_valid && draft_ready_i);
     slot_ready_next = slot_ready_q;
@@ -250,8 +251,8 @@ module fn_vqdec_stream
   end
 
   // Copies of the slot and the half for the lane RAM addresses and index selects
-  (* keep *) logic [LaneGroups-1:0] slot_copy_q;
-  (* keep *) logic [HalfCopies-1:0] half_copy_q;
+  (* keep *)logic [LaneGroups-1:0] slot_copy_q;
+  (* keep *)logic [HalfCopies-1:0] half_copy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,8 +277,7 @@ module fn_vqdec_stream
     localparam int unsigned Group = lane / (Lanes / LaneGroups);
     localparam int unsigned HalfCopy = lane / (Lanes / HalfCopies);
     logic [7:0] index;
-    assign index = half_copy_q[HalfCopy] ? beats_head[NmDataW/2+lane*8+:8] :
-        beats_head[lane*8+:8];
+    assign index = half_copy_q[HalfCopy] ? beats_head[NmDataW/2+lane*8+:8] : beats_head[lane*8+:8];
 
     fn_ram_1r1w #(
         .WIDTH(LaneWordW),
@@ -353,10 +353,11 @@ module fn_vqdec_stream
   `FN_ASSERT(beats_room_a, read_valid_q |-> 32'(beats_count) < BeatQueueDepth)
   `FN_ASSERT(matrix_push_with_room_a, matrix_valid_i |-> matrix_room_o)
   `FN_ASSERT(read_of_ready_slot_a, go |-> slot_ready_q[slot_q])
-  `FN_ASSERT(decision_a,
-             go == (retire_q != write_q && beats_valid && slot_ready_q[slot_q] &&
-                    32'(out_count) + 32'(s2_valid_q) < OutQueueDepth))
-  `FN_ASSERT(copies_agree_a, (go_q == '0 || go_q == '1) && slot_copy_q == {LaneGroups{slot_q}} &&
-                                 half_copy_q == {HalfCopies{half_q}})
+  `FN_ASSERT(
+      decision_a,
+      go == (retire_q != write_q && beats_valid && slot_ready_q[slot_q] && 32'(out_count) + 32'(s2_valid_q) < OutQueueDepth))
+  `FN_ASSERT(
+      copies_agree_a,
+      (go_q == '0 || go_q == '1) && slot_copy_q == {LaneGroups{slot_q}} && half_copy_q == {HalfCopies{half_q}})
 
 endmodule
