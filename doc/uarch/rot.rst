@@ -138,9 +138,10 @@ read side keeps up to eight reads in flight on each lane, because a read
 returns three cycles after the scratchpad takes it; with four, as before the
 request stage, the ROTATE below took 6,673 cycles.
 The ROTATE of 1,792 channels for eight tokens with one k = 6, m = 28 block
-(the input of the 512 x 1,792 down projection) takes 6,004 cycles against the
-budget of 8,000 (5,995 before the scratchpad's request stage; the steps below
-are from then, and each sweep's last writes now end a few cycles later):
+(the input of the 512 x 1,792 down projection) takes 5,976 cycles against the
+budget of 8,000 in ``tb_fn_rot`` (5,967 without the scratchpad's request
+stage). The steps below were counted without the stage, and each sweep's last
+writes now end a few cycles later:
 
 .. list-table:: ROTATE of 1,792 channels, k = 6, m = 28, one upper block
    :header-rows: 1

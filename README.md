@@ -100,14 +100,14 @@ of the requirements.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| MAC busy, 8-token verify of a 1,024 x 4,096 W4 layer, 400 ns latency, 10% backpressure | at least 85% | 85.5% over the layer on seed 1 with the scratchpad's request stage, as before it (85.4% to 85.9% over three seeds before the earlier timing changes) | `make test` (`tb_fn_npu_perf_verify_layer`) |
-| 2 MB weight stream into the WB, same memory model | at least 57 B per cycle | 57.6 to 57.7 B per cycle while it flows, 57.1 to 57.3 over the whole command (three seeds, with the request stage) | `make test` (`tb_fn_dma`) |
-| Draft decompression of a 1,024 x 1,024 layer at the top level, G = 32, NMS latency 32 to 256 cycles | 90% of 128 weights per cycle, one codebook read per block per step | span 128: 93.5% with 8 tokens and 94.4% with 1 token; span 1,024: 94.7% and 94.6%. Exactly one read of each codebook per step (64 and 8) on the NMS port and in CB_READS | `make test` (`tb_fn_npu_perf_draft_layer`, `tb_fn_npu_perf_draft_layer_span1024`) |
+| MAC busy, 8-token verify of a 1,024 x 4,096 W4 layer, 400 ns latency, 10% backpressure | at least 85% | 85.5% over the layer on seed 1 with the scratchpad's request stage (85.4% to 85.9% over three seeds before the earlier timing changes) | `make test` (`tb_fn_npu_perf_verify_layer`) |
+| 2 MB weight stream into the WB, same memory model | at least 57 B per cycle | 57.6 to 57.8 B per cycle while it flows, 57.0 to 57.1 over the whole command (three seeds) | `make test` (`tb_fn_dma`) |
+| Draft decompression of a 1,024 x 1,024 layer at the top level, G = 32, NMS latency 32 to 256 cycles | 90% of 128 weights per cycle, one codebook read per block per step | span 128: 94.6% with 8 tokens and 94.7% with 1 token; span 1,024: 94.7% and 94.6%. Exactly one read of each codebook per step (64 and 8) on the NMS port and in CB_READS | `make test` (`tb_fn_npu_perf_draft_layer`, `tb_fn_npu_perf_draft_layer_span1024`) |
 | Draft decompression, unit alone, same layer | same | 95.8% at span 128, 97.2% at span 1,024 | `make test` (`tb_fn_vqdec_rate`) |
 | Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 11 cycles from squash done to first issue (LAST_RESTART) in every squash, first read of the restarted draft 20 cycles after the last write response, also with the draft's NMS reads outstanding at a rejection at position 0 | `make test` (`tb_fn_npu_restart_target`, `tb_fn_npu_reject0_inflight`) |
 | Relaunch after an abort, from squash done to first issue | within 100 cycles | 10 to 11 cycles | `make test` (`tb_fn_npu_abort_*`) |
 | Rotation output before quantization against float64 | at least 70 dB | 104.4 dB worst over the unit's cases, 101.9 dB worst at the top level (n = 16,384) | `make test` (`tb_fn_rot`, `tb_fn_npu_rotate_full`) |
-| ROTATE of the test target's 1,792-channel FFN activation, 8 tokens | no longer than the 512 x 1,792 MATMUL after it (about 8,000 cycles) | 6,004 cycles (5,995 before the request stage) | `make test` (`tb_fn_rot`) |
+| ROTATE of the test target's 1,792-channel FFN activation, 8 tokens | no longer than the 512 x 1,792 MATMUL after it (about 8,000 cycles) | 5,976 cycles (5,967 without the scratchpad's request stage) | `make test` (`tb_fn_rot`) |
 | Speculative decoding, token stream against target-only decoding | bit-exact | bit-exact in sequential mode (rotated target) and adaptive parallel mode, with acceptance 100% for the VQ copy of the target and 0% for the random draft, as the model predicts | `make test` (`tb_fn_npu_decode_seq_vq`, `tb_fn_npu_decode_seq_random`, `tb_fn_npu_parallel_*`) |
 | Target-only decoding of the rotated test target, 40 generated tokens, tokens and tensors against the reference model | bit-exact | bit-exact, also with a 64-slot KV ring that wraps | `make test-long` (`tb_fn_npu_decode_long`, `tb_fn_npu_decode_long_kv64`) |
 | Rotation at the 8B FFN width, 14,336 channels in two overlapping passes, 8 tokens | at least 70 dB, rows bit-exact | 101.66 dB worst, INT8 rows, scales and work rows equal the model, 75,448 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_rotate_14336`) |
