@@ -2143,8 +2143,8 @@ chosen rows of the named units.
      - 0
    * - spad
      - ``tb_fn_spad``
-     - 2
-     - 2
+     - 3
+     - 3
      - 0
      - 0
      - 0
@@ -2192,8 +2192,8 @@ chosen rows of the named units.
      - 1
    * - Total
      - 
-     - 87
-     - 68
+     - 88
+     - 69
      - 12
      - 2
      - 5
@@ -2277,15 +2277,18 @@ and M031 (the mutant run with a table of those nine rows). The proof of M021
 was not run again. M033 moved with the quantization scale pipeline into the
 vector unit's folder, and ``tb_fn_rot`` still kills it.
 
-The scratchpad's two rows, M015 and M030, left the table when the request
-stage and the prefix arbiter replaced their lines, and M036 (control) and M037
-(data) were drawn in their place with the seed ``felting-npu-stage`` for the
-new scratchpad testbench ``tb_fn_spad``. Both survive and are equivalent, which
-takes the two waivers: M036 forms a weight lane's answer bank as bank + 32
-instead of bank - 32, and the result is cut to six bits, where the two are the
-same; M037 runs a loop one lane past the last, which reads bit 21 of 21-bit
-vectors and takes no branch. An eqy proof of M036 over the whole scratchpad,
-with the macros as black boxes, did not finish partitioning in 30 minutes.
+The scratchpad's two rows, M015 and M030, lost their lines when the request
+stage and the prefix arbiter replaced the bank arbitration. They were written
+again by hand on the new lines, with the same kinds and the new scratchpad
+testbench ``tb_fn_spad`` as their test, and a third row was added: M015 lets
+any reachable lane steer a bank's row, M030 moves the round-robin pointer only
+while a DMA lane requests, and M104 keeps a lane's read answer valid instead of following
+the bank read. ``make mutants UNITS=spad`` kills all three. M053 and M087 were
+moved to the lines that replaced theirs (a DMA beat counts as landed on the
+write report, and a decompressor tracker takes its stale bit from the abort of
+the cycle it is written in), and ``tb_fn_dma`` and ``tb_fn_vqdec`` kill them
+(``IDS=M053`` and ``IDS=M087``).
+
 The faults that matter most for the new lane protocol were also planted by
 hand in the clients, once each, and every one was caught by its unit test: a
 vector writer that counts as empty before the reports (``tb_fn_vec``), a
