@@ -310,21 +310,49 @@ apart in that run and counts with the top level.
      - 0
      - 39, 92, 167, 890
 
-The failing paths fall into two groups, which stay open:
+The failing paths fell into two groups:
 
 * The scratchpad grant. Every failing endpoint of ``u_dma``, ``u_spad`` and
-  ``u_vec`` starts at the read pointer of a DMA read port's lane FIFO. The
-  DMA write request goes through the bank arbitration in the same cycle, and
-  the grant reaches the macro address pins, the vector writer's staging
-  registers and the DMA write trackers. This is logic depth across three
-  units, not load. Only a registered request stage in front of the banks
-  breaks it, and that changes the lane protocol and its write-to-read
-  ordering.
+  ``u_vec`` started at the read pointer of a DMA read port's lane FIFO. The
+  DMA write request went through the bank arbitration in the same cycle, and
+  the grant reached the macro address pins, the vector writer's staging
+  registers and the DMA write trackers. This was logic depth across three
+  units, not load. Each lane now enters a registered request stage of two
+  entries, and the banks arbitrate among the stage heads, so the path ends at
+  the stage flops. The stage makes a read one cycle longer and lets a write
+  wait behind a contended bank, so the scratchpad reports every write on
+  ``wr_done_o`` and the clients count a word as written only on that report
+  ("Lane protocol" in :doc:`uarch/spad`).
 * Unbuffered fan-out in the decompressor. The worst path, from the stream's
-  read register to the codebook end position of the read manager, spends
+  read register to the codebook end position of the read manager, spent
   657 ps in one inverter driving 25 loads (96 fF) and about 300 ps more in two
-  nets of fan-out 75 and 89, which layout buffers. Its logic alone fits the
-  period.
+  nets of fan-out 75 and 89, which layout buffers. Its logic alone fit the
+  period. The issue and lookup decisions of the decompressor are now
+  registers that drive only a few loads each ("Timing and area" in
+  :doc:`uarch/vqdec`).
+
+Synthesized alone with the same constraints, both units now meet the clock
+with no failing endpoint. The whole design was not synthesized again after
+these changes, so the table above still shows the paths before them.
+
+.. list-table:: Units synthesized alone after the changes
+   :header-rows: 1
+
+   * - Unit
+     - Make target
+     - Cells
+     - Area (um²)
+     - Worst slack (ps)
+   * - Scratchpad
+     - ``make synth MAIN_BUILD=fn_spad SYN_UNITS=``
+     - 172,952
+     - 640,016
+     - +364
+   * - Decompressor
+     - ``make synth MAIN_BUILD=fn_vqdec SYN_UNITS=``
+     - 54,915
+     - 23,836
+     - +260
 
 The vector unit was the largest logic block, 891,561 cells and 136,024 um²
 (the row above), against 522,727 cells and 79,503 um² for the tensor engine.

@@ -154,13 +154,28 @@ from them and ends at the macro pins and the stage's own registers, while
 ``req_ready_o`` and ``wr_done_o`` come from flops. With the stage alone, the
 subtraction-based round-robin arbiter of 21 lanes was a carry chain of 1.4 ns
 and the scratchpad still missed by 102 ps on its own; the prefix arbiter and
-the lane regions removed that. Synthesized alone
-(``make synth MAIN_BUILD=fn_spad SYN_UNITS=``) the scratchpad now has 172,952
-cells, 9,374 of them registers, and 640,016 um² with its 224 macros, and meets
-the clock with 364 ps to spare before repair. Before the stage and the lane
-regions it had 289,336 cells in the whole design; most of that was the answer
-select of every read lane over 80 banks and the write data select of every
-bank over nine lanes.
+the lane regions removed that.
+
+.. list-table:: Scratchpad synthesized alone, slow corner, 2.6 ns
+   (``make synth MAIN_BUILD=fn_spad SYN_UNITS=``)
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Area (um², with the 224 macros)
+     - Worst slack
+     - Failing endpoints
+     - Layout estimate
+   * - 172,952
+     - 9,374
+     - 640,016
+     - +364 ps
+     - 0
+     - 301 ps to spare
+
+Before the stage and the lane regions the scratchpad had 289,336 cells in the
+whole design. Most of that was the answer select of every read lane over 80
+banks and the write data select of every bank over nine lanes.
 
 Checks
 ------
@@ -173,16 +188,21 @@ requested bank grants someone, and every granted lane has a head.
 Verification
 ------------
 
-The scratchpad is tested inside the DMA testbench (see :doc:`dma`). All DMA
-data passes through it, the ring consumers read the WB and KVB behind the DMA
-writes on the four tensor weight lanes, a checker lane reads back every TB word
-of the loads, a write lane fills the sources of the stores and waits for each
-write's ``wr_done_o`` before the stores read them, and three more lanes read
-and write the TB at random at a quarter of the cycles. The WB stream test runs
-the DMA write lanes against the four consumer lanes. A checker bound to the
-request stages (``dv/spad/fn_spad_arb_check.sv``) follows every bank's
-arbitration: each cycle it computes the expected winner from the stage heads
-(DMA first in the rings, then round robin) and compares it with the grant.
+``dv/spad/tb_fn_spad.sv`` drives all 21 lanes at random into a small window
+of each region they reach, so the banks are contended, and keeps a model of
+every word. A read may return the value of the last write reported on
+``wr_done_o`` when the read was taken, a value reported since, or the value of
+a write to that word still open when the answer comes, and anything else
+fails. A checker bound to the request stages (``dv/spad/fn_spad_arb_check.sv``)
+computes each bank's winner from the stage heads every cycle (DMA first in the
+rings, then round robin) and compares it with the grant. On seed 1 it checks
+471,064 reads and 144,410 contended grants.
+
+The DMA testbench (see :doc:`dma`) runs the scratchpad with real traffic. All
+DMA data passes through it, the ring consumers read the WB and KVB behind the
+DMA writes on the four tensor weight lanes, a checker lane reads back every TB
+word of the loads, and a write lane fills the sources of the stores and waits
+for each write's ``wr_done_o`` before the stores read them.
 
 The unit testbenches of the clients (tensor, vector, rotation, decompressor)
 model a lane the same way: a stage of two entries that is ready while it holds

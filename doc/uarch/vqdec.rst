@@ -250,7 +250,7 @@ synth MAIN_BUILD=fn_vqdec SYN_UNITS=``), the unit has 54,915 cells, 14,601 of
 them registers, and 23,836 um² with its 56 register files (32 lane RAMs,
 sixteen for the index FIFO and eight for the codebook FIFO). It meets the
 2.6 ns clock before any repair, with a worst slack of 260 ps and no failing
-endpoint, and by its estimate of the layout with 368 ps to spare.
+endpoint, and by its estimate of the layout with 400 ps to spare.
 
 Synthesis leaves the buffering of a heavy net to layout, so a register or a
 decision that drives many pins is slow in its report even where the logic
