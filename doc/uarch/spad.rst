@@ -177,6 +177,48 @@ Before the stage and the lane regions the scratchpad had 289,336 cells in the
 whole design. Most of that was the answer select of every read lane over 80
 banks and the write data select of every bank over nine lanes.
 
+Cost at the top level
+---------------------
+
+The stage adds a cycle to every read and lets a write finish a few cycles
+after it was taken, but the top-level runs do not get slower. The table
+compares the cycle counts of seed 1 with and without the stage, both on the
+same main line (``make test-one T=<test>``). In ``tb_fn_npu_random_changes``
+the random configuration changes follow the run's own timing, so the two runs
+do different work (14 and 16 steps), and its cycles are compared per step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Without the stage
+     - With the stage
+     - Change
+   * - ``tb_fn_npu_decode_seq_vq`` (three target steps)
+     - 2,284,460
+     - 2,230,541
+     - -2.4%
+   * - ``tb_fn_npu_parallel_vq``
+     - 1,477,765
+     - 1,451,603
+     - -1.8%
+   * - ``tb_fn_npu_reject0_inflight``
+     - 1,538,634
+     - 1,512,231
+     - -1.7%
+   * - ``tb_fn_npu_random_changes``, per step
+     - 191,552
+     - 185,321
+     - -3.3%
+   * - ``tb_fn_npu_parallel_random``
+     - 1,853,689
+     - 1,819,226
+     - -1.9%
+   * - ``tb_fn_npu_rotate_full``
+     - 79,524
+     - 79,443
+     - -0.1%
+
 Checks
 ------
 
