@@ -2255,9 +2255,9 @@ chosen rows of the named units.
      - 1
      - 0
    * - spad
-     - ``tb_fn_dma``
-     - 2
-     - 2
+     - ``tb_fn_spad``
+     - 3
+     - 3
      - 0
      - 0
      - 0
@@ -2459,6 +2459,28 @@ script. After the change, ``tb_fn_vec`` killed M097 to M103 and again M022
 and M031 (the mutant run with a table of those nine rows). The proof of M021
 was not run again. M033 moved with the quantization scale pipeline into the
 vector unit's folder, and ``tb_fn_rot`` still kills it.
+
+The scratchpad's two rows, M015 and M030, lost their lines when the request
+stage and the prefix arbiter replaced the bank arbitration. They were written
+again by hand on the new lines, with the same kinds and the new scratchpad
+testbench ``tb_fn_spad`` as their test, and a third row was added: M015 lets
+any reachable lane steer a bank's row, M030 moves the round-robin pointer only
+while a DMA lane requests, and M104 keeps a lane's read answer valid instead of following
+the bank read. ``make mutants UNITS=spad`` kills all three. M053 and M087 were
+moved to the lines that replaced theirs (a DMA beat counts as landed on the
+write report, and a decompressor tracker takes its stale bit from the abort of
+the cycle it is written in), and ``tb_fn_dma`` and ``tb_fn_vqdec`` kill them
+(``IDS=M053`` and ``IDS=M087``).
+
+The faults that matter most for the new lane protocol were also planted by
+hand in the clients, once each, and every one was caught by its unit test: a
+vector writer that counts as empty before the reports (``tb_fn_vec``), a
+tensor drain that retires without waiting for them (``tb_fn_tensor``), a
+decompressor that takes a copy word out of its count when the lane takes it
+(``tb_fn_vqdec``), and a DMA that marks a beat landed when the lane takes it
+(``tb_fn_dma``, whose check that no landed watermark covers a word still
+unwritten was added for it; without that check the DMA's priority in the ring
+banks hid the fault).
 
 Some kills needed new checks. The scheduler testbench checks its work and
 progress flags, which feed the fault unit's watchdog, against the issues and
