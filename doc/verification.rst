@@ -1985,15 +1985,107 @@ and a unit without a routed netlist fails its ``eq-routed-UNIT`` step.
    * - ``fn_regs``
      - no answer within 1,500 s (fails)
      - 1,515
+   * - ``fn_regs``, second try
+     - proved, against the RTL it was laid out from
+     - 419
+   * - ``fn_spec``
+     - proved
+     - 142
+   * - ``fn_sched``
+     - proved, 8 macros compared at their pins
+     - 795
 
-The other control units had no routed netlist, so their ``eq-routed-UNIT``
-steps fail. The times were taken on a shared machine under a load of 90 to
-120 on 8 cores, where the checker got a small share of one core, so the
-budget ran out on ``fn_vqdec`` and the routed ``fn_regs`` after far less work
-than on a quiet machine. The first ``fn_sched`` run had no answer within
-1,800 s either, because the synthesis stages it reads as hints named the RAM
-macros without defining them and were all dropped. The check now appends the
-box modules to each stage, and the second run was proved.
+The routed ``fn_spec`` and ``fn_sched`` runs were made at a load of about 30
+on 8 cores, and the others at a load of 90 to 120, where the checker got a
+small share of one core. The first
+``fn_sched`` run had no answer within 1,800 s, because the synthesis stages
+it reads as hints named the RAM macros without defining them and were all
+dropped. The check now appends the box modules to each stage, and the second
+run was proved. Both ``fn_regs`` rows and the synthesized ``fn_sched`` row are
+for the RTL before the CTX_STATUS drain bits were added. The routed
+``fn_sched`` and ``fn_spec`` rows are for the RTL with them. The ``fn_regs``
+layout has not been made again since that change, which widened its status
+port, so its second try ran the equivalence script by hand on the RTL of the
+commit before the change, with the stages of the synthesis run that layout
+took. ``make eq-routed-fn_regs`` compares the routed netlist with the present
+RTL and fails until ``fn_regs`` is laid out again.
+
+Part by part
+~~~~~~~~~~~~
+
+``fn_vqdec`` and ``fn_dma`` have no answer as whole netlists, so
+``make eq-parts-UNIT`` proves them one submodule at a time. The unit is
+synthesized again with the submodules listed in ``EQ_PARTS_UNIT`` kept apart
+(the burst generators, read side, codebooks and stream of ``fn_vqdec``, and
+the history, read and write sides of ``fn_dma``). Each module of that netlist
+is then proved against its own RTL module with the other listed submodules as
+boxes, and last the unit's top, in which every listed submodule is a box
+compared at its pins. Synthesis may write a second copy of a kept module,
+such as ``fn_vqdec_gen$1`` for the second context's burst generator, and
+every copy is proved against the one RTL module. The synthesis stages are
+written flat, so these proofs run without hints. ``make eq`` runs this for
+the units in ``EQ_PARTS_UNITS`` (``fn_vqdec`` and ``fn_dma``), beside their
+whole-unit checks.
+
+Note that this proves the netlist with the hierarchy kept, not the flat
+netlist of ``make synth-UNIT`` that layout and gate-level simulation take.
+Both come from the same RTL and the same script, and differ only in the
+boundaries that synthesis may optimize across.
+
+.. list-table:: ``make eq-parts-UNIT``, 1,800 s for each proof
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Result
+     - Time (s)
+   * - ``fn_vqdec_gen`` (two copies)
+     - 2,570 and 2,526
+     - proved, both copies
+     - 15 and 11
+   * - ``fn_vqdec_rd``
+     - 28,016
+     - proved
+     - 381
+   * - ``fn_vqdec_books``
+     - 2,076
+     - proved
+     - 15
+   * - ``fn_vqdec_stream``
+     - 18,755
+     - proved
+     - 77
+   * - ``fn_vqdec`` with 5 boxes
+     - 256
+     - proved
+     - 23
+   * - ``fn_dma_hist``
+     - 5,594
+     - proved
+     - 29
+   * - ``fn_dma_rd``
+     - 66,302
+     - proved
+     - 517
+   * - ``fn_dma_wr``
+     - 23,776
+     - no answer within the budget (fails)
+     - 1,760
+   * - ``fn_dma`` with 3 boxes
+     - 640
+     - proved
+     - 16
+
+The cell counts are each module's own, with the boxes not counted, and the
+RAM macros inside a part are compared at their pins as in the whole-unit
+check. ``make eq-parts-fn_vqdec`` took 657 s in all, synthesis included, and
+``make eq-parts-fn_dma`` 2,676 s. The ``fn_dma`` run was made before each
+part's proof boxed the other parts, which none of its parts instantiates. So ``fn_vqdec`` is proved in this form and
+``fn_dma`` is not. The checker
+found no relation between the registers of ``fn_dma_wr`` and its RTL in the
+time given. Its four-context store generators are a parameterized module
+(``CTX``), and splitting them off as parts would need boxes told apart by
+their parameters, which has not been done.
 
 Gate-level simulation
 ---------------------
@@ -2003,17 +2095,23 @@ synthesized netlists, one seed each (seed 1). The simulator reads the netlist
 with the PDK's RVT cell models and its empty fill and tap cells, with timing
 paths and checks off, so every register starts unknown and only reset can
 clear it. ``scripts/gatesim.py`` writes each file list: the unit's packages,
-the netlist, the testbench without the unit's RTL and a checker from
-``dv/gatesim`` that is bound into the netlist. Binds into the unit's
-submodules, such as the cover module of ``fn_regs_ctx``, are left out because
-the flat netlist has no such modules.
+the netlist, the testbench without the unit's RTL, the shared checker
+``fn_known_check`` and the unit's own file from ``dv/gatesim``, which is bound
+into the netlist. Binds into the unit's submodules, such as the cover module
+of ``fn_regs_ctx``, are left out because the flat netlist has no such modules.
 
 The checker samples the unit's control outputs (valid, ready, busy, abort,
 fault and state flags) on every clock edge from the first edge after reset
 was applied and released, and fails the run on any unknown bit. It also
 fails if reset never came. Data outputs are not checked, because data
-registers have no reset. The checker was shown to fire on a copy of the
-``fn_spec`` netlist in which no register is reset.
+registers have no reset. A unit's file only declares those outputs with their
+types and passes them as one concatenation to the ``FN_KNOWN_OUTPUTS`` macro
+of ``fn_known.svh``, which sizes and instantiates the checker. The typed ports
+are kept because some outputs are fields of a struct port (the ready and
+valid bits of ``s_axil_rsp_o``, say), which the netlist has as a flat vector.
+The checker was shown to fire on a copy of the ``fn_spec`` netlist in which
+no register is reset, and the shared one on ``fn_fault`` with an unknown bit
+added to its outputs.
 
 .. list-table:: ``make gatesim``, synthesized netlists from unknown state
    :header-rows: 1
@@ -2023,25 +2121,28 @@ registers have no reset. The checker was shown to fire on a copy of the
      - Result
      - Run time (s)
    * - ``tb_fn_sched_gates``
-     - 43,814
+     - 62,863
      - pass
-     - 14.5
+     - 25.5
    * - ``tb_fn_spec_gates``
      - 185,254
      - pass
-     - 10.8
+     - 13.9
    * - ``tb_fn_fault_gates``
-     - 40,001
+     - 60,000
      - pass
-     - 1.6
+     - 2.0
    * - ``tb_fn_regs_gates``
-     - 707
+     - 837
      - pass
-     - 1.5
+     - 3.9
    * - ``tb_fn_vqdec_gates``
      - 110,965
      - pass
-     - 38.5
+     - 58.1
+
+The figures are from the shared checker, on netlists synthesized again after
+the CTX_STATUS change, at a load of about 30 on 8 cores.
 
 ``tb_fn_regs`` checks the wrap of the cycle counter by forcing a register of
 the RTL, which the netlist does not have under that name. With
