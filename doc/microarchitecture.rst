@@ -377,8 +377,9 @@ Timing is analysed at two corners, WC (slow cells, 0.63 V, 100 °C), which
 drives the repair, and BC (fast cells, 0.77 V, 25 °C), which matters for hold.
 The RAM macros are the PDK's ``fakeram7_256x256`` (program banks of
 ``fn_sched``) and ``fakeregfile_128x64`` (lane RAMs of ``fn_vqdec``, staging
-RAMs of ``fn_dma`` and the drain RAMs of ``fn_tensor``). They are placed by the
-flow with a halo of 2 um and have no layout in the GDS. ``fn_regs`` and
+RAMs of ``fn_dma``, the block buffer of ``fn_rot``, the delay and writer
+buffers of ``fn_vec`` and the drain RAMs of ``fn_tensor``). They are placed by
+the flow with a halo of 2 um and have no layout in the GDS. ``fn_regs`` and
 ``fn_dma`` need 5,739 and 9,527 port pins, which set the die size, so their
 utilization is 30% and 25%, against 40% to 50% elsewhere.
 
@@ -391,7 +392,8 @@ DRC fault.
 
 The table gives the units that reached GDS, at both corners. Power is at the
 flow's default switching activity, not that of a test, and the cell count
-includes tap cells, buffers and the clock tree.
+includes tap cells, buffers and the clock tree. Total negative slack is zero
+wherever the worst slack is positive, so it is left out.
 
 .. list-table:: ``make pnr-UNIT``, routed, 2.6 ns
    :header-rows: 1
@@ -402,6 +404,30 @@ includes tap cells, buffers and the clock tree.
      - Hold worst slack (ps)
      - Failing endpoints
      - Power (mW)
+   * - ``fn_sched``
+     - WC
+     - 20.4
+     - 3.8
+     - 0
+     - 24.80
+   * - ``fn_sched``
+     - BC
+     - 603.0
+     - 6.1
+     - 0
+     - 34.50
+   * - ``fn_spec``
+     - WC
+     - 537.0
+     - 37.7
+     - 0
+     - 3.66
+   * - ``fn_spec``
+     - BC
+     - 1,245.0
+     - 8.8
+     - 0
+     - 5.94
    * - ``fn_regs``
      - WC
      - 406.7
@@ -432,56 +458,81 @@ includes tap cells, buffers and the clock tree.
 
    * - Unit
      - Cells
+     - Macros
      - Area (um²)
      - Utilization
      - DRC faults
      - Run time
+   * - ``fn_sched``
+     - 133,720
+     - 8
+     - 38,607
+     - 44.9%
+     - 0
+     - 32 min
+   * - ``fn_spec``
+     - 26,739
+     - 0
+     - 3,554
+     - 49.6%
+     - 0
+     - 9 min
    * - ``fn_regs``
      - 57,072
+     - 0
      - 8,261
      - 34.3%
      - 0
      - 87 min
    * - ``fn_fault``
      - 1,817
+     - 0
      - 220
      - 56.1%
      - 0
      - 29 min
 
-Both meet the clock at both corners with no failing endpoint, reset recovery
-and removal included, on the first run of the settings above. The run times
-are those of a shared 8-core machine whose load stayed between 90 and 120 and
-whose memory was full, on which the router got a small share of a core. The
-other units did not reach GDS:
+Every unit in the table meets the clock at both corners with no failing
+endpoint, reset recovery and removal included, on the first run of the
+settings above. The run time is that of the flow alone, synthesis not
+counted. All runs shared an 8-core machine with other jobs, so the times
+mostly measure the load. ``fn_regs`` and ``fn_fault`` ran at a load of 90 to
+120, and ``fn_sched``, ``fn_spec`` and ``fn_rot`` at 25 to 35 with three threads. The
+tightest paths in ``fn_sched`` are the fetch base registers at WC
+(``u_fetch.base_q``, 20.4 ps) and the write data pins of the program bank
+macros for hold (3.8 ps). After clock tree synthesis the scheduler's
+``cmp_cmd_o`` outputs still missed by 18 ps, and the later repair closed them.
+
+The ``fn_regs`` layout was made from the RTL before ``CTX_STATUS`` gained
+its drained and queue-empty bits, which widened the ``ctx_status_t`` port of
+the unit. It has not been laid out again since, so its figures are those of
+the earlier RTL. ``fn_fault`` has not changed since its layout.
+
+The other units did not reach GDS:
 
 .. list-table:: Units not laid out
    :header-rows: 1
 
    * - Unit
      - Stage reached
-   * - ``fn_sched``
-     - clock tree synthesis, stopped after 101 minutes for lack of time
-   * - ``fn_spec``
-     - clock tree synthesis, stopped after 23 minutes for lack of time
-   * - ``fn_vqdec``, ``fn_dma``
-     - not started, waiting behind ``fn_sched``
+   * - ``fn_spad``, ``fn_vqdec``, ``fn_dma``
+     - not run, because their RTL is changing in other work
    * - ``fn_rot``
-     - synthesis stopped by the kernel for lack of memory after 27 minutes
-   * - ``fn_spad``
-     - synthesis stopped after 27 minutes, still in its first step, to leave
-       the machine to runs that could finish
-   * - ``fn_tensor`` (522,727 cells)
-     - floorplan: the router was stopped by the kernel for lack of memory after
-       12 minutes (peak 2.4 GB), and the run was not repeated
+     - detailed routing, stopped for lack of time 52 minutes into the flow
+       (synthesis took 12 more). After global routing it met setup at WC
+       with 459.9 ps and hold with 0.02 ps, with no failing endpoint, in
+       323,059 cells and 67 macros, 60,645 um² and 44.8% utilization. BC was
+       not yet reported
    * - ``fn_vec``
-     - left out, because the layouts ran while its table functions were
-       being redesigned
+     - not started for lack of time. Its settings in ``syn/fn_vec`` have not
+       run
+   * - ``fn_tensor`` (522,727 cells)
+     - not started, because the machine had 7 to 9 GB free while the layout
+       slot was open and a run of this size needs at least 12 GB. The earlier
+       run was stopped by the kernel for lack of memory in floorplan after 12
+       minutes (peak 2.4 GB)
    * - ``fn_npu``
-     - not tried, as its units did not finish alone
-
-The settings of ``fn_rot`` and ``fn_spad`` were written from the RAM sizes of
-their RTL and have not been run.
+     - not tried, and no variant with a smaller scratchpad was made
 
 Unit pages
 ----------
