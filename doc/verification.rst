@@ -2329,7 +2329,9 @@ about 16 minutes, so they were stopped. The other rows were run by unit with
 
 Most of the vector unit's time went to the eqy proof of M021, which took 52 s
 in the last CI run. The decompressor is listed in ``dv/mutants_units.list``
-again. The tensor
+again, and ``make mutants-ci`` over that list then passed with 56 rows killed,
+8 proved equivalent and 2 waived, in 1,727 s on two jobs on the loaded machine,
+where the clean run of ``tb_fn_dma`` alone took 281 s against 49 s in CI. The tensor
 engine and the speculation controller are left out, because each of their eqy
 proofs would add more than an hour to CI, and ``make mutants UNITS=tensor``
 and ``make mutants UNITS=spec`` run them. A targeted SymbiYosys proof of the
