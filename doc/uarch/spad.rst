@@ -214,6 +214,10 @@ do different work (14 and 16 steps), and its cycles are compared per step.
      - 1,853,689
      - 1,819,226
      - -1.9%
+   * - ``tb_fn_npu_parallel_wrap_kv64``
+     - 2,532,174
+     - 2,481,776
+     - -2.0%
    * - ``tb_fn_npu_rotate_full``
      - 79,524
      - 79,443
