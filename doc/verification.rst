@@ -1387,7 +1387,9 @@ Each cover point of the plan is a cover property in the testbenches.
 ``dv/top/fn_npu_cover.sv`` is bound into ``fn_npu`` in every top-level
 testbench and watches its ports and context states.
 ``dv/top/fn_regs_ctx_cover.sv`` is bound into each context's register set, in
-the top-level testbenches and in the register port's own testbench.
+the top-level testbenches and in the register port's own testbench, and
+``dv/top/fn_rot_cover.sv`` into the rotation unit, in the top-level
+testbenches and in ``tb_fn_rot``.
 ``dv/cover_points.list`` names the property of each point, and ``make
 coverage`` reports how often each was hit (see `Coverage`_).
 
@@ -1438,7 +1440,8 @@ reached it. The points and the tests that reach them:
   ``tb_fn_npu_axi_error_target_read``).
 * All-accept runs long enough to wrap the KV ring
   (``tb_fn_npu_parallel_wrap_kv64``).
-* Uneven overlap of the upper and lower rotation passes.
+* Uneven overlap of the upper and lower rotation passes (``tb_fn_rot`` and
+  ``tb_fn_npu_rotate_overlap``).
 * Reads and writes of one register in the same cycle.
 * A reset with a register transaction in flight.
 * Out-of-order and interleaved read beats across IDs, refresh stalls and
@@ -1452,10 +1455,10 @@ measures line and branch coverage. ``make test SIM=verilator`` builds each
 test of ``dv/tests.list`` with ``--cc --exe --main --timing --assert`` and
 then compiles the C++ with the Makefile that Verilator wrote, runs its seeds
 and writes the logs to ``build/test-verilator``. The two steps give the same
-program as ``--binary``, but Verilator, which holds about 2 GB for a top-level
-testbench, has ended before the compile jobs start, so a build needs half the
-memory at its peak (the shared machine ran out of memory with three
-instrumented top-level builds at once). Each run gets
+program as ``--binary``, but Verilator has ended before the compile jobs
+start, so its memory is free again while they run. For the instrumented abort
+testbench Verilator took 142 s and 713 MB, and each compile job up to 1.1 GB.
+Each run gets
 ``+verilator+seed+N`` and ``+verilator+rand+reset+2``, so every variable that
 no reset sets starts from a value drawn from the seed. Every Verilator run is
 therefore a random start of the whole design, and the ``_random_init`` tests
@@ -1492,6 +1495,10 @@ keep to three rules so that a testbench checks the same thing in both:
   ``$bitstoshortreal`` for its float64 comparison and failed every case in
   Verilator with 0 dB, although its words matched the model bit for bit; it
   now decodes by hand as well.
+* Verilator stops with "Null pointer dereferenced" at a ``fork`` with
+  ``join_any`` and ``disable fork`` inside an automatic task, as
+  ``tb_fn_dma`` had for its two back-to-back stores. That wait is now a loop
+  of at most 20,000 cycles that ends when both stores are done.
 
 Coverage
 --------

@@ -758,11 +758,11 @@ module tb_fn_dma;
     end
     send_st(c, make_move(c, OpStore2d, ext0, tb0, row_words, rows, 32 * row_words, row_words));
     send_st(c, make_move(c, OpStore2d, ext1, tb1, row_words, rows, 32 * row_words, row_words));
-    fork
-      wait (st_done[c] == count_before + 2);
-      repeat (20000) @(negedge clk);
-    join_any
-    disable fork;
+    // A bounded loop rather than fork and join_any: Verilator stops with a null pointer on a
+    // fork in this automatic task
+    for (int cycle = 0; cycle < 20000 && st_done[c] != count_before + 2; cycle++) begin
+      @(negedge clk);
+    end
     if (st_done[c] != count_before + 2)
       fail("two stores offered back to back did not both complete");
     check_memory(expected, $sformatf("two STORE2D ctx %0d", c));
