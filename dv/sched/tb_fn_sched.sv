@@ -1116,6 +1116,28 @@ module tb_fn_sched;
     if (fault_expected[c]) fail($sformatf("ctx %0d directed fault %0d not reported", c, cause));
   endtask
 
+  // Reserved operand bits of the instructions that the fetch stage runs itself
+  task automatic reserved_operand_cases(int c);
+    base_set_ops_t base_set;
+    base_add_ops_t base_add;
+    logic [InstrW-1:0] words[$];
+
+    words = '{encode(OpNop, '0, '0, OperandW'(1))};
+    directed_step(c, words, FaultIllegalOperand);
+    words = '{encode(OpLayer, '0, '0, OperandW'(1) << (OperandW - 1))};
+    directed_step(c, words, FaultIllegalOperand);
+
+    base_set = '0;
+    base_set.reserved = 1'b1;
+    words = '{encode(OpBaseSet, '0, '0, base_set)};
+    directed_step(c, words, FaultIllegalOperand);
+
+    base_add = '0;
+    base_add.reserved[$bits(base_add.reserved)-1] = 1'b1;
+    words = '{encode(OpBaseAdd, '0, '0, base_add)};
+    directed_step(c, words, FaultIllegalOperand);
+  endtask
+
   // NMSCOPY of at least one word
   task automatic nms_copy_cases(int c);
     int sizes[3] = '{0, 1, 700};
@@ -1510,6 +1532,7 @@ module tb_fn_sched;
       nms_copy_cases(c);
       rotate_cases(c);
       vector_window_cases(c);
+      reserved_operand_cases(c);
     end
     block_lane_cases();
     for (int c = 0; c < NumCtx; c++) random_config(c);
