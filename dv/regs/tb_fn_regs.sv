@@ -554,6 +554,20 @@ module tb_fn_regs;
       end
     join
 
+    // Shadow registers that no check above writes
+    write(bank(0, CtxLayerSize3), 32'd3584, RespOkay);
+    read_check(bank(0, CtxLayerSize3), 32'd3584);
+    write(bank(1, CtxKvBaseHi), 32'h21, RespOkay);
+    read_check(bank(1, CtxKvBaseHi), 32'h21);
+    write(bank(1, CtxTbWinBase), 32'd4096, RespOkay);
+    read_check(bank(1, CtxTbWinBase), 32'd4096);
+    write(bank(0, CtxRotN), 32'd1792, RespOkay);
+    read_check(bank(0, CtxRotN), 32'd1792);
+    write(bank(1, CtxRotLower), 32'h0001_1B06, RespOkay);
+    read_check(bank(1, CtxRotLower), 32'h0001_1B06);
+    write(bank(1, CtxRotLower), 32'h0001_1B00, RespSlverr);
+    read_check(bank(1, CtxRotLower), 32'h0001_1B06);
+
     if (errors == 0 && checks > 60) begin
       $display("%0d checks", checks);
       $display("PASS tb_fn_regs");
