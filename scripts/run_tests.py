@@ -254,8 +254,13 @@ def main():
     # slot takes the next build while fewer than that run, and otherwise the next run.
     jobs = max(1, args.jobs)
     build_jobs = max(1, min(jobs, args.build_jobs or jobs))
-    # Builds with the most runs behind them start first
-    pending_builds = sorted(groups.values(), key=lambda group: -sum(len(t.seeds) for t in group))
+    # The largest designs start first, as their builds take longest, then those with most runs
+    def design_size(test):
+        with open(os.path.join(args.out, test.name, "files.f")) as handle:
+            return sum(1 for _ in handle)
+
+    pending_builds = sorted(groups.values(), key=lambda group: (
+        -design_size(group[0]), -sum(len(t.seeds) for t in group)))
     pending_runs = []
     building, running = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
