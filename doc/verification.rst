@@ -1504,24 +1504,33 @@ Coverage
 --------
 
 ``make coverage`` measures the line and branch coverage of the RTL in
-Verilator. It builds every test of ``dv/tests.list`` as ``make test
-SIM=verilator`` does, with ``--coverage-line --coverage-user`` added (toggle
-coverage is not collected), runs all its seeds with
+Verilator, since the simulator counts neither. It builds every test of
+``dv/tests.list`` as ``make test SIM=verilator`` does, with
+``--coverage-line --coverage-user`` added (toggle coverage is not collected)
+and the C++ compiled at ``-O0`` (``COVERAGE_OPT``), runs all its seeds with
 ``+verilator+coverage+file``, merges the runs with ``verilator_coverage
 --write`` into ``build/coverage/merged.dat`` and sums the result per source
-file of ``rtl/`` with ``scripts/coverage_report.py``. The testbenches and the
-macro models in ``rtl/macros`` are not counted. The report is printed and
-kept in ``build/coverage/report.txt``.
+file and per unit (the folder under ``rtl/``) with
+``scripts/coverage_report.py``. The testbenches and the macro models in
+``rtl/macros`` are not counted. The report is printed and kept in
+``build/coverage/report.txt``. Besides the figures, it lists every line and
+branch that no run reached, so that a test can be written for it.
 
-The target fails when the lines or the branches of the whole RTL are below
-90% (``COVERAGE_MIN``), and also when a test fails, when a module with
-procedural code has no coverage data, when an exclusion matches nothing or
-covers code that ran, and when a cover point of the plan is neither hit nor
-listed in ``dv/known_issues.list``. ``COVERAGE_JOBS`` sets the builds and runs
-at a time, and ``COVERAGE_TIMEOUT`` (3,600 s) the limit of each build and
-run. It is this long because the instrumented build of the abort testbench
-took more than 30 minutes when the shared machine was fully loaded, and the
-decoding run with the 64-slot KV ring more than ten.
+Every unit must reach 90% of its lines and 90% of its branches on its own
+(``COVERAGE_MIN``), and every cover point of ``dv/cover_points.list`` must be
+hit. The target also fails when a test fails, when a run that passed left no
+coverage file, when a coverage file holds a line that the report does not
+understand or no points at all, when a module with procedural code has no
+coverage data, and when an exclusion matches nothing or covers code that
+ran. A failing test or an unreached point that is listed in
+``dv/known_issues.list`` is reported as known instead.
+
+``COVERAGE_JOBS`` (``NPROC``) sets the builds and runs at a time, of which at
+most ``COVERAGE_BUILD_JOBS`` (2) are builds, and ``VERILATOR_JOBS`` the
+compile jobs of each build. An instrumented top-level build holds up to
+about 4 GB with four compile jobs, so two builds at a time is the most that
+the shared machine takes. ``COVERAGE_TIMEOUT`` (3,600 s) limits each build
+and run.
 
 We count as follows:
 
@@ -1533,148 +1542,242 @@ We count as follows:
   Verilator files under lines.
 * Verilator never counts a branch or case item whose body is a ``return``
   statement, which we checked on a small function, so such a branch shows as
-  missed even when it runs. This costs 16 lines and 13 branches (the operand
-  size lookup of ``fn_sched_decode``, the first pass of ``fn_vec_ctrl`` and
-  the zero case of the order keys in ``fn_fp32_max`` and ``fn_spec_argmax``),
-  which are left in the figures as missed. Functions in packages are not
-  instrumented at all, and the packages are listed without figures.
-  ``fn_npu.sv`` holds only instances and assignments.
+  missed even when it runs. This hits the operand size lookup of
+  ``fn_sched_decode``, the first pass of ``fn_vec_ctrl``, the lane lookup of
+  ``fn_vqdec_gen`` and the zero case of the order keys in ``fn_fp32_max``
+  and ``fn_spec_argmax``, which are left in the figures as missed. Functions
+  in packages are not instrumented at all, and the packages are listed
+  without figures. ``fn_npu.sv`` holds only instances and assignments.
+* The mask function of ``fn_regs_ctx`` only sets localparams, so it runs at
+  elaboration and never in a simulation. Its nine lines count as missed.
 
 Exclusions are kept in ``dv/coverage_waivers``, one a line with the file, the
 lines, the kind (``line``, ``branch``, ``all``, or one branch kind such as
-``case``) and a reason. Only code that cannot run
-goes there, never code that the tests do not reach. There are four: the
-mask function of ``fn_regs_ctx``, which sets localparams and so runs only at
-elaboration, and three case defaults whose case lists every value.
+``case``) and a reason. Only the default of a case that lists every value
+may go there, never a case that is hard to reach. There are three: the
+defaults of the load state case of ``fn_regs_ctx`` and of the state case of
+``fn_spec_hist``, each of which lists all four values of a two-bit enum, and
+the default of the case on ``offset_i`` in ``fn_regs_ctx`` that lists the
+three offsets that set ``direct_write``.
 
-The figures below come from one run of ``make coverage`` on the whole test
-list, in which all 109 runs passed. Every unit is above 90% of lines and of
-branches on its own. Two files are below 90% of branches, ``fn_sched_decode``
-(83.7%) and ``fn_fp32_max`` (87.5%), both from their ``return`` branches. The
-per-file figures are in the report.
+Coverage in CI
+~~~~~~~~~~~~~~
 
-.. list-table:: Line and branch coverage per unit (``make coverage``)
+``make ci`` runs ``make coverage-ci``, which measures the tests and seeds of
+``dv/coverage_ci.list`` with the same checks. The list holds one seed of
+every unit testbench test, the register and reset tests of ``tb_fn_npu`` and
+one seed of every test of the abort testbench. The other top-level tests
+(decoding, rotation, speculative and rate runs) are left to ``make
+coverage``, because an instrumented decoding run takes more than half an
+hour at ``-O0`` on this machine (``tb_fn_npu_decode`` had not ended after 38
+minutes) and each of their testbenches adds a build of 10 to 17 minutes. Two cover points are only reached by the speculative testbench, so the
+CI run reports ``cp_all_accept_ring_wrap`` and ``cp_reject_pos0_inflight``
+as outside its tests (``COVERAGE_CI_OUTSIDE``) rather than failing on them.
+The rotation point is also bound into ``tb_fn_rot``, which reaches it.
+
+Results
+~~~~~~~
+
+The CI subset was run with ``make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1
+VERILATOR_JOBS=2`` on the shared 8-core machine, whose load stayed between 20
+and 40 from other work. The run had not finished when the figures
+below were taken. After 43 minutes it had passed all its 42 runs of the
+abort testbench, ``tb_fn_npu`` and the rotation, speculation and
+decompressor testbenches, and it was building the DMA testbench. The figures
+merge those 42 runs with separate runs of the other 20 tests and seeds of the
+list, made with ``make coverage COVERAGE_PICK=FILE`` and the same options:
+the tensor, vector, fault, DMA, scheduler, register, argmax, memory model and
+common library testbenches, the scheduler and register testbenches with the
+tests added below. All 62 runs passed, every unit is above 90% of lines and
+of branches, and the report passes.
+
+Its time at ``NPROC=2`` on the loaded machine is therefore more than 43
+minutes. Its time at the ``NPROC`` of ``make ci`` (``nproc``, 8 on this
+machine) has not been measured, so it is not shown that the step fits the
+15 minutes that the hour of ``.ci/run`` leaves it. The builds of the abort
+testbench and ``tb_fn_npu`` (10 to 12 minutes each here) and of the DMA
+testbench (12 minutes) set its length, which is why the runner starts the
+largest designs first.
+
+.. list-table:: Line and branch coverage per unit (``make coverage-ci``)
    :header-rows: 1
 
    * - Unit
      - Lines
-     - %
      - Branches
-     - %
    * - common
-     - 398/400
-     - 99.5
-     - 99/100
-     - 99.0
+     - 403/419 (96.2%)
+     - 111/114 (97.4%)
    * - dma
-     - 1,078/1,082
-     - 99.6
-     - 309/315
-     - 98.1
+     - 1,079/1,091 (98.9%)
+     - 312/319 (97.8%)
    * - fault
-     - 93/93
-     - 100.0
-     - 18/18
-     - 100.0
+     - 96/96 (100.0%)
+     - 18/18 (100.0%)
    * - regs
-     - 424/428
-     - 99.1
-     - 197/201
-     - 98.0
+     - 435/442 (98.4%)
+     - 201/203 (99.0%)
+   * - rot
+     - 524/524 (100.0%)
+     - 218/220 (99.1%)
    * - sched
-     - 754/767
-     - 98.3
-     - 211/219
-     - 96.3
+     - 835/846 (98.7%)
+     - 242/251 (96.4%)
    * - spad
-     - 49/49
-     - 100.0
-     - 6/6
-     - 100.0
+     - 49/49 (100.0%)
+     - 6/6 (100.0%)
    * - spec
-     - 585/592
-     - 98.8
-     - 188/192
-     - 97.9
+     - 703/710 (99.0%)
+     - 224/228 (98.2%)
    * - tensor
-     - 711/717
-     - 99.2
-     - 206/207
-     - 99.5
+     - 707/717 (98.6%)
+     - 204/207 (98.6%)
    * - vec
-     - 908/911
-     - 99.7
-     - 323/326
-     - 99.1
+     - 956/959 (99.7%)
+     - 333/336 (99.1%)
+   * - vqdec
+     - 511/517 (98.8%)
+     - 207/213 (97.2%)
    * - Total
-     - 5,000/5,039
-     - 99.2
-     - 1,557/1,584
-     - 98.3
+     - 6,298/6,370 (98.9%)
+     - 2,076/2,115 (98.2%)
 
-Besides the ``return`` branches above, the tests do not reach these:
+What the subset leaves unreached falls into three groups:
 
-* sched: a window longer than the size field in ``fn_sched_decode`` and the
-  fault for reserved operand bits in ``fn_sched_fetch``.
-* spec: a commit check with a count of zero and a run depth of zero in
-  ``fn_spec``, and an abort that drops a planned history read in
-  ``fn_spec_ctx``.
-* dma: the empty-window and zero-length cases of the read and write
-  generators, which the step programs never issue.
-* tensor: MATMUL with more than two words per k in ``fn_tensor``, an abort
-  while the issue stage waits for its scales, and one stage of the drain's
-  value delay.
-* regs: the rotation registers and the fourth layer size, which no test
-  writes.
+* Code that runs but is not counted: the ``return`` items of
+  ``fn_sched_decode``, ``fn_vec_ctrl``, ``fn_vqdec_gen``, ``fn_fp32_max``
+  and ``fn_spec_argmax``, and the elaboration-only functions of
+  ``fn_regs_ctx`` (the mask function) and ``fn_fp32_mul`` (the adder tree
+  depth), which only set localparams.
+* Code that a legal command cannot reach: the empty-window and zero-length
+  cases of the DMA read and write generators (``fn_dma_rd_gen``,
+  ``fn_dma_wr_gen``), since decode faults a size below 1, a window length
+  below zero in ``fn_sched_decode``, and a copy beat of ``fn_rot_track``
+  outside both passes, since decode faults passes that do not cover n.
+* Hard cases that no test reaches yet: the rotation unit waiting in its mix
+  start state for the order-m stage to empty its output (``fn_rot`` line
+  607, which needs the write lanes held back), a fault found in the cycle an
+  abort starts (``fn_sched_ctrl``), a commit check with a count of
+  zero (``fn_spec``), an abort that drops a planned history read
+  (``fn_spec_ctx``), a draft depth register of zero (``fn_spec_draft``),
+  MATMUL with more than two words per k (``fn_tensor``), an abort while the
+  issue stage waits for its scales, three-lane rows (``fn_tensor_issue``) and
+  one stage of the drain's value delay (``fn_tensor_drain``). The whole list
+  adds the top-level decoding and rotation runs, which may reach some of
+  these, but it has not been run to its end.
 
-.. list-table:: Test plan cover points (``make coverage``)
+``make coverage`` on the whole list did not finish. It was started with
+``NPROC=2 COVERAGE_BUILD_JOBS=1 VERILATOR_JOBS=2`` beside the CI run and
+stopped after 84 minutes, when 50 of its 172 runs had passed. These were
+every run of the abort testbench and the register and reset runs of
+``tb_fn_npu``. The first decoding run (``tb_fn_npu_decode``, 3 tokens) had
+run 38 minutes, more than 17 of them on the CPU, without ending. Of the 122
+runs left, 37 are top-level runs, most of them decoding, rotation or
+speculative runs of that length, so the whole list needs several hours on
+this machine at ``-O0``. The builds of the
+four top-level testbenches took 10 to 17 minutes each. The
+merged data of those 50 runs give the figures below, which show what the
+top level reaches without the unit testbenches. They are not the figures of
+the whole list.
+
+.. list-table:: Per unit over the 50 runs that ``make coverage`` finished
    :header-rows: 1
 
-   * - Property
-     - Hits
-     - Where
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 366/380 (96.3%)
+     - 92/98 (93.9%)
+   * - dma
+     - 988/1,091 (90.6%)
+     - 266/319 (83.4%)
+   * - fault
+     - 96/96 (100.0%)
+     - 18/18 (100.0%)
+   * - regs
+     - 412/442 (93.2%)
+     - 182/203 (89.7%)
+   * - rot
+     - 333/524 (63.5%)
+     - 124/220 (56.4%)
+   * - sched
+     - 721/846 (85.2%)
+     - 194/251 (77.3%)
+   * - spad
+     - 49/49 (100.0%)
+     - 6/6 (100.0%)
+   * - spec
+     - 651/710 (91.7%)
+     - 200/228 (87.7%)
+   * - tensor
+     - 560/717 (78.1%)
+     - 147/207 (71.0%)
+   * - vec
+     - 687/959 (71.6%)
+     - 215/336 (64.0%)
+   * - vqdec
+     - 327/517 (63.2%)
+     - 101/213 (47.4%)
+   * - Total
+     - 5,190/6,331 (82.0%)
+     - 1,545/2,099 (73.6%)
+
+Test plan cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hits in the CI subset
+     - Reached by
    * - ``cp_arm_at_layer_marker``
-     - 4
-     - ``tb_fn_regs`` only. No top-level test arms a layer size while a
-       layer runs.
+     - 2
+     - ``tb_fn_regs``
    * - ``cp_axi_error_other_running``
-     - 126
+     - 64
      - the abort testbench
+   * - ``cp_rotation_uneven_overlap``
+     - 31
+     - ``tb_fn_rot``, into whose unit the point is bound as well
    * - ``cp_reg_read_write_same_cycle``
-     - 0, now 2
-     - ``tb_fn_npu_regs``, once a seed. In the run above the property asked
-       for the read and the write to be taken in one cycle, which the
-       register port never does. It now asks for a read presented in the cycle
-       its write is taken, and the next run hit it.
+     - 1
+     - ``tb_fn_npu_regs``
    * - ``cp_reset_in_flight``
-     - 20
-     - ``tb_fn_npu_reset`` and the MAC busy test
+     - 9
+     - ``tb_fn_npu_reset``
    * - ``cp_read_interleaved``
-     - 2,465,081
+     - 468
      - every top-level testbench
    * - ``cp_write_response_reordered``
-     - 14,395
+     - 26
      - every top-level testbench
-   * - ``cp_reject_pos0_inflight``, ``cp_all_accept_ring_wrap``,
-       ``cp_rotation_uneven_overlap``
-     - 0
-     - not hit in that run, which predates the decompressor, the rotation
-       unit and adaptive parallel mode at the top level. The ring wrap and
-       the uneven overlap are now run by ``tb_fn_npu_parallel_wrap_kv64`` and
-       ``tb_fn_npu_rotate_overlap``, and the rejection point is now a cover
-       property of ``tb_fn_npu_spec.sv`` that ``tb_fn_npu_reject0_inflight``
-       hits (in the simulator; no coverage run has measured it yet)
+   * - ``cp_all_accept_ring_wrap``
+     - outside the subset
+     - ``tb_fn_npu_parallel_wrap_kv64`` in the simulator. No coverage run
+       has measured it, because the whole list did not finish.
+   * - ``cp_reject_pos0_inflight``
+     - outside the subset
+     - ``tb_fn_npu_reject0_inflight`` in the simulator. No coverage run has
+       measured it, for the same reason.
 
-The run took 47 minutes with three builds and runs at a time
-(``COVERAGE_JOBS=3 VERILATOR_JOBS=3``) while other work kept the shared 8-core
-machine at a load of 35 to 55. Most of it goes to the instrumented builds of
-the top-level testbenches and to the decoding run with the 64-slot KV ring.
+Tests added for coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first run found a testbench fault. ``tb_fn_spec_argmax`` could hand off
-both contexts in one cycle, which left one of them waiting for good, and the
-different random draws of the instrumented build hit it with seed 3. The
-testbench now hands off one context a cycle and draws the same numbers as
-before, so every seed that passed runs as it did.
+The reports showed two gaps that a test can reach without the top level, so
+the tests went into the unit testbenches:
+
+* ``tb_fn_sched`` now issues NOP, LAYER, BASE_SET and BASE_ADD with reserved
+  operand bits set, in both contexts, and expects the illegal operand fault
+  (cause 3) at the instruction. No test had reached that fault in the fetch
+  stage (``fn_sched_fetch``).
+* ``tb_fn_regs`` now writes and reads back LSIZE3, KV_BASE_HI, TB_WIN_BASE,
+  ROT_N and ROT_LOWER, which no test wrote, and checks that a lower pass with
+  k = 0 is refused with SLVERR.
+
+Both pass in the simulator and in Verilator. No test that was added fails
+on the design, so ``dv/known_issues.list`` is unchanged.
 
 Formal proofs
 -------------

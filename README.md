@@ -88,8 +88,9 @@ in the stock ASAP7 flow with the router and prints its sign-off figures
 ("Layout" in `doc/microarchitecture.rst`), `make eq` proves the control units'
 netlists equal to their RTL, and `make gatesim` runs the control units'
 testbenches on their netlists ("Equivalence" and "Gate-level simulation" in
-`doc/verification.rst`). `make ci` runs the proofs too, but
-not yet the coverage (see the known issues). The tools behind each step and their versions are listed in
+`doc/verification.rst`). `make ci` runs the proofs too, and `make
+coverage-ci`, which measures the coverage of the subset of the test list in
+`dv/coverage_ci.list` ("Coverage in CI" in `doc/verification.rst`). The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
 `.ci/run` installs into `build/venv`.
 
@@ -113,7 +114,7 @@ of the requirements.
 | Rotation at the 8B FFN width, 14,336 channels in two overlapping passes, 8 tokens | at least 70 dB, rows bit-exact | 101.66 dB worst, INT8 rows, scales and work rows equal the model, 75,448 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_rotate_14336`) |
 | Draft depth 7, adaptive parallel mode with the VQ copy of the test target | bit-exact, every draft accepted | no result yet | `make test-long` (`tb_fn_npu_limit_depth7`) |
 | Argmax over 131,072 tokens at eight positions (depth 7, hidden 128, one layer) | bit-exact, every draft accepted | bit-exact: 9 tokens equal target-only decoding, two verifies of eight positions, 7 of 7 drafts accepted, 1,705,105 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_argmax_131072`) |
-| Line and branch coverage of the RTL over the test list | at least 90% each | 99.2% of lines and 98.3% of branches, measured before the decompressor and the rotation unit were added | `make coverage` |
+| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (total 98.9% and 98.2%); every cover point it runs is hit. This merges the 42 runs that `make coverage-ci` had finished with separate runs of its other 20 tests. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 14 of 14 proved, unbounded; every squash rule holds | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 87 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions): 68 killed, 12 proved equivalent, 2 waived, 5 open (M059, M062, M064, M066, M096); every squash-logic row settled | `make mutants-ci` (units with open rows left out) |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 406.7 ps (WC) and 700.5 ps (BC), worst hold slack 60.4 ps (WC) and 17.3 ps (BC), 0 DRC faults. 57,072 cells, 8,261 um², 34.3% utilization, 7.53 mW (WC) and 12.20 mW (BC) at the flow's default activity | `make pnr-fn_regs` |
@@ -147,10 +148,10 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Equivalence | proved for the synthesized netlists of `fn_spec`, `fn_fault`, `fn_regs` and `fn_sched` and the routed netlist of `fn_fault`. `fn_vqdec` (1,800 s) and the routed `fn_regs` (1,500 s) had no answer within their budgets on the loaded machine, and `fn_dma` was stopped for lack of time after about 630 s without an answer. Each of these fails `make eq` |
 | Gate-level simulation of the whole design | a top-level decode on the whole design's netlist was not run, because its synthesis needs up to 13 GB and the machine had less than 2 GB free. The routed netlists were not simulated |
 | Layout power | the power figures use the flow's default switching activity, not that of a test |
-| Coverage in CI | `make coverage` runs every test again in Verilator and takes 20 to 45 minutes on this machine, so it is not in `make ci`. Its last full run predates the decompressor and the rotation unit |
+| Coverage of the whole test list | `make coverage` did not finish on this machine: it was stopped after 84 minutes with 50 of its 172 runs done, because the instrumented decoding runs take over 35 minutes each at `-O0`. CI measures the subset of `dv/coverage_ci.list`, which leaves out the decoding, rotation, speculative and rate runs of the top-level testbenches and so the cover points `cp_all_accept_ring_wrap` and `cp_reject_pos0_inflight` ("Coverage" in `doc/verification.rst`) |
 | Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25. The 1,792-channel ROTATE still fits its MATMUL (`doc/uarch/rot.rst`) |
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | 337,140 cells and 54,548 um² after the table functions moved to fixed point (891,561 and 136,024 before), 69% of the tensor engine's 79,503 um², so the aim of half is not reached. The two FP32 multipliers of each lane are now the largest part (`make synth MAIN_BUILD=fn_vec SYN_UNITS=`) |
 | Limit sizes not run | KV capacity 8,192 and the FFN in 3,584-channel slices of a 14,336-channel layer have no top-level run. The test decoder cannot be laid out at C = 8,192 and has no sliced FFN program ("Limit sizes" in `doc/verification.rst`) |
-| CI time | 13 min 36 s for `.ci/run` in a clean clone on this 8-core machine (test 476 s, mutants 160 s, lint 140 s), inside the half hour that applies now that every unit runs at the top level. Coverage would add 20 to 45 minutes. Measured before the squash proofs, which add about 3.5 minutes of CPU time to `make formal`, and before the second mutant draw, whose 50 rows (eight units in CI) add their tests and proofs to `make mutants-ci`; not measured again |
+| CI time | the last `.ci/run` before `make coverage-ci` was added took 2,092 s on this 8-core machine (test 1,396 s, mutants-ci 357 s, formal 165 s, lint 70 s, model-test 54 s), against a limit of one hour. `make coverage-ci` took more than 43 minutes at `NPROC=2` on the loaded machine and has not been timed at the `NPROC` that `make ci` uses, so it is not shown to fit the 15 minutes left of the hour |
