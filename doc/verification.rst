@@ -1548,8 +1548,10 @@ We count as follows:
   and ``fn_spec_argmax``, which are left in the figures as missed. Functions
   in packages are not instrumented at all, and the packages are listed
   without figures. ``fn_npu.sv`` holds only instances and assignments.
-* The mask function of ``fn_regs_ctx`` only sets localparams, so it runs at
-  elaboration and never in a simulation. Its nine lines count as missed.
+* The mask function of ``fn_regs_ctx`` and the two functions that size the
+  adder tree of ``fn_fp32_mul`` only set localparams, so they run at
+  elaboration and never in a simulation. Their 7 and 14 lines count as
+  missed.
 
 Exclusions are kept in ``dv/coverage_waivers``, one a line with the file, the
 lines, the kind (``line``, ``branch``, ``all``, or one branch kind such as
@@ -1570,9 +1572,10 @@ one seed of every test of the abort testbench. The other top-level tests
 (decoding, rotation, speculative and rate runs) are left to ``make
 coverage``, because an instrumented decoding run takes more than half an
 hour at ``-O0`` on this machine (``tb_fn_npu_decode`` had not ended after 38
-minutes) and each of their testbenches adds a build of 10 to 17 minutes. Two cover points are only reached by the speculative testbench, so the
-CI run reports ``cp_all_accept_ring_wrap`` and ``cp_reject_pos0_inflight``
-as outside its tests (``COVERAGE_CI_OUTSIDE``) rather than failing on them.
+minutes) and each of their testbenches adds a build of 10 to 17 minutes.
+Two cover points are only reached by the speculative testbench, so the CI
+run reports ``cp_all_accept_ring_wrap`` and ``cp_reject_pos0_inflight`` as
+outside its tests (``COVERAGE_CI_OUTSIDE``) rather than failing on them.
 The rotation point is also bound into ``tb_fn_rot``, which reaches it.
 
 Results
