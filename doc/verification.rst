@@ -1583,24 +1583,18 @@ Results
 
 The CI subset was run with ``make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1
 VERILATOR_JOBS=2`` on the shared 8-core machine, whose load stayed between 20
-and 40 from other work. The run had not finished when the figures
-below were taken. After 43 minutes it had passed all its 42 runs of the
-abort testbench, ``tb_fn_npu`` and the rotation, speculation and
-decompressor testbenches, and it was building the DMA testbench. The figures
-merge those 42 runs with separate runs of the other 20 tests and seeds of the
-list, made with ``make coverage COVERAGE_PICK=FILE`` and the same options:
-the tensor, vector, fault, DMA, scheduler, register, argmax, memory model and
-common library testbenches, the scheduler and register testbenches with the
-tests added below. All 62 runs passed, every unit is above 90% of lines and
-of branches, and the report passes.
+and 40 from other work. It took 3,726 s (62 minutes), all 62 runs passed,
+every unit is above 90% of lines and of branches, and the report passes.
+The scheduler, register and DMA testbenches were built after the changes
+below, so the figures include them.
 
-Its time at ``NPROC=2`` on the loaded machine is therefore more than 43
-minutes. Its time at the ``NPROC`` of ``make ci`` (``nproc``, 8 on this
-machine) has not been measured, so it is not shown that the step fits the
-15 minutes that the hour of ``.ci/run`` leaves it. The builds of the abort
-testbench and ``tb_fn_npu`` (10 to 12 minutes each here) and of the DMA
-testbench (12 minutes) set its length, which is why the runner starts the
-largest designs first.
+Its time at the ``NPROC`` of ``make ci`` (``nproc``, 8 on this machine) has
+not been measured, so it is not shown that the step fits the 15 minutes that
+the hour of ``.ci/run`` leaves it. The builds of the abort testbench and
+``tb_fn_npu`` (10 to 12 minutes each here) and of the DMA testbench (12
+minutes) set its length, which is why the runner now starts the largest
+designs first (the run above still built them in the order of their run
+counts).
 
 .. list-table:: Line and branch coverage per unit (``make coverage-ci``)
    :header-rows: 1

@@ -114,7 +114,7 @@ of the requirements.
 | Rotation at the 8B FFN width, 14,336 channels in two overlapping passes, 8 tokens | at least 70 dB, rows bit-exact | 101.66 dB worst, INT8 rows, scales and work rows equal the model, 75,448 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_rotate_14336`) |
 | Draft depth 7, adaptive parallel mode with the VQ copy of the test target | bit-exact, every draft accepted | no result yet | `make test-long` (`tb_fn_npu_limit_depth7`) |
 | Argmax over 131,072 tokens at eight positions (depth 7, hidden 128, one layer) | bit-exact, every draft accepted | bit-exact: 9 tokens equal target-only decoding, two verifies of eight positions, 7 of 7 drafts accepted, 1,705,105 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_argmax_131072`) |
-| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (total 98.9% and 98.2%); every cover point it runs is hit. This merges the 42 runs that `make coverage-ci` had finished with separate runs of its other 20 tests. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
+| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (62 runs, total 98.9% and 98.2%), and every cover point it runs is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 14 of 14 proved, unbounded; every squash rule holds | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 87 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions): 68 killed, 12 proved equivalent, 2 waived, 5 open (M059, M062, M064, M066, M096); every squash-logic row settled | `make mutants-ci` (units with open rows left out) |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 406.7 ps (WC) and 700.5 ps (BC), worst hold slack 60.4 ps (WC) and 17.3 ps (BC), 0 DRC faults. 57,072 cells, 8,261 um², 34.3% utilization, 7.53 mW (WC) and 12.20 mW (BC) at the flow's default activity | `make pnr-fn_regs` |
@@ -154,4 +154,4 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | 337,140 cells and 54,548 um² after the table functions moved to fixed point (891,561 and 136,024 before), 69% of the tensor engine's 79,503 um², so the aim of half is not reached. The two FP32 multipliers of each lane are now the largest part (`make synth MAIN_BUILD=fn_vec SYN_UNITS=`) |
 | Limit sizes not run | KV capacity 8,192 and the FFN in 3,584-channel slices of a 14,336-channel layer have no top-level run. The test decoder cannot be laid out at C = 8,192 and has no sliced FFN program ("Limit sizes" in `doc/verification.rst`) |
-| CI time | the last `.ci/run` before `make coverage-ci` was added took 2,092 s on this 8-core machine (test 1,396 s, mutants-ci 357 s, formal 165 s, lint 70 s, model-test 54 s), against a limit of one hour. `make coverage-ci` took more than 43 minutes at `NPROC=2` on the loaded machine and has not been timed at the `NPROC` that `make ci` uses, so it is not shown to fit the 15 minutes left of the hour |
+| CI time | the last `.ci/run` before `make coverage-ci` was added took 2,092 s on this 8-core machine (test 1,396 s, mutants-ci 357 s, formal 165 s, lint 70 s, model-test 54 s), against a limit of one hour. `make coverage-ci` took 3,726 s at `NPROC=2` on the loaded machine and has not been timed at the `NPROC` that `make ci` uses, so it is not shown to fit the 15 minutes left of the hour |
