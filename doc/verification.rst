@@ -1585,8 +1585,8 @@ The CI subset was run with ``make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1
 VERILATOR_JOBS=2`` on the shared 8-core machine, whose load stayed between 20
 and 40 from other work. It took 3,726 s (62 minutes), all 62 runs passed,
 every unit is above 90% of lines and of branches, and the report passes.
-The scheduler, register and DMA testbenches were built after the changes
-below, so the figures include them.
+The scheduler, register and DMA testbenches were built after their changes
+(see "Verilator runs" and below), so the figures include them.
 
 Its time at the ``NPROC`` of ``make ci`` (``nproc``, 8 on this machine) has
 not been measured, so it is not shown that the step fits the 15 minutes that
