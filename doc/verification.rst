@@ -2513,15 +2513,14 @@ chosen rows of the named units.
      - 0
    * - Total
      - 
-     - 87
-     - 72
+     - 88
+     - 73
      - 13
      - 2
      - 0
 
-Of the 80 rows of the first two draws, 65 are killed by their tests, 13 are
-proved equivalent and two are waived. Of the 50 rows of the second draw, 39 are
-killed, nine are proved equivalent and two are waived. The eleven rows
+Of the 88 rows, 73 are killed by their tests, 13 are proved equivalent and two
+are waived, and none is open. The eleven rows
 in the squash and epoch logic are all settled: eight are killed, and M037,
 M038 and M046 are proved equivalent. The rows of the first draw were run again with the
 second, and all of them are killed or, as before, proved equivalent (M002's

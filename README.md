@@ -119,7 +119,7 @@ of the requirements.
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (62 runs, total 98.9% and 98.2%), and every cover point it runs is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 14 of 14 proved, unbounded; every squash rule holds | `make formal` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 87 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions): 72 killed, 13 proved equivalent, 2 waived, none open. Run times on two jobs: vqdec 107 s, tensor 106 s without M018, spec 60 s without M026 | `make mutants-ci` (every unit but tensor and spec), `make mutants UNITS="tensor spec"` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions, 3 in the scratchpad's request stage): 73 killed, 13 proved equivalent, 2 waived, none open. Run times on two jobs: vqdec 107 s, tensor 106 s without M018, spec 60 s without M026 | `make mutants-ci` (every unit but tensor and spec), `make mutants UNITS="tensor spec"` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 20.4 ps (WC) and 603.0 ps (BC), worst hold slack 3.8 ps (WC) and 6.1 ps (BC), no failing endpoint, 0 DRC faults. 133,720 cells, 38,607 um², 44.9% utilization, 24.80 mW (WC) and 34.50 mW (BC) at the flow's default activity, 32 minutes | `make pnr-fn_sched` |
 | Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 537.0 ps (WC) and 1,245.0 ps (BC), worst hold slack 37.7 ps (WC) and 8.8 ps (BC), no failing endpoint, 0 DRC faults. 26,739 cells, 3,554 um², 49.6% utilization, 3.66 mW (WC) and 5.94 mW (BC), 9 minutes | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 406.7 ps (WC) and 700.5 ps (BC), worst hold slack 60.4 ps (WC) and 17.3 ps (BC), 0 DRC faults. 57,072 cells, 8,261 um², 34.3% utilization, 7.53 mW (WC) and 12.20 mW (BC) at the flow's default activity. Laid out before the CTX_STATUS drain bits were added and not run again | `make pnr-fn_regs` |
@@ -129,7 +129,7 @@ of the requirements.
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles, 970 s (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns, after the table functions moved to fixed point | no negative slack, area at most the tensor engine's | +84 ps, 0 failing endpoints. 337,140 cells and 54,548 um² (891,561 cells and 136,024 um² before), 69% of the tensor engine's 79,503 um² | `make synth MAIN_BUILD=fn_vec SYN_UNITS=` |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -128 ps worst over 441 failing endpoints before layout repair (decompressor 220, DMA 162, rotation unit 44, vector unit 10, scratchpad 4, tensor engine 1), met by the synthesis estimate of the layout (264 ps). 1,667,384 cells, 929,769 um² with the RAM macros, peak memory 10.3 GB. Run after the vector unit's fixed-point table functions | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -128 ps worst over 441 failing endpoints before layout repair (decompressor 220, DMA 162, rotation unit 44, vector unit 10, scratchpad 4, tensor engine 1), met by the synthesis estimate of the layout (264 ps). 1,667,384 cells, 929,769 um² with the RAM macros, peak memory 10.3 GB. Run after the vector unit's fixed-point table functions and before the scratchpad's request stage | `make synth` |
 
 ## Known issues
 
@@ -147,7 +147,7 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | LAST_RESTART origin | the restart meter counts from squash done, while the register map defines LAST_RESTART from the squashed context's last write response. The restart figure above is therefore from squash done; the first read after the last write response is measured separately by the monitor |
 | Scheduler epoch hold | the squash proofs assume `epoch_hold_i` low, as `fn_npu` ties it. With the hold free, a taken squash would wait while the context kept issuing |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
-| Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`). In the last whole-design run the worst path (-128 ps) is again in the decompressor, from its stream read pointer through fan-outs of 74 and 91 loads to its codebook end position |
+| Synthesis timing | the last whole-design `make synth` (-128 ps over 441 failing endpoints, most in the decompressor and the DMA) was run before the scratchpad's request stage and the decompressor's registered fan-out, and was not run again. Synthesized alone after those changes, the scratchpad meets 2.6 ns with 364 ps to spare and the decompressor with 260 ps (`make synth MAIN_BUILD=fn_spad SYN_UNITS=`, `make synth MAIN_BUILD=fn_vqdec SYN_UNITS=`), so whether the whole design now meets the clock before layout repair is not known ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs` and `fn_fault` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out before the CTX_STATUS drain bits widened its status port and has not run again. `fn_rot` (237,021 cells from synthesis, -49.9 ps on 5 endpoints before repair) was stopped in detailed routing for lack of time, 52 minutes into the flow. After global routing it met setup at WC with 459.9 ps and hold with 0.02 ps, with no failing endpoint (`make pnr-fn_rot`). `fn_spad`, `fn_vqdec` and `fn_dma` were not laid out, because their RTL is changing in other work. Every run shared the 8-core machine with other jobs at a load of 25 to 35, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | not run again. The earlier run was stopped by the kernel for lack of memory in floorplan after 12 minutes (522,727 cells, peak 2.4 GB). A run of this size needs at least 12 GB free, which the shared machine did not have (7 to 9 GB) until the layout of `fn_rot` had started, and layouts run one at a time |
 | Vector unit and whole-block layout | `fn_vec` now has layout settings (`syn/fn_vec`), but they have not run, because the layouts run one at a time and the other units took the time. `fn_npu` was not tried, and no variant with a smaller scratchpad was made |
@@ -160,5 +160,4 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | 337,140 cells and 54,548 um² after the table functions moved to fixed point (891,561 and 136,024 before), 69% of the tensor engine's 79,503 um², so the aim of half is not reached. The two FP32 multipliers of each lane are now the largest part (`make synth MAIN_BUILD=fn_vec SYN_UNITS=`) |
-| Limit sizes not run | KV capacity 8,192 and the FFN in 3,584-channel slices of a 14,336-channel layer have no top-level run. The test decoder cannot be laid out at C = 8,192 and has no sliced FFN program ("Limit sizes" in `doc/verification.rst`) |
 | CI time | the last `.ci/run` before `make coverage-ci` was added took 2,092 s on this 8-core machine (test 1,396 s, mutants-ci 357 s, formal 165 s, lint 70 s, model-test 54 s), against a limit of one hour. `make coverage-ci` took 3,726 s at `NPROC=2` on the loaded machine and has not been timed at the `NPROC` that `make ci` uses, so it is not shown to fit the 15 minutes left of the hour |
