@@ -217,7 +217,8 @@ module fn_npu
     assign ctx_status[ctx].drained = ctx_drained[ctx];
     assign ctx_status[ctx].queue_empty = ctx_queue_empty[ctx];
     assign ring_reset[ctx] = step_start[ctx] || abort[ctx];
-    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || rot_busy[ctx] || vqdec_busy[ctx];
+    assign engine_busy[ctx] = tensor_busy[ctx] || vec_busy[ctx] || rot_busy[ctx] ||
+        vqdec_busy[ctx] || dma_rd_busy[ctx];
   end
 
   // Command scheduler

@@ -27,6 +27,7 @@ module tb_fn_dma;
   localparam int StalledStreamWords = 131072;
   localparam int StallHoldCycles = 20000;
   localparam int OtherContextCycles = 40000;
+  localparam int QueueDrainCycles = 16;
 
   typedef struct {
     word_t data;
@@ -79,6 +80,12 @@ module tb_fn_dma;
   logic tb_valid[NumSpadLanes];
   spad_req_t tb_req[NumSpadLanes];
 
+  // A blocked DMA write lane neither asks for nor takes a bank, so its words wait in the DMA
+  logic [1:0] dma_wr_valid;
+  logic [1:0] lane_block = '0;
+
+  assign lane_valid[1:0] = dma_wr_valid & ~lane_block;
+
   fn_dma u_dma (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -119,8 +126,8 @@ module tb_fn_dma;
       .kvb_landed_o       (kvb_landed),
       .kvb_release_i      (kvb_release),
       .ring_reset_i       (ring_reset),
-      .spad_wr_valid_o    (lane_valid[1:0]),
-      .spad_wr_ready_i    (lane_ready[1:0]),
+      .spad_wr_valid_o    (dma_wr_valid),
+      .spad_wr_ready_i    (lane_ready[1:0] & ~lane_block),
       .spad_wr_o          (lane_req[1:0]),
       .spad_rd_valid_o    (lane_valid[LaneDmaRead]),
       .spad_rd_ready_i    (lane_ready[LaneDmaRead]),
@@ -1134,7 +1141,12 @@ module tb_fn_dma;
         guard_hi   = spad_addr_t'(8000 + 40 * 64);
         guard_from = cycle + 4;
         abort_ctx(1);
-        if (rd_busy[1]) fail("read side still busy after the abort");
+        for (
+            int wait_cycle = 0; wait_cycle < 2 * QueueDrainCycles && rd_busy[1]; wait_cycle++
+        ) begin
+          @(negedge clk);
+        end
+        if (rd_busy[1]) fail("read side still busy after its queued words drained");
         while (wr_busy[1]) begin
           @(negedge clk);
         end
@@ -1169,6 +1181,66 @@ module tb_fn_dma;
     repeat (1500) @(negedge clk);
     guard_from = 0;
     ring_restart(1);
+  endtask
+
+  // Words already queued for the scratchpad at an abort hold the read side busy until they have
+  // left the DMA, which they do without a bank, and none of them is written
+  task automatic abort_queued(string what, spad_addr_t lo, spad_addr_t hi);
+    int drain_cycles = 0;
+    if (dma_wr_valid == '0) fail($sformatf("%s: no word queued at the abort", what));
+    guard_lo   = lo;
+    guard_hi   = hi;
+    guard_from = cycle;
+    abort_ctx(1);
+    if (!rd_busy[1]) fail($sformatf("%s: read side idle with words queued", what));
+    while (rd_busy[1] && drain_cycles < QueueDrainCycles) begin
+      @(negedge clk);
+      drain_cycles++;
+    end
+    if (rd_busy[1])
+      fail($sformatf("%s: read side still busy after its queued words drained", what));
+    $display("%s: queued words of the aborted context left in %0d cycles", what, drain_cycles);
+    repeat (30) begin
+      if (dma_wr_valid != '0) fail($sformatf("%s: read side idle with a word to write", what));
+      @(negedge clk);
+    end
+    lane_block = '0;
+    repeat (1500) @(negedge clk);
+    guard_from = 0;
+  endtask
+
+  task automatic test_abort_queued();
+    int loads_before;
+    $display("[%0d] abort with words queued for the scratchpad", cycle);
+
+    // LOAD2D words in both lane FIFOs
+    loads_before = ld_done[1];
+    set_step(1, 8, 100, 0, 8);
+    lane_block = 2'b11;
+    send_ld(1, make_move(1, OpLoad2d, LoadBase + 32'hA00000, 9000, 64, 8, 2048, 64));
+    wait (dma_wr_valid == 2'b11);
+    repeat (40) @(negedge clk);
+    abort_queued("lane FIFOs", spad_addr_t'(9000), spad_addr_t'(9000 + 8 * 64));
+    if (ld_done[1] != loads_before) fail("aborted load completed");
+
+    // K words in the realigner's pipeline and output FIFO
+    ring_restart(1);
+    set_step(1, 8, 700, 0, 8);
+    lane_block = 2'b10;
+    begin
+      kv_load_ops_t ops = '0;
+      ops.kind = KvKeys;
+      ops.head_dim = 8'd64;
+      send_ld(1, make_cmd(1, OpKvLoad, OperandW'(ops), KvBase + 32'h180000));
+    end
+    wait (u_dma.u_rd.align_valid);
+    repeat (20) @(negedge clk);
+    abort_queued("K realigner", SpadKvbBase + spad_addr_t'(KvbCtxWords),
+                 SpadKvbBase + spad_addr_t'(2 * KvbCtxWords));
+    ring_restart(1);
+
+    // The context loads normally afterwards
+    test_load2d(1, LoadBase + 32'hB00000, 9000, 8, 8, 256, 8);
   endtask
 
   task automatic test_errors();
@@ -1308,6 +1380,7 @@ module tb_fn_dma;
     end
     if (only == "" || only == "kv") test_kv();
     if (only == "" || only == "abort") test_abort();
+    if (only == "abort_queued") test_abort_queued();
     if (only == "" || only == "errors") test_errors();
     if (only == "" || only == "reset") test_reset();
     if (only == "" || only == "throughput") test_throughput();

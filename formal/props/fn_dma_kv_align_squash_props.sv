@@ -1,6 +1,7 @@
 // Old-epoch K rows of the realigner: a row whose context was aborted while the row was held is
 // read out with the write cleared, so its staged words reach no KVB word, and a row that was never
-// aborted is written.
+// aborted is written. A word already read out when its context is aborted leaves the output FIFO
+// with the write cleared, and keeps its context busy until it leaves.
 
 `include "fn_assert.svh"
 
@@ -24,7 +25,12 @@ module fn_dma_kv_align_squash_props
     input logic                 combine_valid_q,
     input logic                 out_valid_o,
     input logic                 busy_o,
-    input logic                 meta_write
+    input logic                 meta_write,
+    input epoch_t  [NumCtx-1:0] epoch_i,
+    input logic                 combine_write,
+    input logic                 out_pop,
+    input logic                 out_write,
+    input logic    [NumCtx-1:0] write_busy_o
 );
 
   // Rows from their allocation to the read of their last word, and whether their context was
@@ -64,6 +70,102 @@ module fn_dma_kv_align_squash_props
     end
   end
 
+  // Words from the RAM read to the FIFO output: the read stage, the combine stage and a shadow of
+  // the FIFO, each with its context, its write flag and whether it is old (its row aborted or of
+  // another epoch at the read, or its context aborted or given a new epoch since)
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutPointerW = $clog2(OutDepth);
+
+  epoch_t [NumCtx-1:0] epoch_last_q;
+  logic epoch_seen_q, contract_kept_q, contract_kept;
+  logic [NumCtx-1:0] touched, aborted_waiting, waiting_write;
+  ctx_t read_ctx_q, combine_ctx_q;
+  logic read_old_q, combine_old_q, combine_write_q;
+  logic [OutDepth-1:0] queued_q, queued_write_q, queued_old_q;
+  ctx_t [OutDepth-1:0] queued_ctx_q;
+  logic [OutPointerW-1:0] queue_in_q, queue_out_q;
+  logic head_old, head_current;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      touched[ctx] = abort_i[ctx] || (epoch_seen_q && epoch_i[ctx] != epoch_last_q[ctx]);
+    end
+    aborted_waiting = '0;
+    waiting_write   = '0;
+    if (meta_valid_q && meta_write) begin
+      waiting_write[read_ctx_q] = 1'b1;
+      if (read_old_q) aborted_waiting[read_ctx_q] = 1'b1;
+    end
+    if (combine_valid_q && combine_write) begin
+      waiting_write[combine_ctx_q] = 1'b1;
+      if (combine_old_q) aborted_waiting[combine_ctx_q] = 1'b1;
+    end
+    for (int index = 0; index < OutDepth; index++) begin
+      if (queued_q[index] && queued_write_q[index]) begin
+        waiting_write[queued_ctx_q[index]] = 1'b1;
+        if (queued_old_q[index]) aborted_waiting[queued_ctx_q[index]] = 1'b1;
+      end
+    end
+  end
+
+  // The scheduler bumps the epoch with each abort pulse and never aborts a context again before
+  // squash done, which waits for write_busy_o. The word properties hold while it keeps to that.
+  always_comb begin
+    contract_kept = contract_kept_q;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (epoch_seen_q && abort_i[ctx] != (epoch_i[ctx] != epoch_last_q[ctx])) contract_kept = 1'b0;
+      if (abort_i[ctx] && aborted_waiting[ctx]) contract_kept = 1'b0;
+    end
+  end
+
+  assign head_old = out_pop && queued_write_q[queue_out_q] &&
+      (queued_old_q[queue_out_q] || touched[queued_ctx_q[queue_out_q]]);
+  assign head_current = out_pop && queued_write_q[queue_out_q] && !queued_old_q[queue_out_q] &&
+      !touched[queued_ctx_q[queue_out_q]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      queued_write_q <= '0;
+      queued_old_q <= '0;
+      queued_ctx_q <= '0;
+      queue_in_q <= '0;
+      queue_out_q <= '0;
+      read_old_q <= 1'b0;
+      read_ctx_q <= '0;
+      combine_old_q <= 1'b0;
+      combine_ctx_q <= '0;
+      epoch_seen_q <= 1'b0;
+      contract_kept_q <= 1'b1;
+    end else begin
+      read_ctx_q <= row_q[read_row_q].ctx;
+      read_old_q <= aborted_q[read_row_q] ||
+          row_q[read_row_q].epoch != epoch_i[row_q[read_row_q].ctx];
+      combine_ctx_q <= read_ctx_q;
+      combine_old_q <= read_old_q || touched[read_ctx_q];
+      for (int index = 0; index < OutDepth; index++) begin
+        if (queued_q[index] && touched[queued_ctx_q[index]]) queued_old_q[index] <= 1'b1;
+      end
+      if (out_pop) begin
+        queued_q[queue_out_q] <= 1'b0;
+        queue_out_q <= queue_out_q + 1'b1;
+      end
+      if (combine_valid_q) begin
+        queued_q[queue_in_q] <= 1'b1;
+        queued_write_q[queue_in_q] <= combine_write;
+        queued_old_q[queue_in_q] <= combine_old_q || touched[combine_ctx_q];
+        queued_ctx_q[queue_in_q] <= combine_ctx_q;
+        queue_in_q <= queue_in_q + 1'b1;
+      end
+      epoch_seen_q <= 1'b1;
+      contract_kept_q <= contract_kept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    epoch_last_q <= epoch_i;
+  end
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -85,16 +187,34 @@ module fn_dma_kv_align_squash_props
       held_row_busy_i : assert (held_q == '0 || busy_o);
     end
   end
+
+  // Words read out of the staging RAMs, a bounded proof of its own (fn_dma_kv_align_words.sby)
+`ifdef FN_QUEUED_PROOF
+  always_comb begin
+    if (rst_ni) begin
+      queued_old_not_written_i : assert (!(head_old && contract_kept && out_write));
+      queued_current_written_i : assert (!(head_current && !out_write));
+      waiting_word_busy_i : assert ((waiting_write & ~write_busy_o) == '0);
+      queue_in_step_i : assert (out_valid_o == queued_q[queue_out_q]);
+    end
+  end
+`endif
 `else
   // Simulation form
   `FN_ASSERT(aborted_row_not_written_a, read_aborted |=> !meta_write)
   `FN_ASSERT(clean_row_written_a, read_clean |=> meta_write)
   `FN_ASSERT(held_row_busy_a, held_q != '0 |-> busy_o)
+  `FN_ASSERT(queued_old_not_written_a, head_old && contract_kept |-> !out_write)
+  `FN_ASSERT(queued_current_written_a, head_current |-> out_write)
+  `FN_ASSERT(waiting_word_busy_a, (waiting_write & ~write_busy_o) == '0)
+  `FN_ASSERT(queue_in_step_a, out_valid_o == queued_q[queue_out_q])
 `endif
 
 endmodule
 
 bind fn_dma_kv_align fn_dma_kv_align_squash_props u_fn_dma_kv_align_squash_props (
     .*,
-    .meta_write(meta_q.write)
+    .meta_write   (meta_q.write),
+    .combine_write(combine_q.beat.write),
+    .out_write    (out_o.write)
 );

@@ -1,7 +1,9 @@
 // Old-epoch read data of one LPDDR read manager: a data beat whose burst was issued in another
 // epoch than its context's current one, or whose context was aborted since the burst was issued,
 // reaches its scratchpad lane with the write cleared and raises no fault. A beat of the current
-// epoch that was never aborted is written, and a tracker records the epoch of its burst.
+// epoch that was never aborted is written, and a tracker records the epoch of its burst. A beat
+// that waits in the lane FIFO across an abort of its context leaves it with the write cleared,
+// and keeps its context busy until it leaves.
 
 `include "fn_assert.svh"
 
@@ -25,6 +27,11 @@ module fn_dma_rd_port_squash_props
     input lp_r_t                          r,
     input logic                           is_direct,
     input lane_beat_t                     lane_beat,
+    input logic                           lane_push,
+    input logic                           lane_pop,
+    input logic                           lane_valid_o,
+    input lane_beat_t                     lane_o,
+    input logic        [      NumCtx-1:0] lane_busy_o,
     input logic                           fault_valid_o,
     input rd_tracker_t [SlotsPerPort-1:0] tracker_q
 );
@@ -76,6 +83,88 @@ module fn_dma_rd_port_squash_props
     issued_burst_q <= burst_i;
   end
 
+  // Shadow of the lane FIFO: context of each beat, whether it was to be written when it went in,
+  // and whether it was old then or its context has been aborted or changed epoch since
+  localparam int unsigned LanePointerW = $clog2(LaneDepth);
+
+  logic [LaneDepth-1:0] queued_q, queued_write_q, queued_old_q;
+  ctx_t [LaneDepth-1:0] queued_ctx_q;
+  logic [LanePointerW-1:0] queue_in_q, queue_out_q;
+  epoch_t [NumCtx-1:0] epoch_last_q;
+  logic epoch_seen_q, contract_kept_q;
+  logic [NumCtx-1:0] touched, aborted_waiting;
+  logic contract_kept, head_old, head_current;
+
+  always_comb begin
+    aborted_waiting = '0;
+    for (int index = 0; index < LaneDepth; index++) begin
+      if (queued_q[index] && queued_write_q[index] && queued_old_q[index]) begin
+        aborted_waiting[queued_ctx_q[index]] = 1'b1;
+      end
+    end
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      touched[ctx] = abort_i[ctx] || (epoch_seen_q && epoch_i[ctx] != epoch_last_q[ctx]);
+    end
+  end
+
+  // The scheduler bumps the epoch with each abort pulse and never aborts a context again before
+  // squash done, which waits for lane_busy_o. The FIFO properties hold while it keeps to that.
+  always_comb begin
+    contract_kept = contract_kept_q;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (epoch_seen_q && abort_i[ctx] != (epoch_i[ctx] != epoch_last_q[ctx])) contract_kept = 1'b0;
+      if (abort_i[ctx] && aborted_waiting[ctx]) contract_kept = 1'b0;
+    end
+  end
+
+  assign head_old = lane_pop && queued_write_q[queue_out_q] &&
+      (queued_old_q[queue_out_q] || touched[queued_ctx_q[queue_out_q]]);
+  assign head_current = lane_pop && queued_write_q[queue_out_q] && !queued_old_q[queue_out_q] &&
+      !touched[queued_ctx_q[queue_out_q]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      queued_write_q <= '0;
+      queued_old_q <= '0;
+      queued_ctx_q <= '0;
+      queue_in_q <= '0;
+      queue_out_q <= '0;
+      epoch_seen_q <= 1'b0;
+      contract_kept_q <= 1'b1;
+    end else begin
+      for (int index = 0; index < LaneDepth; index++) begin
+        if (queued_q[index] && touched[queued_ctx_q[index]]) queued_old_q[index] <= 1'b1;
+      end
+      if (lane_pop) begin
+        queued_q[queue_out_q] <= 1'b0;
+        queue_out_q <= queue_out_q + 1'b1;
+      end
+      if (lane_push) begin
+        queued_q[queue_in_q] <= 1'b1;
+        queued_write_q[queue_in_q] <= lane_beat.write;
+        queued_old_q[queue_in_q] <= old;
+        queued_ctx_q[queue_in_q] <= lane_beat.ctx;
+        queue_in_q <= queue_in_q + 1'b1;
+      end
+      epoch_seen_q <= 1'b1;
+      contract_kept_q <= contract_kept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    epoch_last_q <= epoch_i;
+  end
+
+  logic [NumCtx-1:0] queued_for_write;
+
+  always_comb begin
+    queued_for_write = '0;
+    for (int index = 0; index < LaneDepth; index++) begin
+      if (queued_q[index] && queued_write_q[index]) queued_for_write[queued_ctx_q[index]] = 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   // IDs on the bus, from the AR handshake to the R handshake of the last beat
   logic started_q = 1'b0;
@@ -119,12 +208,28 @@ module fn_dma_rd_port_squash_props
       tracker_records_issue_i : assert (!issued_q || recorded);
     end
   end
+
+  // Beats in the lane FIFO, a bounded proof of its own (fn_dma_rd_port_lanes.sby)
+`ifdef FN_QUEUED_PROOF
+  always_comb begin
+    if (rst_ni) begin
+      queued_old_not_written_i : assert (!(head_old && contract_kept && lane_o.write));
+      queued_current_written_i : assert (!(head_current && !lane_o.write));
+      queued_beat_busy_i : assert ((queued_for_write & ~lane_busy_o) == '0);
+      queue_in_step_i : assert (lane_valid_o == queued_q[queue_out_q]);
+    end
+  end
+`endif
 `else
   // Simulation form
   `FN_ASSERT(old_beat_not_written_a, old && is_direct |-> !lane_beat.write)
   `FN_ASSERT(current_beat_written_a, current && is_direct |-> lane_beat.write)
   `FN_ASSERT(old_beat_no_fault_a, old |=> !fault_valid_o)
   `FN_ASSERT(tracker_records_issue_a, issued_q |-> recorded)
+  `FN_ASSERT(queued_old_not_written_a, head_old && contract_kept |-> !lane_o.write)
+  `FN_ASSERT(queued_current_written_a, head_current |-> lane_o.write)
+  `FN_ASSERT(queued_beat_busy_a, (queued_for_write & ~lane_busy_o) == '0)
+  `FN_ASSERT(queue_in_step_a, lane_valid_o == queued_q[queue_out_q])
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 // five aligned source words, and those may come back in any order on either port. Source words
 // are kept in a staging RAM per port until the whole row has arrived, then read out in order and
 // shifted into place, one KVB word per cycle. The row table counts a staged word one cycle after
-// the RAM takes it, so a row is never read before its last word is in the RAM.
+// the RAM takes it, so a row is never read before its last word is in the RAM. Words already in
+// the read pipeline or the output FIFO at an abort are checked against the epoch as they leave.
 
 `include "fn_assert.svh"
 
@@ -19,7 +20,8 @@ module fn_dma_kv_align
     input  logic                 alloc_i,
     input  kv_row_t              alloc_row_i,
 
-    input logic [NumCtx-1:0] abort_i,
+    input epoch_t [NumCtx-1:0] epoch_i,
+    input logic   [NumCtx-1:0] abort_i,
 
     input logic  [NumReadPorts-1:0]                stage_valid_i,
     input logic  [NumReadPorts-1:0][   KvRowW-1:0] stage_row_i,
@@ -27,10 +29,11 @@ module fn_dma_kv_align
     input word_t [NumReadPorts-1:0]                stage_data_i,
     input logic  [NumReadPorts-1:0]                stage_error_i,
 
-    output logic       out_valid_o,
-    input  logic       out_ready_i,
-    output lane_beat_t out_o,
-    output logic       busy_o
+    output logic                    out_valid_o,
+    input  logic                    out_ready_i,
+    output lane_beat_t              out_o,
+    output logic                    busy_o,
+    output logic       [NumCtx-1:0] write_busy_o
 );
 
   localparam int unsigned StageDepth = KvRows * 8;
@@ -138,14 +141,20 @@ module fn_dma_kv_align
     spad_addr_t spad_addr;
     logic [1:0] word;
     ctx_t ctx;
+    epoch_t epoch;
     logic [UnitW-1:0] unit;
   } read_meta_t;
+
+  typedef struct packed {
+    epoch_t epoch;
+    lane_beat_t beat;
+  } out_entry_t;
 
   logic meta_valid_q;
   read_meta_t meta_d, meta_q;
   word_t held_d, held_q;
   logic combine_valid_d, combine_valid_q;
-  lane_beat_t combine_d, combine_q;
+  out_entry_t combine_d, combine_q;
   word_t source;
 
   always_comb begin
@@ -160,6 +169,7 @@ module fn_dma_kv_align
     meta_d.spad_addr = row_q[read_row_q].spad_addr;
     meta_d.word = row_q[read_row_q].shift == '0 ? 2'(read_word_q) : 2'(read_word_q - 1'b1);
     meta_d.ctx = row_q[read_row_q].ctx;
+    meta_d.epoch = row_q[read_row_q].epoch;
     meta_d.unit = row_q[read_row_q].unit;
   end
 
@@ -172,14 +182,15 @@ module fn_dma_kv_align
     held_d = meta_valid_q ? source : held_q;
     combine_valid_d = meta_valid_q && (meta_q.aligned || !meta_q.first);
     combine_d = '0;
-    combine_d.req.write = 1'b1;
-    combine_d.req.addr = dest_add(meta_q.spad_addr, DestKvb, 16'(meta_q.word));
-    combine_d.req.wdata = meta_q.aligned ? source : pair;
-    combine_d.write = meta_q.write;
-    combine_d.done = meta_q.last;
-    combine_d.error = meta_q.failed;
-    combine_d.ctx = meta_q.ctx;
-    combine_d.unit = meta_q.unit;
+    combine_d.epoch = meta_q.epoch;
+    combine_d.beat.req.write = 1'b1;
+    combine_d.beat.req.addr = dest_add(meta_q.spad_addr, DestKvb, 16'(meta_q.word));
+    combine_d.beat.req.wdata = meta_q.aligned ? source : pair;
+    combine_d.beat.write = meta_q.write;
+    combine_d.beat.done = meta_q.last;
+    combine_d.beat.error = meta_q.failed;
+    combine_d.beat.ctx = meta_q.ctx;
+    combine_d.beat.unit = meta_q.unit;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,8 +211,11 @@ module fn_dma_kv_align
 
   assign in_flight = 2'(meta_valid_q) + 2'(combine_valid_q);
 
+  out_entry_t out_head;
+  logic out_pop;
+
   fn_fifo #(
-      .WIDTH($bits(lane_beat_t)),
+      .WIDTH($bits(out_entry_t)),
       .DEPTH(OutDepth)
   ) u_out (
       .clk_i      (clk_i),
@@ -211,9 +225,45 @@ module fn_dma_kv_align
       .in_data_i  (combine_q),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_data_o (out_o),
+      .out_data_o (out_head),
       .count_o    (out_count)
   );
+
+  assign out_pop = out_valid_o && out_ready_i;
+
+  always_comb begin
+    out_o = out_head.beat;
+    out_o.write = out_head.beat.write && out_head.epoch == epoch_i[out_head.beat.ctx];
+  end
+
+  // Words of each context still to be written, from the RAM read to the FIFO output
+  logic [NumCtx-1:0][$clog2(OutDepth+1)-1:0] queued_d, queued_q;
+
+  always_comb begin
+    queued_d = queued_q;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (combine_valid_q && combine_q.beat.write && combine_q.beat.ctx == ctx_t'(ctx)) begin
+        queued_d[ctx] = queued_d[ctx] + 1'b1;
+      end
+      if (out_pop && out_head.beat.write && out_head.beat.ctx == ctx_t'(ctx)) begin
+        queued_d[ctx] = queued_d[ctx] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      queued_q <= queued_d;
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_write_busy
+    assign write_busy_o[ctx] = queued_q[ctx] != '0 ||
+        (meta_valid_q && meta_q.write && meta_q.ctx == ctx_t'(ctx)) ||
+        (combine_valid_q && combine_q.beat.write && combine_q.beat.ctx == ctx_t'(ctx));
+  end
 
   // Row table and reader state
   always_comb begin
@@ -301,7 +351,9 @@ module fn_dma_kv_align
   `FN_ASSERT(stage_word_range_a, stage_valid_i[0] |-> stage_word_i[0] < KvSourceW'(KvSourceWords))
   `FN_ASSERT(no_extra_words_a, arrived_q[read_row_q] <= KvSourceW'(KvSourceWords))
   `FN_ASSERT(alloc_needs_free_row_a, alloc_i |-> row_free_o)
+  `FN_ASSERT(queued_word_in_fifo_a, queued_q != '0 |-> out_valid_o)
   `FN_ASSERT(out_never_full_a, combine_valid_q |-> out_count < ($clog2(OutDepth + 1))'(OutDepth))
   `FN_COVER(unaligned_row_c, combine_valid_q && !meta_q.aligned)
+  `FN_COVER(old_word_dropped_c, out_pop && out_head.beat.write && !out_o.write)
 
 endmodule

@@ -111,6 +111,7 @@ package fn_dma_pkg;
   // K row kept by the realigner
   typedef struct packed {
     ctx_t ctx;
+    epoch_t epoch;
     spad_addr_t spad_addr;
     logic [4:0] shift;
     logic [KvSourceW-1:0] source_words;

@@ -2,7 +2,8 @@
 // Four clients offer bursts (the LD generators of both contexts, program fetch and token history)
 // and one is issued per cycle, round robin, to whichever read manager has a free tracker. Data
 // lands through two scratchpad write lanes, one per manager, and the K realigner borrows the
-// second lane when it has a word ready. Landing is put back in order per context.
+// second lane when it has a word ready. Landing is put back in order per context. A context
+// stays busy after an abort until its words queued for the scratchpad have left the lanes.
 
 `include "fn_assert.svh"
 
@@ -114,6 +115,7 @@ module fn_dma_rd
   lp_rd_rsp_t [NumReadPorts-1:0] port_rsp;
   logic [NumReadPorts-1:0] lane_valid, lane_ready;
   lane_beat_t [NumReadPorts-1:0] lane;
+  logic [NumReadPorts-1:0][NumCtx-1:0] lane_busy;
   logic [NumReadPorts-1:0] stage_valid;
   logic [NumReadPorts-1:0][KvRowW-1:0] stage_row;
   logic [NumReadPorts-1:0][KvSourceW-1:0] stage_word;
@@ -147,6 +149,7 @@ module fn_dma_rd
         .lane_valid_o (lane_valid[port]),
         .lane_ready_i (lane_ready[port]),
         .lane_o       (lane[port]),
+        .lane_busy_o  (lane_busy[port]),
         .stage_valid_o(stage_valid[port]),
         .stage_row_o  (stage_row[port]),
         .stage_word_o (stage_word[port]),
@@ -171,6 +174,7 @@ module fn_dma_rd
   kv_row_t row_alloc_data;
   logic align_valid, align_ready;
   lane_beat_t align_beat;
+  logic [NumCtx-1:0] align_busy;
 
   fn_dma_kv_align u_align (
       .clk_i        (clk_i),
@@ -179,6 +183,7 @@ module fn_dma_rd
       .row_id_o     (row_id),
       .alloc_i      (row_alloc),
       .alloc_row_i  (row_alloc_data),
+      .epoch_i      (epoch_i),
       .abort_i      (abort_i),
       .stage_valid_i(stage_valid),
       .stage_row_i  (stage_row),
@@ -188,7 +193,8 @@ module fn_dma_rd
       .out_valid_o  (align_valid),
       .out_ready_i  (align_ready),
       .out_o        (align_beat),
-      .busy_o       ()
+      .busy_o       (),
+      .write_busy_o (align_busy)
   );
 
   logic [NumCtx-1:0] unit_alloc, unit_full, landed_busy;
@@ -224,7 +230,8 @@ module fn_dma_rd
     );
 
     assign ld_cpl_o[ctx] = '{ctx: 1'(ctx), epoch: cpl_epoch};
-    assign busy_o[ctx]   = gen_busy[ctx] || landed_busy[ctx];
+    assign busy_o[ctx] = gen_busy[ctx] || landed_busy[ctx] || lane_busy[0][ctx] ||
+        lane_busy[1][ctx] || align_busy[ctx];
   end
 
   assign wb_landed_o = wb_landed[0];
@@ -286,6 +293,7 @@ module fn_dma_rd
       issue_burst.row_first;
   assign row_alloc_data = '{
           ctx: issue_burst.ctx,
+          epoch: issue_burst.epoch,
           spad_addr: issue_burst.spad_addr,
           shift: issue_burst.shift,
           source_words: issue_burst.source_words,

@@ -2,7 +2,8 @@
 // A burst takes a free tracker, whose slot is the low part of the AXI ID, so each returning beat
 // finds its destination by slot alone and beats of different bursts may interleave freely. Data
 // beats go to a scratchpad write lane or to the K realigner, program and history beats to their
-// clients. Old-epoch data beats still report their unit but write nothing.
+// clients. Old-epoch data beats still report their unit but write nothing, and that includes
+// beats that were already waiting in the lane FIFO when their context was aborted.
 
 `include "fn_assert.svh"
 
@@ -27,9 +28,10 @@ module fn_dma_rd_port
     input epoch_t [NumCtx-1:0] epoch_i,
     input logic   [NumCtx-1:0] abort_i,
 
-    output logic       lane_valid_o,
-    input  logic       lane_ready_i,
-    output lane_beat_t lane_o,
+    output logic                    lane_valid_o,
+    input  logic                    lane_ready_i,
+    output lane_beat_t              lane_o,
+    output logic       [NumCtx-1:0] lane_busy_o,
 
     output logic                  stage_valid_o,
     output logic  [   KvRowW-1:0] stage_row_o,
@@ -157,24 +159,67 @@ module fn_dma_rd_port
 
   // A lane loses its bank to the other DMA lane now and then, so its queue is deep enough to
   // catch up in the cycles where the manager has no beat
+  typedef struct packed {
+    epoch_t epoch;
+    lane_beat_t beat;
+  } lane_entry_t;
+
   logic [$clog2(LaneDepth+1)-1:0] lane_count;
+  lane_entry_t lane_in, lane_head;
+  logic lane_push, lane_pop;
 
   assign lane_in_ready = lane_count < ($clog2(LaneDepth + 1))'(LaneDepth);
+  assign lane_in = '{epoch: entry.epoch, beat: lane_beat};
+  assign lane_push = r_pop && is_direct;
+  assign lane_pop = lane_valid_o && lane_ready_i;
 
   fn_fifo #(
-      .WIDTH($bits(lane_beat_t)),
+      .WIDTH($bits(lane_entry_t)),
       .DEPTH(LaneDepth)
   ) u_lane_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (r_pop && is_direct),
+      .in_valid_i (lane_push),
       .in_ready_o (),
-      .in_data_i  (lane_beat),
+      .in_data_i  (lane_in),
       .out_valid_o(lane_valid_o),
       .out_ready_i(lane_ready_i),
-      .out_data_o (lane_o),
+      .out_data_o (lane_head),
       .count_o    (lane_count)
   );
+
+  // An abort leaves the beats of its context in the FIFO, so the epoch is checked again as each
+  // leaves. The context stays busy while it has a beat queued for writing.
+  always_comb begin
+    lane_o = lane_head.beat;
+    lane_o.write = lane_head.beat.write && lane_head.epoch == epoch_i[lane_head.beat.ctx];
+  end
+
+  logic [NumCtx-1:0][$clog2(LaneDepth+1)-1:0] queued_d, queued_q;
+
+  always_comb begin
+    queued_d = queued_q;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (lane_push && lane_beat.write && lane_beat.ctx == ctx_t'(ctx)) begin
+        queued_d[ctx] = queued_d[ctx] + 1'b1;
+      end
+      if (lane_pop && lane_head.beat.write && lane_head.beat.ctx == ctx_t'(ctx)) begin
+        queued_d[ctx] = queued_d[ctx] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      queued_q <= queued_d;
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_lane_busy
+    assign lane_busy_o[ctx] = queued_q[ctx] != '0;
+  end
 
   // K realigner, program and history beats
   assign stage_valid_o = r_pop && is_stage;
@@ -283,8 +328,10 @@ module fn_dma_rd_port
   `FN_ASSERT(issue_has_beats_a, issue_i |-> burst_i.beats inside {[1 : LpBurstBeats]})
   `FN_ASSERT(beat_has_tracker_a, r_valid |-> valid_q[r.id.slot])
   `FN_ASSERT(beat_id_matches_a, r_valid |-> r.id.ctx == entry.ctx && r.id.client == entry.client)
+  `FN_ASSERT(queued_beat_in_fifo_a, lane_busy_o != '0 |-> lane_valid_o)
   `FN_ASSERT_KNOWN(r_valid_known_a, rsp_i.r_valid)
   `FN_ASSERT_KNOWN(ar_ready_known_a, rsp_i.ar_ready)
+  `FN_COVER(old_beat_dropped_c, lane_pop && lane_head.beat.write && !lane_o.write)
   `FN_COVER(interleaved_beats_c, r_pop && !r.last ##1 r_pop && $changed(r.id))
 
 endmodule

@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 24
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DFORMAL -DFN_QUEUED_PROOF -I. --top fn_dma_rd_port fn_pkg.sv fn_axi_pkg.sv fn_dma_pkg.sv fn_skid.sv fn_fifo.sv fn_dma_rd_port.sv fn_dma_rd_port_squash_props.sv
+prep -top fn_dma_rd_port
+
+[files]
+../../rtl/common/fn_assert.svh
+../../rtl/pkg/fn_pkg.sv
+../../rtl/pkg/fn_axi_pkg.sv
+../../rtl/dma/fn_dma_pkg.sv
+../../rtl/common/fn_skid.sv
+../../rtl/common/fn_fifo.sv
+../../rtl/dma/fn_dma_rd_port.sv
+../props/fn_dma_rd_port_squash_props.sv
