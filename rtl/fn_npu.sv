@@ -523,10 +523,19 @@ module fn_npu
       .stale_count_o      (stale_errors)
   );
 
-  // Restart latency, from squash done to the first issue of the relaunched step
+  // Restart latency, from the abort or the last data write response to the first issue
+  logic [NumCtx-1:0] write_response;
+
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_write_response
+    assign write_response[ctx] = m_axi_lpw_rsp_i.b_valid && m_axi_lpw_req_o.b_ready &&
+        m_axi_lpw_rsp_i.b.id.ctx == 1'(ctx) && m_axi_lpw_rsp_i.b.id.client == ClientData;
+  end
+
   fn_restart_meter u_restart_meter (
       .clk_i           (clk_i),
       .rst_ni          (rst_sync_n),
+      .abort_i         (abort),
+      .write_response_i(write_response),
       .squash_done_i   (squash_done),
       .first_issue_i   (first_issue),
       .restart_valid_o (perf_events.restart_valid),

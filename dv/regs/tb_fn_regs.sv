@@ -82,15 +82,15 @@ module tb_fn_regs;
   );
 
   // Restart meter of the top level, whose result the register port shows as LAST_RESTART
-  logic [NumCtx-1:0] meter_squash_done, meter_first_issue;
+  logic [NumCtx-1:0] meter_abort, meter_write_response, meter_squash_done, meter_first_issue;
   logic meter_valid;
   logic [15:0] meter_cycles;
-  int meter_latency[3];
-  int meter_seen[3];
 
   fn_restart_meter u_meter (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .abort_i         (meter_abort),
+      .write_response_i(meter_write_response),
       .squash_done_i   (meter_squash_done),
       .first_issue_i   (meter_first_issue),
       .restart_valid_o (meter_valid),
@@ -99,6 +99,37 @@ module tb_fn_regs;
 
   int unsigned errors = 0;
   int unsigned checks = 0;
+
+  // One squash at the meter: abort in step 0, write responses of the context in the given steps,
+  // squash done and the first issue. A response after squash done and responses of the other
+  // context must not move the origin.
+  task automatic restart_case(int c, int responses[$], int done_step, int issue_step, int late_step,
+                              bit other_responses);
+    int origin = 0;
+    for (int step = 0; step <= late_step; step++) begin
+      @(negedge clk_i);
+      meter_abort = '0;
+      meter_write_response = '0;
+      meter_squash_done = '0;
+      meter_first_issue = '0;
+      if (step == 0) meter_abort[c] = 1'b1;
+      if (step inside {responses}) begin
+        meter_write_response[c] = 1'b1;
+        origin = step;
+      end
+      if (step == late_step && step > done_step) meter_write_response[c] = 1'b1;
+      if (other_responses && step % 3 == 1) meter_write_response[1-c] = 1'b1;
+      if (step == done_step) meter_squash_done[c] = 1'b1;
+      if (step == issue_step) meter_first_issue[c] = 1'b1;
+      if (step == issue_step + 1) begin
+        check("restart measured", 64'(meter_valid), 64'd1);
+        check($sformatf("restart of context %0d from step %0d to step %0d", c, origin, issue_step),
+              64'(meter_cycles), 64'(issue_step - origin));
+      end
+    end
+    @(negedge clk_i);
+    meter_write_response = '0;
+  endtask
 
   task automatic check(input string what, input logic [63:0] seen, input logic [63:0] expected);
     checks++;
@@ -219,6 +250,8 @@ module tb_fn_regs;
     fault_valid = 1'b0;
     fault = '0;
     perf = '0;
+    meter_abort = '0;
+    meter_write_response = '0;
     meter_squash_done = '0;
     meter_first_issue = '0;
     repeat (3) @(negedge clk_i);
@@ -489,29 +522,12 @@ module tb_fn_regs;
     write(RegPerfCtrl, 32'h1, RespOkay);
     read_check(RegLastRestart, 32'd0);
 
-    // The restart latency counts one per cycle up to the first issue after squash done, so it
-    // is at most the cycles from squash done and grows by each cycle added
-    meter_latency[0] = 3;
-    meter_latency[1] = 10;
-    meter_latency[2] = 40;
+    // Restart latency from the later of the abort and the last write response before squash done
     for (int c = 0; c < NumCtx; c++) begin
-      for (int i = 0; i < 3; i++) begin
-        @(negedge clk_i);
-        meter_squash_done[c] = 1'b1;
-        @(negedge clk_i);
-        meter_squash_done[c] = 1'b0;
-        repeat (meter_latency[i] - 1) @(negedge clk_i);
-        meter_first_issue[c] = 1'b1;
-        @(negedge clk_i);
-        meter_first_issue[c] = 1'b0;
-        check("restart measured", 64'(meter_valid), 64'd1);
-        meter_seen[i] = int'(meter_cycles);
-        check("restart within its latency", 64'(meter_seen[i] <= meter_latency[i]), 64'd1);
-      end
-      check("restart grows with its latency", 64'(meter_seen[1] - meter_seen[0]),
-            64'(meter_latency[1] - meter_latency[0]));
-      check("restart grows with its latency", 64'(meter_seen[2] - meter_seen[1]),
-            64'(meter_latency[2] - meter_latency[1]));
+      restart_case(c, '{}, 4, 11, 40, 1);
+      restart_case(c, '{2, 5}, 9, 20, 60, 0);
+      restart_case(c, '{9}, 9, 10, 13, 1);
+      restart_case(c, '{1, 3, 8}, 12, 14, 300, 1);
     end
 
     // CTX_STATUS fields from each context's status: state, epoch, bank, drained, queues empty

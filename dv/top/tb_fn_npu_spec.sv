@@ -278,6 +278,37 @@ module tb_fn_npu_spec;
     if (seen[IrqDone]) done = 1'b1;
   endtask
 
+  // Expected LAST_RESTART of the draft: from its abort, or from the last data write response of
+  // the draft at the port before squash done, to the first issue of the restarted step
+  longint unsigned edges = 0;
+  longint unsigned origin_edge = 0;
+  bit draft_draining = 1'b0;
+  bit draft_restarting = 1'b0;
+  int expected_restart = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      draft_draining   = 1'b0;
+      draft_restarting = 1'b0;
+    end else begin
+      if (draft_draining && lpw_rsp.b_valid && lpw_req.b_ready && lpw_rsp.b.id.ctx == 1'b1 &&
+          lpw_rsp.b.id.client == ClientData) begin
+        origin_edge = edges;
+      end
+      if (u_dut.squash_done[1]) draft_draining = 1'b0;
+      if (u_dut.abort[1]) begin
+        origin_edge = edges;
+        draft_draining = 1'b1;
+        draft_restarting = 1'b1;
+      end
+      if (draft_restarting && u_dut.first_issue[1]) begin
+        expected_restart = int'(edges - origin_edge);
+        draft_restarting = 1'b0;
+      end
+    end
+    edges++;
+  end
+
   // LAST_RESTART of every squash, read once the restarted draft step has begun
   longint unsigned next_restart_check = 0;
 
@@ -292,6 +323,14 @@ module tb_fn_npu_spec;
       restart_pending = 1'b0;
       restarts_read++;
       if (value > restart_worst) restart_worst = value;
+      if (int'(value) != expected_restart) begin
+        fail($sformatf(
+             "LAST_RESTART %0d after squash %0d, expected %0d from the abort or last write response",
+             value,
+             squashes_seen,
+             expected_restart
+             ));
+      end
       if (value > RestartBudget) begin
         fail($sformatf(
              "LAST_RESTART %0d cycles after squash %0d, over %0d",

@@ -1,4 +1,7 @@
-// Restart latency of a context after a squash or abort, for LAST_RESTART
+// Restart latency of a context after a squash or abort, for LAST_RESTART.
+// The count starts at the abort and starts again at each write response of the context until
+// squash done, so it runs from the later of the abort and the last write response of the squashed
+// step. The first issue of the next step reports it.
 
 `include "fn_assert.svh"
 
@@ -8,6 +11,8 @@ module fn_restart_meter
     input logic clk_i,
     input logic rst_ni,
 
+    input logic [NumCtx-1:0] abort_i,
+    input logic [NumCtx-1:0] write_response_i,
     input logic [NumCtx-1:0] squash_done_i,
     input logic [NumCtx-1:0] first_issue_i,
 
@@ -18,13 +23,15 @@ module fn_restart_meter
   localparam logic [15:0] CountMax = '1;
 
   logic [NumCtx-1:0] armed_d, armed_q;
+  logic [NumCtx-1:0] draining_d, draining_q;
   logic [NumCtx-1:0][15:0] count_d, count_q;
   logic restart_valid_d, restart_valid_q;
   logic [15:0] restart_cycles_d, restart_cycles_q;
 
-  // Count from squash done to the first issue
+  // Count from the abort or the last write response to the first issue
   always_comb begin
     armed_d = armed_q;
+    draining_d = draining_q;
     count_d = count_q;
     restart_valid_d = 1'b0;
     restart_cycles_d = restart_cycles_q;
@@ -38,8 +45,15 @@ module fn_restart_meter
         restart_cycles_d = count_q[ctx];
       end
       if (squash_done_i[ctx]) begin
+        draining_d[ctx] = 1'b0;
+      end
+      if (draining_q[ctx] && write_response_i[ctx]) begin
+        count_d[ctx] = 16'd1;
+      end
+      if (abort_i[ctx]) begin
         armed_d[ctx] = 1'b1;
-        count_d[ctx] = '0;
+        draining_d[ctx] = 1'b1;
+        count_d[ctx] = 16'd1;
       end
     end
   end
@@ -47,11 +61,13 @@ module fn_restart_meter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q <= '0;
+      draining_q <= '0;
       count_q <= '0;
       restart_valid_q <= 1'b0;
       restart_cycles_q <= '0;
     end else begin
       armed_q <= armed_d;
+      draining_q <= draining_d;
       count_q <= count_d;
       restart_valid_q <= restart_valid_d;
       restart_cycles_q <= restart_cycles_d;
@@ -63,5 +79,8 @@ module fn_restart_meter
 
   `FN_ASSERT_KNOWN(a_valid_known, restart_valid_o)
   `FN_ASSERT_KNOWN(a_cycles_known, restart_cycles_o)
+  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_check
+    `FN_ASSERT(a_no_issue_while_draining, draining_q[ctx] |-> !first_issue_i[ctx])
+  end
 
 endmodule
