@@ -252,7 +252,6 @@ module fn_npu
       .squash_epoch_i   (epoch),
       .abort_req_i      (abort_req),
       .abort_epoch_i    (abort_epoch),
-      .epoch_hold_i     ('0),
       .squash_done_o    (squash_done),
       .squash_fault_o   (squash_fault),
       .abort_o          (abort),

@@ -33,7 +33,7 @@ module tb_fn_sched;
   ctx_t end_ctx;
   logic [NumCtx-1:0] first_issue;
   logic [NumCtx-1:0] squash_req, abort_req, squash_done, abort;
-  logic [NumCtx-1:0] host_abort, fault_abort, epoch_hold, squash_fault;
+  logic [NumCtx-1:0] host_abort, fault_abort, squash_fault;
   epoch_t [NumCtx-1:0] squash_epoch, abort_epoch, host_epoch, fault_epoch;
   assign abort_req = host_abort | fault_abort;
   for (genvar c = 0; c < NumCtx; c++) begin : g_abort_epoch
@@ -85,7 +85,6 @@ module tb_fn_sched;
       .squash_epoch_i   (squash_epoch),
       .abort_req_i      (abort_req),
       .abort_epoch_i    (abort_epoch),
-      .epoch_hold_i     (epoch_hold),
       .squash_done_o    (squash_done),
       .squash_fault_o   (squash_fault),
       .abort_o          (abort),
@@ -274,7 +273,6 @@ module tb_fn_sched;
   logic pending_squash[NumCtx];
   logic pending_abort[NumCtx];
   logic model_fault[NumCtx];
-  logic hold_enable = 1'b0;
 
   function automatic logic request_now(int c);
     return squash_req[c] || abort_req[c];
@@ -492,7 +490,7 @@ module tb_fn_sched;
           end else begin
             pending_squash[c] = (pending_squash[c] && running[c]) || take_squash;
             pending_abort[c]  = pending_abort[c] || take_abort;
-            if ((pending_squash[c] || pending_abort[c]) && !epoch_hold[c]) begin
+            if (pending_squash[c] || pending_abort[c]) begin
               model_fault[c] = pending_abort[c];
               pending_squash[c] = 1'b0;
               pending_abort[c] = 1'b0;
@@ -678,10 +676,9 @@ module tb_fn_sched;
         end
         busy_history[c][0]  = busy;
         write_history[c][0] = writes;
-        epoch_hold[c] <= hold_enable && !epoch_hold[c] && $urandom % 4 == 0;
-        ld_ready[c]   <= $urandom % 100 < ready_percent;
-        dwl_ready[c]  <= $urandom % 100 < ready_percent;
-        st_ready[c]   <= $urandom % 100 < ready_percent;
+        ld_ready[c]  <= $urandom % 100 < ready_percent;
+        dwl_ready[c] <= $urandom % 100 < ready_percent;
+        st_ready[c]  <= $urandom % 100 < ready_percent;
       end
       for (int e = 0; e < NumCmpEngines; e++) cmp_ready[e] <= $urandom % 100 < ready_percent;
 
@@ -1339,7 +1336,6 @@ module tb_fn_sched;
     squash_req = '0;
     host_abort = '0;
     fault_abort = '0;
-    epoch_hold = '0;
     squash_epoch = '0;
     host_epoch = '0;
     fault_epoch = '0;
@@ -1416,7 +1412,6 @@ module tb_fn_sched;
     join
 
     // Squash at every stage of the first cycles and at random points, other context busy
-    hold_enable = 1'b1;
     for (int delay = 0; delay < 16; delay++) begin
       fork
         squash_step(delay % 2, delay, delay % 4);
@@ -1429,8 +1424,6 @@ module tb_fn_sched;
         squash_step(1, int'($urandom % 150), int'($urandom % 4));
       join
     end
-
-    hold_enable = 1'b0;
 
     // Abort while idle
     host_epoch[1] <= model_epoch[1];

@@ -17,7 +17,6 @@ module fn_sched_squash_props
     input logic   [NumCtx-1:0] launch_taken,
     input logic   [NumCtx-1:0] squash_take,
     input logic   [NumCtx-1:0] kill,
-    input logic   [NumCtx-1:0] epoch_hold_i,
     input logic   [NumCtx-1:0] squash_done_o,
     input epoch_t [NumCtx-1:0] epoch_o,
     input logic   [NumCtx-1:0] dma_wr_busy_i,
@@ -50,8 +49,7 @@ module fn_sched_squash_props
 );
 
   // Squash window of each context: from the cycle after a squash or abort starts (kill) up to and
-  // including the cycle of its squash done. A squash starts in the cycle it is taken unless an old
-  // burst holds the epoch, which fn_npu never does.
+  // including the cycle of its squash done. A squash starts in the cycle it is taken.
   logic [NumCtx-1:0] squashing_q, drained_q, overflow_q, overflow_run_q;
   logic [NumCtx-1:0] presents;
   logic [NumCtx-1:0][NumQueues-1:0] cpl_valid_q;
@@ -123,17 +121,15 @@ module fn_sched_squash_props
     started_q <= 1'b1;
   end
 
-  // fn_npu ties the epoch hold to zero
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    assume (epoch_hold_i == '0);
   end
 
   // Proof form
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     always_comb begin
       if (rst_ni) begin
-        squash_starts_at_once_i : assert (!(squash_take[c] && !epoch_hold_i[c]) || kill[c]);
+        squash_starts_at_once_i : assert (!squash_take[c] || kill[c]);
         no_issue_while_squashing_i : assert (!(squashing_q[c] && presents[c]));
         no_completion_while_squashing_i : assert (!(squashing_q[c] && complete[c] != '0));
         no_launch_while_squashing_i :
@@ -161,7 +157,7 @@ module fn_sched_squash_props
 `else
   // Simulation form
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
-    `FN_ASSERT(squash_starts_at_once_a, squash_take[c] && !epoch_hold_i[c] |-> kill[c])
+    `FN_ASSERT(squash_starts_at_once_a, squash_take[c] |-> kill[c])
     `FN_ASSERT(no_issue_while_squashing_a, squashing_q[c] |-> !presents[c])
     `FN_ASSERT(no_completion_while_squashing_a, squashing_q[c] |-> complete[c] == '0)
     `FN_ASSERT(no_launch_while_squashing_a,

@@ -51,7 +51,6 @@ module fn_sched
     input epoch_t [NumCtx-1:0] squash_epoch_i,  // epoch of the step the squash is meant for
     input logic [NumCtx-1:0] abort_req_i,  // from the fault unit
     input epoch_t [NumCtx-1:0] abort_epoch_i,  // epoch of the fault's cause
-    input  logic [NumCtx-1:0] epoch_hold_i,     // an old burst or error of ctx still carries epoch_o + 1
     output logic [NumCtx-1:0] squash_done_o,  // pulse
     output logic [NumCtx-1:0] squash_fault_o,  // with squash_done_o: a fault abort was merged in
     output logic [NumCtx-1:0] abort_o,  // pulse to every engine: drop ctx work of old epochs
@@ -165,7 +164,6 @@ module fn_sched
       .squash_epoch_i     (squash_epoch_i),
       .abort_req_i        (abort_req_i),
       .abort_epoch_i      (abort_epoch_i),
-      .epoch_hold_i       (epoch_hold_i),
       .squash_done_o      (squash_done_o),
       .squash_fault_o     (squash_fault_o),
       .abort_o            (abort_o),

@@ -29,7 +29,6 @@ module fn_sched_ctrl
     input  epoch_t [NumCtx-1:0] squash_epoch_i,
     input  logic   [NumCtx-1:0] abort_req_i,
     input  epoch_t [NumCtx-1:0] abort_epoch_i,
-    input  logic   [NumCtx-1:0] epoch_hold_i,
     output logic   [NumCtx-1:0] squash_done_o,
     output logic   [NumCtx-1:0] squash_fault_o,
     output logic   [NumCtx-1:0] abort_o,
@@ -113,8 +112,9 @@ module fn_sched_ctrl
         ((pending_squash_q[c] && step_running[c]) || squash_take[c] || pending_abort_q[c] ||
          abort_take[c]);
 
-    // The bump waits while an old burst or error still carries the next epoch value
-    assign abort_start[c] = request[c] && !epoch_hold_i[c];
+    // Nothing in flight is judged by its epoch alone, so the bump never waits: an abort marks
+    // every tracker, row and queued word of the context stale, and squash done waits for them
+    assign abort_start[c] = request[c];
     assign end_ready[c] = phase_q[c] == PhaseRun && end_reached_i[c] && decode_empty_i[c] &&
         queues_empty_i[c] && outstanding_empty_i[c] && !dma_wr_busy_i[c];
   end
