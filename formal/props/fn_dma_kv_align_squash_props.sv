@@ -198,6 +198,13 @@ module fn_dma_kv_align_squash_props
       queue_in_step_i : assert (out_valid_o == queued_q[queue_out_q]);
     end
   end
+
+  always_comb begin
+    if (rst_ni) begin
+      queued_old_dropped_c : cover (head_old && contract_kept);
+      queued_current_written_c : cover (head_current && out_write);
+    end
+  end
 `endif
 `else
   // Simulation form
