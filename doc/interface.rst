@@ -217,8 +217,9 @@ Global registers
    * - 0x044
      - LAST_RESTART
      - RO
-     - cycles from the last write response of the last squash to the first
-       issue of the restarted step
+     - cycles from the last data write response of the last squash to the
+       first issue of the restarted step, or from the abort when no write
+       response came after it
    * - 0x050 to 0x06C
      - CYCLES, MAC_BUSY, WEIGHTS, CB_READS
      - RO
@@ -984,12 +985,15 @@ A squash or abort of context c proceeds in this order:
 3. The DMA drops c's unissued bursts, sends the write data of c's started
    write bursts and waits for their responses.
 4. Read data, completions and errors with the old epoch are dropped as they
-   arrive.
-5. When c has no write outstanding and no engine busy for it, its counters
-   and ring pointers are cleared and the squash is done.
+   arrive. Read data that arrived before step 1 and has not been written to
+   a buffer yet is dropped too.
+5. When c has no write outstanding, no engine busy for it and no read data of
+   it waiting to be written, its counters and ring pointers are cleared and
+   the squash is done.
 6. The speculation controller sets the context's length to its valid length
    and launches the restarted step. Its first instruction issues within 100
-   cycles of the last write response of step 3.
+   cycles of the last write response of step 3, or of step 1 when no write
+   was outstanding.
 
 A squash and an abort of the same context that meet are merged into one.
 Only the speculation controller launches steps.

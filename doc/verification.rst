@@ -1157,7 +1157,12 @@ The memory model runs at its defaults, both contexts have RETRY_BUDGET 255,
 and the testbench services the done, fault and park interrupts. A fault fails
 the run unless the scenario injected an SLVERR, and then it must have cause 10.
 After every squash counted in SQUASHES, LAST_RESTART is read once the
-restarted draft step has begun and must be at most 100.
+restarted draft step has begun and must be at most 100. It must also equal
+the testbench's own count, which starts at the draft's abort, starts again at
+each data write response of the draft on the write port up to squash done,
+and ends at the first issue of the restarted step. The LAST_RESTART figures
+of the runs below were taken before LAST_RESTART counted from the write
+response, when it counted from squash done.
 
 The runs below were made with the simulator on seed 1 (seed 2 for the restart
 test) while the machine carried other simulations, so the run times (case
@@ -1793,6 +1798,11 @@ aborted, which also covers an epoch value that has wrapped.
        that meets the abort of its context, writes no index or codebook FIFO
        place and queues no copy word, and ``copy_word_current``: a queued copy
        word leaves for the TB write lane only in its context's current epoch.
+       ``queued_old_not_written`` and ``queued_current_written``
+       (``fn_dma_rd_port_lanes``, ``fn_dma_kv_align_words``): a word that
+       waits in a lane FIFO, in the realigner's read pipeline or in its output
+       FIFO across an abort of its context leaves without the write flag, and
+       a word that stays current is written.
        The ``old_beat_no_fault`` properties of all three and
        ``old_response_no_fault`` (``fn_dma_wr_squash``): an old response
        raises no fault.
@@ -1818,7 +1828,10 @@ aborted, which also covers an epoch value that has wrapped.
        ``busy_while_outstanding`` (``fn_dma_wr_squash``): every data burst
        that the write manager has started keeps ``busy_o`` of its context high
        until its write response, and ``no_start_in_abort``: none starts in an
-       abort cycle of its context. ``shown_word_busy`` (``fn_vqdec_rd_squash``)
+       abort cycle of its context. ``queued_beat_busy`` and
+       ``waiting_word_busy`` (``fn_dma_rd_port_lanes``,
+       ``fn_dma_kv_align_words``): a word queued for the scratchpad keeps the
+       read side busy for its context until it leaves. ``shown_word_busy`` (``fn_vqdec_rd_squash``)
        and ``held_row_busy`` (``fn_dma_kv_align_squash``): a copy word that
        waits on a TB write lane, which it keeps also after an abort, and a held
        K row keep their unit busy.
@@ -1839,14 +1852,26 @@ context is outstanding at squash done. The engines' busy outputs are their
 own: the proofs cover the decompressor's copy lanes and the K realigner, not
 the tensor, vector and rotation engines.
 
-Two points are outside the rules as the properties state them, and both are
-the design's intent. A beat taken into a scratchpad lane FIFO, or into the
-realigner's read pipeline, before the abort is written after it, because it
-was current when it arrived. And the realigner stages an old K word into its
-own row's slots of the staging RAM, so the row can count its words and be
-freed. The DMA read side's busy does not hold squash done back, as the
-interface asks, so such a write may land just after squash done. It lands
-long before the restarted step's first read data.
+The properties of the lane FIFOs and of the realigner's words keep a shadow
+of each queue in the checker, with the context of each word, its write flag
+and whether it has become old. They hold while the scheduler keeps to its side
+of the protocol: the epoch of a context changes exactly in the cycles that
+``abort_i`` pulses, and a context is not aborted again while one of its old
+words still waits. The checker watches that contract and the two properties
+are stated under it, so they are not weakened elsewhere. The contract holds in
+``fn_npu`` because the read side's busy is part of ``engine_busy_i``, which
+squash done waits for (``done_when_drained``), and a new abort needs a new
+step. These two jobs are bounded proofs of 14 cycles from reset, which is long
+enough for several beats to queue in a lane FIFO behind a stalled lane and
+meet an abort, and for a K row to be staged, read out towards the output FIFO
+and meet an abort. They do not reach a full lane FIFO of eight beats. The
+unbounded engine did not decide the properties within 30 minutes, and a
+bounded run to 24 cycles had reached 13 after about four minutes, each further
+cycle taking about twice as long as the one before.
+
+The realigner still stages an old K word into its own row's slots of the
+staging RAM, so the row can count its words and be freed. This writes no
+buffer that a step reads.
 
 .. list-table:: Squash proofs (``make formal``)
    :header-rows: 1
@@ -1881,8 +1906,24 @@ long before the restarted step's first read data.
      - unbounded
      - 60 s
      - 15 s
+   * - ``fn_dma_rd_port_lanes``
+     - PASS, 8 properties
+     - bounded, depth 14
+     - 147 s
+     - 33 s
+   * - ``fn_dma_kv_align_words``
+     - PASS, 7 properties
+     - bounded, depth 14
+     - 85 s
+     - 18 s
 
-The times are those of one ``make formal`` while other work kept the shared
+The two bounded jobs, and ``fn_dma_rd_port_squash``, ``fn_dma_kv_align_squash``
+and ``fn_sched_squash`` after the changes for queued read words and the epoch
+hold, were run one job at a time with the command of ``make formal``. Both
+bounded jobs were also run as cover jobs to the same depth, and a dropped old
+word and a written current word are reached within seven cycles in each, so
+neither bounded proof passes for want of a case. The other rows and the times
+are those of one ``make formal`` while other work kept the shared
 8-core machine at a load of 80 to 100, so the wall times are about three
 times the CPU times. The whole target took 10.7 minutes there, 3.5 minutes of
 it CPU time, which is about what it takes on a quiet machine.
@@ -1912,15 +1953,28 @@ The squash checkers run in the simulator in the tests named in the table above,
 them; the scheduler's and the decompressor's also run in Verilator, whose
 build of ``tb_fn_dma`` was not run again.
 
+``tb_fn_dma_abort_queued`` shows the same rules on the whole DMA with real
+traffic. It holds both DMA write lanes off the scratchpad while a LOAD2D of
+context 1 fills its lane FIFOs, aborts the context and checks that:
+
+* the read side is busy for the context right after the abort,
+* its busy falls within 16 cycles with the lanes still held, because old words
+  leave without a bank,
+* no word to write is offered in the 30 cycles after that, and
+* no word lands in the load's TB region from the abort on.
+
+It then does the same with lane 1 alone held during a K window load, where the
+words wait in the realigner. On the RTL before the epoch check of queued words
+it fails every one of these checks. It passes on seeds 1 and 3, and hangs on
+seed 2 at the load that follows, for the reason given under "K row cut by an
+abort" in the README's known issues.
+
 The assumptions are those of the block's environment in ``fn_npu``: reset in
-the first cycle, the epoch hold input of the scheduler tied to zero, as
-``fn_npu`` ties it (with a hold the squash waits and the context keeps
-issuing, which ``tb_fn_sched`` exercises and the simulation form allows), the
-memory answering only IDs it was given, a burst issued only into room, and
-the realigner given only free rows. The program banks of the scheduler and
-the realigner's staging RAMs are replaced by modules in ``formal/stubs``
-whose outputs are free in every cycle, so the proofs hold for every program
-and every RAM content. No unit here has a size parameter (their sizes are
+the first cycle, the memory answering only IDs it was given, a burst issued
+only into room, and the realigner given only free rows. The program banks of
+the scheduler and the realigner's staging RAMs are replaced by modules in
+``formal/stubs`` whose outputs are free in every cycle, so the proofs hold for
+every program and every RAM content. No unit here has a size parameter (their sizes are
 package constants), so every proof runs at the size that is built.
 
 Equivalence
@@ -2229,9 +2283,9 @@ Six kills needed new checks or stimulus, each from the specification:
 * M079 (the tiled RAM selects its output row by the read of the current cycle):
   the RAM bench checks that a read holds through the whole next cycle, also
   once a new read is presented.
-* M082 (LAST_RESTART no longer counts while armed): ``tb_fn_regs`` now drives
-  the restart meter and checks that the latency grows by one for each cycle
-  from squash done to the first issue.
+* M082 (LAST_RESTART no longer counts while armed): ``tb_fn_regs`` drives
+  the restart meter and checks the exact count from the abort or the last
+  write response before squash done to the first issue.
 * M086 (the store generator takes a command while busy): ``tb_fn_dma`` offers
   two stores of one context back to back and checks that both land whole.
 

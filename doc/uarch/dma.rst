@@ -203,15 +203,32 @@ An abort of context c (``abort_i[c]``) does the following in the same cycle:
 * Write bursts of c whose address has been issued are finished: their data is
   sent and their responses are awaited.
 
-``rd_busy_o[c]`` is high while c has a command in its generator or a landing
-unit of the current epoch, so it drops in the cycle after the abort even
-though old bursts are still on their way back. ``wr_busy_o[c]`` is high while
-c has a store in its generator, a store unit of the current epoch, or any
-write burst without its response, and so stays high after an abort until the
-last response of c has returned. A beat whose tracker epoch differs from
-``epoch_i`` is treated as stale as well, but the stale mark alone is enough, so
-the DMA does not rely on the scheduler holding an epoch bump while old reads
-are out.
+Words that were current when they arrived can still be on their way to the
+scratchpad at the abort, in a lane FIFO, in the realigner's read pipeline or
+in its output FIFO. Each of these words carries the epoch of its burst, and
+the write flag is checked against ``epoch_i`` once more as the word leaves.
+An old word then leaves without asking for a bank and only reports its unit,
+so the queued words of c are gone within a few cycles even when the banks are
+busy. For example, a lane FIFO that holds eight beats of c at the abort empties
+in about eight cycles, and none of them is written.
+
+``rd_busy_o[c]`` is high while c has a command in its generator, a landing
+unit of the current epoch, or a word queued for writing in a lane FIFO, the
+realigner's pipeline or its output FIFO. After an abort it stays high only
+until the words that were queued have left, and bursts still on their way back
+from LPDDR do not hold it, because their beats are stale and write nothing.
+The scheduler counts ``rd_busy_o`` among the engines' busy flags, so squash
+done comes only after the last queued word has left. ``wr_busy_o[c]`` is high
+while c has a store in its generator, a store unit of the current epoch, or
+any write burst without its response, and so stays high after an abort until
+the last response of c has returned.
+
+A beat whose tracker epoch differs from ``epoch_i`` is treated as stale as
+well, but the stale mark alone is enough, so a burst that is still out when
+the epoch has wrapped cannot write. The epoch check of queued words needs the
+epoch to change only once while they wait, which holds because the context is
+not aborted again before its squash done. This is why the scheduler never
+holds an epoch bump.
 
 A SLVERR or DECERR on a data burst that is not stale raises ``fault_o`` with
 the context, the burst's epoch, cause 10 or 11 and the burst's address. The
@@ -237,7 +254,7 @@ Ports
    * - ``epoch_i``, ``abort_i``
      - current epochs, abort pulses
    * - ``rd_busy_o``, ``wr_busy_o``
-     - activity of each context, as described above
+     - activity of each context, as described under `Abort and errors`_
    * - ``ld_cmd_*``, ``ld_cpl_*``, ``st_cmd_*``, ``st_cpl_*``
      - one command per context accepted at a time, completions in order with
        the command's epoch

@@ -242,13 +242,20 @@ Squash and abort
 We follow the decided rules of the squash protocol models (see :doc:`squash_model`). A squash
 request counts only when its epoch is current and a step is running (launched and not retired,
 faulted included). An abort request counts when its epoch is current. A counted request starts the
-abort in the same cycle unless ``epoch_hold_i`` is high, in which case it waits. The abort empties
-fetch, decode, the queues and the issued-instruction FIFOs, clears the stream credits and bumps the
+abort in the same cycle. The abort empties fetch, decode, the queues and the issued-instruction FIFOs, clears the stream credits and bumps the
 epoch at the end of the cycle, and ``abort_o`` pulses in the next cycle. An issue in that cycle goes
 out with the old epoch. The context then waits at least three cycles and until ``engine_busy_i`` and
 ``dma_wr_busy_i`` are low, clears its counters and pulses ``squash_done_o``, with ``squash_fault_o``
 set when an abort request was among the merged ones. An abort request of the new epoch that arrives
 while the context drains is merged.
+
+In ``fn_npu``, ``engine_busy_i`` also carries the DMA read side's busy flag, which stays high after
+an abort while read data of the context is still queued for the scratchpad. The bump never waits.
+The DMA and the decompressor mark the trackers and K rows of the context stale at the abort instead
+of relying on the epoch value, and the read words already queued for the scratchpad hold squash
+done back, so the context cannot be aborted again while they wait. Read data of an old step therefore
+stays old when the 8-bit epoch wraps. An error report still carries its epoch, and we rely on the
+fault unit delivering it long before 256 further aborts of the context.
 
 Completions are registered before their epoch is compared, so one arriving in the abort cycle is
 compared with the new epoch and dropped. The pipeline model compares it with the old epoch instead.
@@ -276,9 +283,6 @@ the cycle after they accept a command. The ports below were added to the agreed 
    * - ``abort_epoch_i``
      - in, ``epoch_t [NumCtx]``
      - epoch of the cause of an abort request
-   * - ``epoch_hold_i``
-     - in, ``[NumCtx]``
-     - an old read burst or undelivered error of the context still carries ``epoch_o + 1``
    * - ``squash_fault_o``
      - out, ``[NumCtx]``
      - with ``squash_done_o``, an abort request was merged into this squash

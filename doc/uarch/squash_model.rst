@@ -206,13 +206,16 @@ Squash and abort:
    step, and consumes every pending request of the context in that step.
 5. The scheduler holds an epoch bump while any read tracker entry or undelivered error of the context
    still carries the epoch value the bump would produce. The epoch must be at least two bits wide so the
-   hold is rare.
+   hold is rare. The RTL meets this rule without a hold: the DMA and the decompressor mark the trackers
+   of an aborted context stale whatever their epoch, and squash done waits for the read data that is
+   queued for the scratchpad, so no read of an old step can look current after a wrap.
 6. The engine reports its abort acknowledgement on the same ordered path as its completions, so an old
    completion always arrives before the acknowledgement.
 7. The DMA drops only unissued data bursts of the context. Program fetch bursts are never dropped and are
    matched by their load tag, never by the epoch.
 8. The scheduler reports squash done, and clears the counters, only after the engine acknowledgement and
-   the DMA's report that no write burst of the context is outstanding. Outstanding reads do not delay it.
+   the DMA's report that no write burst of the context is outstanding. Outstanding reads do not delay it,
+   but read data that arrived before the squash and still waits to be written to the scratchpad does.
 9. A squash request that arrives after the step's END retired is dropped, and the END answers it. The
    controller, while waiting for a squash, takes END or squash done as its end and relaunches once. In
    the cycle where both could happen the squash wins (P6).

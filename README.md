@@ -104,7 +104,7 @@ of the requirements.
 | 2 MB weight stream into the WB, same memory model | at least 57 B per cycle | 57.6 to 57.8 B per cycle while it flows, 57.0 to 57.2 over the whole command | `make test` (`tb_fn_dma`) |
 | Draft decompression of a 1,024 x 1,024 layer at the top level, G = 32, NMS latency 32 to 256 cycles | 90% of 128 weights per cycle, one codebook read per block per step | span 128: 93.6% with 8 tokens and 94.8% with 1 token; span 1,024: 94.8% and 94.4%. Exactly one read of each codebook per step (64 and 8) on the NMS port and in CB_READS | `make test` (`tb_fn_npu_perf_draft_layer`, `tb_fn_npu_perf_draft_layer_span1024`) |
 | Draft decompression, unit alone, same layer | same | 95.8% at span 128, 97.2% at span 1,024 | `make test` (`tb_fn_vqdec_rate`) |
-| Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 11 cycles from squash done to first issue (LAST_RESTART) in every squash, first read of the restarted draft 20 cycles after the last write response, also with the draft's NMS reads outstanding at a rejection at position 0 | `make test` (`tb_fn_npu_restart_target`, `tb_fn_npu_reject0_inflight`) |
+| Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 14 cycles from the last write response to the first issue by LAST_RESTART, equal to the testbench's own count, and the restarted draft's first read 20 cycles after that response, with the draft's NMS reads outstanding at a rejection at position 0 (`tb_fn_npu_reject0_inflight`, seed 1). `tb_fn_npu_restart_target` gave 11 cycles from squash done before LAST_RESTART counted from the write response and was not run again | `make test` (`tb_fn_npu_restart_target`, `tb_fn_npu_reject0_inflight`) |
 | Relaunch after an abort, from squash done to first issue | within 100 cycles | 10 to 11 cycles | `make test` (`tb_fn_npu_abort_*`) |
 | Rotation output before quantization against float64 | at least 70 dB | 104.4 dB worst over the unit's cases, 101.9 dB worst at the top level (n = 16,384) | `make test` (`tb_fn_rot`, `tb_fn_npu_rotate_full`) |
 | ROTATE of the test target's 1,792-channel FFN activation, 8 tokens | no longer than the 512 x 1,792 MATMUL after it (about 8,000 cycles) | 5,995 cycles | `make test` (`tb_fn_rot`) |
@@ -136,11 +136,9 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Item | Reason |
 |---|---|
 | Mutants M059, M062, M064, M066 and M096 survive | M059 (a fifth decompressor matrix) shows only with five matrices of different block sizes queued, M062 (a fault abort that forgets a planned history read) needs an abort while a history read is planned, M064 (the draft's valid length shown a cycle early) needs a statement of when the length may change, M066 (the weight ring released one word early) needs a ring filled to that word, and M096 is a default self-assignment that no simulation can tell apart, with both waivers taken. The tensor, controller and decompressor units are out of `dv/mutants_units.list` until these are settled ("Mutants" in `doc/verification.rst`) |
-| Read beats in flight at an abort | beats already in a DMA read lane FIFO or in the K realigner when a context is aborted are still written to the scratchpad after the abort, and squash done does not wait for them, because the read side's busy flag is not connected in `fn_npu`. Found while writing the squash proofs; no test shows a restarted step reading such a word, and none rules it out |
-| LAST_RESTART origin | the restart meter counts from squash done, while the register map defines LAST_RESTART from the squashed context's last write response. The restart figure above is therefore from squash done; the first read after the last write response is measured separately by the monitor |
-| Scheduler epoch hold | the squash proofs assume `epoch_hold_i` low, as `fn_npu` ties it. With the hold free, a taken squash would wait while the context kept issuing |
+| K row cut by an abort | an abort that comes after the first burst of a K row and before its last drops the rest of the row, so the realigner keeps the row, its unit never lands and the context's next load never completes. `tb_fn_dma_abort_queued` hangs this way on seed 2 and passes on seeds 1 and 3, so it is in `dv/known_issues.list` |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
-| Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`) |
+| Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The epoch check of queued read words, added since, sits at the start of this path and has not been synthesized. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout of the other units | only `fn_regs` and `fn_fault` reached GDS (both met at WC and BC). The runs shared an 8-core machine whose load stayed at 90 to 120 with its memory full, so `fn_regs` took 87 minutes. `fn_sched` reached clock tree synthesis after 101 minutes and `fn_spec` clock tree synthesis after 23 minutes when they were stopped for lack of time. `fn_vqdec` and `fn_dma` were not started. `fn_rot`'s synthesis was stopped by the kernel for lack of memory after 27 minutes, and `fn_spad`'s was stopped after 27 minutes in its first step. Their layout settings are written but have not run ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | the router was stopped by the kernel for lack of memory in floorplan, 12 minutes into the run (522,727 cells, peak 2.4 GB), and was not repeated |
 | Vector unit and whole-block layout | `fn_vec` is not laid out, because the layouts ran while its table functions were being redesigned. `fn_npu` was not tried |
