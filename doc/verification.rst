@@ -1909,12 +1909,12 @@ buffer that a step reads.
    * - ``fn_dma_rd_port_lanes``
      - PASS, 8 properties
      - bounded, depth 14
-     - 147 s
-     - 33 s
+     - 144 s
+     - 29 s
    * - ``fn_dma_kv_align_words``
      - PASS, 7 properties
      - bounded, depth 14
-     - 85 s
+     - 141 s
      - 18 s
 
 The two bounded jobs, and ``fn_dma_rd_port_squash``, ``fn_dma_kv_align_squash``
@@ -1922,8 +1922,10 @@ and ``fn_sched_squash`` after the changes for queued read words and the epoch
 hold, were run one job at a time with the command of ``make formal``. Both
 bounded jobs were also run as cover jobs to the same depth, and a dropped old
 word and a written current word are reached within seven cycles in each, so
-neither bounded proof passes for want of a case. The other rows and the times
-are those of one ``make formal`` while other work kept the shared
+neither bounded proof passes for want of a case. A whole ``make formal``
+after these changes passed all 16 tasks in 7.7 minutes on the loaded machine.
+The other rows and the times are those of an earlier ``make formal`` while
+other work kept the shared
 8-core machine at a load of 80 to 100, so the wall times are about three
 times the CPU times. The whole target took 10.7 minutes there, 3.5 minutes of
 it CPU time, which is about what it takes on a quiet machine.

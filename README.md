@@ -114,12 +114,12 @@ of the requirements.
 | Draft depth 7, adaptive parallel mode with the VQ copy of the test target | bit-exact, every draft accepted | no result yet | `make test-long` (`tb_fn_npu_limit_depth7`) |
 | Argmax over 131,072 tokens at eight positions (depth 7, hidden 128, one layer) | bit-exact, every draft accepted | bit-exact: 9 tokens equal target-only decoding, two verifies of eight positions, 7 of 7 drafts accepted, 1,705,105 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_argmax_131072`) |
 | Line and branch coverage of the RTL over the test list | at least 90% each | 99.2% of lines and 98.3% of branches, measured before the decompressor and the rotation unit were added | `make coverage` |
-| Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 14 of 14 proved, unbounded; every squash rule holds | `make formal` |
+| Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass: 14 proved unbounded and the two jobs on read words queued at an abort bounded at 14 cycles (the unbounded engine did not decide them in 30 minutes); every squash rule holds | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 87 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions): 68 killed, 12 proved equivalent, 2 waived, 5 open (M059, M062, M064, M066, M096); every squash-logic row settled | `make mutants-ci` (units with open rows left out) |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 406.7 ps (WC) and 700.5 ps (BC), worst hold slack 60.4 ps (WC) and 17.3 ps (BC), 0 DRC faults. 57,072 cells, 8,261 um², 34.3% utilization, 7.53 mW (WC) and 12.20 mW (BC) at the flow's default activity | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 700.4 ps (WC) and 848.1 ps (BC), worst hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults. 1,817 cells, 220 um², 56.1% utilization, 0.23 mW (WC) and 0.38 mW (BC) | `make pnr-fn_fault` |
-| Equivalence of the control units' synthesized netlists with the RTL | every unit proved | 4 of 6 proved: `fn_spec` (96 s), `fn_fault` (14 s), `fn_regs` (808 s), `fn_sched` (1,724 s). `fn_vqdec` had no answer within 1,800 s, and `fn_dma` was stopped without one. Routed netlists: `fn_fault` proved (29 s), `fn_regs` no answer within 1,500 s | `make eq` |
-| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1) | `make gatesim` |
+| Equivalence of the control units' synthesized netlists with the RTL | every unit proved | 4 of 6 proved: `fn_spec` (96 s), `fn_fault` (14 s), `fn_regs` (808 s), `fn_sched` (1,724 s). `fn_vqdec` had no answer within 1,800 s, and `fn_dma` was stopped without one. Routed netlists: `fn_fault` proved (29 s), `fn_regs` no answer within 1,500 s. Measured before `fn_sched` lost its epoch hold input and `fn_dma`'s read side changed, and not run again | `make eq` |
+| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1). Measured before `fn_sched` lost its epoch hold input, and not run again | `make gatesim` |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns, after the table functions moved to fixed point | no negative slack, area at most the tensor engine's | +84 ps, 0 failing endpoints. 337,140 cells and 54,548 um² (891,561 cells and 136,024 um² before), 69% of the tensor engine's 79,503 um² | `make synth MAIN_BUILD=fn_vec SYN_UNITS=` |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
 | Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -227 ps worst over 5,432 failing endpoints before layout repair, met by the synthesis estimate of the layout (225 ps). 2,249,568 cells, 1,014,795 um² with the RAM macros. Measured before the vector unit's fixed-point table functions and not run again | `make synth` |
