@@ -104,7 +104,7 @@ of the requirements.
 | 2 MB weight stream into the WB, same memory model | at least 57 B per cycle | 57.6 to 57.8 B per cycle while it flows, 57.0 to 57.2 over the whole command | `make test` (`tb_fn_dma`) |
 | Draft decompression of a 1,024 x 1,024 layer at the top level, G = 32, NMS latency 32 to 256 cycles | 90% of 128 weights per cycle, one codebook read per block per step | span 128: 93.6% with 8 tokens and 94.8% with 1 token; span 1,024: 94.8% and 94.4%. Exactly one read of each codebook per step (64 and 8) on the NMS port and in CB_READS | `make test` (`tb_fn_npu_perf_draft_layer`, `tb_fn_npu_perf_draft_layer_span1024`) |
 | Draft decompression, unit alone, same layer | same | 95.8% at span 128, 97.2% at span 1,024 | `make test` (`tb_fn_vqdec_rate`) |
-| Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 14 cycles from the last write response to the first issue by LAST_RESTART, equal to the testbench's own count, and the restarted draft's first read 20 cycles after that response, with the draft's NMS reads outstanding at a rejection at position 0 (`tb_fn_npu_reject0_inflight`, seed 1). `tb_fn_npu_restart_target` gave 11 cycles from squash done before LAST_RESTART counted from the write response and was not run again | `make test` (`tb_fn_npu_restart_target`, `tb_fn_npu_reject0_inflight`) |
+| Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 14 cycles from the last write response to the first issue by LAST_RESTART, equal to the testbench's own count, and the restarted draft's first read 20 cycles after that response, with the draft's NMS reads outstanding at a rejection at position 0 (`tb_fn_npu_reject0_inflight`, seeds 1 to 3). `tb_fn_npu_restart_target` gave 11 cycles from squash done before LAST_RESTART counted from the write response and was not run again | `make test` (`tb_fn_npu_restart_target`, `tb_fn_npu_reject0_inflight`) |
 | Relaunch after an abort, from squash done to first issue | within 100 cycles | 10 to 11 cycles | `make test` (`tb_fn_npu_abort_*`) |
 | Rotation output before quantization against float64 | at least 70 dB | 104.4 dB worst over the unit's cases, 101.9 dB worst at the top level (n = 16,384) | `make test` (`tb_fn_rot`, `tb_fn_npu_rotate_full`) |
 | ROTATE of the test target's 1,792-channel FFN activation, 8 tokens | no longer than the 512 x 1,792 MATMUL after it (about 8,000 cycles) | 5,995 cycles | `make test` (`tb_fn_rot`) |
