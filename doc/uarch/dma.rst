@@ -217,7 +217,7 @@ unit of the current epoch, or a word queued for writing in a lane FIFO, the
 realigner's pipeline or its output FIFO. After an abort it stays high only
 until the words that were queued have left, and bursts still on their way back
 from LPDDR do not hold it, because their beats are stale and write nothing.
-The scheduler counts ``rd_busy_o`` among the engines' busy flags, so squash
+``fn_npu`` counts ``rd_busy_o`` among the engines' busy flags, so squash
 done comes only after the last queued word has left. ``wr_busy_o[c]`` is high
 while c has a store in its generator, a store unit of the current epoch, or
 any write burst without its response, and so stays high after an abort until
