@@ -5,6 +5,8 @@
 // shifted into place, one KVB word per cycle. The row table counts a staged word one cycle after
 // the RAM takes it, so a row is never read before its last word is in the RAM. Words already in
 // the read pipeline or the output FIFO at an abort are checked against the epoch as they leave.
+// An abort can drop the later bursts of a row, so a stale row is read out (unwritten, to land its
+// unit) as soon as every word issued for it has arrived.
 
 `include "fn_assert.svh"
 
@@ -15,10 +17,13 @@ module fn_dma_kv_align
     input logic clk_i,
     input logic rst_ni,
 
-    output logic                 row_free_o,
-    output logic    [KvRowW-1:0] row_id_o,
-    input  logic                 alloc_i,
-    input  kv_row_t              alloc_row_i,
+    output logic                    row_free_o,
+    output logic    [   KvRowW-1:0] row_id_o,
+    input  logic                    alloc_i,
+    input  kv_row_t                 alloc_row_i,
+    input  logic                    issue_i,
+    input  logic    [   KvRowW-1:0] issue_row_i,
+    input  logic    [KvSourceW-1:0] issue_words_i,
 
     input epoch_t [NumCtx-1:0] epoch_i,
     input logic   [NumCtx-1:0] abort_i,
@@ -68,6 +73,7 @@ module fn_dma_kv_align
   logic [KvRows-1:0] failed_d, failed_q;
   kv_row_t [KvRows-1:0] row_q;
   logic [KvRows-1:0][KvSourceW-1:0] arrived_d, arrived_q;
+  logic [KvRows-1:0][KvSourceW-1:0] issued_d, issued_q;
   logic [KvRows-1:0][KvSourceWords-1:0] from_port1_d, from_port1_q;
 
   always_comb begin
@@ -272,6 +278,7 @@ module fn_dma_kv_align
     ready_d = ready_q;
     failed_d = failed_q;
     arrived_d = arrived_q;
+    issued_d = issued_q;
     from_port1_d = from_port1_q;
     reading_d = reading_q;
     read_row_d = read_row_q;
@@ -284,9 +291,12 @@ module fn_dma_kv_align
         if (staged_error_q[port]) failed_d[staged_row_q[port]] = 1'b1;
       end
     end
+    // No burst of a row is issued after its context is aborted, so a stale row whose issued
+    // words have all arrived is complete. Its reads carry the write cleared.
     for (int row = 0; row < KvRows; row++) begin
-      if (used_q[row] && !ready_q[row] && arrived_d[row] == row_q[row].source_words &&
-          !(reading_q && read_row_q == KvRowW'(row)))
+      if (used_q[row] && !ready_q[row] && !(reading_q && read_row_q == KvRowW'(row)) &&
+          (arrived_d[row] == row_q[row].source_words ||
+           (stale_q[row] && arrived_d[row] == issued_q[row])))
         ready_d[row] = 1'b1;
       if (used_q[row] && abort_i[row_q[row].ctx]) stale_d[row] = 1'b1;
     end
@@ -311,7 +321,9 @@ module fn_dma_kv_align
       ready_d[row_id_o] = 1'b0;
       failed_d[row_id_o] = 1'b0;
       arrived_d[row_id_o] = '0;
+      issued_d[row_id_o] = '0;
     end
+    if (issue_i) issued_d[issue_row_i] = issued_d[issue_row_i] + issue_words_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -321,6 +333,7 @@ module fn_dma_kv_align
       ready_q <= '0;
       failed_q <= '0;
       arrived_q <= '0;
+      issued_q <= '0;
       reading_q <= 1'b0;
       read_row_q <= '0;
       read_word_q <= '0;
@@ -330,6 +343,7 @@ module fn_dma_kv_align
       ready_q <= ready_d;
       failed_q <= failed_d;
       arrived_q <= arrived_d;
+      issued_q <= issued_d;
       reading_q <= reading_d;
       read_row_q <= read_row_d;
       read_word_q <= read_word_d;
@@ -343,6 +357,10 @@ module fn_dma_kv_align
 
   assign busy_o = used_q != '0 || meta_valid_q || combine_valid_q || out_valid_o;
 
+  logic partial_read;
+  assign partial_read = stale_q[read_row_q] &&
+      arrived_q[read_row_q] != row_q[read_row_q].source_words;
+
   // Checks
   `FN_ASSERT(stage_into_used_row_a, stage_valid_i[0] |-> used_q[stage_row_i[0]])
   `FN_ASSERT(stage_into_used_row1_a, stage_valid_i[1] |-> used_q[stage_row_i[1]])
@@ -351,9 +369,15 @@ module fn_dma_kv_align
   `FN_ASSERT(stage_word_range_a, stage_valid_i[0] |-> stage_word_i[0] < KvSourceW'(KvSourceWords))
   `FN_ASSERT(no_extra_words_a, arrived_q[read_row_q] <= KvSourceW'(KvSourceWords))
   `FN_ASSERT(alloc_needs_free_row_a, alloc_i |-> row_free_o)
+  `FN_ASSERT(issue_into_used_row_a, issue_i && !alloc_i |-> used_q[issue_row_i])
+  `FN_ASSERT(issue_first_into_new_row_a, issue_i && alloc_i |-> issue_row_i == row_id_o)
+  `FN_ASSERT(no_extra_issue_a, issue_i |-> 32'(issued_d[issue_row_i]) <= KvSourceWords)
+  `FN_ASSERT(arrived_after_issue_a,
+             used_q[read_row_q] |-> arrived_q[read_row_q] <= issued_q[read_row_q])
   `FN_ASSERT(queued_word_in_fifo_a, queued_q != '0 |-> out_valid_o)
   `FN_ASSERT(out_never_full_a, combine_valid_q |-> out_count < ($clog2(OutDepth + 1))'(OutDepth))
   `FN_COVER(unaligned_row_c, combine_valid_q && !meta_q.aligned)
   `FN_COVER(old_word_dropped_c, out_pop && out_head.beat.write && !out_o.write)
+  `FN_COVER(partial_row_dropped_c, read_enable && read_word_q == '0 && partial_read)
 
 endmodule

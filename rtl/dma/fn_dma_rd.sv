@@ -170,7 +170,7 @@ module fn_dma_rd
 
   logic row_free;
   logic [KvRowW-1:0] row_id;
-  logic row_alloc;
+  logic row_alloc, row_issue;
   kv_row_t row_alloc_data;
   logic align_valid, align_ready;
   lane_beat_t align_beat;
@@ -183,6 +183,9 @@ module fn_dma_rd
       .row_id_o     (row_id),
       .alloc_i      (row_alloc),
       .alloc_row_i  (row_alloc_data),
+      .issue_i      (row_issue),
+      .issue_row_i  (issue_row),
+      .issue_words_i(KvSourceW'(issue_burst.beats)),
       .epoch_i      (epoch_i),
       .abort_i      (abort_i),
       .stage_valid_i(stage_valid),
@@ -291,6 +294,7 @@ module fn_dma_rd
   assign issue_row = issue_burst.row_first ? row_id : row_q[issue_burst.ctx];
   assign row_alloc = accept && issue_burst.client == ClientData && issue_burst.kv_row &&
       issue_burst.row_first;
+  assign row_issue = accept && issue_burst.client == ClientData && issue_burst.kv_row;
   assign row_alloc_data = '{
           ctx: issue_burst.ctx,
           epoch: issue_burst.epoch,

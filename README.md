@@ -136,7 +136,6 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Item | Reason |
 |---|---|
 | Mutants M059, M062, M064, M066 and M096 survive | M059 (a fifth decompressor matrix) shows only with five matrices of different block sizes queued, M062 (a fault abort that forgets a planned history read) needs an abort while a history read is planned, M064 (the draft's valid length shown a cycle early) needs a statement of when the length may change, M066 (the weight ring released one word early) needs a ring filled to that word, and M096 is a default self-assignment that no simulation can tell apart, with both waivers taken. The tensor, controller and decompressor units are out of `dv/mutants_units.list` until these are settled ("Mutants" in `doc/verification.rst`) |
-| K row cut by an abort | an abort that comes after the first burst of a K row and before its last drops the rest of the row, so the realigner keeps the row, its unit never lands and the context's next load never completes. `tb_fn_dma_abort_queued` hangs this way on seed 2 and passes on seeds 1 and 3, so it is in `dv/known_issues.list` |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | Synthesis timing | two path groups still miss 2.6 ns before layout repair, after two rounds of fixes. The scratchpad grant chain (DMA lane FIFO through the bank arbitration to the macro pins and other lanes' registers, -203 ps) needs a registered request stage and a change of the lane protocol. The epoch check of queued read words, added since, sits at the start of this path and has not been synthesized. The decompressor's issue path (-227 ps) fails through unbuffered fan-out of 25 to 89 loads, which layout buffers ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout of the other units | only `fn_regs` and `fn_fault` reached GDS (both met at WC and BC). The runs shared an 8-core machine whose load stayed at 90 to 120 with its memory full, so `fn_regs` took 87 minutes. `fn_sched` reached clock tree synthesis after 101 minutes and `fn_spec` clock tree synthesis after 23 minutes when they were stopped for lack of time. `fn_vqdec` and `fn_dma` were not started. `fn_rot`'s synthesis was stopped by the kernel for lack of memory after 27 minutes, and `fn_spad`'s was stopped after 27 minutes in its first step. Their layout settings are written but have not run ("Layout" in `doc/microarchitecture.rst`) |
