@@ -1967,9 +1967,10 @@ context 1 fills its lane FIFOs, aborts the context and checks that:
 
 It then does the same with lane 1 alone held during a K window load, where the
 words wait in the realigner. On the RTL before the epoch check of queued words
-it fails every one of these checks. It passes on seeds 1 and 3, and hangs on
-seed 2 at the load that follows, for the reason given under "K row cut by an
-abort" in the README's known issues.
+it fails every one of these checks. It passes on seeds 1 to 3. Before the
+realigner read out a stale row once its issued words were back, it failed on
+seeds 2 and 3 at the load that follows, because the abort had dropped the
+later bursts of a K row and the row, with its unit, was held for good.
 
 The assumptions are those of the block's environment in ``fn_npu``: reset in
 the first cycle, the memory answering only IDs it was given, a burst issued

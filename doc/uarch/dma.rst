@@ -154,6 +154,13 @@ word and the bottom of the next, one word per cycle, on write lane 1. The
 realigner wins lane 1 over manager 1 when it has a word ready. An aligned row
 needs only four source words.
 
+An abort can drop the later bursts of a row, so the row table also counts the
+source words issued for each row. A stale row becomes ready as soon as every
+word issued for it has arrived, and the reader takes it like any other row
+with the write cleared, which frees the row and lands its unit. For example, a
+row aborted after a first burst of two words is read out once those two words
+are back, and none of its KVB words is written.
+
 Program fetch and token history
 -------------------------------
 
