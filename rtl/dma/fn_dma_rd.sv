@@ -3,7 +3,8 @@
 // and one is issued per cycle, round robin, to whichever read manager has a free tracker. Data
 // lands through two scratchpad write lanes, one per manager, and the K realigner borrows the
 // second lane when it has a word ready. A beat counts as landed once the scratchpad reports it
-// written, and landing is put back in order per context.
+// written, and landing is put back in order per context. A context stays busy after an abort
+// until its words queued for the scratchpad have left the lanes and been written.
 
 `include "fn_assert.svh"
 
@@ -116,6 +117,7 @@ module fn_dma_rd
   lp_rd_rsp_t [NumReadPorts-1:0] port_rsp;
   logic [NumReadPorts-1:0] lane_valid, lane_ready;
   lane_beat_t [NumReadPorts-1:0] lane;
+  logic [NumReadPorts-1:0][NumCtx-1:0] lane_busy;
   logic [NumReadPorts-1:0] stage_valid;
   logic [NumReadPorts-1:0][KvRowW-1:0] stage_row;
   logic [NumReadPorts-1:0][KvSourceW-1:0] stage_word;
@@ -149,6 +151,7 @@ module fn_dma_rd
         .lane_valid_o (lane_valid[port]),
         .lane_ready_i (lane_ready[port]),
         .lane_o       (lane[port]),
+        .lane_busy_o  (lane_busy[port]),
         .stage_valid_o(stage_valid[port]),
         .stage_row_o  (stage_row[port]),
         .stage_word_o (stage_word[port]),
@@ -169,10 +172,11 @@ module fn_dma_rd
 
   logic row_free;
   logic [KvRowW-1:0] row_id;
-  logic row_alloc;
+  logic row_alloc, row_issue;
   kv_row_t row_alloc_data;
   logic align_valid, align_ready;
   lane_beat_t align_beat;
+  logic [NumCtx-1:0] align_busy;
 
   fn_dma_kv_align u_align (
       .clk_i        (clk_i),
@@ -181,6 +185,10 @@ module fn_dma_rd
       .row_id_o     (row_id),
       .alloc_i      (row_alloc),
       .alloc_row_i  (row_alloc_data),
+      .issue_i      (row_issue),
+      .issue_row_i  (issue_row),
+      .issue_words_i(KvSourceW'(issue_burst.beats)),
+      .epoch_i      (epoch_i),
       .abort_i      (abort_i),
       .stage_valid_i(stage_valid),
       .stage_row_i  (stage_row),
@@ -190,7 +198,8 @@ module fn_dma_rd
       .out_valid_o  (align_valid),
       .out_ready_i  (align_ready),
       .out_o        (align_beat),
-      .busy_o       ()
+      .busy_o       (),
+      .write_busy_o (align_busy)
   );
 
   logic [NumCtx-1:0] unit_alloc, unit_full, landed_busy;
@@ -227,7 +236,8 @@ module fn_dma_rd
     );
 
     assign ld_cpl_o[ctx] = '{ctx: 1'(ctx), epoch: cpl_epoch};
-    assign busy_o[ctx]   = gen_busy[ctx] || landed_busy[ctx] || unwritten_q[ctx] != '0;
+    assign busy_o[ctx] = gen_busy[ctx] || landed_busy[ctx] || unwritten_q[ctx] != '0 ||
+        lane_busy[0][ctx] || lane_busy[1][ctx] || align_busy[ctx];
   end
 
   assign wb_landed_o = wb_landed[0];
@@ -287,8 +297,10 @@ module fn_dma_rd
   assign issue_row = issue_burst.row_first ? row_id : row_q[issue_burst.ctx];
   assign row_alloc = accept && issue_burst.client == ClientData && issue_burst.kv_row &&
       issue_burst.row_first;
+  assign row_issue = accept && issue_burst.client == ClientData && issue_burst.kv_row;
   assign row_alloc_data = '{
           ctx: issue_burst.ctx,
+          epoch: issue_burst.epoch,
           spad_addr: issue_burst.spad_addr,
           shift: issue_burst.shift,
           source_words: issue_burst.source_words,

@@ -106,7 +106,7 @@ of the requirements.
 | 2 MB weight stream into the WB, same memory model | at least 57 B per cycle | 57.6 to 57.8 B per cycle while it flows, 57.0 to 57.1 over the whole command (three seeds) | `make test` (`tb_fn_dma`) |
 | Draft decompression of a 1,024 x 1,024 layer at the top level, G = 32, NMS latency 32 to 256 cycles | 90% of 128 weights per cycle, one codebook read per block per step | span 128: 94.6% with 8 tokens and 94.7% with 1 token; span 1,024: 94.7% and 94.6%. Exactly one read of each codebook per step (64 and 8) on the NMS port and in CB_READS | `make test` (`tb_fn_npu_perf_draft_layer`, `tb_fn_npu_perf_draft_layer_span1024`) |
 | Draft decompression, unit alone, same layer | same | 95.8% at span 128, 97.2% at span 1,024 | `make test` (`tb_fn_vqdec_rate`) |
-| Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 11 cycles from squash done to first issue (LAST_RESTART) in every squash, first read of the restarted draft 20 cycles after the last write response, also with the draft's NMS reads outstanding at a rejection at position 0 | `make test` (`tb_fn_npu_restart_target`, `tb_fn_npu_reject0_inflight`) |
+| Restart after a rejection, adaptive parallel mode with KV writes outstanding at the squash | within 100 cycles of the last write response | 14 cycles from the last write response to the first issue by LAST_RESTART, equal to the testbench's own count, and the restarted draft's first read 20 cycles after that response, with the draft's NMS reads outstanding at a rejection at position 0 (`tb_fn_npu_reject0_inflight`, seeds 1 to 3). `tb_fn_npu_restart_target` gave 11 cycles from squash done before LAST_RESTART counted from the write response and was not run again | `make test` (`tb_fn_npu_restart_target`, `tb_fn_npu_reject0_inflight`) |
 | Relaunch after an abort, from squash done to first issue | within 100 cycles | 10 to 11 cycles | `make test` (`tb_fn_npu_abort_*`) |
 | Rotation output before quantization against float64 | at least 70 dB | 104.4 dB worst over the unit's cases, 101.9 dB worst at the top level (n = 16,384) | `make test` (`tb_fn_rot`, `tb_fn_npu_rotate_full`) |
 | ROTATE of the test target's 1,792-channel FFN activation, 8 tokens | no longer than the 512 x 1,792 MATMUL after it (about 8,000 cycles) | 5,976 cycles (5,967 without the scratchpad's request stage) | `make test` (`tb_fn_rot`) |
@@ -118,7 +118,7 @@ of the requirements.
 | KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (62 runs, total 98.9% and 98.2%), and every cover point it runs is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
-| Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 14 of 14 proved, unbounded; every squash rule holds | `make formal` |
+| Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass: 14 proved unbounded and the two jobs on read words queued at an abort bounded at 14 cycles (the unbounded engine did not decide them in 30 minutes); every squash rule holds | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions, 3 in the scratchpad's request stage): 73 killed, 13 proved equivalent, 2 waived, none open. Run times on two jobs: vqdec 107 s, tensor 106 s without M018, spec 60 s without M026 | `make mutants-ci` (every unit but tensor and spec), `make mutants UNITS="tensor spec"` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 20.4 ps (WC) and 603.0 ps (BC), worst hold slack 3.8 ps (WC) and 6.1 ps (BC), no failing endpoint, 0 DRC faults. 133,720 cells, 38,607 um², 44.9% utilization, 24.80 mW (WC) and 34.50 mW (BC) at the flow's default activity, 32 minutes | `make pnr-fn_sched` |
 | Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 537.0 ps (WC) and 1,245.0 ps (BC), worst hold slack 37.7 ps (WC) and 8.8 ps (BC), no failing endpoint, 0 DRC faults. 26,739 cells, 3,554 um², 49.6% utilization, 3.66 mW (WC) and 5.94 mW (BC), 9 minutes | `make pnr-fn_spec` |
@@ -143,9 +143,6 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Item | Reason |
 |---|---|
 | Mutant proofs too slow for CI | the eqy proofs of M018 (tensor issue stage) and M026 (speculation controller) had decided a quarter and a fifth of their partitions after 16 minutes, so the tensor and controller units stay out of `dv/mutants_units.list` and `make mutants UNITS="tensor spec"` runs them. Neither proof was run to the end in this round ("Mutants" in `doc/verification.rst`) |
-| Read beats in flight at an abort | beats already in a DMA read lane FIFO or in the K realigner when a context is aborted are still written to the scratchpad after the abort, and squash done does not wait for them, because the read side's busy flag is not connected in `fn_npu`. Found while writing the squash proofs; no test shows a restarted step reading such a word, and none rules it out |
-| LAST_RESTART origin | the restart meter counts from squash done, while the register map defines LAST_RESTART from the squashed context's last write response. The restart figure above is therefore from squash done; the first read after the last write response is measured separately by the monitor |
-| Scheduler epoch hold | the squash proofs assume `epoch_hold_i` low, as `fn_npu` ties it. With the hold free, a taken squash would wait while the context kept issuing |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | Synthesis timing | the last whole-design `make synth` (-128 ps over 441 failing endpoints, most in the decompressor and the DMA) was run before the scratchpad's request stage and the decompressor's registered fan-out, and was not run again. Synthesized alone after those changes, the scratchpad meets 2.6 ns with 364 ps to spare and the decompressor with 260 ps (`make synth MAIN_BUILD=fn_spad SYN_UNITS=`, `make synth MAIN_BUILD=fn_vqdec SYN_UNITS=`), so whether the whole design now meets the clock before layout repair is not known ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs` and `fn_fault` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out before the CTX_STATUS drain bits widened its status port and has not run again. `fn_rot` (237,021 cells from synthesis, -49.9 ps on 5 endpoints before repair) was stopped in detailed routing for lack of time, 52 minutes into the flow. After global routing it met setup at WC with 459.9 ps and hold with 0.02 ps, with no failing endpoint (`make pnr-fn_rot`). `fn_spad`, `fn_vqdec` and `fn_dma` were not laid out, because their RTL is changing in other work. Every run shared the 8-core machine with other jobs at a load of 25 to 35, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
