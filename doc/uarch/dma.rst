@@ -229,7 +229,10 @@ in its output FIFO. Each of these words carries the epoch of its burst, and
 the write flag is checked against ``epoch_i`` once more as the word leaves.
 An old word then leaves without asking for a bank and only reports its unit,
 so the queued words of c are gone within a few cycles even when the banks are
-busy. For example, a lane FIFO that holds eight beats of c at the abort empties
+busy. The one exception is a word that was already shown to the scratchpad
+when the abort came. A shown request must stay until it is taken, so that word
+keeps its write and is written, and c stays busy until the scratchpad reports
+it. For example, a lane FIFO that holds eight beats of c at the abort empties
 in about eight cycles, and none of them is written.
 
 ``rd_busy_o[c]`` is high while c has a command in its generator, a landing

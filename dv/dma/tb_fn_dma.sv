@@ -902,12 +902,23 @@ module tb_fn_dma;
   spad_addr_t guard_lo = '1, guard_hi = '0;
   longint guard_from = 0;
 
+  // A word already shown to the scratchpad at the abort stays shown and is written once
+  logic [1:0] guard_allow = '0;
+  spad_addr_t guard_allow_addr[2];
+  int guard_id = 0;
+  int guard_used[2] = '{0, 0};
+
   always @(posedge clk) begin
     if (rst_n && guard_from != 0 && cycle > guard_from) begin
       for (int lane = 0; lane < 2; lane++) begin
         if (lane_valid[lane] && lane_ready[lane] && lane_req[lane].addr >= guard_lo &&
             lane_req[lane].addr < guard_hi) begin
-          fail($sformatf("old-epoch word written at 0x%04h", lane_req[lane].addr));
+          if (guard_allow[lane] && guard_used[lane] != guard_id &&
+              lane_req[lane].addr == guard_allow_addr[lane]) begin
+            guard_used[lane] = guard_id;
+          end else begin
+            fail($sformatf("old-epoch word written at 0x%04h", lane_req[lane].addr));
+          end
         end
       end
     end
@@ -1190,15 +1201,26 @@ module tb_fn_dma;
   endtask
 
   // Words already queued for the scratchpad at an abort hold the read side busy until they have
-  // left the DMA, which they do without a bank, and none of them is written
+  // left the DMA, which they do without a bank. Only the word each lane shows at the abort is
+  // written, because a shown request stays until taken.
   task automatic abort_queued(string what, spad_addr_t lo, spad_addr_t hi);
     int drain_cycles = 0;
     if (dma_wr_valid == '0) fail($sformatf("%s: no word queued at the abort", what));
-    guard_lo   = lo;
-    guard_hi   = hi;
+    guard_lo = lo;
+    guard_hi = hi;
+    guard_id++;
+    for (int lane = 0; lane < 2; lane++) begin
+      guard_allow[lane] = dma_wr_valid[lane];
+      guard_allow_addr[lane] = lane_req[lane].addr;
+    end
     guard_from = cycle;
     abort_ctx(1);
     if (!rd_busy[1]) fail($sformatf("%s: read side idle with words queued", what));
+    for (int lane = 0; lane < 2; lane++) begin
+      if (guard_allow[lane] && !(dma_wr_valid[lane] && lane_req[lane].addr == guard_allow_addr[lane]))
+        fail($sformatf("%s: lane %0d dropped the word it showed", what, lane));
+    end
+    lane_block = '0;
     while (rd_busy[1] && drain_cycles < QueueDrainCycles) begin
       @(negedge clk);
       drain_cycles++;
@@ -1206,11 +1228,15 @@ module tb_fn_dma;
     if (rd_busy[1])
       fail($sformatf("%s: read side still busy after its queued words drained", what));
     $display("%s: queued words of the aborted context left in %0d cycles", what, drain_cycles);
+    for (int lane = 0; lane < 2; lane++) begin
+      if (guard_allow[lane] && guard_used[lane] != guard_id)
+        fail($sformatf("%s: the word lane %0d showed was not written", what, lane));
+    end
+    guard_allow = '0;
     repeat (30) begin
       if (dma_wr_valid != '0) fail($sformatf("%s: read side idle with a word to write", what));
       @(negedge clk);
     end
-    lane_block = '0;
     repeat (1500) @(negedge clk);
     guard_from = 0;
   endtask

@@ -331,17 +331,31 @@ module fn_dma_rd
   // The realigner takes lane 1 when it has a word ready, unless a beat of manager 1 is already
   // shown to the scratchpad and waits, because a shown request stays until taken
   logic use_align, hold_port_q;
+  logic [1:0] shown_q;
+  lane_beat_t [1:0] lane_pick;
 
   assign use_align = align_valid && !hold_port_q;
-  assign lane_out[0] = lane[0];
+  assign lane_pick[0] = lane[0];
   assign lane_out_valid[0] = lane_valid[0];
-  assign lane_out[1] = use_align ? align_beat : lane[1];
+  assign lane_pick[1] = use_align ? align_beat : lane[1];
   assign lane_out_valid[1] = use_align || lane_valid[1];
+
+  // The lane FIFOs and the realigner clear the write of a word whose context was aborted while it
+  // waited. A word already shown to the scratchpad keeps its write, though, because a shown
+  // request stays until taken; the context stays busy until the scratchpad reports it written.
+  always_comb begin
+    lane_out = lane_pick;
+    for (int index = 0; index < 2; index++) begin
+      lane_out[index].write = lane_pick[index].write || shown_q[index];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_port_q <= 1'b0;
+      shown_q <= '0;
     end else begin
+      shown_q <= spad_wr_valid_o & ~spad_wr_ready_i;
       hold_port_q <= spad_wr_valid_o[1] && !spad_wr_ready_i[1] && !use_align;
     end
   end
