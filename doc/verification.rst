@@ -2134,10 +2134,13 @@ traffic. It holds both DMA write lanes off the scratchpad while a LOAD2D of
 context 1 fills its lane FIFOs, aborts the context and checks that:
 
 * the read side is busy for the context right after the abort,
-* its busy falls within 16 cycles with the lanes still held, because old words
-  leave without a bank,
+* each lane still shows the word it showed before the abort, because a shown
+  request stays until taken,
+* once the lanes are let go, its busy falls within 16 cycles, because the other
+  old words leave without a bank,
 * no word to write is offered in the 30 cycles after that, and
-* no word lands in the load's TB region from the abort on.
+* the only words that land in the load's TB region from the abort on are the
+  words the lanes showed at the abort, each once.
 
 It then does the same with lane 1 alone held during a K window load, where the
 words wait in the realigner. On the RTL before the epoch check of queued words
