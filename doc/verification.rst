@@ -1626,8 +1626,12 @@ three offsets that set ``direct_write``.
 Coverage in CI
 ~~~~~~~~~~~~~~
 
-``make ci`` runs ``make coverage-ci``, which measures the tests and seeds of
-``dv/coverage_ci.list`` with the same checks. The list holds one seed of
+``make coverage-ci`` measures the tests and seeds of
+``dv/coverage_ci.list`` with the same checks. It is meant to run in ``make
+ci``, but is out of it for now. Since the scratchpad's request stage and write
+reports, the Verilator build of ``tb_fn_dma`` makes no progress before its
+first message, so the subset cannot finish. The figures below are from the
+run before that change. The list holds one seed of
 every unit testbench test, the register and reset tests of ``tb_fn_npu`` and
 one seed of every test of the abort testbench. The other top-level tests
 (decoding, rotation, speculative and rate runs) are left to ``make
