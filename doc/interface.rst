@@ -995,7 +995,8 @@ A squash or abort of context c proceeds in this order:
    write bursts and waits for their responses.
 4. Read data, completions and errors with the old epoch are dropped as they
    arrive. Read data that arrived before step 1 and has not been written to
-   a buffer yet is dropped too.
+   a buffer yet is dropped too, except a word that the DMA had already
+   offered to the scratchpad, which is written.
 5. When c has no write outstanding, no engine busy for it and no read data of
    it waiting to be written, its counters and ring pointers are cleared and
    the squash is done.
