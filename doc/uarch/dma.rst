@@ -232,8 +232,9 @@ so the queued words of c are gone within a few cycles even when the banks are
 busy. The one exception is a word that was already shown to the scratchpad
 when the abort came. A shown request must stay until it is taken, so that word
 keeps its write and is written, and c stays busy until the scratchpad reports
-it. For example, a lane FIFO that holds eight beats of c at the abort empties
-in about eight cycles, and none of them is written.
+it. For example, a lane FIFO that holds eight beats of c at the abort, with its
+head already shown to a busy bank, empties in about eight cycles, and only the
+head is written.
 
 ``rd_busy_o[c]`` is high while c has a command in its generator, a landing
 unit of the current epoch, a word queued for writing in a lane FIFO, the
