@@ -233,7 +233,7 @@ retire in one cycle, the END reports go out in successive cycles.
 of the context zero with all four queues empty, and each queue empty. They reset to 1. Two
 assertions state that the context is drained in the cycle of its END report and in the cycle of
 ``squash_done_o``, when the counters have just been cleared. A step's first queue write comes in
-cycle 9 of the restart latency table below, eight cycles after its launch, so a read of CTX_STATUS
+cycle 9 of the restart latency table above, eight cycles after its launch, so a read of CTX_STATUS
 taken up to then still shows the state that the END or the squash left.
 
 Squash and abort
@@ -315,10 +315,10 @@ random readiness and completion latency, and a program fetch model that returns 
 order. Every issue is checked against the interpreter's command list for its queue, the testbench's
 own counter matrix, the CMP order rule and the stream pairing. It also checks END timing and the
 counters at END, squashes and aborts at every cycle of the first sixteen after a launch and at random
-points (merged requests, old-epoch requests, held epoch bumps, old completions arriving after the
-restart), a load into the idle bank during a step, a second load while a loaded bank waits for its
-launch (with a launch during the second load and one after both loads), a failed load, and one
-program per fault cause 1 to 8. For every VECTOR function, and for TRANSPOSE and COPY every element
+points (merged requests, old-epoch requests, old completions arriving after the restart), a load
+into the idle bank during a step, a second load while a loaded bank waits for its launch (with a
+launch during the second load and one after both loads), a failed load, and one program per fault
+cause 1 to 8. For every VECTOR function, and for TRANSPOSE and COPY every element
 type and direction, it puts each operand the function uses so that its last row ends at
 TB_WIN_LIMIT, which must run, and one word further, which must fault with cause 4 at index 0, while
 an unused ``src_b`` lies below the window. It checks ``drained_o`` and ``queue_empty_o`` in every END
