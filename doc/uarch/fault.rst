@@ -165,13 +165,13 @@ the decompressor's drive the NMS inputs.
 The register port's ``ctx_abort_o``, ``wdog_limit_o``, ``retry_budget_o`` and ``run_start_o`` drive
 ``host_abort_i``, ``wdog_limit_i``, ``retry_budget_i`` and ``run_start_i``, and ``fault_valid_o`` and
 ``fault_o`` go to its ``fault_valid_i`` and ``fault_i``. ``fault_abort_o`` and ``retry_allowed_o``
-go to the speculation controller. The speculation controller must also drive ``hist_fault_valid_i``
-and ``hist_fault_addr_i`` from a failed token-history write, which its port list does not have yet.
-The scheduler must take an ``abort_req_i`` pulse that arrives in the cycle of its own
+go to the speculation controller, whose ``hist_fault_valid_o`` and ``hist_fault_addr_o`` report a
+failed token-history write on ``hist_fault_valid_i`` and ``hist_fault_addr_i``. The scheduler must take an ``abort_req_i`` pulse that arrives in the cycle of its own
 ``squash_done_o`` as a new abort, because the fault unit does not count that squash done as the end of
 the request. The speculation controller must likewise end a fault abort only at a squash done after
-the cycle of ``fault_abort_o``, and sample ``retry_allowed_o`` there. ``aborting_o`` can feed the faulted state of CTX_STATUS, and ``stale_count_o`` has no
-reader until a register is assigned to it.
+the cycle of ``fault_abort_o``, and sample ``retry_allowed_o`` there. ``aborting_o`` and
+``stale_count_o`` are connected in ``fn_npu`` but read by nothing. The faulted state of CTX_STATUS
+comes from the speculation controller, and no register shows the stale count.
 
 Verification
 ------------
