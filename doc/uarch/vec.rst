@@ -132,8 +132,9 @@ transpose block reserves four entries for its two groups. The queue sits in a
 entries leave on both write lanes at once.
 
 The softmax scaling pass reads the words that the exp pass wrote. The unit
-starts it only after every write of the exp pass has been accepted, and we rely
-on the scratchpad returning an accepted write to any later read.
+starts it only after the scratchpad has reported every write of the exp pass on
+``spad_wr_done_i``. An accepted write can still wait in the scratchpad's request
+stage, so acceptance alone would not order it before the reads.
 
 Transpose works on blocks of eight words. One word from each of the eight token
 rows, or the eight channel words that hold the same channels, is a fixed
@@ -152,8 +153,8 @@ Control
      - VECTOR commands. The resolved ``length`` is taken from ``size_a``.
        Ready is high only while the unit is idle.
    * - ``cpl_valid_o``, ``cpl_o``
-     - one-cycle completion with the command's context and epoch, after every
-       output word has been accepted by the scratchpad
+     - one-cycle completion with the command's context and epoch, after the
+       scratchpad has reported every output word written
    * - ``epoch_i``, ``abort_i``
      - the running command stops when its context is aborted or its epoch
        changes
@@ -174,7 +175,8 @@ compares per row.
 An abort stops the read groups, drops what is still in the output queue and the
 results still in the lanes, and lets requests already presented to the
 scratchpad finish. The unit reports idle once every outstanding read has
-returned and the write lanes are empty, and it posts no completion. An abort in
+returned and every word taken on the write lanes has been reported written, and
+it posts no completion. An abort in
 the cycle of the completion wins.
 
 Verification
