@@ -60,8 +60,8 @@ has three stages:
    or the keys are equal and the channel is lower.
 
 Storing keys instead of values keeps the conversion out of the update loop,
-so the stage holds one 32-bit magnitude compare, a 17-bit compare beside it
-and a select. Because ties are settled by the channel index, the result does
+so the stage holds one 32-bit magnitude compare, an 18-bit compare of the
+channels beside it and a select. Because ties are settled by the channel index, the result does
 not depend on the order in which the tiles drain. The state is two contexts
 of eight lanes, each an empty flag, a 32-bit key and an 18-bit channel.
 
@@ -228,6 +228,12 @@ floor register takes F, V is set to F and both rounds end, and every later
 draft step carries F. The draft then catches up from F to Lt through the
 history, up to eight tokens a step, before it drafts again.
 
+KV_CAP_LOG2 here is the capacity the switch launch will run with. The top
+level connects ``draft_cap_log2_i`` to the register port's ``kv_cap_next_o``,
+the draft's shadow KV_CAP_LOG2, which equals the armed value while the program
+arm is pending (shadow writes are refused then), so a KV_CAP_LOG2 armed
+together with the program is used.
+
 A load can complete while a non-switch plan of the draft waits for the launch
 port. The launch then switches banks with the old floor, so the step is marked
 stale and the floor is moved as above as soon as the draft is idle again.
@@ -349,11 +355,6 @@ Not built
 * Target-only steps of the target while the draft catches up. The target
   waits for the draft's k tokens instead, which is slower after a long
   catch-up but gives the same tokens.
-* The KV capacity of a switch. ``draft_cap_log2_i`` is connected to the
-  draft's active KV_CAP_LOG2 at the top level. That is the capacity the switch
-  launch runs with unless KV_CAP_LOG2 is armed together with the program, in
-  which case the floor is formed from the old capacity. The register port
-  needs an output with the armed value for that case.
 
 Verification
 ------------
