@@ -81,8 +81,8 @@ Budgets
      - The decompressor's index FIFO and 16 bursts of 1 KB cover 256 cycles
        (667 ns) at 90% of full rate.
    * - Restart after a squash
-     - Squash done, launch, program-bank read, decode and issue take about 20
-       cycles against 100.
+     - Squash done, relaunch, prologue, program-bank read, decode and issue
+       take about 12 cycles against 100.
    * - Rotation precision
      - 70 dB allows a total relative error of 3.2e-4. Twenty fraction bits in
        the block floating-point integers and an FP32 residual factor leave a
