@@ -223,9 +223,9 @@ Global registers
    * - 0x044
      - LAST_RESTART
      - RO
-     - cycles from the last data write response of the last squash to the
-       first issue of the restarted step, or from the abort when no write
-       response came after it
+     - [15:0] cycles from the last data write response of the last squash
+       to the first issue of the restarted step, or from the abort when no
+       write response came after it, saturating at 65,535
    * - 0x050 to 0x06C
      - CYCLES, MAC_BUSY, WEIGHTS, CB_READS
      - RO
@@ -587,14 +587,16 @@ FAULT_ADDR.
    * - fetch-stage instructions have zero masks, and no instruction waits on
        or signals its own queue
      - 2 illegal mask
-   * - reserved operand bits are zero; a size resolves to 1 or more; head_dim
-       is 64 or 128; pitch_log2 is 5 or more; ext addresses and strides are
-       32-byte aligned (64-byte for NMS); WLOAD is in context 0 and DLOAD in
-       context 1; MATMUL weight sources: WB only in context 0, draft only in
-       context 1; block lanes a power of two from 1 to 32; NMSCOPY words at
-       least 1; for ROTATE, length equal to n (ROT_N), n a multiple of 64 and
-       at most 16,384, and the active passes within n and covering it (a pass
-       spans blocks x m x 2^k channels and one of no blocks is skipped, so
+   * - reserved operand bits are zero; every coded field holds a listed code
+       (``scale_mode`` 0 to 2, ``out_mode`` 0 or 1, VECTOR ``func`` 0 to 11 and
+       ``elem`` 0 to 2, HANDOFF ``kind`` 0); a size resolves to 1 or more;
+       head_dim is 64 or 128; pitch_log2 is 5 or more; ext addresses and
+       strides are 32-byte aligned (64-byte for NMS); WLOAD is in context 0 and
+       DLOAD in context 1; MATMUL weight sources: WB only in context 0, draft
+       only in context 1; block lanes a power of two from 1 to 32; NMSCOPY
+       words at least 1; for ROTATE, length equal to n (ROT_N), n a multiple of
+       64 and at most 16,384, and the active passes within n and covering it (a
+       pass spans blocks x m x 2^k channels and one of no blocks is skipped, so
        U <= n, L <= n and U + L >= n)
      - 3 illegal operand
    * - every TB word that the instruction reads or writes lies in
