@@ -61,8 +61,8 @@ has three stages:
 
 Storing keys instead of values keeps the conversion out of the update loop,
 so the stage holds one 32-bit magnitude compare, an 18-bit compare of the
-channels beside it and a select. Because ties are settled by the channel index, the result does
-not depend on the order in which the tiles drain. The state is two contexts
+channels beside it and a select. Because ties are settled by the channel
+index, the result does not depend on the order in which the tiles drain. The state is two contexts
 of eight lanes, each an empty flag, a 32-bit key and an 18-bit channel.
 
 HANDOFF arrives on the controller's CMP engine port. We take one at a time.
