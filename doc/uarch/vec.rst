@@ -175,9 +175,8 @@ compares per row.
 An abort stops the read groups, drops what is still in the output queue and the
 results still in the lanes, and lets requests already presented to the
 scratchpad finish. The unit reports idle once every outstanding read has
-returned and every word taken on the write lanes has been reported written, and
-it posts no completion. An abort in
-the cycle of the completion wins.
+returned and every word taken on the write lanes has been reported written,
+and it posts no completion. An abort in the cycle of the completion wins.
 
 Verification
 ------------
