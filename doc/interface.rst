@@ -1016,15 +1016,16 @@ Faults
 The causes are listed in ``fault_cause_e``. A fault of context c records the
 cause, epoch and address in c's FAULT_INFO and FAULT_ADDR, sets IRQ bit 1 + c
 and aborts c. After the abort the controller relaunches c from its committed
-state while RETRY_BUDGET allows, counting one retry per fault, and otherwise
-parks c (IRQ bit 3 + c). A parked or faulted draft leaves the run in
-target-only mode, so tokens keep coming. A faulted target stops token output
-until its relaunch, and a parked target leaves the run active, with no tokens,
-until the host writes STOP. A token-history read that fails is issued again,
-and a failed history write faults the target with cause 12, so its step runs
-again from the previous commit. The watchdog of a context counts cycles in which it has
-work queued or issued but neither issues nor completes anything, and faults
-the context when the count reaches WDOG_LIMIT.
+state while RETRY_BUDGET allows, and otherwise parks c (IRQ bit 3 + c). An
+abort uses one retry when any fault started it or was merged into it, however
+many there were, and a host abort alone uses none. A parked or faulted draft
+leaves the run in target-only mode, so tokens keep coming. A faulted target
+stops token output until its relaunch, and a parked target leaves the run
+active, with no tokens, until the host writes STOP. A token-history read that
+fails is issued again, and a failed history write faults the target with cause
+12, so its step runs again from the previous commit. The watchdog of a context
+counts cycles in which it has work queued or issued but neither issues nor
+completes anything, and faults the context when the count reaches WDOG_LIMIT.
 
 Meeting points
 -------------
