@@ -1028,7 +1028,7 @@ counts cycles in which it has work queued or issued but neither issues nor
 completes anything, and faults the context when the count reaches WDOG_LIMIT.
 
 Meeting points
--------------
+--------------
 
 .. list-table::
    :header-rows: 1
