@@ -203,6 +203,7 @@ module tb_fn_regs;
   prog_load_t [NumCtx-1:0] load_seen;
   int unsigned loads_accepted[NumCtx] = '{default: 0};
   int unsigned loads_done[NumCtx] = '{default: 0};
+  logic [NumCtx-1:0] load_hold = '0;
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_loader
     initial begin
       prog_load_ready[ctx] = 1'b0;
@@ -212,6 +213,7 @@ module tb_fn_regs;
         @(negedge clk_i);
         if (rst_ni && prog_load_valid[ctx]) begin
           repeat ($urandom_range(0, 3)) @(negedge clk_i);
+          while (load_hold[ctx]) @(negedge clk_i);
           prog_load_ready[ctx] = 1'b1;
           load_seen[ctx] = prog_load[ctx];
           @(negedge clk_i);
@@ -382,7 +384,12 @@ module tb_fn_regs;
     write(bank(1, CtxProgLen), 32'd300, RespOkay);
     write(bank(1, CtxLayerSize0), 32'd128, RespOkay);
     write(bank(1, CtxKvBaseLo), 32'h0030_0000, RespOkay);
+    load_hold[1] = 1'b1;
     write(bank(1, CtxArm), 32'h1, RespOkay);
+
+    // A load still waiting for the DMA already reads as loading
+    read_check(bank(1, CtxArm), 32'b1011);
+    load_hold[1] = 1'b0;
     wait (loads_accepted[1] == 1);
     check("load base", 64'(load_seen[1].base), 64'h2_0000);
     check("load length", 64'(load_seen[1].length), 64'd300);

@@ -114,6 +114,7 @@ module fn_regs_ctx
   ext_addr_t fault_addr_q;
 
   logic pending;
+  logic loading;
   logic shadow_hit;
   shadow_index_t shadow_index;
   logic value_ok;
@@ -122,6 +123,7 @@ module fn_regs_ctx
   logic direct_write;
 
   assign pending = |armed_q;
+  assign loading = load_state_q inside {LoadRequest, LoadBusy};
 
   // Offset decode
   always_comb begin
@@ -357,7 +359,7 @@ module fn_regs_ctx
       rdata_o = shadow_q[shadow_index];
     end else begin
       case (offset_i)
-        CtxArm: rdata_o = 32'({active_bank_i, bank_valid_i, load_state_q == LoadBusy, pending});
+        CtxArm: rdata_o = 32'({active_bank_i, bank_valid_i, loading, pending});
         CtxKvSeedLen: rdata_o = kv_seed_len_q;
         CtxKvLen: rdata_o = status_i.kv_len;
         CtxWdogLimit: rdata_o = wdog_limit_q;
