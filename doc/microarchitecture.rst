@@ -367,8 +367,8 @@ cells each) and 13 adders (about 1,140 cells each), because exp and the
 reciprocal were chains of FP32 operations (7 multiplies and 7 adds for exp, 4
 of each for the reciprocal). The table functions now work in fixed point
 ("Table functions" in the vector unit's numerics). Their multipliers are only
-as wide as the error budget needs (the widest is 22 x 25, the table entry
-times the polynomial in exp), and each result is rounded once. A lane keeps two FP32 multipliers and one adder
+as wide as the error budget needs (the widest is 24 x 25, the reduced
+argument times the constant ln 2 / 64 in exp), and each result is rounded once. A lane keeps two FP32 multipliers and one adder
 beside exp and the reciprocal, which is what SWIGLU needs at one element per
 cycle, and the settings of a pass route them. The token unit's single
 reciprocal square root is fixed point too, and the quantization scale
