@@ -2,8 +2,8 @@
 # src_d a new value only in the idle state, where it takes a command, and rows_ready is read only
 # in the rows state, through fire_row. The proof shows on the clean tree that src_d equals src_q
 # in the rows state, and that the mutated select then gives the same rows_ready, so the two issue
-# stages take the same steps from the same state. It runs in seconds: the invariant holds in every
-# state of the walk, not only in the reachable ones.
+# stages take the same steps from the same state. The invariant holds in every state of the walk,
+# not only in the reachable ones, so the proof takes seconds.
 [options]
 mode prove
 
