@@ -2588,8 +2588,8 @@ are waived, and none is open. The eleven rows
 in the squash and epoch logic are all settled: eight are killed, and M037,
 M038 and M046 are proved equivalent. The rows of the first draw were run again with the
 second, and all of them are killed or, as before, proved equivalent (M002's
-proof was run again; those of M018, M021 and M026 were not, as their lines
-have not changed).
+proof was run again and M021's was not, as its line has not changed). M018 and
+M026 have since been given short proofs of their own, described below.
 
 The second draw's rows were run with ``make mutants`` on three jobs while
 other work kept the machine at a load of 70 to 130, which took four runs
@@ -2649,8 +2649,9 @@ Eleven kills needed new checks or stimulus, each from the specification:
   or the end of an issued command's stream. The mutant fails on the first seed,
   at a release of word 8,193.
 
-Thirteen rows are proved equivalent. M002 and M054 compare the two trees with
-eqy, M018, M021 and M026 likewise. M037 is proved in the mutated scheduler, and
+Thirteen rows are proved equivalent. M002, M021 and M054 compare the two trees
+with eqy, and M018 and M026 are proved on the clean tree. M037 is proved in the
+mutated scheduler, and
 M038, M046, M060, M068, M089 and M092, each a register kept through reset, are
 proved on the clean tree, because the mutated register loads itself
 asynchronously, which the proof flow reads as a logic loop; each proof shows
@@ -2674,13 +2675,29 @@ the first value, and none of our tests produces such a glitch. The same proof
 turned into a failure, as it should, when the checker was changed to require
 the assignment in the rows state, which the walk also enters from idle.
 
-The rows of the tensor engine, the controller, the decompressor and the vector
-unit were run again with ``make mutants`` on two jobs while other work kept the
-shared machine at a load of about 35. The eqy proofs
-of M018 and M026 compare every flop and port bit of the issue stage and of the
-controller and had decided 1,337 of 5,544 and 633 of 3,444 partitions after
-about 16 minutes, so they were stopped. The other rows were run by unit with
-``IDS`` and are all killed or proved:
+M018 and M026 each read a ``_d`` signal where the clean line reads the
+register, and the line is used only in cycles where the two are equal. The issue stage's
+walk gives ``src_d`` a new value only in its idle state, where it takes a
+command, while ``rows_ready`` is read only in the rows state, through
+``fire_row``. The controller writes its commit record only in the verify state,
+and it takes the generated count from the record only in the wait state, when
+the history write is answered OKAY. So the proofs (``formal/mutants/M018.sby``
+and ``formal/mutants/M026.sby``, on the clean tree) show that ``src_d`` equals
+``src_q`` in the rows state, and with it that the mutated ``rows_ready`` equals
+the clean one there, and that ``record_d.generated`` equals
+``record_q.generated`` whenever a commit is applied. Both invariants hold in
+every state of the design, not only in the reachable ones, so the proofs take
+4 s and 25 s. We checked that each can fail: without its state condition the
+M018 checker fails at the first step and the M026 checker at step 13, in a
+verify. They replace eqy comparisons that matched every flop and port bit of
+the two trees and had decided 1,337 of 5,544 and 633 of 3,444 partitions after
+about 16 minutes.
+
+The rows of the decompressor and the vector unit were run again with ``make
+mutants`` on two jobs while other work kept the shared machine at a load of
+about 35. Those of the tensor engine and the controller were run together with
+the new proofs of M018 and M026 (``make mutants UNITS="tensor spec" NPROC=2``)
+at a load of about 22. Every row is killed or proved:
 
 .. list-table:: Mutant run times
    :header-rows: 1
@@ -2695,16 +2712,11 @@ about 16 minutes, so they were stopped. The other rows were run by unit with
      - 6
      - 1
      - 107 s
-   * - tensor (without M018)
-     - 10
-     - 8
-     - 2
-     - 106 s
-   * - spec (without M026)
-     - 9
-     - 8
-     - 1
-     - 60 s
+   * - tensor and spec
+     - 21
+     - 16
+     - 5
+     - 198 s
    * - vec
      - 10
      - 9
@@ -2715,13 +2727,25 @@ Most of the vector unit's time went to the eqy proof of M021, which took 52 s
 in the last CI run. The decompressor is listed in ``dv/mutants_units.list``
 again, and ``make mutants-ci`` over that list then passed with 56 rows killed,
 8 proved equivalent and 2 waived, in 1,727 s on two jobs on the loaded machine,
-where the clean run of ``tb_fn_dma`` alone took 281 s against 49 s in CI. The tensor
-engine and the speculation controller are left out, because each of their eqy
-proofs would add more than an hour to CI, and ``make mutants UNITS=tensor``
-and ``make mutants UNITS=spec`` run them. A targeted SymbiYosys proof of the
-changed signal, as for M037, would take them back in. The proofs of M018 and
-M026 were not run to the end this time, so their rows count as proved from
-earlier runs.
+where the clean run of ``tb_fn_dma`` alone took 281 s against 49 s in CI.
+
+With the short proofs of M018 and M026, the tensor engine and the controller are
+listed in ``dv/mutants_units.list`` as well, so ``make mutants-ci`` now runs
+every row. Over the whole list it passed with 73 rows killed, 13 proved
+equivalent and 2 waived, in 1,827 s on two jobs (``make mutants-ci NPROC=2``),
+while other work kept the shared machine at a load of 18 to 27. The two units
+alone took 198 s in the run above, so they add about three minutes to CI on
+such a machine. Their cost on an idle machine was not measured. No test had to
+change for them.
+
+The slowest of their rows is M019, which shifts the lane mask by
+``position_d`` and so closes a loop through ``fire_row``. On seed 1 of
+``tb_fn_tensor`` the loop oscillates from the first rows on, and the
+simulator reports it as an error only after about 90 s, close to the
+five-fold time limit of the clean run (18 s). In the first run above it hit
+the limit, and seed 2 then killed the mutant in 5 s through
+``rows_from_own_slot_a``. Either way the row is killed, within about 100 s of
+one job.
 
 The fixed-point table functions added seven rows to the vector unit (M097 to
 M103), in exp, the reciprocal, the reciprocal square root, the final rounding,

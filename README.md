@@ -120,7 +120,7 @@ of the requirements.
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (62 runs, total 98.9% and 98.2%), measured before the scratchpad's request stage, and every cover point it runs is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass: 14 proved unbounded and the two jobs on read words queued at an abort bounded at 14 cycles (the unbounded engine did not decide them in 30 minutes); every squash rule holds | `make formal` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions, 3 in the scratchpad's request stage): 73 killed, 13 proved equivalent, 2 waived, none open. Run times on two jobs: vqdec 107 s, tensor 106 s without M018, spec 60 s without M026 | `make mutants-ci` (every unit but tensor and spec), `make mutants UNITS="tensor spec"` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions, 3 in the scratchpad's request stage): 73 killed, 13 proved equivalent, 2 waived, none open. Every unit runs in CI: 1,827 s on two jobs for the whole list, of which tensor and spec take 198 s, on the shared machine at a load of about 22 | `make mutants-ci NPROC=2`, `make mutants UNITS="tensor spec" NPROC=2` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 20.4 ps (WC) and 603.0 ps (BC), worst hold slack 3.8 ps (WC) and 6.1 ps (BC), no failing endpoint, 0 DRC faults. 133,720 cells, 38,607 um², 44.9% utilization, 24.80 mW (WC) and 34.50 mW (BC) at the flow's default activity, 32 minutes | `make pnr-fn_sched` |
 | Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 537.0 ps (WC) and 1,245.0 ps (BC), worst hold slack 37.7 ps (WC) and 8.8 ps (BC), no failing endpoint, 0 DRC faults. 26,739 cells, 3,554 um², 49.6% utilization, 3.66 mW (WC) and 5.94 mW (BC), 9 minutes | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 406.7 ps (WC) and 700.5 ps (BC), worst hold slack 60.4 ps (WC) and 17.3 ps (BC), 0 DRC faults. 57,072 cells, 8,261 um², 34.3% utilization, 7.53 mW (WC) and 12.20 mW (BC) at the flow's default activity. Laid out before the CTX_STATUS drain bits were added and not run again | `make pnr-fn_regs` |
@@ -143,7 +143,6 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 
 | Item | Reason |
 |---|---|
-| Mutant proofs too slow for CI | the eqy proofs of M018 (tensor issue stage) and M026 (speculation controller) had decided a quarter and a fifth of their partitions after 16 minutes, so the tensor and controller units stay out of `dv/mutants_units.list` and `make mutants UNITS="tensor spec"` runs them. Neither proof was run to the end in this round ("Mutants" in `doc/verification.rst`) |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | Synthesis timing | the last whole-design `make synth` (-128 ps over 441 failing endpoints, most in the decompressor and the DMA) was run before the scratchpad's request stage and the decompressor's registered fan-out, and was not run again. Synthesized alone after those changes, the scratchpad meets 2.6 ns with 364 ps to spare and the decompressor with 260 ps (`make synth MAIN_BUILD=fn_spad SYN_UNITS=`, `make synth MAIN_BUILD=fn_vqdec SYN_UNITS=`), so whether the whole design now meets the clock before layout repair is not known ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs` and `fn_fault` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out before the CTX_STATUS drain bits widened its status port and has not run again. `fn_rot` (237,021 cells from synthesis, -49.9 ps on 5 endpoints before repair) was stopped in detailed routing for lack of time, 52 minutes into the flow. After global routing it met setup at WC with 459.9 ps and hold with 0.02 ps, with no failing endpoint (`make pnr-fn_rot`). `fn_spad`, `fn_vqdec` and `fn_dma` were not laid out, because their RTL is changing in other work. Every run shared the 8-core machine with other jobs at a load of 25 to 35, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
@@ -158,4 +157,4 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | 337,140 cells and 54,548 um² after the table functions moved to fixed point (891,561 and 136,024 before), 69% of the tensor engine's 79,503 um², so the aim of half is not reached. The two FP32 multipliers of each lane are now the largest part (`make synth MAIN_BUILD=fn_vec SYN_UNITS=`) |
-| CI time and coverage in CI | `make coverage-ci` is not in `make ci`. Since the scratchpad's request stage and write reports, the Verilator build of `tb_fn_dma` made no progress: no output after 28 minutes, where the same test took 131 s before, while the top-level abort tests of the subset ran. So the subset cannot finish, and `make coverage-ci` fails until this is found. A clean-clone `.ci/run` of this tree with `coverage-ci` passed lint, model-test, test (179 passed, 0 failed), elab, formal and mutants-ci (57 killed, 8 proved equivalent, 2 waived) before it was stopped in `coverage-ci`. It shared the machine with a second CI run, so no step times are given. The last CI time on record is 2,092 s, before these changes |
+| CI time and coverage in CI | `make coverage-ci` is not in `make ci`. Since the scratchpad's request stage and write reports, the Verilator build of `tb_fn_dma` made no progress: no output after 28 minutes, where the same test took 131 s before, while the top-level abort tests of the subset ran. So the subset cannot finish, and `make coverage-ci` fails until this is found. A clean-clone `.ci/run` of this tree with `coverage-ci` passed lint, model-test, test (179 passed, 0 failed), elab, formal and mutants-ci (57 killed, 8 proved equivalent, 2 waived, before the tensor engine and the speculation controller joined the list) before it was stopped in `coverage-ci`. It shared the machine with a second CI run, so no step times are given. The last CI time on record is 2,092 s, before these changes. The mutants of the tensor engine and the speculation controller, now in `make mutants-ci`, add about 200 s on two jobs on the shared machine |
