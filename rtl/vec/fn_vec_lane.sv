@@ -39,8 +39,9 @@ module fn_vec_lane
   localparam int unsigned A = FP32_ADD_LATENCY;
 
   // Each lane registers its own copy of the settings, which keeps the function decode and its
-  // fan-out off the operand muxes. The settings change only while the lanes are empty.
-  lane_cfg_t cfg_q;
+  // fan-out off the operand muxes. The settings change only while the lanes are empty. The
+  // copies hold equal values, so they are kept to stop synthesis merging them into one.
+  (* keep *) lane_cfg_t cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
