@@ -17,6 +17,8 @@ module tb_fn_spec;
   bit big;
   int hist_error_percent;
   bit mode_change;
+  bit zero_commit;
+  bit planned_read_faults;
 
   // Per-run settings
   int eos_rate;
@@ -24,6 +26,15 @@ module tb_fn_spec;
   bit run_stop_planned;
   int run_stop_at;
   int parked_cycles;
+  bit zero_commit_armed;
+  int run_planned_faults;
+
+  // MAX_TOKENS lowered to GENERATED under a running target step, and aborts of a context whose
+  // history read is planned but not yet taken
+  int stat_zero_limits = 0;
+  int stat_zero_commits = 0;
+  int stat_planned_read_faults = 0;
+  int stat_offered_read_faults = 0;
 
   // RUN_CFG changes during a run
   typedef enum {
@@ -283,6 +294,7 @@ module tb_fn_spec;
     if (size_commit(step, m_kind[ctx] == KindPrompt, m_gen, offered) == 0) begin
       m_stopping = 1'b1;
       stat_limit_stops++;
+      if (offered != 0) stat_zero_commits++;
     end
   endfunction
 
@@ -345,6 +357,33 @@ module tb_fn_spec;
   function automatic bit random_fault_due(int ctx);
     if ($urandom_range(fault_rate, 0) != 0) return 1'b0;
     return s_phase[ctx] != SchedIdle || $urandom_range(7, 0) == 0;
+  endfunction
+
+  // Next plan of an idle context that reads the history, and the entry it reads from
+  function automatic bit planned_read(int ctx, output int entry);
+    entry = -1;
+    if (!m_active || m_stopping || m_step_active[ctx] || m_abort[ctx] || m_parked[ctx]) return 1'b0;
+    if (ctx == Target) begin
+      if (m_prompt_done || pc_valid) return 1'b0;
+      entry = m_lt;
+      return 1'b1;
+    end
+    if (!sequential_now() || !draft_usable() || m_v >= limit_now()) return 1'b0;
+    entry = m_v;
+    return 1'b1;
+  endfunction
+
+  // The context whose planned read is shown on the history port and not taken, or -1
+  function automatic int offered_read_ctx();
+    int entry;
+    if (!hist_req_valid || hist_req_ready || hist_req.write || h_busy) return -1;
+    if (hist_req.addr < run_cfg.hist_base) return -1;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (planned_read(ctx, entry) &&
+          int'((hist_req.addr - run_cfg.hist_base) >> 2) == (entry & ring_mask()))
+        return ctx;
+    end
+    return -1;
   endfunction
 
   // History client model
@@ -621,6 +660,23 @@ module tb_fn_spec;
       run_stop_planned = 1'b1;
       run_stop_at = $urandom_range(30000, 5000);
     end
+    zero_commit_armed = 1'b0;
+    run_planned_faults = 0;
+    if (zero_commit) begin
+      zero_commit_armed = 1'b1;
+      run_cfg.max_tokens = $urandom_range(1, 0) ? 0 : $urandom_range(90, 30);
+      run_cfg.eos_enable = 1'b0;
+      eos_rate = 0;
+      run_stop_planned = 1'b0;
+      run_stop_at = 30000;
+      if (run_cfg.max_tokens == 0) run_stop_planned = 1'b1;
+    end
+    if (planned_read_faults) begin
+      // Long prompts and catch-ups keep reads planned often
+      prompt_len = $urandom_range(60, 20);
+      run_cfg.prompt_len = prompt_len;
+      run_cfg.mode = ModeSequential;
+    end
     change = ChangeNone;
     change_phase = 0;
     miss_position = -1;
@@ -716,6 +772,8 @@ module tb_fn_spec;
     if (!$value$plusargs("big=%d", big)) big = 1'b0;
     if (!$value$plusargs("faults=%d", fault_rate)) fault_rate = 1500;
     if (!$value$plusargs("mode_change=%d", mode_change)) mode_change = 1'b0;
+    if (!$value$plusargs("zero_commit=%d", zero_commit)) zero_commit = 1'b0;
+    if (!$value$plusargs("planned_read_faults=%d", planned_read_faults)) planned_read_faults = 1'b0;
     if (!$value$plusargs("hist_errors=%d", hist_error_percent))
       hist_error_percent = mode_change ? 0 : 4;
     if (big) runs = 1;
@@ -747,6 +805,7 @@ module tb_fn_spec;
     if (rst_n && !finished) begin
       bit fault_now[NumCtx];
       int retired;
+      int planned_fault;
 
       // Observe the cycle that just ended
       if (cpl_valid) check_completion('{25, 25});
@@ -771,6 +830,13 @@ module tb_fn_spec;
       end
 
       if (launch_valid && launch_ready && !fault_abort[launch.ctx]) begin
+        // MAX_TOKENS reaches the commit path a cycle after the write, long before this step's END
+        if (zero_commit_armed && launch.ctx == ctx_t'(Target) && m_prompt_done && !m_stopping &&
+            m_gen != 0 && !pc_valid && $urandom_range(2, 0) == 0) begin
+          run_cfg.max_tokens = 32'(m_gen);
+          zero_commit_armed = 1'b0;
+          stat_zero_limits++;
+        end
         model_launch(int'(launch.ctx), launch.step);
         length_event_at = cycle;
         if (s_phase[launch.ctx] != SchedIdle)
@@ -807,6 +873,24 @@ module tb_fn_spec;
       end_pulses();
 
       // Faults, before the scheduler acts, so an aborted step never retires
+      planned_fault = -1;
+      if (planned_read_faults) begin
+        int entry;
+        planned_fault = run_planned_faults < 6 ? offered_read_ctx() : -1;
+        if (planned_fault >= 0 && $urandom_range(3, 0) == 0) begin
+          stat_offered_read_faults++;
+        end else if (planned_fault >= 0) begin
+          planned_fault = -1;
+        end else if ((h_busy || hist_req_valid) && run_planned_faults < 6) begin
+          for (int ctx = 0; ctx < NumCtx; ctx++) begin
+            if (planned_read(ctx, entry) && $urandom_range(31, 0) == 0) planned_fault = ctx;
+          end
+        end
+        if (planned_fault >= 0) begin
+          stat_planned_read_faults++;
+          run_planned_faults++;
+        end
+      end
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
         fault_now[ctx] = 1'b0;
         if (abort_timer[ctx] != 0) begin
@@ -821,8 +905,8 @@ module tb_fn_spec;
               stat_parks++;
             end
           end
-        end else if (m_active && run_faults && !m_parked[ctx] && !m_abort[ctx] &&
-                     ((read_fault_ctx == ctx && h_busy) || random_fault_due(
+        end else if (planned_fault == ctx || m_active && run_faults && !m_parked[ctx] &&
+                     !m_abort[ctx] && ((read_fault_ctx == ctx && h_busy) || random_fault_due(
                 ctx
             ))) begin
           if (read_fault_ctx == ctx) begin
@@ -920,9 +1004,21 @@ module tb_fn_spec;
             // launch is seen here one edge after it rises, so one edge is taken off
             $display("tb_fn_spec: fastest relaunch offered %0d cycles after squash done",
                      restart_best - 1);
+            if (zero_commit) begin
+              $display("tb_fn_spec: MAX_TOKENS set to GENERATED under %0d target steps, %0d commits of zero tokens",
+                       stat_zero_limits, stat_zero_commits);
+              if (stat_zero_commits == 0) fail("no commit of zero tokens");
+            end
+            if (planned_read_faults) begin
+              $display("tb_fn_spec: %0d aborts with a history read planned, %0d of them while the read was shown and not taken",
+                       stat_planned_read_faults, stat_offered_read_faults);
+              if (stat_offered_read_faults == 0) fail("no abort while a planned history read was shown");
+            end
             if (!big && !mode_change && restart_best - 1 > 2)
               fail("no relaunch within 2 cycles of squash done");
-            if (stat_commits == 0 || (!big && !mode_change && (stat_verifies == 0 || stat_wraps == 0 || stat_faults == 0)))
+            // The zero-commit runs end early, so few of them reach the end of the ring
+            if (stat_commits == 0 || (!big && !mode_change && (stat_verifies == 0 ||
+                (stat_wraps == 0 && !zero_commit) || stat_faults == 0)))
               fail("coverage: no commits, verifies, ring splits or faults");
             finish_test("tb_fn_spec");
           end else begin

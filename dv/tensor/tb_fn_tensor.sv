@@ -225,6 +225,14 @@ module tb_fn_tensor;
   int ring_reset_pulse[NumCtx];
   int ring_settle[NumCtx];
 
+  // Scale-table reads held back on the activation lane until the job is aborted
+  Job held_job;
+  int held_rows = 0;
+  int held_wait = 0;
+  int held_wait_limit = 16;
+  int scale_wait_aborts = 0;
+  int scale_only_aborts = 0;
+
   function automatic void fail(string message);
     errors++;
     if (errors <= MaxReports) $error("%s", message);
@@ -327,6 +335,21 @@ module tb_fn_tensor;
   endfunction
 
   // Lays out the job's TB words and streams, and builds its command
+  function automatic bit held_table_read(spad_req_t request);
+    int address = int'(request.addr);
+    if (held_job == null || held_job.scale_mode != ScaleTable) return 1'b0;
+    return address >= held_job.table_addr &&
+        address < held_job.table_addr + tm_table_length(held_job.model);
+  endfunction
+
+  function automatic bit held_rows_home();
+    return held_rows >= (held_job.k + 3) / 4;
+  endfunction
+
+  function automatic bit held_stream_landed();
+    return held_job.ring < 0 || !earlier(ring_landed[held_job.ring], held_job.stream_end);
+  endfunction
+
   task automatic prepare(Job job);
     matmul_ops_t ops;
     word_t word;
@@ -684,6 +707,14 @@ module tb_fn_tensor;
       if (gap > gap_max) gap = 0;
     end
     if (act_valid && act_ready) begin
+      if (held_job != null && held_table_read(act_req)) begin
+        fail($sformatf("held scale-table word %h of job %0d was granted", act_req.addr,
+                       held_job.index));
+      end
+      if (held_job != null && held_job.issued && int'(act_req.addr) >= held_job.act_addr &&
+          int'(act_req.addr) < held_job.act_addr + (held_job.k + 3) / 4) begin
+        held_rows++;
+      end
       check_read(0, act_req, data);
       response.due = cycle + 2 + longint'($urandom_range(0, max_latency - 1));
       if (responses[0].size() != 0 && response.due < responses[0][$].due) begin
@@ -752,6 +783,26 @@ module tb_fn_tensor;
     end
     abort <= '0;
     ring_reset <= '0;
+
+    // Abort of the held job once its table word has waited long enough. It is raised after the
+    // default above, so that its nonblocking write wins.
+    if (held_job != null && held_job.issued && act_valid && held_table_read(act_req) &&
+        abort_state[held_job.ctx] == 0) begin
+      held_wait++;
+      if (held_wait >= held_wait_limit && (presenting == null || presenting.ctx != held_job.ctx))
+      begin
+        scale_wait_aborts++;
+        if (held_rows_home() && held_stream_landed()) scale_only_aborts++;
+        $display("%0d: job %0d aborted after its scale-table read waited %0d cycles, rows %s, stream %s",
+                 cycle, held_job.index, held_wait, held_rows_home() ? "home" : "not home",
+                 held_stream_landed() ? "landed" : "not landed");
+        start_abort(held_job.ctx);
+        held_job  = null;
+        held_wait = 0;
+        held_rows = 0;
+      end
+    end
+
     for (int c = 0; c < NumCtx; c++) begin
       if (abort_state[c] == 1 && cycle == abort_cycle[c] + 1) begin
         epoch[c] <= epoch[c] + 1'b1;
@@ -793,8 +844,15 @@ module tb_fn_tensor;
       end
       ready_next[lane] = $urandom_range(99) < ready_pct;
     end
-    w_ready   <= ready_next;
-    act_ready <= $urandom_range(99) < ready_pct;
+    w_ready <= ready_next;
+    if (held_job != null && held_job.issued) begin
+      // A request shown for the first time could be a held table word, so the lane grants only
+      // a request it has already seen and knows to be something else
+      act_ready <= $urandom_range(99) < ready_pct && act_valid && !act_ready &&
+          !held_table_read(act_req);
+    end else begin
+      act_ready <= $urandom_range(99) < ready_pct;
+    end
     out_done  <= out_granted_valid;
     if (out_granted_valid) out_written.push_back(out_granted);
     out_granted_valid = 1'b0;
@@ -892,6 +950,69 @@ module tb_fn_tensor;
              aborted_jobs);
   endtask
 
+  // V rows of every width up to 128 channels (one to four words per input channel), K tiles and
+  // INT8 WB rows, then table-mode commands aborted while their scale reads are held back
+  int widths[] = '{1, 32, 33, 64, 65, 71, 80, 95, 96, 97, 110, 127, 128};
+  task automatic limits_suite(ref int jobs);
+    Job job;
+    int rows_before;
+    foreach (widths[i]) begin
+      job = fixed_job(jobs++, WeightFromKvVals, WeightInt8, group_mode_e'($urandom_range(1)),
+                      $urandom_range(1) != 0 ? ScaleTable : ScaleImmediate,
+                      $urandom_range(1, 300), widths[i]);
+      job.ctx = $urandom_range(1);
+      job.immediate = int'({1'b0, 5'($urandom_range(12, 18)), 10'($urandom)});
+      plan.push_back(job);
+    end
+    for (int i = 0; i < 4; i++) begin
+      job = fixed_job(jobs++, WeightFromKvKeys, WeightInt8, group_mode_e'(i % 2),
+                      i < 2 ? ScaleTable : ScaleImmediate, i % 2 != 0 ? 128 : 64,
+                      $urandom_range(1, 300));
+      job.ctx = $urandom_range(1);
+      plan.push_back(job);
+    end
+    for (int i = 0; i < 3; i++) begin
+      plan.push_back(fixed_job(jobs++, WeightFromWb, WeightInt8, group_mode_e'(i % 2),
+                               scale_mode_e'(i), $urandom_range(120, 400), $urandom_range(1, 300)));
+    end
+    rows_before = rows_checked;
+    run_plan("widths");
+    if (rows_checked == rows_before) fail("no rows of the width jobs were checked");
+
+    // Each round: a long WB job of context 0 so that the next command's rows are read ahead, then
+    // a short V-row job of context 1 in table mode whose scale words are held, then one that must
+    // run normally after the abort
+    ready_pct = 90;
+    dma_pct = 100;
+    dma_burst = 8;
+    landed_pct = 100;
+    for (int round = 0; round < 8; round++) begin
+      plan.push_back(fixed_job(jobs++, WeightFromWb, WeightInt4, Group128, ScaleInStream,
+                               $urandom_range(300, 600), $urandom_range(1, 128)));
+      job = fixed_job(jobs++, WeightFromKvVals, WeightInt8, group_mode_e'(round % 2), ScaleTable,
+                      $urandom_range(2, 28), round < 4 ? $urandom_range(65, 96) :
+                      $urandom_range(1, 128));
+      job.ctx = 1;
+      plan.push_back(job);
+      held_job = job;
+      held_rows = 0;
+      held_wait = 0;
+      held_wait_limit = $urandom_range(4, 40);
+      job = fixed_job(jobs++, WeightFromKvVals, WeightInt8, GroupAllK, ScaleTable,
+                      $urandom_range(2, 200), $urandom_range(65, 96));
+      job.ctx = 1;
+      plan.push_back(job);
+      run_plan($sformatf("held scales %0d", round));
+      if (held_job != null) begin
+        fail($sformatf("round %0d: the held job's scale-table read never waited", round));
+        held_job = null;
+      end
+    end
+    $display("aborts while a scale-table read waited: %0d, %0d of them with rows home and the stream landed",
+             scale_wait_aborts, scale_only_aborts);
+    if (scale_only_aborts == 0) fail("no abort came while only the scales were missing");
+  endtask
+
   task automatic apply_reset(int cycles);
     rst_n <= 1'b0;
     cmd_valid <= 1'b0;
@@ -933,6 +1054,7 @@ module tb_fn_tensor;
 
   initial begin
     automatic bit long_run = $test$plusargs("long");
+    automatic string suite = "main";
     automatic int jobs = 0;
     cmd_valid = 1'b0;
     cmd = '0;
@@ -955,8 +1077,11 @@ module tb_fn_tensor;
     ring_reset_pulse = '{default: 0};
     ring_settle = '{default: 0};
     apply_reset(5);
+    void'($value$plusargs("suite=%s", suite));
 
-    if (!long_run) begin
+    if (suite == "limits") begin
+      limits_suite(jobs);
+    end else if (!long_run) begin
       // Random jobs with aborts
       repeat (24) plan.push_back(make_job(jobs++, 8));
       run_plan("random");
