@@ -176,6 +176,16 @@ def suite_cases(rng, suite):
             upper, lower = make_passes(rng, 1792, int(rng.choice([0, 2, 62])))
             specs.append({"n": 1792, "upper": upper, "lower": lower,
                           "abort": int(rng.integers(low, high))})
+    elif suite == "held":
+        # Passes whose order-m stage turns out rows fast, so that writes held back by the
+        # testbench fill the output side while a pass runs
+        specs.append({"n": 512, "upper": (6, 1, 8), "lower": (1, 1, 0), "ready": 100})
+        specs.append({"n": 1024, "upper": (6, 2, 8), "lower": (1, 1, 0), "ready": 90})
+        specs.append({"n": 1792, "upper": (6, 28, 1), "lower": (1, 1, 0), "ready": 100})
+        specs.append({"n": 1024, "upper": (4, 8, 8), "lower": (1, 1, 0), "ready": 80})
+        for overlap in (0, 62):
+            upper, lower = make_passes(rng, 1792, overlap)
+            specs.append({"n": 1792, "upper": upper, "lower": lower, "ready": 100})
     else:
         raise SystemExit(f"unknown suite {suite}")
     return specs

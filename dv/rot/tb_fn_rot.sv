@@ -58,6 +58,8 @@ module tb_fn_rot;
   // written reads stale rows.
   word_t memory[TbWords];
   int unsigned ready_percent = 100;
+  bit write_holds = 1'b0;
+  int unsigned hold_left = 0;
   int unsigned errors = 0;
   longint unsigned cycle = 0;
   int unsigned write_low[2], write_high[2];
@@ -98,7 +100,8 @@ module tb_fn_rot;
         rd_ready[lane] <= rd_stage[lane].size() < 2;
 
         wr_done[lane]  <= 1'b0;
-        if (wr_stage[lane].size() != 0 && $urandom_range(99) < ready_percent) begin
+        if (wr_stage[lane].size() != 0 && hold_left == 0 && $urandom_range(99) < ready_percent)
+        begin
           spad_req_t request;
           request = wr_stage[lane].pop_front();
           memory[request.addr[TbAddrW-1:0]] = request.wdata;
@@ -120,6 +123,55 @@ module tb_fn_rot;
         end
         wr_ready[lane] <= wr_stage[lane].size() < 2;
       end
+    end
+  end
+
+  // Writes held back on both lanes for a stretch now and then, as another client of the same
+  // banks would
+  always @(posedge clk) begin
+    if (!rst_n || !write_holds) begin
+      hold_left <= 0;
+    end else if (hold_left != 0) begin
+      hold_left <= hold_left - 1;
+    end else if ($urandom_range(299) == 0) begin
+      hold_left <= $urandom_range(400, 40);
+    end
+  end
+
+  // A hold that stops the reads of a pass: the command has read work rows and written no dest
+  // word yet, no read is taken for ReadStall cycles of the hold, and work rows are read again
+  // after it, so the hold reached back through the output lanes and the order-m stage
+  localparam int unsigned ReadStall = 24;
+  int unsigned pass_stalls = 0;
+  int unsigned read_idle = 0;
+  bit in_pass = 1'b0;
+  bit stalled = 1'b0;
+  int unsigned work_low = 0, work_high = 0, dest_low = 0, dest_high = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && expect_cpl) begin
+      bit work_read;
+      work_read = 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rd_valid[lane] && rd_ready[lane] && int'(rd_req[lane].addr) >= work_low &&
+            int'(rd_req[lane].addr) < work_high)
+          work_read = 1'b1;
+        if (wr_valid[lane] && wr_ready[lane] && int'(wr_req[lane].addr) >= dest_low &&
+            int'(wr_req[lane].addr) < dest_high)
+          in_pass <= 1'b0;
+      end
+      if (work_read) begin
+        if (stalled && in_pass) pass_stalls <= pass_stalls + 1;
+        stalled <= 1'b0;
+        in_pass <= 1'b1;
+      end
+      if ((rd_valid & rd_ready) != '0) read_idle <= 0;
+      else read_idle <= read_idle + 1;
+      if (hold_left != 0 && in_pass && read_idle >= ReadStall) stalled <= 1'b1;
+    end else begin
+      in_pass <= 1'b0;
+      stalled <= 1'b0;
+      read_idle <= 0;
     end
   end
 
@@ -233,6 +285,10 @@ module tb_fn_rot;
     write_high[0] = c.work + c.n;
     write_low[1]  = c.dest;
     write_high[1] = c.dest + c.n / 4 + 1;
+    work_low = c.work;
+    work_high = c.work + c.n;
+    dest_low = c.dest;
+    dest_high = c.dest + c.n / 4 + 1;
     ready_percent = c.ready;
   endtask
 
@@ -375,6 +431,7 @@ module tb_fn_rot;
       $fatal(1, "no +case=DIR for the generated cases");
     end
     if (!$value$plusargs("suite=%s", suite)) suite = "main";
+    write_holds = suite == "held";
     if (!$value$plusargs("seed=%d", status)) status = 1;
     command = $sformatf("python3 dv/rot/gen_rot_case.py %s --seed %0d --suite %s", case_dir, status,
                         suite);
@@ -423,6 +480,10 @@ module tb_fn_rot;
     $fclose(case_fd);
     if (perf_cycles != 0) $display("ROTATE of 1,792 channels: %0d cycles", perf_cycles);
     $display("worst SNR against float64: %0.1f dB over %0d cases", worst_snr, cases);
+    if (write_holds) begin
+      $display("write holds that stopped the reads of a pass: %0d", pass_stalls);
+      if (pass_stalls == 0) fail("no write hold reached back to the reads of a pass");
+    end
     if (errors == 0) $display("PASS tb_fn_rot");
     else $fatal(1, "FAIL tb_fn_rot: %0d errors", errors);
     $finish;
