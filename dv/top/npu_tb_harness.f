@@ -11,3 +11,4 @@ dv/top/fn_sched_drain_events.sv
 dv/top/fn_npu_cover.sv
 dv/top/fn_regs_ctx_cover.sv
 dv/top/fn_rot_cover.sv
+dv/top/fn_fault_cover.sv

@@ -47,6 +47,7 @@ module tb_fn_npu_abort;
   localparam int unsigned StateFaulted = 3;
   localparam int unsigned StateParked = 4;
 
+  localparam int unsigned CauseIllegalOpcode = 1;
   localparam int unsigned CauseWatchdog = 9;
   localparam int unsigned CauseSlverr = 10;
   localparam int unsigned CauseDecerr = 11;
@@ -1690,6 +1691,182 @@ module tb_fn_npu_abort;
     finish_run(2, 100000, {what, " second run"});
   endtask
 
+  // Fault found in the cycle an abort starts. The draft's program decodes an illegal opcode after
+  // a run of NOPs, so every draft step faults at the same distance from its launch, and the draft
+  // is relaunched after each fault. Every other step gets a host abort timed so that the
+  // scheduler starts the abort from a few cycles before to a few cycles after the cycle in which
+  // decode finds the fault. The steps in between fault alone and show that the relaunched step
+  // decodes as before.
+  localparam int unsigned FaultPad = 150;
+
+  // Events at the fault unit's ports of the draft context
+  longint unsigned draft_launch = 0;
+  longint unsigned sched_fault_at = 0;
+  bit sched_fault_current = 1'b0;
+  longint unsigned host_abort_at = 0;
+  longint unsigned abort_req_at = 0;
+  longint unsigned squash_done_at = 0;
+  longint unsigned done_after_fault = 0;
+  int fault_at_start = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.launch_valid && u_dut.launch_ready && u_dut.launch.ctx == 1'b1) draft_launch <= cycle;
+      if (u_dut.u_fault.sched_fault_valid_i && u_dut.u_fault.sched_fault_i.ctx == 1'b1) begin
+        sched_fault_at <= cycle;
+        sched_fault_current <= u_dut.u_fault.sched_fault_i.epoch == u_dut.u_fault.epoch_i[1];
+        // Found as the scheduler's abort started: out with the epoch before the bump
+        if (u_dut.u_fault.sched_fault_i.epoch != u_dut.u_fault.epoch_i[1])
+          fault_at_start <= fault_at_start + 1;
+      end
+      if (u_dut.u_fault.host_abort_i[1]) host_abort_at <= cycle;
+      if (u_dut.u_fault.abort_req_o[1]) abort_req_at <= cycle;
+      if (u_dut.u_fault.squash_done_i[1]) begin
+        squash_done_at <= cycle;
+        if (done_after_fault <= sched_fault_at) done_after_fault <= cycle;
+      end
+    end
+  end
+
+  function automatic void program_bad_opcode(ref instr_t prog[$]);
+    instr_t bad = simple(OpNop);
+    bad[127:122] = 6'h3F;
+    prog.delete();
+    repeat (FaultPad) prog.push_back(simple(OpNop));
+    prog.push_back(bad);
+    prog.push_back(simple(OpEnd));
+  endfunction
+
+  task automatic wait_draft_launch(longint unsigned after, string what, output longint unsigned at);
+    longint unsigned start = cycle;
+    while (draft_launch <= after && cycle - start < 20000) @(posedge clk);
+    at = draft_launch;
+    if (draft_launch <= after) fail({what, ": the draft was not launched again"});
+  endtask
+
+  task automatic wait_draft_idle_epoch(int epoch, string what);
+    int state;
+    int seen;
+    logic [31:0] raw;
+    longint unsigned start = cycle;
+    do begin
+      ctx_status(1, state, seen, raw);
+      if (seen == epoch && state != StateSquashing && state != StateFaulted) return;
+    end while (cycle - start < 5000);
+    fail($sformatf("%s: draft at state %0d epoch %0d, expected epoch %0d out of the abort", what,
+                   state, seen, epoch));
+  endtask
+
+  task automatic check_draft_irq(string what);
+    logic [31:0] value;
+    reg_read(RegIrqStatus, value);
+    if (!value[IrqFault0+1]) fail($sformatf("%s: IRQ_STATUS 0x%02h without fault 1", what, value));
+    if (!irq) fail({what, ": irq_o low with the fault enabled"});
+    clear_irq();
+  endtask
+
+  task automatic test_fault_at_abort();
+    instr_t prog[$];
+    logic [31:0] raw;
+    longint unsigned launch;
+    longint unsigned taken;
+    longint unsigned written;
+    int state;
+    int epoch;
+    int aborts;
+    int fault_delay = -1;
+    int write_delay = 4;
+    int offsets[] = '{-3, -2, -1, 0, 1, 2, 3};
+    int cases[3] = '{0, 0, 0};
+    bit fault_first;
+    bit met_stop;
+    longint aim;
+    string what;
+    host.ready_stall_pct = 0;
+    // The target runs target-only steps while the draft is faulted, so MAX_TOKENS keeps its
+    // tokens inside the history ring
+    configure(ModeSeq, 1, 2, 900);
+    program_copy(0, SourceWords, 3, 5, prog);
+    load_program(0, 0, prog, 4);
+    program_bad_opcode(prog);
+    load_program(1, 0, prog, 255);
+    start_run();
+    launch = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      foreach (offsets[o]) begin
+        // The step alone: decode finds the fault and the context is relaunched
+        what = $sformatf("fault_at_abort pass %0d offset %0d, fault alone", pass, offsets[o]);
+        wait_draft_launch(launch, what, launch);
+        ctx_status(1, state, epoch, raw);
+        while (sched_fault_at <= launch && cycle - launch < 5000) @(posedge clk);
+        if (sched_fault_at <= launch) begin
+          fail({what, ": no fault from decode"});
+          return;
+        end
+        fault_delay = int'(sched_fault_at - launch);
+        wait_cycles(4);
+        check_fault_info(1, CauseIllegalOpcode, epoch, what);
+        host.read_expect(CtxBank[1] + CtxFaultAddrLo, FaultPad, '1, RespOkay, {what, ": FAULT_ADDR_LO"});
+        check_draft_irq(what);
+        wait_draft_idle_epoch((epoch + 1) % 256, what);
+
+        // The next step, with a host abort aimed at the cycle before, of or after the fault
+        what = $sformatf("fault_at_abort pass %0d offset %0d, host abort", pass, offsets[o]);
+        wait_draft_launch(launch, what, launch);
+        ctx_status(1, state, epoch, raw);
+        aim = longint'(launch) + longint'(fault_delay - 2 + offsets[o] - write_delay);
+        if (longint'(cycle) + 2 > aim) begin
+          // Too late for this step after the status read, so the next one is taken
+          while (sched_fault_at <= launch && cycle - launch < 5000) @(posedge clk);
+          wait_draft_idle_epoch((epoch + 1) % 256, what);
+          clear_irq();
+          wait_draft_launch(launch, what, launch);
+          ctx_status(1, state, epoch, raw);
+          aim = longint'(launch) + longint'(fault_delay - 2 + offsets[o] - write_delay);
+        end
+        wait_until_cycle(longint'(aim));
+        written = cycle;
+        timed_write(RegCtxAbort, 32'h2, taken);
+        if (host_abort_at > written) write_delay = int'(host_abort_at - written);
+        wait_cycles(8);
+        while (squash_done_at <= host_abort_at && cycle - written < 5000) @(posedge clk);
+
+        // The fault unit records the first of the events of one cycle, scheduler faults first, and
+        // merges the events that arrive while its abort runs
+        fault_first = sched_fault_at > launch && sched_fault_current &&
+            sched_fault_at <= host_abort_at;
+        aborts = fault_first && done_after_fault > sched_fault_at &&
+            done_after_fault < host_abort_at ? 2 : 1;
+        if (aborts == 2) cases[2]++;
+        else if (fault_first) cases[0]++;
+        else cases[1]++;
+        $display("%0d: %s: host abort at launch + %0d, scheduler abort at + %0d, fault from decode %s",
+                 cycle, what, host_abort_at - launch, abort_req_at - launch,
+                 sched_fault_at > launch ? $sformatf("at + %0d%s", sched_fault_at - launch,
+                 sched_fault_current ? "" : " with the old epoch") : "none");
+        wait_draft_idle_epoch((epoch + aborts) % 256, what);
+        if (aborts == 2) begin
+          check_fault_info(1, CauseHostAbort, (epoch + 1) % 256, what);
+        end else if (fault_first) begin
+          check_fault_info(1, CauseIllegalOpcode, epoch, what);
+          host.read_expect(CtxBank[1] + CtxFaultAddrLo, FaultPad, '1, RespOkay, {what, ": FAULT_ADDR_LO"});
+        end else begin
+          check_fault_info(1, CauseHostAbort, epoch, what);
+        end
+        check_draft_irq(what);
+      end
+    end
+
+    reg_write(RegRunCtrl, 32'h2);
+    host.poll(RegStatus, 32'h3, 32'h2, 20000, met_stop);
+    if (!met_stop) fail("fault_at_abort: run not done after STOP");
+    check_no_fault(0, "fault_at_abort");
+    $display("fault_at_abort: fault recorded first %0d, host abort recorded %0d, two aborts %0d; fault sent with the epoch before the abort %0d times",
+             cases[0], cases[1], cases[2], fault_at_start);
+    if (fault_at_start == 0) fail("fault_at_abort: decode never found the fault in the cycle the abort started");
+    if (cases[0] == 0 || cases[1] == 0) fail("fault_at_abort: the offsets did not reach both sides of the fault");
+  endtask
+
   // Main
 
   initial begin
@@ -1722,6 +1899,7 @@ module tb_fn_npu_abort;
       "wdog_no_complete": test_watchdog(1'b1);
       "abort_reg_access": test_abort_reg_access();
       "drain_after_abort": test_drain_after_abort();
+      "fault_at_abort": test_fault_at_abort();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
