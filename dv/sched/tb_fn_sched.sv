@@ -588,7 +588,24 @@ module tb_fn_sched;
       end
 
       // Faults, and the fault unit asking for the abort
-      if (fault_valid) begin
+      if (fault_valid && sweep_mode[fault.ctx]) begin
+        // The fault unit's part: a fault of the current epoch aborts the context, one of an
+        // older epoch is dropped
+        int c;
+        c = fault.ctx;
+        faults_seen++;
+        sweep_fault_cycle[c] = cycle;
+        sweep_fault_epoch[c] = fault.epoch;
+        if (fault.cause != FaultIllegalOpcode || fault.addr != ExtAddrW'(SweepBadIndex)) begin
+          fail($sformatf("ctx %0d fault cause %0d at %0d in the squash sweep", c, fault.cause,
+                         fault.addr));
+        end
+        fault_expected[c] = 1'b0;
+        if (fault.epoch == model_epoch[c]) begin
+          abort_countdown[c] = 1 + $urandom % 4;
+          fault_epoch[c] <= fault.epoch;
+        end
+      end else if (fault_valid) begin
         int c;
         c = fault.ctx;
         faults_seen++;
@@ -1092,6 +1109,99 @@ module tb_fn_sched;
     pending_cfg[c].tb_win_limit = 16'(TbWords);
   endtask
 
+  // Decode faults met by a squash of their step. The program decodes an illegal opcode after a
+  // run of NOPs, and each step of the sweep gets a squash from a few cycles before to a few
+  // cycles after the cycle in which decode finds it. Between them a step faults alone, which
+  // shows that the context decodes as before after the squash.
+  localparam int SweepBadIndex = 12;
+  bit sweep_mode[NumCtx] = '{1'b0, 1'b0};
+  int sweep_fault_cycle[NumCtx] = '{-1, -1};
+  epoch_t sweep_fault_epoch[NumCtx];
+  int sweep_outcomes[3] = '{0, 0, 0};
+
+  task automatic fault_alone(int c, output int delay);
+    sweep_mode[c] = 1'b1;
+    sweep_fault_cycle[c] = -1;
+    fault_expected[c] = 1'b1;
+    launch_step(c, SweepBadIndex);
+    wait_idle(c);
+    sweep_mode[c] = 1'b0;
+    delay = sweep_fault_cycle[c] - launch_cycle[c];
+    if (sweep_fault_cycle[c] < launch_cycle[c]) begin
+      fail($sformatf("ctx %0d: the step of the sweep program did not fault", c));
+      delay = 20;
+    end else if (sweep_fault_epoch[c] != model_epoch[c] - 1'b1) begin
+      fail($sformatf("ctx %0d: fault of the sweep program with epoch %0d, expected %0d", c,
+                     sweep_fault_epoch[c], model_epoch[c] - 1'b1));
+    end
+  endtask
+
+  task automatic squash_fault_sweep(int c);
+    logic [InstrW-1:0] words[$];
+    int delay;
+    int outcome;
+    int last_rank;
+    int rank[3] = '{2, 0, 1};
+    repeat (SweepBadIndex) words.push_back(encode(OpNop, '0, '0, '0));
+    words.push_back(encode(opcode_e'(6'h07), '0, '0, '0));
+    words.push_back(encode(OpEnd, '0, '0, '0));
+    load_program(c, words, 40'h30_0000 + ExtAddrW'(c * 40'h1_0000), words.size(), 1'b0);
+    loaded_program[c] = words;
+    fault_alone(c, delay);
+    last_rank = 0;
+    for (int offset = -4; offset <= 3; offset++) begin
+      int request;
+      epoch_t squashed_epoch;
+      sweep_mode[c] = 1'b1;
+      sweep_fault_cycle[c] = -1;
+      fault_expected[c] = 1'b1;
+      launch_step(c, SweepBadIndex);
+      squashed_epoch = model_epoch[c];
+      while (cycle < launch_cycle[c] + delay - 1 + offset) @(posedge clk);
+      squash_epoch[c] <= model_epoch[c];
+      squash_req[c]   <= 1'b1;
+      request = cycle;
+      @(posedge clk);
+      squash_req[c] <= 1'b0;
+      repeat (3) @(posedge clk);
+      wait_idle(c);
+      sweep_mode[c] = 1'b0;
+      if (done_cycle[c] <= request) fail($sformatf("ctx %0d: no squash done in the sweep", c));
+
+      // In offset order: no fault while the squash comes before decode finds it, then the fault
+      // found by the time the squash starts, which still goes out after the epoch bump with the
+      // squashed epoch and as late as on its own, then the fault sent before the squash
+      if (sweep_fault_cycle[c] < launch_cycle[c]) begin
+        outcome = 1;
+      end else if (sweep_fault_epoch[c] != squashed_epoch) begin
+        outcome = -1;
+        fail($sformatf("ctx %0d: fault with epoch %0d after a squash of epoch %0d", c,
+                       sweep_fault_epoch[c], squashed_epoch));
+      end else if (sweep_fault_cycle[c] > request) begin
+        outcome = 2;
+        if (sweep_fault_cycle[c] - launch_cycle[c] != delay) begin
+          fail($sformatf("ctx %0d: fault at launch + %0d after the squash, alone at + %0d", c,
+                         sweep_fault_cycle[c] - launch_cycle[c], delay));
+        end
+      end else begin
+        outcome = 0;
+      end
+      if (outcome >= 0) begin
+        sweep_outcomes[outcome]++;
+        if (rank[outcome] < last_rank) begin
+          fail($sformatf("ctx %0d: squash at launch + %0d gives a fault %s, after a later one",
+                         c, request - launch_cycle[c], outcome == 1 ? "never sent" : "sent"));
+        end
+        last_rank = rank[outcome];
+      end
+      $display("ctx %0d squash at launch + %0d, fault %s", c, request - launch_cycle[c],
+               sweep_fault_cycle[c] < launch_cycle[c] ? "none" : $sformatf(
+               "at launch + %0d with epoch %0d of %0d", sweep_fault_cycle[c] - launch_cycle[c],
+               sweep_fault_epoch[c], squashed_epoch));
+      fault_alone(c, delay);
+    end
+  endtask
+
   // Directed operand cases: the instruction at index 0 and END, with cause 0 for a legal one
   int directed_cases = 0;
   int directed_faults = 0;
@@ -1533,6 +1643,15 @@ module tb_fn_sched;
       random_program(c, 40, words);
       load_program(c, words, 40'h7_0000 + ExtAddrW'(c * 40'h8000), words.size(), 1'b0);
       run_step(c);
+    end
+
+    if ($test$plusargs("squash_fault")) begin
+      for (int c = 0; c < NumCtx; c++) squash_fault_sweep(c);
+      $display("tb_fn_sched: squash sweep: fault sent before the squash %0d, never %0d, after the squash started %0d",
+               sweep_outcomes[0], sweep_outcomes[1], sweep_outcomes[2]);
+      if (sweep_outcomes[0] == 0 || sweep_outcomes[1] == 0)
+        fail("the squash sweep did not reach both sides of the fault");
+      if (sweep_outcomes[2] == 0) fail("no fault found by the time its squash started was sent");
     end
 
     repeat (50) @(posedge clk);
