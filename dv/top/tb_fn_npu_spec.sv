@@ -1769,6 +1769,41 @@ module tb_fn_npu_spec;
 
   // Run
 
+  // RUN_CFG writes with a draft depth of 0 during the run, which the register map refuses: each
+  // must get SLVERR and leave RUN_CFG as it was, and every verify keeps the run's depth
+  longint unsigned next_zero_write = 0;
+  int unsigned zero_writes = 0;
+  int unsigned zero_verifies = 0;
+  logic [31:0] run_cfg_value = '0;
+  bit run_cfg_known = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && scenario == "depth_zero" && run_cfg_known && u_dut.launch_valid &&
+        u_dut.launch_ready && u_dut.launch.ctx == 1'b0 && u_dut.generated != 0 &&
+        u_dut.launch.step.tokens != 4'd1) begin
+      zero_verifies++;
+      if (int'(u_dut.launch.step.tokens) != int'(run_cfg_value[6:4]) + 1) begin
+        fail($sformatf("verify of %0d tokens at depth %0d", u_dut.launch.step.tokens,
+                       run_cfg_value[6:4]));
+      end
+    end
+  end
+
+  task automatic depth_zero_scenario();
+    if (!run_cfg_known) begin
+      host.read_value(RegRunCfg, run_cfg_value);
+      run_cfg_known = 1'b1;
+      if (run_cfg_value[6:4] == 3'd0) fail("the case runs with a draft depth of 0");
+    end
+    if (cycle < next_zero_write) return;
+    next_zero_write = cycle + $urandom_range(30_000, 3_000);
+    host.write_expect(RegRunCfg, run_cfg_value & ~32'h70, RespSlverr, 4'hF, "RUN_CFG depth 0");
+    host.write_expect(RegRunCfg, (run_cfg_value & ~32'h73) | 32'h1, RespSlverr, 4'hF,
+                      "RUN_CFG sequential depth 0");
+    host.read_expect(RegRunCfg, run_cfg_value, 32'hF3, RespOkay, "RUN_CFG after depth 0");
+    zero_writes++;
+  endtask
+
   task automatic run_case();
     string case_args;
     logic [31:0] value;
@@ -1812,6 +1847,7 @@ module tb_fn_npu_spec;
         "error_target_read": error_scenario("target_read");
         "random": random_scenario();
         "reject0_inflight": reject0_scenario();
+        "depth_zero": depth_zero_scenario();
         "switch_first_launch": ;
         default: begin
           fail({"unknown scenario ", scenario});
@@ -1916,6 +1952,13 @@ module tb_fn_npu_spec;
              port_restart_worst
              ));
       end
+    end
+    if (scenario == "depth_zero") begin
+      $display("MEASURE depth_zero %0d refused RUN_CFG pairs, %0d verifies checked", zero_writes,
+               zero_verifies);
+      if (zero_writes < 3) fail("fewer than three refused RUN_CFG writes during the run");
+      if (zero_verifies < 2) fail("fewer than two verifies checked against the run's depth");
+      host.read_expect(RegRunCfg, run_cfg_value, 32'hF3, RespOkay, "RUN_CFG at done");
     end
     if (scenario == "switch_first_launch") begin
       $display("MEASURE switch %0d runs with the ARM at its distance from the first launch",
