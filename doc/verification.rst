@@ -477,6 +477,17 @@ Tests
        model's drain read at squash done must find every counter zero and
        every queue empty. The relaunch must finish the run.
      - yes
+   * - ``tb_fn_npu_fault_at_abort``
+     - a draft program of 150 NOPs and an illegal opcode, so every draft step
+       faults with cause 1 at index 150 and is relaunched. Every second step
+       gets a CTX_ABORT timed so that the scheduler starts the abort from
+       three cycles before to three cycles after the fault leaves decode.
+       FAULT_INFO must hold the illegal opcode when the fault reached the
+       fault unit no later than the host abort, and cause 13 otherwise, with
+       the step's epoch, IRQ bit 2 and ``irq_o`` must be set, the abort must
+       end with one epoch step, and the step after it must fault again at
+       index 150 with the next epoch.
+     - yes
    * - ``tb_fn_npu_decode``
      - target-only decoding of the rotated target, a five-token prompt and
        three generated tokens: the token stream, the TB tensors of every step
@@ -529,6 +540,14 @@ Tests
      - the same with 3 blocks of 2^6 x 5 and 3 blocks of 2^5 x 12, so the
        overlap is one upper block and cuts the first lower block, with a random
        ±1 matrix of order 5
+     - yes
+   * - ``tb_fn_npu_rotate_busy``
+     - three prompt steps of 1,792 channels rotated with 14 blocks of
+       2^6 x 2, whose order-m stage turns out two rows a cycle, while a
+       LOAD2D of 10,240 words behind the GATHER writes the same TB banks.
+       The INT8 rows and scales and the last 256 loaded words are checked
+       against the model, and the rotation unit's writes must have been held
+       back at the scratchpad at least once.
      - yes
    * - ``tb_fn_npu_rotate_full``
      - one ROTATE of n = 16,384, written as ROT_N = 0, with 12 blocks of 2^6
@@ -675,6 +694,14 @@ Tests
        until then and refuses shadow writes. Then a draft program, LSIZE0 and
        KV_BASE armed together while the target runs: every draft step is
        wholly the old or wholly the new model.
+     - yes
+   * - ``tb_fn_npu_depth_zero``
+     - adaptive parallel decoding with the VQ copy at depth 3, nine tokens,
+       with RUN_CFG written every 3,000 to 30,000 cycles with a draft depth
+       of 0, in adaptive parallel and in sequential mode. Each write must get
+       SLVERR and leave RUN_CFG as it was, and every verify after the first
+       token must carry four tokens, with the token stream as in
+       target-only decoding.
      - yes
    * - context abort
      - CTX_ABORT of the draft while the target verifies, then a launch right
@@ -1450,7 +1477,8 @@ testbench and watches its ports and context states.
 ``dv/top/fn_regs_ctx_cover.sv`` is bound into each context's register set, in
 the top-level testbenches and in the register port's own testbench, and
 ``dv/top/fn_rot_cover.sv`` into the rotation unit, in the top-level
-testbenches and in ``tb_fn_rot``.
+testbenches and in ``tb_fn_rot``. ``dv/top/fn_fault_cover.sv`` is bound into
+the fault unit in the top-level testbenches and watches its ports only.
 ``dv/cover_points.list`` names the property of each point, and ``make
 coverage`` reports how often each was hit (see `Coverage`_).
 
@@ -1486,6 +1514,13 @@ coverage`` reports how often each was hit (see `Coverage`_).
      - ``cp_read_interleaved`` (one per read port) and
        ``cp_write_response_reordered``. Refresh stalls are checked by the
        memory model's own test and have no cover property.
+   * - A decode or counter fault found in the cycle an abort or squash of its
+       context starts
+     - ``cp_fault_at_abort_start``, a scheduler fault that reaches the fault
+       unit with an epoch other than its context's current one. The scheduler
+       registers these faults, so one found as the epoch is bumped arrives a
+       cycle later with the epoch before the bump
+       (``tb_fn_npu_fault_at_abort``)
 
 A point that no test reaches yet is listed in ``dv/known_issues.list``, so
 the coverage check reports it as known rather than failing on it.
@@ -1507,6 +1542,9 @@ reached it. The points and the tests that reach them:
 * A reset with a register transaction in flight.
 * Out-of-order and interleaved read beats across IDs, refresh stalls and
   write responses out of order.
+* A decode fault found in the cycle an abort starts
+  (``tb_fn_npu_fault_at_abort``). The CI subset does not pick that test yet,
+  so ``make coverage-ci`` counts the point as outside its tests.
 
 Verilator runs
 --------------
@@ -1840,6 +1878,57 @@ the tests went into the unit testbenches:
 
 Both pass in the simulator and in Verilator. No test that was added fails
 on the design, so ``dv/known_issues.list`` is unchanged.
+
+Tests for the hard cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hard cases above got tests of their own: at the top level where the case
+shows at the ports, and otherwise in the unit's testbench. Each test counts
+the situation it aims at from the ports it drives, or from the ports of the
+unit at the top level, and fails when that count is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - How the test knows it got there
+   * - A fault found in the cycle an abort starts
+     - ``tb_fn_npu_fault_at_abort`` (seeds 1, 2), ``tb_fn_sched_squash_fault``
+       (seeds 1 to 3)
+     - At the top level, scheduler faults that reach the fault unit with the
+       epoch before the bump (``cp_fault_at_abort_start``), four per seed,
+       and both FAULT_INFO outcomes over the sweep. In the scheduler's
+       testbench, six squashed steps per seed whose fault still left after
+       the squash started.
+   * - A commit of zero tokens
+     - ``tb_fn_spec_zero_commit`` (seeds 1 to 3)
+     - commits for which the model finds no room, 17 or 18 per seed
+   * - An abort that drops a planned history read
+     - ``tb_fn_spec_planned_read_abort`` (seeds 1 to 3)
+     - aborts of a context while its planned read is shown on the history
+       port and not taken, 33 to 35 per seed
+   * - A draft depth of zero
+     - ``tb_fn_npu_depth_zero`` (seed 1)
+     - refused RUN_CFG writes during the run, and the verifies checked
+       against the run's depth
+   * - MATMUL with more than two words per k, three-word V rows, and an abort
+       while the issue stage waits for its scales
+     - ``tb_fn_tensor_limits`` (seeds 1 to 3)
+     - V rows of 65 to 128 channels completed and checked, and eight aborts
+       per seed that came while a held scale-table read waited with the rows
+       read and the stream landed
+   * - The rotation unit waiting for the order-m stage to empty its output
+     - ``tb_fn_rot_held_writes`` (seeds 1 to 3), ``tb_fn_npu_rotate_busy``
+       (seeds 1, 2)
+     - In the unit's testbench, holds of the write lanes during which no
+       read was taken in a pass for 24 cycles before the pass read again. At
+       the top level, cycles in which a write of the rotation unit was shown
+       and not taken.
+
+A depth of zero cannot reach the speculation controller from the ports,
+because the register port refuses it, so the test checks the register map's
+rule during a run and does not reach the zero branch of ``fn_spec_draft``.
 
 Formal proofs
 -------------
@@ -2804,6 +2893,16 @@ follow these readings:
   that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
   accepts a park after its 256th abort with RETRY_BUDGET 255.
 * HANDOFF with no MATMUL in the step hands over channel 0 in every lane.
+* A squash and a decode fault of one context in the same cycle are merged
+  and the fault is recorded, as the meeting points of the specification say.
+  No test checks this at the top level, because a controller squash needs a
+  draft that differs from the target at a chosen cycle. The parts disagree
+  with it: ``tb_fn_sched_squash_fault`` shows that such a fault leaves the
+  scheduler after the epoch bump with the squashed epoch, and the fault
+  unit drops a scheduler fault whose epoch is not the current one, so
+  FAULT_INFO and IRQ bit 1 + c would stay as they were. With a host abort the
+  fault is merged into the abort, which records cause 13, and
+  ``tb_fn_npu_fault_at_abort`` checks exactly that.
 * An operand that the instruction does not use, such as ``src_b`` of a
   one-input vector function or ``dest_addr`` of a MATMUL into the argmax, is
   not checked against the TB window, so the test programs leave it zero.

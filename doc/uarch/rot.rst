@@ -254,6 +254,12 @@ reported would read old rows and fail.
        with the ROTATE instructions of its program
    * - ``tb_fn_rot_long`` (seeds 1 and 2)
      - n of 14,336 (2^9 x 28) and 16,384, one and two passes
+   * - ``tb_fn_rot_held_writes`` (seeds 1 to 3)
+     - six cases with fast order-m stages (m of 1, 2 and 8) and two overlaps,
+       with both write lanes held back now and then for 40 to 400 cycles
+   * - ``tb_fn_npu_rotate_busy``
+     - three 1,792-channel ROTATEs at the top level with m = 2 while a DMA
+       load writes the same TB banks
 
 Pass widths are multiples of 2^k with k at least 1, so the overlap U + L - n
 is always even. The odd overlaps of 1, 63 and 65 channels cannot be

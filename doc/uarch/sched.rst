@@ -324,3 +324,10 @@ TB_WIN_LIMIT, which must run, and one word further, which must fault with cause 
 an unused ``src_b`` lies below the window. It checks ``drained_o`` and ``queue_empty_o`` in every END
 report and in the cycle after every squash done, and that ``drained_o`` goes low while steps run.
 The results of the seeds in ``dv/tests.list`` are in the test summary.
+
+``tb_fn_sched_squash_fault`` (``+squash_fault``) adds a sweep on each context with a program of
+twelve NOPs and an illegal opcode. It squashes the step from four cycles before to three cycles
+after the one whose squash still lets the fault out, and between these runs the step alone, which
+must fault again at index 12. In offset order the fault must first never be sent, then be sent after
+the squash with the squashed epoch and at the same distance from the launch as on its own, and then
+be sent before the squash. Every seed gives four, six and six such runs over both contexts.

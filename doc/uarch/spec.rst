@@ -412,6 +412,20 @@ three runs per seed:
   to 6 at the second step of the next one. Each round keeps the depth read at
   its first step, so the verifies carry 8, 3 and 7 tokens.
 
+Two variants of ``tb_fn_spec`` aim at cases that the random runs rarely meet:
+
+* ``tb_fn_spec_zero_commit`` (``+zero_commit=1``) sets MAX_TOKENS to GENERATED
+  at the launch of a target decode step in each run, so the commit of that
+  step has no room and m = 0. The model then expects no history write, no
+  commit pulse and the run's end. The test fails if no commit of zero tokens
+  is seen.
+* ``tb_fn_spec_planned_read_abort`` (``+planned_read_faults=1``) runs
+  sequential runs with prompts of 20 to 60 tokens and aborts a context whose
+  next plan reads the history, either while its read is shown on the port and
+  not taken or while the port serves another request, up to six times a run.
+  Every later launch is checked as in the random runs, and the test fails if
+  no abort met a shown read.
+
 ``tb_fn_spec_parallel`` runs twelve runs per seed in adaptive parallel mode
 with the same kind of models, a draft whose agreement with the target also
 depends on its window floor, and step latencies that keep the draft well ahead
@@ -479,6 +493,13 @@ removed from the RTL.
    * - ``tb_fn_spec_mode_change``
      - 1, 2, 3
      - pass
+   * - ``tb_fn_spec_zero_commit``
+     - 1, 2, 3
+     - pass, 17 or 18 commits of zero tokens per seed
+   * - ``tb_fn_spec_planned_read_abort``
+     - 1, 2, 3
+     - pass, 94 to 101 aborts with a read planned per seed, 33 to 35 of them
+       while the read was shown
    * - ``tb_fn_spec_parallel``
      - 1, 2, 3
      - pass, also from a random start state (``faults``, seed 4) and in

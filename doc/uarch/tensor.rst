@@ -275,3 +275,14 @@ middle of work, so the second half starts from whatever the unreset datapath
 registers hold. The long run (``+long``) covers K = 14,336 from WB, a V-row
 matrix over a window of 8,183 positions and a draft matrix, and then measures
 MAC busy on a matrix with no stalls and prints ``MEASURE tensor_mac_busy``.
+
+``tb_fn_tensor_limits`` (``+suite=limits``) runs V rows of 1 to 128 channels,
+so one to four ring words per input channel (65 to 96 channels give three),
+K tiles of 64 and 128 channels and INT8 WB rows in every scale mode. Then, in
+eight rounds, a long WB command of context 0 lets the rows of the next command
+be read ahead, and that command, a short V-row matrix of context 1 in table
+mode, has its scale-table reads held back on the activation lane. Once a held
+read has waited 4 to 40 cycles, context 1 is aborted, and a further V-row
+command of context 1 must run as usual. The testbench fails if no abort came
+while the command's rows were all read and its stream had landed, so that
+only the scales were missing.
