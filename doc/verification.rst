@@ -1921,10 +1921,11 @@ unit at the top level, and fails when that count is zero.
    * - The rotation unit waiting for the order-m stage to empty its output
      - ``tb_fn_rot_held_writes`` (seeds 1 to 3), ``tb_fn_npu_rotate_busy``
        (seeds 1, 2)
-     - In the unit's testbench, holds of the write lanes during which no
-       read was taken in a pass for 24 cycles before the pass read again. At
-       the top level, cycles in which a write of the rotation unit was shown
-       and not taken.
+     - In the unit's testbench, holds that kept both write lanes of a pass
+       shown and not taken for 16 cycles, 41 to 44 per seed. At the top
+       level, cycles in which a write of the rotation unit was shown and not
+       taken. Neither shows from the ports that the order-m stage itself
+       waited.
 
 A depth of zero cannot reach the speculation controller from the ports,
 because the register port refuses it, so the test checks the register map's

@@ -144,6 +144,11 @@ module tb_fn_rot;
   localparam int unsigned ReadStall = 24;
   int unsigned pass_stalls = 0;
   int unsigned read_idle = 0;
+
+  // Holds that kept both write lanes of a pass shown and not taken for WriteWait cycles
+  localparam int unsigned WriteWait = 16;
+  int unsigned held_outputs = 0;
+  int unsigned write_wait = 0;
   bit in_pass = 1'b0;
   bit stalled = 1'b0;
   int unsigned work_low = 0, work_high = 0, dest_low = 0, dest_high = 0;
@@ -168,10 +173,17 @@ module tb_fn_rot;
       if ((rd_valid & rd_ready) != '0) read_idle <= 0;
       else read_idle <= read_idle + 1;
       if (hold_left != 0 && in_pass && read_idle >= ReadStall) stalled <= 1'b1;
+      if (hold_left != 0 && in_pass && wr_valid == 2'b11 && wr_ready == 2'b00) begin
+        write_wait <= write_wait + 1;
+        if (write_wait + 1 == WriteWait) held_outputs <= held_outputs + 1;
+      end else begin
+        write_wait <= 0;
+      end
     end else begin
       in_pass <= 1'b0;
       stalled <= 1'b0;
       read_idle <= 0;
+      write_wait <= 0;
     end
   end
 
@@ -481,7 +493,10 @@ module tb_fn_rot;
     if (perf_cycles != 0) $display("ROTATE of 1,792 channels: %0d cycles", perf_cycles);
     $display("worst SNR against float64: %0.1f dB over %0d cases", worst_snr, cases);
     if (write_holds) begin
+      $display("write holds that kept both lanes of a pass waiting %0d cycles: %0d", WriteWait,
+               held_outputs);
       $display("write holds that stopped the reads of a pass: %0d", pass_stalls);
+      if (held_outputs == 0) fail("no write hold kept the writes of a pass waiting");
       if (pass_stalls == 0) fail("no write hold reached back to the reads of a pass");
     end
     if (errors == 0) $display("PASS tb_fn_rot");
