@@ -1924,8 +1924,9 @@ unit at the top level, and fails when that count is zero.
      - In the unit's testbench, holds that kept both write lanes of a pass
        shown and not taken for 16 cycles, 41 to 44 per seed. At the top
        level, cycles in which a write of the rotation unit was shown and not
-       taken. Neither shows from the ports that the order-m stage itself
-       waited.
+       taken: 542 and 563 over the run, never more than three in a row,
+       because the banks grant their lanes in turn. Neither shows from the
+       ports that the order-m stage itself waited.
 
 A depth of zero cannot reach the speculation controller from the ports,
 because the register port refuses it, so the test checks the register map's

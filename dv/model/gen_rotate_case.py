@@ -165,6 +165,29 @@ def overlap_program(n, work):
     return code + [isa.encode("HANDOFF", kind=0), isa.encode("END")]
 
 
+# Free TB words of the target's window that a DMA load fills while ROTATE runs, its source, and
+# where the last words of it are stored back for the check
+TB_BUSY = 5120
+BUSY_WORDS = 2048
+BUSY_ROWS = 5
+BUSY_SOURCE = 0x1300_0000
+BUSY_OUTPUT = 0x1410_0000
+BUSY_CHECKED = 256
+
+
+def busy_program(n):
+    """The overlap program with a long LOAD2D behind the GATHER, which writes the TB banks that
+    ROTATE writes while it runs, and a store of the last loaded words."""
+    code = overlap_program(n, work=False)[:-2]
+    code.insert(1, isa.encode("LOAD2D", signal=ST, base=0, offset=BUSY_SOURCE, tb_addr=TB_BUSY,
+                              row_words=BUSY_WORDS, rows=BUSY_ROWS, ext_stride=BUSY_WORDS * WORD,
+                              tb_stride=BUSY_WORDS))
+    last = TB_BUSY + BUSY_WORDS * BUSY_ROWS - BUSY_CHECKED
+    code.append(isa.encode("STORE2D", wait=LD, base=0, offset=BUSY_OUTPUT, tb_addr=last,
+                           row_words=BUSY_CHECKED, rows=1))
+    return code + [isa.encode("HANDOFF", kind=0), isa.encode("END")]
+
+
 def full_size_program(n):
     """One ROTATE of n channel rows, moved in rows of 2,048 words (1,024 where n needs it)."""
     rows = 2048 if n % 8192 == 0 else 1024
@@ -352,14 +375,17 @@ def snr_db(reference, value):
     return np.where(error == 0, np.inf, 10 * np.log10(signal / np.where(error == 0, 1, error)))
 
 
-def overlap_case(folder, rng, settings, steps, work):
+def overlap_case(folder, rng, settings, steps, work, busy=False):
     """Target-only prompt steps of eight tokens, each GATHERed by position and rotated."""
     n = settings.n
     case = Case(folder)
-    code = overlap_program(n, work)
+    code = busy_program(n) if busy else overlap_program(n, work)
     case.load(0, code, settings)
     prompt = [int(t) for t in rng.integers(1, 1000, 8 * steps)]
     case.run_settings(0, 1, 1, prompt)
+    if busy:
+        data = rng.integers(0, 256, BUSY_WORDS * BUSY_ROWS * WORD, dtype=np.uint8)
+        case.source(BUSY_SOURCE, data.tobytes())
     tokens = {}
     for position in range(8 * steps):
         tokens[position] = token_rows(rng, n, position % 8)
@@ -374,6 +400,9 @@ def overlap_case(folder, rng, settings, steps, work):
         number = count[0]
         count[0] += 1
         case.quantized_check(number, TB_DEST[0], OUTPUT[0], n, step.n)
+        if busy:
+            case.rows_check(number, TB_BUSY + BUSY_WORDS * BUSY_ROWS - BUSY_CHECKED, BUSY_OUTPUT,
+                            BUSY_CHECKED, 8, isa.ELEM_FP32)
         rotated = case.machine.read_rows(TB_WORK[0], n, isa.ELEM_FP32) if work else None
         x = fp.fp16_to_fp32(np.stack([tokens[position + lane] for lane in range(8)]))
         model = fm.rotate_int(x, case.machine.config[0])
@@ -548,8 +577,8 @@ def fault_case(folder, rng, number):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("out")
-    parser.add_argument("--test", choices=["overlap", "overlap_m5", "full", "arm", "fault",
-                                           "window"], required=True)
+    parser.add_argument("--test", choices=["overlap", "overlap_m5", "busy", "full", "arm",
+                                           "fault", "window"], required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--steps", type=int, default=3, help="prompt steps of the overlap case")
     parser.add_argument("--work", action="store_true",
@@ -566,6 +595,10 @@ def main():
     if args.test == "overlap_m5":
         settings = Settings(1792, (6, 5, 3), (5, 12, 3), rng)
         return overlap_case(args.out, rng, settings, args.steps, args.work)
+    if args.test == "busy":
+        # An order-m stage of m = 2 turns out two rows a cycle, as fast as the write lanes take them
+        settings = Settings(1792, (6, 2, 14), (1, 1, 0), rng)
+        return overlap_case(args.out, rng, settings, args.steps, False, busy=True)
     if args.test == "full":
         return full_size_case(args.out, rng, args.channels)
     if args.test == "arm":

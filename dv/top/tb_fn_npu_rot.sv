@@ -47,6 +47,22 @@ module tb_fn_npu_rot;
   `define FN_NPU_TB_NO_MONITOR
   `include "npu_tb_harness.svh"
 
+  // Rotation unit writes shown and not taken by the scratchpad, while a DMA load writes the same
+  // banks in the busy test
+  longint unsigned rot_write_held = 0;
+  int unsigned rot_held_run = 0;
+  int unsigned rot_held_longest = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.u_rot.spad_wr_valid_o & ~u_dut.u_rot.spad_wr_ready_i) != '0) begin
+      rot_write_held++;
+      rot_held_run++;
+      if (rot_held_run > rot_held_longest) rot_held_longest = rot_held_run;
+    end else begin
+      rot_held_run = 0;
+    end
+  end
+
   // Expected stores. The j-th write of a word belongs to the j-th step of the context that
   // owns the word, so a check is keyed by the word and the step.
 
@@ -543,6 +559,11 @@ module tb_fn_npu_rot;
     if (references.size() != 0) check_figures();
     $display("run %s: %0d words checked, %0d differ, %0d cycles", dir, words_checked, words_differ,
              cycle - start);
+    if (test_name == "busy") begin
+      $display("busy: rotation writes held back in %0d cycles, longest stretch %0d cycles",
+               rot_write_held, rot_held_longest);
+      if (rot_write_held == 0) fail("the rotation unit's writes were never held back");
+    end
   endtask
 
   task automatic reset_block();
