@@ -373,18 +373,31 @@ module tb_fn_spec;
     return 1'b1;
   endfunction
 
-  // The context whose planned read is shown on the history port and not taken, or -1
-  function automatic int offered_read_ctx();
+  // The context whose planned read the history request is, or -1
+  function automatic int read_owner_of(hist_req_t request);
     int entry;
-    if (!hist_req_valid || hist_req_ready || hist_req.write || h_busy) return -1;
-    if (hist_req.addr < run_cfg.hist_base) return -1;
+    if (request.write || request.addr < run_cfg.hist_base) return -1;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (planned_read(ctx, entry) &&
-          int'((hist_req.addr - run_cfg.hist_base) >> 2) == (entry & ring_mask()))
+          int'((request.addr - run_cfg.hist_base) >> 2) == (entry & ring_mask()))
         return ctx;
     end
     return -1;
   endfunction
+
+  // The context whose planned read is shown on the history port and not taken, or -1
+  function automatic int offered_read_ctx();
+    if (!hist_req_valid || hist_req_ready || h_busy) return -1;
+    return read_owner_of(hist_req);
+  endfunction
+
+  // Further aborts of this kind: in the cycle the read's answer arrives, and a few cycles after
+  // START, while the first plans of the run form
+  int read_owner = -1;
+  int start_fault_at = -1;
+  int start_fault_ctx = 0;
+  int stat_response_faults = 0;
+  int stat_start_faults = 0;
 
   // History client model
   int h_last_end;
@@ -662,6 +675,8 @@ module tb_fn_spec;
     end
     zero_commit_armed = 1'b0;
     run_planned_faults = 0;
+    start_fault_at = planned_read_faults ? int'(cycle) + $urandom_range(8, 2) : -1;
+    start_fault_ctx = $urandom_range(1, 0);
     if (zero_commit) begin
       zero_commit_armed = 1'b1;
       run_cfg.max_tokens = $urandom_range(1, 0) ? 0 : $urandom_range(90, 30);
@@ -845,6 +860,8 @@ module tb_fn_spec;
         change_launch(int'(launch.ctx), launch.step);
       end
 
+      if (planned_read_faults && hist_req_valid && hist_req_ready && !hist_req.write)
+        read_owner = read_owner_of(hist_req);
       take_handshakes();
 
       if (token_commit) begin
@@ -885,6 +902,15 @@ module tb_fn_spec;
           for (int ctx = 0; ctx < NumCtx; ctx++) begin
             if (planned_read(ctx, entry) && $urandom_range(31, 0) == 0) planned_fault = ctx;
           end
+        end
+        if (planned_fault < 0 && h_busy && !h_rsp.write && h_timer == 1 && read_owner >= 0 &&
+            run_planned_faults < 6 && $urandom_range(1, 0) == 0) begin
+          planned_fault = read_owner;
+          stat_response_faults++;
+        end
+        if (planned_fault < 0 && start_fault_at == int'(cycle)) begin
+          planned_fault = start_fault_ctx;
+          stat_start_faults++;
         end
         if (planned_fault >= 0) begin
           stat_planned_read_faults++;
@@ -1010,8 +1036,9 @@ module tb_fn_spec;
               if (stat_zero_commits == 0) fail("no commit of zero tokens");
             end
             if (planned_read_faults) begin
-              $display("tb_fn_spec: %0d aborts with a history read planned, %0d of them while the read was shown and not taken",
-                       stat_planned_read_faults, stat_offered_read_faults);
+              $display("tb_fn_spec: %0d aborts with a history read planned, %0d of them while the read was shown and not taken, %0d as its answer came, %0d just after START",
+                       stat_planned_read_faults, stat_offered_read_faults, stat_response_faults,
+                       stat_start_faults);
               if (stat_offered_read_faults == 0) fail("no abort while a planned history read was shown");
             end
             if (!big && !mode_change && restart_best - 1 > 2)
