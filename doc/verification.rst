@@ -1764,7 +1764,9 @@ What the subset leaves unreached falls into three groups:
   issue stage waits for its scales, three-lane rows (``fn_tensor_issue``) and
   one stage of the drain's value delay (``fn_tensor_drain``). The whole list
   adds the top-level decoding and rotation runs, which may reach some of
-  these, but it has not been run to its end.
+  these, but it has not been run to its end. Tests for these cases were
+  added later (see `Tests for the hard cases`_), and the CI subset has not
+  been measured again.
 
 ``make coverage`` on the whole list did not finish. It was started with
 ``NPROC=2 COVERAGE_BUILD_JOBS=1 VERILATOR_JOBS=2`` beside the CI run and
@@ -1907,7 +1909,8 @@ unit at the top level, and fails when that count is zero.
    * - An abort that drops a planned history read
      - ``tb_fn_spec_planned_read_abort`` (seeds 1 to 3)
      - aborts of a context while its planned read is shown on the history
-       port and not taken, 33 to 35 per seed
+       port and not taken, 16 to 19 per seed, and 39 to 43 as the read is
+       answered
    * - A draft depth of zero
      - ``tb_fn_npu_depth_zero`` (seed 1)
      - refused RUN_CFG writes during the run, and the verifies checked
@@ -1931,6 +1934,61 @@ unit at the top level, and fails when that count is zero.
 A depth of zero cannot reach the speculation controller from the ports,
 because the register port refuses it, so the test checks the register map's
 rule during a run and does not reach the zero branch of ``fn_spec_draft``.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Simulator
+     - Verilator
+   * - ``tb_fn_npu_fault_at_abort``
+     - 1, 2
+     - pass, 7,358 and 7,378 cycles
+     - pass
+   * - ``tb_fn_sched_squash_fault``
+     - 1 to 3
+     - pass
+     - pass
+   * - ``tb_fn_spec_zero_commit``
+     - 1 to 3
+     - pass
+     - pass
+   * - ``tb_fn_spec_planned_read_abort``
+     - 1 to 3
+     - pass
+     - pass
+   * - ``tb_fn_npu_depth_zero``
+     - 1
+     - pass, 2,364,161 cycles, 143 refused pairs, 2 verifies, 411 s
+     - not finished when this was written
+   * - ``tb_fn_tensor_limits``
+     - 1 to 3
+     - pass
+     - pass
+   * - ``tb_fn_rot_held_writes``
+     - 1 to 3
+     - pass
+     - pass
+   * - ``tb_fn_npu_rotate_busy``
+     - 1, 2
+     - pass, 22,197 and 22,273 cycles
+     - pass
+
+We measured the line and branch coverage of the new unit tests against the
+other runs of the same testbenches in ``make coverage`` with a pick of our
+own: ``tb_fn_tensor``, ``tb_fn_spec``, ``tb_fn_spec_parallel_faults``,
+``tb_fn_rot``, ``tb_fn_rot_abort``, ``tb_fn_rot_random_init`` and
+``tb_fn_sched``, each on its CI seed, with the long runs and the top-level
+tests left out. The new tests reach what these runs leave out in
+``fn_tensor`` (6 lines, 2 branches), ``fn_tensor_issue`` (4 lines, 3
+branches, 2 lines still missed), ``fn_spec_commit`` (2 lines), ``fn_spec``
+(3 lines, 1 branch), ``fn_sched_ctrl`` (1 branch) and ``fn_rot`` (1 branch,
+the only one the other rotation runs miss). They reach nothing new in
+``fn_spec_ctx`` (4 lines and 2 branches still missed) or ``fn_spec_draft`` (16 lines and 5 branches
+still missed, among them the depth of zero), nor the drain's value delay in
+``fn_tensor_drain``, at which no test aims. The top-level tests were not
+measured.
 
 Formal proofs
 -------------

@@ -421,10 +421,11 @@ Two variants of ``tb_fn_spec`` aim at cases that the random runs rarely meet:
   is seen.
 * ``tb_fn_spec_planned_read_abort`` (``+planned_read_faults=1``) runs
   sequential runs with prompts of 20 to 60 tokens and aborts a context whose
-  next plan reads the history, either while its read is shown on the port and
-  not taken or while the port serves another request, up to six times a run.
-  Every later launch is checked as in the random runs, and the test fails if
-  no abort met a shown read.
+  next plan reads the history, up to six times a run: while its read is shown
+  on the port and not taken, while the port serves another request, in the
+  cycle its read is answered, and two to eight cycles after START. Every
+  later launch is checked as in the random runs, and the test fails if no
+  abort met a shown read.
 
 ``tb_fn_spec_parallel`` runs twelve runs per seed in adaptive parallel mode
 with the same kind of models, a draft whose agreement with the target also
@@ -498,8 +499,8 @@ removed from the RTL.
      - pass, 17 or 18 commits of zero tokens per seed
    * - ``tb_fn_spec_planned_read_abort``
      - 1, 2, 3
-     - pass, 94 to 101 aborts with a read planned per seed, 33 to 35 of them
-       while the read was shown
+     - pass, 104 to 110 aborts with a read planned per seed, 16 to 19 of
+       them while the read was shown and 39 to 43 as it was answered
    * - ``tb_fn_spec_parallel``
      - 1, 2, 3
      - pass, also from a random start state (``faults``, seed 4) and in
