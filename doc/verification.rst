@@ -1906,7 +1906,7 @@ unit at the top level, and fails when that count is zero.
    * - A commit of zero tokens
      - ``tb_fn_spec_zero_commit`` (seeds 1 to 3)
      - commits for which the model finds no room, 17 or 18 per seed
-   * - An abort that drops a planned history read
+   * - An abort that drops a planned history read (not reached, see below)
      - ``tb_fn_spec_planned_read_abort`` (seeds 1 to 3)
      - aborts of a context while its planned read is shown on the history
        port and not taken, 16 to 19 per seed, and 39 to 43 as the read is
@@ -1987,8 +1987,11 @@ branches, 2 lines still missed), ``fn_spec_commit`` (2 lines), ``fn_spec``
 the only one the other rotation runs miss). They reach nothing new in
 ``fn_spec_ctx`` (4 lines and 2 branches still missed) or ``fn_spec_draft`` (16 lines and 5 branches
 still missed, among them the depth of zero), nor the drain's value delay in
-``fn_tensor_drain``, at which no test aims. The top-level tests were not
-measured.
+``fn_tensor_drain``, at which no test aims. A second measurement after the
+planned-read test got its aborts at the read's answer and after START, with
+``tb_fn_spec`` and ``tb_fn_spec_parallel_faults`` as the base, still found
+the same 4 lines of ``fn_spec_ctx`` missed, so the abort that drops a planned
+history read is not reached. The top-level tests were not measured.
 
 Formal proofs
 -------------
