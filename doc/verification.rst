@@ -1961,7 +1961,7 @@ rule during a run and does not reach the zero branch of ``fn_spec_draft``.
    * - ``tb_fn_npu_depth_zero``
      - 1
      - pass, 2,364,161 cycles, 143 refused pairs, 2 verifies, 411 s
-     - not finished when this was written
+     - pass, 726 s on the shared machine, over the aim of two minutes
    * - ``tb_fn_tensor_limits``
      - 1 to 3
      - pass
@@ -1974,6 +1974,10 @@ rule during a run and does not reach the zero branch of ``fn_spec_draft``.
      - 1, 2
      - pass, 22,197 and 22,273 cycles
      - pass
+
+The Verilator builds of the abort testbench and of the speculative
+testbench each took longer than the 1,200 s that ``make test`` allows a build
+on the loaded machine, so they were run with ``TEST_TIMEOUT=5400``.
 
 We measured the line and branch coverage of the new unit tests against the
 other runs of the same testbenches in ``make coverage`` with a pick of our
