@@ -1975,9 +1975,10 @@ rule during a run and does not reach the zero branch of ``fn_spec_draft``.
      - pass, 22,197 and 22,273 cycles
      - pass
 
-The Verilator builds of the abort testbench and of the speculative
-testbench each took longer than the 1,200 s that ``make test`` allows a build
-on the loaded machine, so they were run with ``TEST_TIMEOUT=5400``.
+The first Verilator build of the abort testbench did not finish within the
+1,200 s that ``make test`` allows a build on the loaded machine. The
+top-level builds were then run with ``TEST_TIMEOUT=5400`` and took 16 to 20
+minutes each, the abort testbench reusing the objects of its first try.
 
 We measured the line and branch coverage of the new unit tests against the
 other runs of the same testbenches in ``make coverage`` with a pick of our
