@@ -1065,4 +1065,5 @@ Meeting points
      - never share an ID
    * - squash and fault of one context
      - in one cycle or during the squash
-     - merged into one abort; the fault is recorded
+     - one abort. The fault belongs to the squashed epoch, so it is dropped
+       like every old-epoch error and only counted inside the fault unit

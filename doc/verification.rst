@@ -2985,16 +2985,16 @@ follow these readings:
   that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
   accepts a park after its 256th abort with RETRY_BUDGET 255.
 * HANDOFF with no MATMUL in the step hands over channel 0 in every lane.
-* A squash and a decode fault of one context in the same cycle are merged
-  and the fault is recorded, as the meeting points of the specification say.
-  No test checks this at the top level, because a controller squash needs a
-  draft that differs from the target at a chosen cycle. The parts disagree
-  with it: ``tb_fn_sched_squash_fault`` shows that such a fault leaves the
-  scheduler after the epoch bump with the squashed epoch, and the fault
-  unit drops a scheduler fault whose epoch is not the current one, so
-  FAULT_INFO and IRQ bit 1 + c would stay as they were. With a host abort the
-  fault is merged into the abort, which records cause 13, and
-  ``tb_fn_npu_fault_at_abort`` checks exactly that.
+* A decode fault found in the cycle a squash of its context starts, or
+  during the squash, carries the squashed epoch. The fault unit drops it as an
+  old-epoch error, so FAULT_INFO and IRQ bit 1 + c stay as they were, as the
+  meeting points of the specification say (``tb_fn_sched_squash_fault`` shows
+  the fault leaving the scheduler with that epoch). The fault unit counts such
+  faults, but the count has no register, so the host cannot see them. No test
+  makes a controller squash meet a fault at a chosen cycle at the top level,
+  because that needs a draft that differs from the target at a chosen cycle.
+  With a host abort the fault is merged into the abort, which records cause
+  13, and ``tb_fn_npu_fault_at_abort`` checks exactly that.
 * An operand that the instruction does not use, such as ``src_b`` of a
   one-input vector function or ``dest_addr`` of a MATMUL into the argmax, is
   not checked against the TB window, so the test programs leave it zero.
