@@ -436,7 +436,8 @@ module tb_fn_dma;
         end
       end
       for (int ring = 0; ring < NumRings; ring++) begin
-        longint landed = ring_landed(ring);
+        longint landed;
+        landed = ring_landed(ring);
         if (landed < landed_seen[ring]) landed_seen[ring] = 0;
         for (longint ptr = landed_seen[ring]; ptr < landed; ptr++) begin
           if (unwritten_words.exists(ring_addr(ring, ptr))) begin
@@ -1427,6 +1428,7 @@ module tb_fn_dma;
     u_mem.report();
     $display("%0d contended bank grants checked", u_arb_check.checks);
     $display("%0d landed ring words checked against the scratchpad's reports", landed_covered);
+    if (only == "" && landed_covered == 0) fail("no landed ring word checked");
     if (only == "" && u_arb_check.checks == 0) fail("no contended bank grant");
     errors += u_arb_check.errors;
     $display("%0d burst pairs after idle read managers", turn_checks);
