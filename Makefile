@@ -69,7 +69,7 @@ help:
 	@echo "builds: $(BUILDS)"
 
 # Continuous integration: every step runs, also after a failure
-CI_STEPS := lint model-test test elab formal mutants-ci
+CI_STEPS := lint model-test test elab formal mutants-ci coverage-ci
 ci:
 	@rm -f $(BUILD)/test/summary.txt; \
 	status=0; report=""; \
