@@ -278,14 +278,16 @@ module tb_fn_spad;
     end
   end
 
-  // Ready comes from flops: a change of valid in the middle of a cycle never moves it
+  // Ready comes from flops: a change of valid in the middle of a cycle never moves it. The main
+  // block can assert reset at this same negedge after the check has started, and the reset
+  // clears ready, so the result only counts while reset stays high.
   always @(negedge clk) begin
     if (rst_n && !stream_mode) begin
       automatic logic [NumSpadLanes-1:0] ready_seen = req_ready;
       automatic logic [NumSpadLanes-1:0] saved = req_valid;
       req_valid = ~saved;
       #0.1;
-      if (req_ready !== ready_seen) fail("req_ready_o moved with req_valid_i");
+      if (rst_n && req_ready !== ready_seen) fail("req_ready_o moved with req_valid_i");
       req_valid = saved;
       #0.1;
     end
