@@ -129,8 +129,9 @@ COVERAGE_JOBS ?= $(NPROC)
 # so two builds at a time at most, whatever NPROC is
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_TIMEOUT ?= 3600
-# Optimization of the instrumented C++: -O0 compiles in half the time of Verilator's -Os, and an
-# instrumented top-level testbench is about 220 MB of C++
+# Optimization of the instrumented C++: -O0 compiles in half the time of Verilator's -Os and a
+# third of the CPU time of -O1, and an instrumented top-level testbench is about 220 MB of C++.
+# The coverage runs are short beside the builds, so the faster compile wins.
 COVERAGE_OPT ?= -O0
 COVERAGE_OPT_ARGS = $(if $(COVERAGE_OPT),OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT))
 COVERAGE_PICK ?=

@@ -1524,7 +1524,10 @@ Each run gets
 no reset sets starts from a value drawn from the seed. Every Verilator run is
 therefore a random start of the whole design, and the ``_random_init`` tests
 are one more seed each. Every test of the list passes in Verilator, and none
-is skipped.
+is skipped. ``tb_fn_spad`` came after the last full run. It passes in the
+instrumented build of ``make coverage-ci`` (seeds 1 and 4), and its plain
+build did not finish within 1,200 s with one compile job on the loaded
+machine.
 
 Tests with the same file list and build command share one build, so each
 top-level testbench is compiled once. ``VERILATOR_JOBS`` (4 by default) sets
@@ -1627,39 +1630,87 @@ Coverage in CI
 ~~~~~~~~~~~~~~
 
 ``make coverage-ci`` measures the tests and seeds of
-``dv/coverage_ci.list`` with the same checks. It is meant to run in ``make
-ci``, but is out of it for now. Since the scratchpad's request stage and write
-reports, the Verilator build of ``tb_fn_dma`` makes no progress before its
-first message, so the subset cannot finish. The figures below are from the
-run before that change. The list holds one seed of
-every unit testbench test, the register and reset tests of ``tb_fn_npu`` and
-one seed of every test of the abort testbench. The other top-level tests
-(decoding, rotation, speculative and rate runs) are left to ``make
-coverage``, because an instrumented decoding run takes more than half an
-hour at ``-O0`` on this machine (``tb_fn_npu_decode`` had not ended after 38
-minutes) and each of their testbenches adds a build of 10 to 17 minutes.
-Two cover points are only reached by the speculative testbench, so the CI
-run reports ``cp_all_accept_ring_wrap`` and ``cp_reject_pos0_inflight`` as
-outside its tests (``COVERAGE_CI_OUTSIDE``) rather than failing on them.
-The rotation point is also bound into ``tb_fn_rot``, which reaches it.
+``dv/coverage_ci.list`` with the same checks, and it is the last step of
+``make ci``. The list holds one seed of every unit testbench test, the
+register and reset tests of ``tb_fn_npu`` and one seed of every test of the
+abort testbench, 65 runs in all. The other top-level tests (decoding,
+rotation, speculative and rate runs) are left to ``make coverage``, because
+an instrumented decoding run takes more than half an hour at ``-O0`` on this
+machine (``tb_fn_npu_decode`` had not ended after 38 minutes) and each of
+their testbenches adds a build of 10 to 17 minutes. Two cover points are only
+reached by the speculative testbench, so the CI run reports
+``cp_all_accept_ring_wrap`` and ``cp_reject_pos0_inflight`` as outside its
+tests (``COVERAGE_CI_OUTSIDE``) rather than failing on them. The rotation
+point is also bound into ``tb_fn_rot``, which reaches it.
+
+The step was out of ``make ci`` for a while, because the instrumented
+``tb_fn_dma`` stopped making progress after reset once the scratchpad had its
+request stage. The cause was in the testbench, not in the scratchpad. The
+landing check, added with the request stage, declared ``longint landed =
+ring_landed(ring);`` inside its ``always`` block, so ``landed`` was static and
+took its value once, at time zero, before reset (the second rule of
+`Verilator runs`_). Verilator draws that value at random, and the stalled run
+held 3,543,447,435, read from the running process with gdb. In the first
+cycle after reset the check therefore walked about 3.5 billion ring words,
+each with a 64-bit modulo and a lookup in an associative array. Stack samples
+and a profile put all of the time in the testbench's sequential block.
+Verilator reports no UNOPTFLAT for the testbench, and the scratchpad has no
+combinational loop (its grants start from the request stage flops). The
+simulator evaluates the initial value on every pass, so it checked 81,907
+landed words in ``tb_fn_dma`` seed 1 both before and after the fix. The
+declaration and the assignment are now separate statements, the full run
+fails when the check has seen no word, and the instrumented run of
+``tb_fn_dma`` takes 74 s.
+
+The same run was the first of ``tb_fn_spad`` in Verilator, and it failed at
+cycle 73,236 with "req_ready_o moved with req_valid_i". The ready check flips
+``req_valid`` at a falling edge and compares ``req_ready`` 0.1 ns later.
+Verilator started it before the main block asserted reset at that same edge
+for the reset in mid-traffic, and the reset cleared ready inside the window.
+The check now counts only while reset stays high.
 
 Results
 ~~~~~~~
 
-The CI subset was run with ``make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1
-VERILATOR_JOBS=2`` on the shared 8-core machine, whose load stayed between 20
-and 40 from other work. It took 3,726 s (62 minutes), all 62 runs passed,
-every unit is above 90% of lines and of branches, and the report passes.
-The scheduler, register and DMA testbenches were built after their changes
-(see "Verilator runs" and below), so the figures include them.
+The subset was run with ``make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1
+VERILATOR_JOBS=2`` on the shared 8-core machine, whose load stayed between 17
+and 27 from other work. It took 3,260 s (54 minutes). Of its 65 runs, 63
+passed and the two ``tb_fn_spad`` runs failed on the ready check above. After
+that fix the two runs passed in the same instrumented build (38.6 s and
+38.3 s). The figures below are from the 63 runs. The scratchpad testbench
+adds nothing to them, since every line and branch that it can reach
+(``fn_spad``, ``fn_spad_arb``, ``fn_skid`` and ``fn_ram_1p``) was already
+covered by the other runs.
 
-Its time at the ``NPROC`` of ``make ci`` (``nproc``, 8 on this machine) has
-not been measured, so it is not shown that the step fits the 15 minutes that
-the hour of ``.ci/run`` leaves it. The builds of the abort testbench and
-``tb_fn_npu`` (10 to 12 minutes each here) and of the DMA testbench (12
-minutes) set its length, which is why the runner now starts the largest
-designs first (the run above still built them in the order of their run
-counts).
+.. list-table:: Time of ``make coverage-ci`` on the shared machine
+   :header-rows: 1
+
+   * - Part
+     - Time
+   * - 20 builds, one at a time
+     - 3,246 s: ``tb_fn_npu`` 659 s, the abort testbench 595 s,
+       ``tb_fn_dma`` 343 s, ``tb_fn_vec`` 300 s, the other 16 from 32 to
+       207 s
+   * - 65 runs, beside the builds
+     - 1,675 s in all. The longest are ``tb_fn_npu_sq09_issue_sweep``
+       (149 s), ``tb_fn_dma_s1`` (140 s) and ``tb_fn_spec_big_vocab``
+       (137 s), and the 22 runs of the abort testbench take 667 s
+   * - Whole step
+     - 3,260 s
+
+The step is bound by its builds, because the runs finish in the second slot
+while the next build compiles. ``COVERAGE_OPT`` therefore stays at ``-O0``.
+We compiled the C++ of the instrumented abort testbench both ways: the
+precompiled header and the first 66 of its 131 files took 245 s of CPU at
+``-O0`` and 817 s at ``-O1``. The testbench's 22 runs take 667 s in all at
+``-O0``, so ``-O1`` could not repay its compile even if the runs took no time.
+The ``-O1`` build was stopped at that point and never run, and ``-Os``
+(Verilator's own setting) was not measured again.
+
+The step has not been timed on the CI machine. ``make ci`` runs it at
+``NPROC`` (8 there), that is two builds at a time with four compile jobs
+each and six runs beside them. CI has about 29 minutes left for it within
+the hour of ``.ci/run``, and we aim for 20.
 
 .. list-table:: Line and branch coverage per unit (``make coverage-ci``)
    :header-rows: 1
@@ -1668,17 +1719,17 @@ counts).
      - Lines
      - Branches
    * - common
-     - 403/419 (96.2%)
-     - 111/114 (97.4%)
+     - 408/424 (96.2%)
+     - 113/116 (97.4%)
    * - dma
-     - 1,079/1,091 (98.9%)
-     - 312/319 (97.8%)
+     - 1,156/1,168 (99.0%)
+     - 344/351 (98.0%)
    * - fault
      - 96/96 (100.0%)
      - 18/18 (100.0%)
    * - regs
-     - 435/442 (98.4%)
-     - 201/203 (99.0%)
+     - 443/450 (98.4%)
+     - 205/207 (99.0%)
    * - rot
      - 524/524 (100.0%)
      - 218/220 (99.1%)
@@ -1686,23 +1737,23 @@ counts).
      - 835/846 (98.7%)
      - 242/251 (96.4%)
    * - spad
-     - 49/49 (100.0%)
-     - 6/6 (100.0%)
+     - 67/67 (100.0%)
+     - 22/22 (100.0%)
    * - spec
-     - 703/710 (99.0%)
-     - 224/228 (98.2%)
+     - 705/710 (99.3%)
+     - 225/228 (98.7%)
    * - tensor
-     - 707/717 (98.6%)
-     - 204/207 (98.6%)
+     - 722/732 (98.6%)
+     - 212/215 (98.6%)
    * - vec
-     - 956/959 (99.7%)
-     - 333/336 (99.1%)
+     - 962/965 (99.7%)
+     - 335/338 (99.1%)
    * - vqdec
-     - 511/517 (98.8%)
-     - 207/213 (97.2%)
+     - 600/606 (99.0%)
+     - 235/241 (97.5%)
    * - Total
-     - 6,298/6,370 (98.9%)
-     - 2,076/2,115 (98.2%)
+     - 6,518/6,588 (98.9%)
+     - 2,169/2,207 (98.3%)
 
 What the subset leaves unreached falls into three groups:
 
@@ -1718,10 +1769,9 @@ What the subset leaves unreached falls into three groups:
   outside both passes, since decode faults passes that do not cover n.
 * Hard cases that no test reaches yet: the rotation unit waiting in its mix
   start state for the order-m stage to empty its output (``fn_rot`` line
-  607, which needs the write lanes held back), a fault found in the cycle an
+  612, which needs the write lanes held back), a fault found in the cycle an
   abort starts (``fn_sched_ctrl``), a commit check with a count of
-  zero (``fn_spec``), an abort that drops a planned history read
-  (``fn_spec_ctx``), a draft depth register of zero (``fn_spec_draft``),
+  zero (``fn_spec``), a draft depth register of zero (``fn_spec_draft``),
   MATMUL with more than two words per k (``fn_tensor``), an abort while the
   issue stage waits for its scales, three-lane rows (``fn_tensor_issue``) and
   one stage of the drain's value delay (``fn_tensor_drain``). The whole list
@@ -1798,7 +1848,7 @@ Test plan cover points
      - 2
      - ``tb_fn_regs``
    * - ``cp_axi_error_other_running``
-     - 64
+     - 62
      - the abort testbench
    * - ``cp_rotation_uneven_overlap``
      - 31
@@ -1810,10 +1860,10 @@ Test plan cover points
      - 9
      - ``tb_fn_npu_reset``
    * - ``cp_read_interleaved``
-     - 468
+     - 394
      - every top-level testbench
    * - ``cp_write_response_reordered``
-     - 26
+     - 17
      - every top-level testbench
    * - ``cp_all_accept_ring_wrap``
      - outside the subset

@@ -72,8 +72,8 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on every build), `make
 model-test` (the reference model's own tests), `make test` (every test in
 `dv/tests.list` in the simulator, with fixed seeds), `make elab` (synthesis
-logic checks for latches, loops and driver faults), `make formal` and the
-mutants of the units listed in `dv/mutants_units.list`. `make synth` synthesizes the whole
+logic checks for latches, loops and driver faults), `make formal`, the
+mutants of the units listed in `dv/mutants_units.list` and `make coverage-ci`. `make synth` synthesizes the whole
 design at the ASAP7 slow corner with the RAM macros timed and each unit kept
 apart, so its reports give every unit's cells, area and worst paths, and `make model` runs the Murphi models of the
 squash protocol. `make test-long` runs the tests of `dv/tests_long.list`, which
@@ -91,8 +91,7 @@ testbenches on their netlists, and `make gatesim-top` runs a short decode on
 the netlist of `make synth` ("Equivalence" and "Gate-level simulation" in
 `doc/verification.rst`). `make ci` runs the proofs too. `make
 coverage-ci` measures the coverage of the subset of the test list in
-`dv/coverage_ci.list` ("Coverage in CI" in `doc/verification.rst`), but it is
-not yet in `make ci` (see the known issues). The tools behind each step and their versions are listed in
+`dv/coverage_ci.list` ("Coverage in CI" in `doc/verification.rst`). The tools behind each step and their versions are listed in
 `tools/README.rst`. The Python reference model needs NumPy and ml-dtypes, which
 `.ci/run` installs into `build/venv`.
 
@@ -118,7 +117,7 @@ of the requirements.
 | Argmax over 131,072 tokens at eight positions (depth 7, hidden 128, one layer) | bit-exact, every draft accepted | bit-exact: 9 tokens equal target-only decoding, two verifies of eight positions, 7 of 7 drafts accepted, 1,705,105 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_argmax_131072`) |
 | KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
-| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (62 runs, total 98.9% and 98.2%), measured before the scratchpad's request stage, and every cover point it runs is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
+| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (65 runs, total 98.9% and 98.3%), and every cover point it runs is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass: 14 proved unbounded and the two jobs on read words queued at an abort bounded at 14 cycles (the unbounded engine did not decide them in 30 minutes); every squash rule holds | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions, 3 in the scratchpad's request stage): 73 killed, 13 proved equivalent, 2 waived, none open. Run times on two jobs: vqdec 107 s, tensor 106 s without M018, spec 60 s without M026 | `make mutants-ci` (every unit but tensor and spec), `make mutants UNITS="tensor spec"` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 20.4 ps (WC) and 603.0 ps (BC), worst hold slack 3.8 ps (WC) and 6.1 ps (BC), no failing endpoint, 0 DRC faults. 133,720 cells, 38,607 um², 44.9% utilization, 24.80 mW (WC) and 34.50 mW (BC) at the flow's default activity, 32 minutes | `make pnr-fn_sched` |
@@ -158,4 +157,4 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | 337,140 cells and 54,548 um² after the table functions moved to fixed point (891,561 and 136,024 before), 69% of the tensor engine's 79,503 um², so the aim of half is not reached. The two FP32 multipliers of each lane are now the largest part (`make synth MAIN_BUILD=fn_vec SYN_UNITS=`) |
-| CI time and coverage in CI | `make coverage-ci` is not in `make ci`. Since the scratchpad's request stage and write reports, the Verilator build of `tb_fn_dma` made no progress: no output after 28 minutes, where the same test took 131 s before, while the top-level abort tests of the subset ran. So the subset cannot finish, and `make coverage-ci` fails until this is found. A clean-clone `.ci/run` of this tree with `coverage-ci` passed lint, model-test, test (179 passed, 0 failed), elab, formal and mutants-ci (57 killed, 8 proved equivalent, 2 waived) before it was stopped in `coverage-ci`. It shared the machine with a second CI run, so no step times are given. The last CI time on record is 2,092 s, before these changes |
+| CI time with coverage in CI | `make coverage-ci` is the last step of `make ci` again. It had been left out because the instrumented `tb_fn_dma` stalled after reset, which came from a static variable in the testbench's landing check and is fixed ("Coverage in CI" in `doc/verification.rst`). The CI time with the step has not been measured on the CI machine. On this machine, shared with other work at a load of 17 to 27, `make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1 VERILATOR_JOBS=2` took 3,260 s, and almost all of it was its 20 builds one after another. The other steps take about 31 minutes there, so the step should stay under 20 minutes to keep CI within the hour, and that is not shown yet. |
