@@ -1524,10 +1524,12 @@ Each run gets
 no reset sets starts from a value drawn from the seed. Every Verilator run is
 therefore a random start of the whole design, and the ``_random_init`` tests
 are one more seed each. Every test of the list passes in Verilator, and none
-is skipped. ``tb_fn_spad`` came after the last full run. It passes in the
-instrumented build of ``make coverage-ci`` (seeds 1 and 4), and its plain
-build did not finish within 1,200 s with one compile job on the loaded
-machine.
+is skipped. ``tb_fn_spad`` came after the last full run and was run alone:
+seeds 1 to 3 pass, as do seeds 1 and 4 in the instrumented build of ``make
+coverage-ci``. Its plain build is slow for its size, because the crossbar of
+21 lanes and 80 banks unrolls into 114,000 lines of C++ at ``-Os``. With one
+compile job on the loaded machine it took 28 minutes, which is more than the
+1,200 s that ``TEST_TIMEOUT`` allows, so it was run with ``TEST_TIMEOUT=3600``.
 
 Tests with the same file list and build command share one build, so each
 top-level testbench is compiled once. ``VERILATOR_JOBS`` (4 by default) sets
