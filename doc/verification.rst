@@ -1527,7 +1527,7 @@ are one more seed each. Every test of the list passes in Verilator, and none
 is skipped. ``tb_fn_spad`` came after the last full run and was run alone:
 seeds 1 to 3 pass, as do seeds 1 and 4 in the instrumented build of ``make
 coverage-ci``. Its plain build is slow for its size, because the crossbar of
-21 lanes and 80 banks unrolls into 114,000 lines of C++ at ``-Os``. With one
+21 lanes and 80 banks unrolls into 114,000 lines of C++, compiled at ``-Os``. With one
 compile job on the loaded machine it took 28 minutes, which is more than the
 1,200 s that ``TEST_TIMEOUT`` allows, so it was run with ``TEST_TIMEOUT=3600``.
 
