@@ -1662,7 +1662,7 @@ simulator evaluates the initial value on every pass, so it checked 81,907
 landed words in ``tb_fn_dma`` seed 1 both before and after the fix. The
 declaration and the assignment are now separate statements, the full run
 fails when the check has seen no word, and the instrumented run of
-``tb_fn_dma`` takes 74 s.
+``tb_fn_dma`` seed 1 takes 57 to 74 s.
 
 The same run was the first of ``tb_fn_spad`` in Verilator, and it failed at
 cycle 73,236 with "req_ready_o moved with req_valid_i". The ready check flips
@@ -1675,14 +1675,12 @@ Results
 ~~~~~~~
 
 The subset was run with ``make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1
-VERILATOR_JOBS=2`` on the shared 8-core machine, whose load stayed between 17
-and 27 from other work. It took 3,260 s (54 minutes). Of its 65 runs, 63
-passed and the two ``tb_fn_spad`` runs failed on the ready check above. After
-that fix the two runs passed in the same instrumented build (38.6 s and
-38.3 s). The figures below are from the 63 runs. The scratchpad testbench
-adds nothing to them, since every line and branch that it can reach
-(``fn_spad``, ``fn_spad_arb``, ``fn_skid`` and ``fn_ram_1p``) was already
-covered by the other runs.
+VERILATOR_JOBS=2`` on the shared 8-core machine, whose load stayed between 9
+and 20 from other work. It took 2,542 s (42 minutes) and 3,552 s of CPU, all
+65 runs passed, every unit is above 90% of lines and of branches, and the
+report passes. An earlier run of the same list, before the ``tb_fn_spad``
+fix and at a load of 17 to 27, took 3,260 s and gave the same figures from
+its other 63 runs.
 
 .. list-table:: Time of ``make coverage-ci`` on the shared machine
    :header-rows: 1
@@ -1690,29 +1688,33 @@ covered by the other runs.
    * - Part
      - Time
    * - 20 builds, one at a time
-     - 3,246 s: ``tb_fn_npu`` 659 s, the abort testbench 595 s,
-       ``tb_fn_dma`` 343 s, ``tb_fn_vec`` 300 s, the other 16 from 32 to
-       207 s
+     - 2,521 s: ``tb_fn_npu`` 599 s, the abort testbench 590 s (Verilator
+       121 s of it), ``tb_fn_dma`` 359 s, ``tb_fn_vec`` 178 s, the other 16
+       from 15 to 131 s
    * - 65 runs, beside the builds
-     - 1,675 s in all. The longest are ``tb_fn_npu_sq09_issue_sweep``
-       (149 s), ``tb_fn_dma_s1`` (140 s) and ``tb_fn_spec_big_vocab``
-       (137 s), and the 22 runs of the abort testbench take 667 s
+     - 1,308 s in all. The longest are ``tb_fn_npu_sq09_issue_sweep``
+       (114 s), ``tb_fn_spec_big_vocab`` (104 s) and ``tb_fn_dma_s1``
+       (100 s), and the 22 runs of the abort testbench take 593 s
    * - Whole step
-     - 3,260 s
+     - 2,542 s
 
 The step is bound by its builds, because the runs finish in the second slot
 while the next build compiles. ``COVERAGE_OPT`` therefore stays at ``-O0``.
 We compiled the C++ of the instrumented abort testbench both ways: the
 precompiled header and the first 66 of its 131 files took 245 s of CPU at
-``-O0`` and 817 s at ``-O1``. The testbench's 22 runs take 667 s in all at
-``-O0``, so ``-O1`` could not repay its compile even if the runs took no time.
-The ``-O1`` build was stopped at that point and never run, and ``-Os``
+``-O0`` and 817 s at ``-O1``. The testbench's 22 runs take about 600 s in all
+at ``-O0``, so ``-O1`` could not repay its compile even if the runs took no
+time. The ``-O1`` build was stopped at that point and never run, and ``-Os``
 (Verilator's own setting) was not measured again.
 
 The step has not been timed on the CI machine. ``make ci`` runs it at
 ``NPROC`` (8 there), that is two builds at a time with four compile jobs
-each and six runs beside them. CI has about 29 minutes left for it within
-the hour of ``.ci/run``, and we aim for 20.
+each and six runs beside them. The 3,552 s of CPU above give at least 7.4
+minutes on eight idle cores, and the two top-level builds, which start
+together, each spend about two minutes in Verilator on one thread. We expect
+the step to stay within the 20 minutes that we aim for, so that CI, whose
+other steps take about 31 minutes, stays within its hour, but that estimate
+is not a measurement.
 
 .. list-table:: Line and branch coverage per unit (``make coverage-ci``)
    :header-rows: 1

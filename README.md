@@ -157,4 +157,4 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | 337,140 cells and 54,548 um² after the table functions moved to fixed point (891,561 and 136,024 before), 69% of the tensor engine's 79,503 um², so the aim of half is not reached. The two FP32 multipliers of each lane are now the largest part (`make synth MAIN_BUILD=fn_vec SYN_UNITS=`) |
-| CI time with coverage in CI | `make coverage-ci` is the last step of `make ci` again. It had been left out because the instrumented `tb_fn_dma` stalled after reset, which came from a static variable in the testbench's landing check and is fixed ("Coverage in CI" in `doc/verification.rst`). The CI time with the step has not been measured on the CI machine. On this machine, shared with other work at a load of 17 to 27, `make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1 VERILATOR_JOBS=2` took 3,260 s, and almost all of it was its 20 builds one after another. The other steps take about 31 minutes there, so the step should stay under 20 minutes to keep CI within the hour, and that is not shown yet. |
+| CI time with coverage in CI | `make coverage-ci` is the last step of `make ci` again. It had been left out because the instrumented `tb_fn_dma` stalled after reset, which came from a static variable in the testbench's landing check and is fixed ("Coverage in CI" in `doc/verification.rst`). The CI time with the step has not been measured on the CI machine. On this machine, shared with other work at a load of 9 to 20, `make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1 VERILATOR_JOBS=2` passed in 2,542 s with 3,552 s of CPU, and almost all of the time went to its 20 builds one after another. The other steps take about 31 minutes on the CI machine, so the step should stay under 20 minutes there. From its CPU time it needs at least 7.4 minutes on eight idle cores, but its CI time is not shown yet |
