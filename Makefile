@@ -139,7 +139,7 @@ COVERAGE_OUTSIDE ?=
 COVERAGE_CI_PICK := dv/coverage_ci.list
 # Reached only by long runs of the speculative testbench, which CI leaves to make coverage, and
 # by tb_fn_npu_fault_at_abort, which the subset does not pick yet
-COVERAGE_CI_OUTSIDE := cp_all_accept_ring_wrap cp_reject_pos0_inflight cp_fault_at_abort_start
+COVERAGE_CI_OUTSIDE := cp_all_accept_ring_wrap cp_reject_pos0_inflight
 VERILATOR_COVERAGE ?= verilator_coverage
 coverage-ci:
 	@$(MAKE) --no-print-directory coverage COVERAGE_PICK=$(COVERAGE_CI_PICK) \
