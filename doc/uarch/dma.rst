@@ -27,6 +27,8 @@ issued as soon as it has a tracker and, for a ring stream, room in its ring.
      - staging and realignment of K rows
    * - ``fn_dma_landed.sv``
      - in-order landing, watermarks and LD completions of one context
+   * - ``fn_dma_ctx_count.sv``
+     - per-context count of words in flight, behind the busy flags
    * - ``fn_dma_prog.sv``
      - program fetch bursts
    * - ``fn_dma_hist.sv``

@@ -243,30 +243,23 @@ module fn_dma_kv_align
   end
 
   // Words of each context still to be written, from the RAM read to the FIFO output
-  logic [NumCtx-1:0][$clog2(OutDepth+1)-1:0] queued_d, queued_q;
+  logic [NumCtx-1:0] queued_busy;
 
-  always_comb begin
-    queued_d = queued_q;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (combine_valid_q && combine_q.beat.write && combine_q.beat.ctx == ctx_t'(ctx)) begin
-        queued_d[ctx] = queued_d[ctx] + 1'b1;
-      end
-      if (out_pop && out_head.beat.write && out_head.beat.ctx == ctx_t'(ctx)) begin
-        queued_d[ctx] = queued_d[ctx] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-    end else begin
-      queued_q <= queued_d;
-    end
-  end
+  fn_dma_ctx_count #(
+      .PORTS(1),
+      .MAX  (OutDepth)
+  ) u_queued (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .push_i    (combine_valid_q && combine_q.beat.write),
+      .push_ctx_i(combine_q.beat.ctx),
+      .pop_i     (out_pop && out_head.beat.write),
+      .pop_ctx_i (out_head.beat.ctx),
+      .busy_o    (queued_busy)
+  );
 
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_write_busy
-    assign write_busy_o[ctx] = queued_q[ctx] != '0 ||
+    assign write_busy_o[ctx] = queued_busy[ctx] ||
         (meta_valid_q && meta_q.write && meta_q.ctx == ctx_t'(ctx)) ||
         (combine_valid_q && combine_q.beat.write && combine_q.beat.ctx == ctx_t'(ctx));
   end
@@ -374,7 +367,7 @@ module fn_dma_kv_align
   `FN_ASSERT(no_extra_issue_a, issue_i |-> 32'(issued_d[issue_row_i]) <= KvSourceWords)
   `FN_ASSERT(arrived_after_issue_a,
              used_q[read_row_q] |-> arrived_q[read_row_q] <= issued_q[read_row_q])
-  `FN_ASSERT(queued_word_in_fifo_a, queued_q != '0 |-> out_valid_o)
+  `FN_ASSERT(queued_word_in_fifo_a, queued_busy != '0 |-> out_valid_o)
   `FN_ASSERT(out_never_full_a, combine_valid_q |-> out_count < ($clog2(OutDepth + 1))'(OutDepth))
   `FN_COVER(unaligned_row_c, combine_valid_q && !meta_q.aligned)
   `FN_COVER(old_word_dropped_c, out_pop && out_head.beat.write && !out_o.write)

@@ -203,7 +203,7 @@ module fn_dma_rd
   );
 
   logic [NumCtx-1:0] unit_alloc, unit_full, landed_busy;
-  logic [NumCtx-1:0][WrittenCountW:0] unwritten_q;
+  logic [NumCtx-1:0] unwritten_busy;
   logic [NumCtx-1:0][UnitW-1:0] tail_unit;
   logic [NumCtx-1:0][1:0] done_valid;
   logic [1:0][UnitW-1:0] done_unit;
@@ -236,7 +236,7 @@ module fn_dma_rd
     );
 
     assign ld_cpl_o[ctx] = '{ctx: 1'(ctx), epoch: cpl_epoch};
-    assign busy_o[ctx] = gen_busy[ctx] || landed_busy[ctx] || unwritten_q[ctx] != '0 ||
+    assign busy_o[ctx] = gen_busy[ctx] || landed_busy[ctx] || unwritten_busy[ctx] ||
         lane_busy[0][ctx] || lane_busy[1][ctx] || align_busy[ctx];
   end
 
@@ -424,21 +424,18 @@ module fn_dma_rd
   end
 
   // Beats of each context taken by the scratchpad and not yet written keep the context busy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unwritten_q <= '0;
-    end else begin
-      for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        logic [WrittenCountW:0] count;
-        count = unwritten_q[ctx];
-        for (int index = 0; index < 2; index++) begin
-          if (written_push[index] && lane_out[index].ctx == ctx_t'(ctx)) count = count + 1'b1;
-          if (spad_wr_done_i[index] && written_head[index].ctx == ctx_t'(ctx)) count = count - 1'b1;
-        end
-        unwritten_q[ctx] <= count;
-      end
-    end
-  end
+  fn_dma_ctx_count #(
+      .PORTS(2),
+      .MAX  (2 * WrittenDepth)
+  ) u_unwritten (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .push_i    (written_push),
+      .push_ctx_i({lane_out[1].ctx, lane_out[0].ctx}),
+      .pop_i     (spad_wr_done_i),
+      .pop_ctx_i ({written_head[1].ctx, written_head[0].ctx}),
+      .busy_o    (unwritten_busy)
+  );
 
   // Program beats, manager 0 first
   logic prog_valid_q;

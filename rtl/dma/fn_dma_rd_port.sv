@@ -195,31 +195,18 @@ module fn_dma_rd_port
     lane_o.write = lane_head.beat.write && lane_head.epoch == epoch_i[lane_head.beat.ctx];
   end
 
-  logic [NumCtx-1:0][$clog2(LaneDepth+1)-1:0] queued_d, queued_q;
-
-  always_comb begin
-    queued_d = queued_q;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (lane_push && lane_beat.write && lane_beat.ctx == ctx_t'(ctx)) begin
-        queued_d[ctx] = queued_d[ctx] + 1'b1;
-      end
-      if (lane_pop && lane_head.beat.write && lane_head.beat.ctx == ctx_t'(ctx)) begin
-        queued_d[ctx] = queued_d[ctx] - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-    end else begin
-      queued_q <= queued_d;
-    end
-  end
-
-  for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_lane_busy
-    assign lane_busy_o[ctx] = queued_q[ctx] != '0;
-  end
+  fn_dma_ctx_count #(
+      .PORTS(1),
+      .MAX  (LaneDepth)
+  ) u_queued (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .push_i    (lane_push && lane_beat.write),
+      .push_ctx_i(lane_beat.ctx),
+      .pop_i     (lane_pop && lane_head.beat.write),
+      .pop_ctx_i (lane_head.beat.ctx),
+      .busy_o    (lane_busy_o)
+  );
 
   // K realigner, program and history beats
   assign stage_valid_o = r_pop && is_stage;
