@@ -330,11 +330,12 @@ module fn_dma_rd
 
   // The realigner takes lane 1 when it has a word ready, unless a beat of manager 1 is already
   // shown to the scratchpad and waits, because a shown request stays until taken
-  logic use_align, hold_port_q;
+  logic use_align, shown_align_q, hold_port;
   logic [1:0] shown_q;
   lane_beat_t [1:0] lane_pick;
 
-  assign use_align = align_valid && !hold_port_q;
+  assign hold_port = shown_q[1] && !shown_align_q;
+  assign use_align = align_valid && !hold_port;
   assign lane_pick[0] = lane[0];
   assign lane_out_valid[0] = lane_valid[0];
   assign lane_pick[1] = use_align ? align_beat : lane[1];
@@ -352,11 +353,11 @@ module fn_dma_rd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_port_q <= 1'b0;
       shown_q <= '0;
+      shown_align_q <= 1'b0;
     end else begin
       shown_q <= spad_wr_valid_o & ~spad_wr_ready_i;
-      hold_port_q <= spad_wr_valid_o[1] && !spad_wr_ready_i[1] && !use_align;
+      shown_align_q <= use_align;
     end
   end
 
