@@ -74,97 +74,62 @@ module fn_dma_kv_align_squash_props
   // the FIFO, each with its context, its write flag and whether it is old (its row aborted or of
   // another epoch at the read, or its context aborted or given a new epoch since)
   localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutPointerW = $clog2(OutDepth);
 
-  epoch_t [NumCtx-1:0] epoch_last_q;
-  logic epoch_seen_q, contract_kept_q, contract_kept;
-  logic [NumCtx-1:0] touched, aborted_waiting, waiting_write;
+  logic [NumCtx-1:0] touched, stage_write, stage_old, queued_write, waiting_write;
   ctx_t read_ctx_q, combine_ctx_q;
-  logic read_old_q, combine_old_q, combine_write_q;
-  logic [OutDepth-1:0] queued_q, queued_write_q, queued_old_q;
-  ctx_t [OutDepth-1:0] queued_ctx_q;
-  logic [OutPointerW-1:0] queue_in_q, queue_out_q;
-  logic head_old, head_current;
+  logic read_old_q, combine_old_q;
+  logic contract_kept, head_queued, head_old, head_current;
 
   always_comb begin
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      touched[ctx] = abort_i[ctx] || (epoch_seen_q && epoch_i[ctx] != epoch_last_q[ctx]);
-    end
-    aborted_waiting = '0;
-    waiting_write   = '0;
+    stage_write = '0;
+    stage_old   = '0;
     if (meta_valid_q && meta_write) begin
-      waiting_write[read_ctx_q] = 1'b1;
-      if (read_old_q) aborted_waiting[read_ctx_q] = 1'b1;
+      stage_write[read_ctx_q] = 1'b1;
+      if (read_old_q) stage_old[read_ctx_q] = 1'b1;
     end
     if (combine_valid_q && combine_write) begin
-      waiting_write[combine_ctx_q] = 1'b1;
-      if (combine_old_q) aborted_waiting[combine_ctx_q] = 1'b1;
-    end
-    for (int index = 0; index < OutDepth; index++) begin
-      if (queued_q[index] && queued_write_q[index]) begin
-        waiting_write[queued_ctx_q[index]] = 1'b1;
-        if (queued_old_q[index]) aborted_waiting[queued_ctx_q[index]] = 1'b1;
-      end
+      stage_write[combine_ctx_q] = 1'b1;
+      if (combine_old_q) stage_old[combine_ctx_q] = 1'b1;
     end
   end
 
-  // The scheduler bumps the epoch with each abort pulse and never aborts a context again before
-  // squash done, which waits for write_busy_o. The word properties hold while it keeps to that.
-  always_comb begin
-    contract_kept = contract_kept_q;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (epoch_seen_q && abort_i[ctx] != (epoch_i[ctx] != epoch_last_q[ctx])) contract_kept = 1'b0;
-      if (abort_i[ctx] && aborted_waiting[ctx]) contract_kept = 1'b0;
-    end
-  end
-
-  assign head_old = out_pop && queued_write_q[queue_out_q] &&
-      (queued_old_q[queue_out_q] || touched[queued_ctx_q[queue_out_q]]);
-  assign head_current = out_pop && queued_write_q[queue_out_q] && !queued_old_q[queue_out_q] &&
-      !touched[queued_ctx_q[queue_out_q]];
+  assign waiting_write = stage_write | queued_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_q <= '0;
-      queued_write_q <= '0;
-      queued_old_q <= '0;
-      queued_ctx_q <= '0;
-      queue_in_q <= '0;
-      queue_out_q <= '0;
       read_old_q <= 1'b0;
       read_ctx_q <= '0;
       combine_old_q <= 1'b0;
       combine_ctx_q <= '0;
-      epoch_seen_q <= 1'b0;
-      contract_kept_q <= 1'b1;
     end else begin
       read_ctx_q <= row_q[read_row_q].ctx;
       read_old_q <= aborted_q[read_row_q] ||
           row_q[read_row_q].epoch != epoch_i[row_q[read_row_q].ctx];
       combine_ctx_q <= read_ctx_q;
       combine_old_q <= read_old_q || touched[read_ctx_q];
-      for (int index = 0; index < OutDepth; index++) begin
-        if (queued_q[index] && touched[queued_ctx_q[index]]) queued_old_q[index] <= 1'b1;
-      end
-      if (out_pop) begin
-        queued_q[queue_out_q] <= 1'b0;
-        queue_out_q <= queue_out_q + 1'b1;
-      end
-      if (combine_valid_q) begin
-        queued_q[queue_in_q] <= 1'b1;
-        queued_write_q[queue_in_q] <= combine_write;
-        queued_old_q[queue_in_q] <= combine_old_q || touched[combine_ctx_q];
-        queued_ctx_q[queue_in_q] <= combine_ctx_q;
-        queue_in_q <= queue_in_q + 1'b1;
-      end
-      epoch_seen_q <= 1'b1;
-      contract_kept_q <= contract_kept;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    epoch_last_q <= epoch_i;
-  end
+  fn_squash_queue_shadow #(
+      .DEPTH(OutDepth)
+  ) u_out_shadow (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .epoch_i        (epoch_i),
+      .abort_i        (abort_i),
+      .push_i         (combine_valid_q),
+      .push_write_i   (combine_write),
+      .push_old_i     (combine_old_q || touched[combine_ctx_q]),
+      .push_ctx_i     (combine_ctx_q),
+      .pop_i          (out_pop),
+      .outside_old_i  (stage_old),
+      .touched_o      (touched),
+      .queued_write_o (queued_write),
+      .contract_kept_o(contract_kept),
+      .head_valid_o   (head_queued),
+      .head_old_o     (head_old),
+      .head_current_o (head_current)
+  );
 
 `ifdef FORMAL
   logic started_q = 1'b0;
@@ -195,7 +160,7 @@ module fn_dma_kv_align_squash_props
       queued_old_not_written_i : assert (!(head_old && contract_kept && out_write));
       queued_current_written_i : assert (!(head_current && !out_write));
       waiting_word_busy_i : assert ((waiting_write & ~write_busy_o) == '0);
-      queue_in_step_i : assert (out_valid_o == queued_q[queue_out_q]);
+      queue_in_step_i : assert (out_valid_o == head_queued);
     end
   end
 
@@ -214,7 +179,7 @@ module fn_dma_kv_align_squash_props
   `FN_ASSERT(queued_old_not_written_a, head_old && contract_kept |-> !out_write)
   `FN_ASSERT(queued_current_written_a, head_current |-> out_write)
   `FN_ASSERT(waiting_word_busy_a, (waiting_write & ~write_busy_o) == '0)
-  `FN_ASSERT(queue_in_step_a, out_valid_o == queued_q[queue_out_q])
+  `FN_ASSERT(queue_in_step_a, out_valid_o == head_queued)
 `endif
 
 endmodule

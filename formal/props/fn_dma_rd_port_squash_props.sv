@@ -83,87 +83,30 @@ module fn_dma_rd_port_squash_props
     issued_burst_q <= burst_i;
   end
 
-  // Shadow of the lane FIFO: context of each beat, whether it was to be written when it went in,
-  // and whether it was old then or its context has been aborted or changed epoch since
-  localparam int unsigned LanePointerW = $clog2(LaneDepth);
+  // Shadow of the lane FIFO
+  logic [NumCtx-1:0] touched, queued_for_write;
+  logic contract_kept, head_queued, head_old, head_current;
 
-  logic [LaneDepth-1:0] queued_q, queued_write_q, queued_old_q;
-  ctx_t [LaneDepth-1:0] queued_ctx_q;
-  logic [LanePointerW-1:0] queue_in_q, queue_out_q;
-  epoch_t [NumCtx-1:0] epoch_last_q;
-  logic epoch_seen_q, contract_kept_q;
-  logic [NumCtx-1:0] touched, aborted_waiting;
-  logic contract_kept, head_old, head_current;
-
-  always_comb begin
-    aborted_waiting = '0;
-    for (int index = 0; index < LaneDepth; index++) begin
-      if (queued_q[index] && queued_write_q[index] && queued_old_q[index]) begin
-        aborted_waiting[queued_ctx_q[index]] = 1'b1;
-      end
-    end
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      touched[ctx] = abort_i[ctx] || (epoch_seen_q && epoch_i[ctx] != epoch_last_q[ctx]);
-    end
-  end
-
-  // The scheduler bumps the epoch with each abort pulse and never aborts a context again before
-  // squash done, which waits for lane_busy_o. The FIFO properties hold while it keeps to that.
-  always_comb begin
-    contract_kept = contract_kept_q;
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (epoch_seen_q && abort_i[ctx] != (epoch_i[ctx] != epoch_last_q[ctx])) contract_kept = 1'b0;
-      if (abort_i[ctx] && aborted_waiting[ctx]) contract_kept = 1'b0;
-    end
-  end
-
-  assign head_old = lane_pop && queued_write_q[queue_out_q] &&
-      (queued_old_q[queue_out_q] || touched[queued_ctx_q[queue_out_q]]);
-  assign head_current = lane_pop && queued_write_q[queue_out_q] && !queued_old_q[queue_out_q] &&
-      !touched[queued_ctx_q[queue_out_q]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-      queued_write_q <= '0;
-      queued_old_q <= '0;
-      queued_ctx_q <= '0;
-      queue_in_q <= '0;
-      queue_out_q <= '0;
-      epoch_seen_q <= 1'b0;
-      contract_kept_q <= 1'b1;
-    end else begin
-      for (int index = 0; index < LaneDepth; index++) begin
-        if (queued_q[index] && touched[queued_ctx_q[index]]) queued_old_q[index] <= 1'b1;
-      end
-      if (lane_pop) begin
-        queued_q[queue_out_q] <= 1'b0;
-        queue_out_q <= queue_out_q + 1'b1;
-      end
-      if (lane_push) begin
-        queued_q[queue_in_q] <= 1'b1;
-        queued_write_q[queue_in_q] <= lane_beat.write;
-        queued_old_q[queue_in_q] <= old;
-        queued_ctx_q[queue_in_q] <= lane_beat.ctx;
-        queue_in_q <= queue_in_q + 1'b1;
-      end
-      epoch_seen_q <= 1'b1;
-      contract_kept_q <= contract_kept;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    epoch_last_q <= epoch_i;
-  end
-
-  logic [NumCtx-1:0] queued_for_write;
-
-  always_comb begin
-    queued_for_write = '0;
-    for (int index = 0; index < LaneDepth; index++) begin
-      if (queued_q[index] && queued_write_q[index]) queued_for_write[queued_ctx_q[index]] = 1'b1;
-    end
-  end
+  fn_squash_queue_shadow #(
+      .DEPTH(LaneDepth)
+  ) u_lane_shadow (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .epoch_i        (epoch_i),
+      .abort_i        (abort_i),
+      .push_i         (lane_push),
+      .push_write_i   (lane_beat.write),
+      .push_old_i     (old),
+      .push_ctx_i     (lane_beat.ctx),
+      .pop_i          (lane_pop),
+      .outside_old_i  ('0),
+      .touched_o      (touched),
+      .queued_write_o (queued_for_write),
+      .contract_kept_o(contract_kept),
+      .head_valid_o   (head_queued),
+      .head_old_o     (head_old),
+      .head_current_o (head_current)
+  );
 
 `ifdef FORMAL
   // IDs on the bus, from the AR handshake to the R handshake of the last beat
@@ -216,7 +159,7 @@ module fn_dma_rd_port_squash_props
       queued_old_not_written_i : assert (!(head_old && contract_kept && lane_o.write));
       queued_current_written_i : assert (!(head_current && !lane_o.write));
       queued_beat_busy_i : assert ((queued_for_write & ~lane_busy_o) == '0);
-      queue_in_step_i : assert (lane_valid_o == queued_q[queue_out_q]);
+      queue_in_step_i : assert (lane_valid_o == head_queued);
     end
   end
 
@@ -236,7 +179,7 @@ module fn_dma_rd_port_squash_props
   `FN_ASSERT(queued_old_not_written_a, head_old && contract_kept |-> !lane_o.write)
   `FN_ASSERT(queued_current_written_a, head_current |-> lane_o.write)
   `FN_ASSERT(queued_beat_busy_a, (queued_for_write & ~lane_busy_o) == '0)
-  `FN_ASSERT(queue_in_step_a, lane_valid_o == queued_q[queue_out_q])
+  `FN_ASSERT(queue_in_step_a, lane_valid_o == head_queued)
 `endif
 
 endmodule

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL -I. --top fn_dma_kv_align fn_pkg.sv fn_axi_pkg.sv fn_dma_pkg.sv fn_fifo.sv fn_ram_1r1w.sv fn_dma_ctx_count.sv fn_dma_kv_align.sv fn_dma_kv_align_squash_props.sv
+read_slang -DFORMAL -I. --top fn_dma_kv_align fn_pkg.sv fn_axi_pkg.sv fn_dma_pkg.sv fn_fifo.sv fn_ram_1r1w.sv fn_dma_ctx_count.sv fn_dma_kv_align.sv fn_squash_queue_shadow.sv fn_dma_kv_align_squash_props.sv
 prep -top fn_dma_kv_align
 
 [files]
@@ -17,4 +17,5 @@ prep -top fn_dma_kv_align
 ../stubs/fn_ram_1r1w.sv
 ../../rtl/dma/fn_dma_ctx_count.sv
 ../../rtl/dma/fn_dma_kv_align.sv
+../props/fn_squash_queue_shadow.sv
 ../props/fn_dma_kv_align_squash_props.sv

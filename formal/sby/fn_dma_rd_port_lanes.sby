@@ -6,7 +6,7 @@ depth 14
 abc bmc3
 
 [script]
-read_slang -DFORMAL -DFN_QUEUED_PROOF -I. --top fn_dma_rd_port fn_pkg.sv fn_axi_pkg.sv fn_dma_pkg.sv fn_skid.sv fn_fifo.sv fn_dma_ctx_count.sv fn_dma_rd_port.sv fn_dma_rd_port_squash_props.sv
+read_slang -DFORMAL -DFN_QUEUED_PROOF -I. --top fn_dma_rd_port fn_pkg.sv fn_axi_pkg.sv fn_dma_pkg.sv fn_skid.sv fn_fifo.sv fn_dma_ctx_count.sv fn_dma_rd_port.sv fn_squash_queue_shadow.sv fn_dma_rd_port_squash_props.sv
 prep -top fn_dma_rd_port
 
 [files]
@@ -18,4 +18,5 @@ prep -top fn_dma_rd_port
 ../../rtl/common/fn_fifo.sv
 ../../rtl/dma/fn_dma_ctx_count.sv
 ../../rtl/dma/fn_dma_rd_port.sv
+../props/fn_squash_queue_shadow.sv
 ../props/fn_dma_rd_port_squash_props.sv

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL -I. --top fn_dma_rd_port fn_pkg.sv fn_axi_pkg.sv fn_dma_pkg.sv fn_skid.sv fn_fifo.sv fn_dma_ctx_count.sv fn_dma_rd_port.sv fn_dma_rd_port_squash_props.sv
+read_slang -DFORMAL -I. --top fn_dma_rd_port fn_pkg.sv fn_axi_pkg.sv fn_dma_pkg.sv fn_skid.sv fn_fifo.sv fn_dma_ctx_count.sv fn_dma_rd_port.sv fn_squash_queue_shadow.sv fn_dma_rd_port_squash_props.sv
 prep -top fn_dma_rd_port
 
 [files]
@@ -17,4 +17,5 @@ prep -top fn_dma_rd_port
 ../../rtl/common/fn_fifo.sv
 ../../rtl/dma/fn_dma_ctx_count.sv
 ../../rtl/dma/fn_dma_rd_port.sv
+../props/fn_squash_queue_shadow.sv
 ../props/fn_dma_rd_port_squash_props.sv
