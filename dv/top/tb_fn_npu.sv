@@ -73,6 +73,7 @@ module tb_fn_npu;
   endfunction
 
   `include "npu_tb_harness.svh"
+  `include "npu_tb_case.svh"
 
   // Every valid and ready output low, and the interrupt quiet, while reset is held
   bit reset_outputs_checked = 1'b0;
@@ -569,7 +570,6 @@ module tb_fn_npu;
 
   // Decoding runs
 
-  string case_dir;
   int unsigned expected_committed;
   int unsigned expected_generated;
   int unsigned run_cycles = 3_000_000;
@@ -606,8 +606,7 @@ module tb_fn_npu;
     longint unsigned b;
     longint unsigned c;
     longint unsigned d;
-    if (u_lpddr.load_image({case_dir, "/lpddr.img"}) < 0) fail("no LPDDR image");
-    if (u_nms.load_image({case_dir, "/nms.img"}) < 0) fail("no NMS image");
+    load_images();
     fd = $fopen({case_dir, "/expect.txt"}, "r");
     if (fd == 0) begin
       fail({"cannot open ", case_dir, "/expect.txt"});
@@ -643,34 +642,6 @@ module tb_fn_npu;
         end
         default: fail({"unknown key in expect.txt: ", key});
       endcase
-    end
-    $fclose(fd);
-  endtask
-
-  task automatic apply_host_writes(string file);
-    int fd;
-    string kind;
-    logic [11:0] addr;
-    logic [31:0] data;
-    fd = $fopen({case_dir, "/", file}, "r");
-    if (fd == 0) begin
-      fail({"cannot open ", case_dir, "/", file});
-      return;
-    end
-    while ($fscanf(
-        fd, "%s %h %h", kind, addr, data
-    ) == 3) begin
-      if (kind == "W") begin
-        host.write_ok(addr, data);
-      end else if (kind == "P") begin
-        logic [31:0] expected;
-        bit met;
-        void'($fscanf(fd, "%h", expected));
-        host.poll(addr, data, expected, 200000, met);
-        if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
-      end else begin
-        fail({"unknown host action ", kind});
-      end
     end
     $fclose(fd);
   endtask
@@ -957,19 +928,6 @@ module tb_fn_npu;
       end
     end
     if (differ != 0) fail($sformatf("%0d KV words differ from the model", differ));
-  endtask
-
-  // The generator's options come comma-separated in one plusarg
-  task automatic make_case(string options);
-    string command = {"python3 dv/model/gen_case.py ", case_dir};
-    int status;
-    foreach (options[i]) begin
-      if (options[i] == ",") options[i] = " ";
-    end
-    command = {command, " ", options};
-    $display("%s", command);
-    status = $system(command);
-    if (status != 0) fail($sformatf("case generator exited with %0d", status));
   endtask
 
   task automatic prepare_case(output bit ok);

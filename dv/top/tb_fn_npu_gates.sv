@@ -28,31 +28,18 @@ module tb_fn_npu_gates;
   endfunction
 
   `include "npu_tb_harness.svh"
+  `include "npu_tb_case.svh"
 
   // Case
 
-  string case_dir;
   int unsigned expected_committed;
   int unsigned expected_generated;
-
-  task automatic make_case(string options);
-    string command = {"python3 dv/model/gen_case.py ", case_dir};
-    int status;
-    foreach (options[i]) begin
-      if (options[i] == ",") options[i] = " ";
-    end
-    command = {command, " ", options};
-    $display("%s", command);
-    status = $system(command);
-    if (status != 0) fail($sformatf("case generator exited with %0d", status));
-  endtask
 
   task automatic load_case();
     int fd;
     string key;
     string line;
-    if (u_lpddr.load_image({case_dir, "/lpddr.img"}) < 0) fail("no LPDDR image");
-    if (u_nms.load_image({case_dir, "/nms.img"}) < 0) fail("no NMS image");
+    load_images();
     fd = $fopen({case_dir, "/expect.txt"}, "r");
     if (fd == 0) begin
       fail("no expect.txt");
@@ -67,32 +54,6 @@ module tb_fn_npu_gates;
     end
     $fclose(fd);
     u_monitor.load_case(case_dir);
-  endtask
-
-  task automatic apply_host_writes();
-    int fd;
-    string kind;
-    logic [11:0] addr;
-    logic [31:0] data;
-    fd = $fopen({case_dir, "/host.txt"}, "r");
-    if (fd == 0) begin
-      fail("no host.txt");
-      return;
-    end
-    while ($fscanf(
-        fd, "%s %h %h", kind, addr, data
-    ) == 3) begin
-      if (kind == "W") begin
-        host.write_ok(addr, data);
-      end else if (kind == "P") begin
-        logic [31:0] expected;
-        bit met;
-        void'($fscanf(fd, "%h", expected));
-        host.poll(addr, data, expected, 200000, met);
-        if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
-      end
-    end
-    $fclose(fd);
   endtask
 
   // Progress lines, every +progress=N cycles
@@ -123,7 +84,7 @@ module tb_fn_npu_gates;
     load_case();
     if (errors != 0) return;
     u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
-    apply_host_writes();
+    apply_host_writes("host.txt");
     host.write_ok(RegIrqEnable, 32'h1F);
     host.write_ok(RegRunCtrl, 32'h1);
     start = cycle;

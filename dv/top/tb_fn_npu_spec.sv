@@ -47,10 +47,10 @@ module tb_fn_npu_spec;
   endfunction
 
   `include "npu_tb_harness.svh"
+  `include "npu_tb_case.svh"
 
   // Case
 
-  string case_dir;
   int unsigned expected_committed;
   int unsigned expected_generated;
   int unsigned prompt_len;
@@ -64,18 +64,6 @@ module tb_fn_npu_spec;
   addr_t nms_wo_hi[4][4];
   int unsigned models = 0;
 
-  task automatic make_case(string options);
-    string command = {"python3 dv/model/gen_case.py ", case_dir};
-    int status;
-    foreach (options[i]) begin
-      if (options[i] == ",") options[i] = " ";
-    end
-    command = {command, " ", options};
-    $display("%s", command);
-    status = $system(command);
-    if (status != 0) fail($sformatf("case generator exited with %0d", status));
-  endtask
-
   task automatic load_case();
     int fd;
     string key;
@@ -83,8 +71,7 @@ module tb_fn_npu_spec;
     longint unsigned a;
     longint unsigned b;
     longint unsigned c;
-    if (u_lpddr.load_image({case_dir, "/lpddr.img"}) < 0) fail("no LPDDR image");
-    if (u_nms.load_image({case_dir, "/nms.img"}) < 0) fail("no NMS image");
+    load_images();
     fd = $fopen({case_dir, "/expect.txt"}, "r");
     if (fd == 0) begin
       fail("no expect.txt");
@@ -132,32 +119,6 @@ module tb_fn_npu_spec;
     $fclose(fd);
     u_monitor.load_case(case_dir);
     load_draft_expect();
-  endtask
-
-  task automatic apply_host_writes();
-    int fd;
-    string kind;
-    logic [11:0] addr;
-    logic [31:0] data;
-    fd = $fopen({case_dir, "/host.txt"}, "r");
-    if (fd == 0) begin
-      fail("no host.txt");
-      return;
-    end
-    while ($fscanf(
-        fd, "%s %h %h", kind, addr, data
-    ) == 3) begin
-      if (kind == "W") begin
-        host.write_ok(addr, data);
-      end else if (kind == "P") begin
-        logic [31:0] expected;
-        bit met;
-        void'($fscanf(fd, "%h", expected));
-        host.poll(addr, data, expected, 200000, met);
-        if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
-      end
-    end
-    $fclose(fd);
   endtask
 
   // Arms the registers of a draft model written by the case generator (draft1.txt, draft2.txt)
@@ -1088,7 +1049,7 @@ module tb_fn_npu_spec;
     longint unsigned wait_start;
     if (!first) begin
       reset_dut();
-      apply_host_writes();
+      apply_host_writes("host.txt");
       for (int c = 0; c < 2; c++) host.write_ok(CtxBank[c] + CtxRetryBudget, RetryBudget);
     end
     write_draft_shadow(2);
@@ -1787,7 +1748,7 @@ module tb_fn_npu_spec;
     load_case();
     if (errors != 0) return;
     u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
-    apply_host_writes();
+    apply_host_writes("host.txt");
     for (int c = 0; c < 2; c++) host.write_ok(CtxBank[c] + CtxRetryBudget, RetryBudget);
     if (scenario == "random") begin
       fault_expected = '{1'b1, 1'b1};

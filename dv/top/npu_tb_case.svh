@@ -1,0 +1,50 @@
+// Decoding cases of the model's generator, included after npu_tb_harness.svh
+
+string case_dir;
+
+// The generator's options come comma-separated in one plusarg
+task automatic make_case(string options);
+  string command = {"python3 dv/model/gen_case.py ", case_dir};
+  int status;
+  foreach (options[i]) begin
+    if (options[i] == ",") options[i] = " ";
+  end
+  command = {command, " ", options};
+  $display("%s", command);
+  status = $system(command);
+  if (status != 0) fail($sformatf("case generator exited with %0d", status));
+endtask
+
+task automatic load_images();
+  if (u_lpddr.load_image({case_dir, "/lpddr.img"}) < 0) fail("no LPDDR image");
+  if (u_nms.load_image({case_dir, "/nms.img"}) < 0) fail("no NMS image");
+endtask
+
+// Register writes (W address data) and polls (P address mask value)
+task automatic apply_host_writes(string file);
+  int fd;
+  string kind;
+  logic [11:0] addr;
+  logic [31:0] data;
+  fd = $fopen({case_dir, "/", file}, "r");
+  if (fd == 0) begin
+    fail({"cannot open ", case_dir, "/", file});
+    return;
+  end
+  while ($fscanf(
+      fd, "%s %h %h", kind, addr, data
+  ) == 3) begin
+    if (kind == "W") begin
+      host.write_ok(addr, data);
+    end else if (kind == "P") begin
+      logic [31:0] expected;
+      bit met;
+      void'($fscanf(fd, "%h", expected));
+      host.poll(addr, data, expected, 200000, met);
+      if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
+    end else begin
+      fail({"unknown host action ", kind});
+    end
+  end
+  $fclose(fd);
+endtask
