@@ -20,6 +20,31 @@ task automatic load_images();
   if (u_nms.load_image({case_dir, "/nms.img"}) < 0) fail("no NMS image");
 endtask
 
+// Token counts at the end of the run, from expect.txt, whose other keys are skipped
+task automatic read_expected_counts(output int unsigned committed, output int unsigned generated,
+                                    output bit ok);
+  int fd;
+  string key;
+  string line;
+  committed = 0;
+  generated = 0;
+  ok = 1'b0;
+  fd = $fopen({case_dir, "/expect.txt"}, "r");
+  if (fd == 0) begin
+    fail("no expect.txt");
+    return;
+  end
+  while ($fscanf(
+      fd, "%s", key
+  ) == 1) begin
+    if (key == "committed") void'($fscanf(fd, "%d", committed));
+    else if (key == "generated") void'($fscanf(fd, "%d", generated));
+    else void'($fgets(line, fd));
+  end
+  $fclose(fd);
+  ok = 1'b1;
+endtask
+
 // Register writes (W address data) and polls (P address mask value)
 task automatic apply_host_writes(string file);
   int fd;

@@ -67,24 +67,13 @@ module tb_fn_npu_spec;
   task automatic load_case();
     int fd;
     string key;
-    string line;
+    bit ok;
     longint unsigned a;
     longint unsigned b;
     longint unsigned c;
     load_images();
-    fd = $fopen({case_dir, "/expect.txt"}, "r");
-    if (fd == 0) begin
-      fail("no expect.txt");
-      return;
-    end
-    while ($fscanf(
-        fd, "%s", key
-    ) == 1) begin
-      if (key == "committed") void'($fscanf(fd, "%d", expected_committed));
-      else if (key == "generated") void'($fscanf(fd, "%d", expected_generated));
-      else void'($fgets(line, fd));
-    end
-    $fclose(fd);
+    read_expected_counts(expected_committed, expected_generated, ok);
+    if (!ok) return;
     prompt_len = expected_committed + 1 - expected_generated;
     fd = $fopen({case_dir, "/regions.txt"}, "r");
     if (fd == 0) begin
