@@ -2030,22 +2030,25 @@ context is outstanding at squash done. The engines' busy outputs are their
 own: the proofs cover the decompressor's copy lanes and the K realigner, not
 the tensor, vector and rotation engines.
 
-The properties of the lane FIFOs and of the realigner's words keep a shadow
-of each queue in the checker, with the context of each word, its write flag
-and whether it has become old. They hold while the scheduler keeps to its side
-of the protocol: the epoch of a context changes exactly in the cycles that
-``abort_i`` pulses, and a context is not aborted again while one of its old
-words still waits. The checker watches that contract and the two properties
-are stated under it, so they are not weakened elsewhere. The contract holds in
-``fn_npu`` because the read side's busy is part of ``engine_busy_i``, which
-squash done waits for (``done_when_drained``), and a new abort needs a new
-step. These two jobs are bounded proofs of 14 cycles from reset, which is long
-enough for several beats to queue in a lane FIFO behind a stalled lane and
-meet an abort, and for a K row to be staged, read out towards the output FIFO
-and meet an abort. They do not reach a full lane FIFO of eight beats. The
-unbounded engine did not decide the properties within 30 minutes, and a
-bounded run to 24 cycles had reached 13 after about four minutes, each further
-cycle taking about twice as long as the one before.
+The properties of the lane FIFOs and of the realigner's words keep a shadow of
+each queue in the checker, with the context of each word, its write flag and
+whether it has become old. Both checkers use the same shadow module
+(``formal/props/fn_squash_queue_shadow.sv``), and the realigner's checker adds
+the words of its read and combine stages to what the shadow holds. The
+properties hold while the scheduler keeps to its side of the protocol: the
+epoch of a context changes exactly in the cycles that ``abort_i`` pulses, and
+a context is not aborted again while one of its old words still waits. The
+checker watches that contract and the two properties are stated under it, so
+they are not weakened elsewhere. The contract holds in ``fn_npu`` because the
+read side's busy is part of ``engine_busy_i``, which squash done waits for
+(``done_when_drained``), and a new abort needs a new step. These two jobs are
+bounded proofs of 14 cycles from reset, which is long enough for several beats
+to queue in a lane FIFO behind a stalled lane and meet an abort, and for a K
+row to be staged, read out towards the output FIFO and meet an abort. They do
+not reach a full lane FIFO of eight beats. The unbounded engine did not decide
+the properties within 30 minutes, and a bounded run to 24 cycles had reached
+13 after about four minutes, each further cycle taking about twice as long as
+the one before.
 
 The realigner still stages an old K word into its own row's slots of the
 staging RAM, so the row can count its words and be freed. This writes no
