@@ -240,14 +240,18 @@ in about eight cycles, and none of them is written.
 ``rd_busy_o[c]`` is high while c has a command in its generator, a landing
 unit of the current epoch, a word queued for writing in a lane FIFO, the
 realigner's pipeline or its output FIFO, or a beat taken by the scratchpad and
-not yet written. After an abort it stays high only
-until the words that were queued have left, and bursts still on their way back
-from LPDDR do not hold it, because their beats are stale and write nothing.
-``fn_npu`` counts ``rd_busy_o`` among the engines' busy flags, so squash
-done comes only after the last queued word has left. ``wr_busy_o[c]`` is high
-while c has a store in its generator, a store unit of the current epoch, or
-any write burst without its response, and so stays high after an abort until
-the last response of c has returned.
+not yet written. After an abort it stays high only until the words that were
+queued have left, and bursts still on their way back from LPDDR do not hold
+it, because their beats are stale and write nothing. The words of c in a lane
+FIFO or in the realigner's output FIFO, and its beats taken by the scratchpad
+and not yet reported written, are counted by ``fn_dma_ctx_count``, which
+asserts that a count never drops below zero and never passes its limit: 8 for
+a lane FIFO, 4 for the output FIFO and 8 for the beats awaiting their report
+on both lanes. ``fn_npu`` counts ``rd_busy_o`` among the engines' busy flags,
+so squash done comes only after the last queued word has left.
+``wr_busy_o[c]`` is high while c has a store in its generator, a store unit of
+the current epoch, or any write burst without its response, and so stays high
+after an abort until the last response of c has returned.
 
 A beat whose tracker epoch differs from ``epoch_i`` is treated as stale as
 well, but the stale mark alone is enough, so a burst that is still out when
