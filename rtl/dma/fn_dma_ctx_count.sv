@@ -1,4 +1,4 @@
-// Words of each context between their push and their pop, counted per context
+// Count per context of the words between their push and their pop
 
 `include "fn_assert.svh"
 
