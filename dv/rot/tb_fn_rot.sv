@@ -100,8 +100,9 @@ module tb_fn_rot;
         rd_ready[lane] <= rd_stage[lane].size() < 2;
 
         wr_done[lane]  <= 1'b0;
-        if (wr_stage[lane].size() != 0 && hold_left == 0 && $urandom_range(99) < ready_percent)
-        begin
+        if (wr_stage[lane].size() != 0 && hold_left == 0 && $urandom_range(
+                99
+            ) < ready_percent) begin
           spad_req_t request;
           request = wr_stage[lane].pop_front();
           memory[request.addr[TbAddrW-1:0]] = request.wdata;
@@ -293,9 +294,9 @@ module tb_fn_rot;
       ctx_cfg[c.ctx].rot.hmat_upper[row] = c.hmat_upper[row];
       ctx_cfg[c.ctx].rot.hmat_lower[row] = c.hmat_lower[row];
     end
-    write_low[0]  = c.work;
+    write_low[0] = c.work;
     write_high[0] = c.work + c.n;
-    write_low[1]  = c.dest;
+    write_low[1] = c.dest;
     write_high[1] = c.dest + c.n / 4 + 1;
     work_low = c.work;
     work_high = c.work + c.n;

@@ -597,8 +597,8 @@ module tb_fn_sched;
         sweep_fault_cycle[c] = cycle;
         sweep_fault_epoch[c] = fault.epoch;
         if (fault.cause != FaultIllegalOpcode || fault.addr != ExtAddrW'(SweepBadIndex)) begin
-          fail($sformatf("ctx %0d fault cause %0d at %0d in the squash sweep", c, fault.cause,
-                         fault.addr));
+          fail($sformatf(
+               "ctx %0d fault cause %0d at %0d in the squash sweep", c, fault.cause, fault.addr));
         end
         fault_expected[c] = 1'b0;
         if (fault.epoch == model_epoch[c]) begin
@@ -1131,8 +1131,12 @@ module tb_fn_sched;
       fail($sformatf("ctx %0d: the step of the sweep program did not fault", c));
       delay = 20;
     end else if (sweep_fault_epoch[c] != model_epoch[c] - 1'b1) begin
-      fail($sformatf("ctx %0d: fault of the sweep program with epoch %0d, expected %0d", c,
-                     sweep_fault_epoch[c], model_epoch[c] - 1'b1));
+      fail($sformatf(
+           "ctx %0d: fault of the sweep program with epoch %0d, expected %0d",
+           c,
+           sweep_fault_epoch[c],
+           model_epoch[c] - 1'b1
+           ));
     end
   endtask
 
@@ -1175,13 +1179,21 @@ module tb_fn_sched;
         outcome = 1;
       end else if (sweep_fault_epoch[c] != squashed_epoch) begin
         outcome = -1;
-        fail($sformatf("ctx %0d: fault with epoch %0d after a squash of epoch %0d", c,
-                       sweep_fault_epoch[c], squashed_epoch));
+        fail($sformatf(
+             "ctx %0d: fault with epoch %0d after a squash of epoch %0d",
+             c,
+             sweep_fault_epoch[c],
+             squashed_epoch
+             ));
       end else if (sweep_fault_cycle[c] > request) begin
         outcome = 2;
         if (sweep_fault_cycle[c] - launch_cycle[c] != delay) begin
-          fail($sformatf("ctx %0d: fault at launch + %0d after the squash, alone at + %0d", c,
-                         sweep_fault_cycle[c] - launch_cycle[c], delay));
+          fail($sformatf(
+               "ctx %0d: fault at launch + %0d after the squash, alone at + %0d",
+               c,
+               sweep_fault_cycle[c] - launch_cycle[c],
+               delay
+               ));
         end
       end else begin
         outcome = 0;
@@ -1189,15 +1201,19 @@ module tb_fn_sched;
       if (outcome >= 0) begin
         sweep_outcomes[outcome]++;
         if (rank[outcome] < last_rank) begin
-          fail($sformatf("ctx %0d: squash at launch + %0d gives a fault %s, after a later one",
-                         c, request - launch_cycle[c], outcome == 1 ? "never sent" : "sent"));
+          fail($sformatf(
+               "ctx %0d: squash at launch + %0d gives a fault %s, after a later one",
+               c,
+               request - launch_cycle[c],
+               outcome == 1 ? "never sent" : "sent"
+               ));
         end
         last_rank = rank[outcome];
       end
       $display("ctx %0d squash at launch + %0d, fault %s", c, request - launch_cycle[c],
-               sweep_fault_cycle[c] < launch_cycle[c] ? "none" : $sformatf(
-               "at launch + %0d with epoch %0d of %0d", sweep_fault_cycle[c] - launch_cycle[c],
-               sweep_fault_epoch[c], squashed_epoch));
+               sweep_fault_cycle[c] < launch_cycle[c] ? "none" : $sformatf
+               ("at launch + %0d with epoch %0d of %0d", sweep_fault_cycle[c] - launch_cycle[c],
+                sweep_fault_epoch[c], squashed_epoch));
       fault_alone(c, delay);
     end
   endtask
@@ -1647,8 +1663,9 @@ module tb_fn_sched;
 
     if ($test$plusargs("squash_fault")) begin
       for (int c = 0; c < NumCtx; c++) squash_fault_sweep(c);
-      $display("tb_fn_sched: squash sweep: fault sent before the squash %0d, never %0d, after the squash started %0d",
-               sweep_outcomes[0], sweep_outcomes[1], sweep_outcomes[2]);
+      $display(
+          "tb_fn_sched: squash sweep: fault sent before the squash %0d, never %0d, after the squash started %0d",
+          sweep_outcomes[0], sweep_outcomes[1], sweep_outcomes[2]);
       if (sweep_outcomes[0] == 0 || sweep_outcomes[1] == 0)
         fail("the squash sweep did not reach both sides of the fault");
       if (sweep_outcomes[2] == 0) fail("no fault found by the time its squash started was sent");

@@ -378,8 +378,9 @@ module tb_fn_spec;
     int entry;
     if (request.write || request.addr < run_cfg.hist_base) return -1;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      if (planned_read(ctx, entry) &&
-          int'((request.addr - run_cfg.hist_base) >> 2) == (entry & ring_mask()))
+      if (planned_read(
+              ctx, entry
+          ) && int'((request.addr - run_cfg.hist_base) >> 2) == (entry & ring_mask()))
         return ctx;
     end
     return -1;
@@ -847,9 +848,11 @@ module tb_fn_spec;
       if (launch_valid && launch_ready && !fault_abort[launch.ctx]) begin
         // MAX_TOKENS reaches the commit path a cycle after the write, long before this step's END
         if (zero_commit_armed && launch.ctx == ctx_t'(Target) && m_prompt_done && !m_stopping &&
-            m_gen != 0 && !pc_valid && $urandom_range(2, 0) == 0) begin
+            m_gen != 0 && !pc_valid && $urandom_range(
+                2, 0
+            ) == 0) begin
           run_cfg.max_tokens = 32'(m_gen);
-          zero_commit_armed = 1'b0;
+          zero_commit_armed  = 1'b0;
           stat_zero_limits++;
         end
         model_launch(int'(launch.ctx), launch.step);
@@ -904,7 +907,9 @@ module tb_fn_spec;
           end
         end
         if (planned_fault < 0 && h_busy && !h_rsp.write && h_timer == 1 && read_owner >= 0 &&
-            run_planned_faults < 6 && $urandom_range(1, 0) == 0) begin
+            run_planned_faults < 6 && $urandom_range(
+                1, 0
+            ) == 0) begin
           planned_fault = read_owner;
           stat_response_faults++;
         end
@@ -1031,15 +1036,18 @@ module tb_fn_spec;
             $display("tb_fn_spec: fastest relaunch offered %0d cycles after squash done",
                      restart_best - 1);
             if (zero_commit) begin
-              $display("tb_fn_spec: MAX_TOKENS set to GENERATED under %0d target steps, %0d commits of zero tokens",
-                       stat_zero_limits, stat_zero_commits);
+              $display(
+                  "tb_fn_spec: MAX_TOKENS set to GENERATED under %0d target steps, %0d commits of zero tokens",
+                  stat_zero_limits, stat_zero_commits);
               if (stat_zero_commits == 0) fail("no commit of zero tokens");
             end
             if (planned_read_faults) begin
-              $display("tb_fn_spec: %0d aborts with a history read planned, %0d of them while the read was shown and not taken, %0d as its answer came, %0d just after START",
-                       stat_planned_read_faults, stat_offered_read_faults, stat_response_faults,
-                       stat_start_faults);
-              if (stat_offered_read_faults == 0) fail("no abort while a planned history read was shown");
+              $display(
+                  "tb_fn_spec: %0d aborts with a history read planned, %0d of them while the read was shown and not taken, %0d as its answer came, %0d just after START",
+                  stat_planned_read_faults, stat_offered_read_faults, stat_response_faults,
+                  stat_start_faults);
+              if (stat_offered_read_faults == 0)
+                fail("no abort while a planned history read was shown");
             end
             if (!big && !mode_change && restart_best - 1 > 2)
               fail("no relaunch within 2 cycles of squash done");

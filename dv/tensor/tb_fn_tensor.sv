@@ -338,8 +338,9 @@ module tb_fn_tensor;
   function automatic bit held_table_read(spad_req_t request);
     int address = int'(request.addr);
     if (held_job == null || held_job.scale_mode != ScaleTable) return 1'b0;
-    return address >= held_job.table_addr &&
-        address < held_job.table_addr + tm_table_length(held_job.model);
+    return address >= held_job.table_addr && address < held_job.table_addr + tm_table_length(
+        held_job.model
+    );
   endfunction
 
   function automatic bit held_rows_home();
@@ -708,8 +709,8 @@ module tb_fn_tensor;
     end
     if (act_valid && act_ready) begin
       if (held_job != null && held_table_read(act_req)) begin
-        fail($sformatf("held scale-table word %h of job %0d was granted", act_req.addr,
-                       held_job.index));
+        fail($sformatf(
+             "held scale-table word %h of job %0d was granted", act_req.addr, held_job.index));
       end
       if (held_job != null && held_job.issued && int'(act_req.addr) >= held_job.act_addr &&
           int'(act_req.addr) < held_job.act_addr + (held_job.k + 3) / 4) begin
@@ -786,16 +787,18 @@ module tb_fn_tensor;
 
     // Abort of the held job once its table word has waited long enough. It is raised after the
     // default above, so that its nonblocking write wins.
-    if (held_job != null && held_job.issued && act_valid && held_table_read(act_req) &&
-        abort_state[held_job.ctx] == 0) begin
+    if (held_job != null && held_job.issued && act_valid && held_table_read(
+            act_req
+        ) && abort_state[held_job.ctx] == 0) begin
       held_wait++;
       if (held_wait >= held_wait_limit && (presenting == null || presenting.ctx != held_job.ctx))
       begin
         scale_wait_aborts++;
         if (held_rows_home() && held_stream_landed()) scale_only_aborts++;
-        $display("%0d: job %0d aborted after its scale-table read waited %0d cycles, rows %s, stream %s",
-                 cycle, held_job.index, held_wait, held_rows_home() ? "home" : "not home",
-                 held_stream_landed() ? "landed" : "not landed");
+        $display(
+            "%0d: job %0d aborted after its scale-table read waited %0d cycles, rows %s, stream %s",
+            cycle, held_job.index, held_wait, held_rows_home() ? "home" : "not home",
+            held_stream_landed() ? "landed" : "not landed");
         start_abort(held_job.ctx);
         held_job  = null;
         held_wait = 0;
@@ -848,12 +851,15 @@ module tb_fn_tensor;
     if (held_job != null && held_job.issued) begin
       // A request shown for the first time could be a held table word, so the lane grants only
       // a request it has already seen and knows to be something else
-      act_ready <= $urandom_range(99) < ready_pct && act_valid && !act_ready &&
-          !held_table_read(act_req);
+      act_ready <= $urandom_range(
+          99
+      ) < ready_pct && act_valid && !act_ready && !held_table_read(
+          act_req
+      );
     end else begin
       act_ready <= $urandom_range(99) < ready_pct;
     end
-    out_done  <= out_granted_valid;
+    out_done <= out_granted_valid;
     if (out_granted_valid) out_written.push_back(out_granted);
     out_granted_valid = 1'b0;
     out_ready <= out_stage.size() < 2;
@@ -957,23 +963,52 @@ module tb_fn_tensor;
     Job job;
     int rows_before;
     foreach (widths[i]) begin
-      job = fixed_job(jobs++, WeightFromKvVals, WeightInt8, group_mode_e'($urandom_range(1)),
-                      $urandom_range(1) != 0 ? ScaleTable : ScaleImmediate,
-                      $urandom_range(1, 300), widths[i]);
+      job = fixed_job(
+          jobs++,
+          WeightFromKvVals,
+          WeightInt8,
+          group_mode_e'($urandom_range(
+              1
+          )),
+          $urandom_range(
+              1
+          ) != 0 ? ScaleTable : ScaleImmediate,
+          $urandom_range(
+              1, 300
+          ),
+          widths[i]
+      );
       job.ctx = $urandom_range(1);
       job.immediate = int'({1'b0, 5'($urandom_range(12, 18)), 10'($urandom)});
       plan.push_back(job);
     end
     for (int i = 0; i < 4; i++) begin
-      job = fixed_job(jobs++, WeightFromKvKeys, WeightInt8, group_mode_e'(i % 2),
-                      i < 2 ? ScaleTable : ScaleImmediate, i % 2 != 0 ? 128 : 64,
-                      $urandom_range(1, 300));
+      job = fixed_job(
+          jobs++,
+          WeightFromKvKeys,
+          WeightInt8,
+          group_mode_e'(i % 2),
+          i < 2 ? ScaleTable : ScaleImmediate,
+          i % 2 != 0 ? 128 : 64,
+          $urandom_range(
+              1, 300)
+      );
       job.ctx = $urandom_range(1);
       plan.push_back(job);
     end
     for (int i = 0; i < 3; i++) begin
-      plan.push_back(fixed_job(jobs++, WeightFromWb, WeightInt8, group_mode_e'(i % 2),
-                               scale_mode_e'(i), $urandom_range(120, 400), $urandom_range(1, 300)));
+      plan.push_back(fixed_job(
+                     jobs++,
+                     WeightFromWb,
+                     WeightInt8,
+                     group_mode_e'(i % 2),
+                     scale_mode_e'(i),
+                     $urandom_range(
+                         120, 400
+                     ),
+                     $urandom_range(
+                         1, 300)
+                     ));
     end
     rows_before = rows_checked;
     run_plan("widths");
@@ -987,19 +1022,50 @@ module tb_fn_tensor;
     dma_burst = 8;
     landed_pct = 100;
     for (int round = 0; round < 8; round++) begin
-      plan.push_back(fixed_job(jobs++, WeightFromWb, WeightInt4, Group128, ScaleInStream,
-                               $urandom_range(300, 600), $urandom_range(1, 128)));
-      job = fixed_job(jobs++, WeightFromKvVals, WeightInt8, group_mode_e'(round % 2), ScaleTable,
-                      $urandom_range(2, 28), round < 4 ? $urandom_range(65, 96) :
-                      $urandom_range(1, 128));
+      plan.push_back(fixed_job(
+                     jobs++,
+                     WeightFromWb,
+                     WeightInt4,
+                     Group128,
+                     ScaleInStream,
+                     $urandom_range(
+                         300, 600
+                     ),
+                     $urandom_range(
+                         1, 128)
+                     ));
+      job = fixed_job(
+          jobs++,
+          WeightFromKvVals,
+          WeightInt8,
+          group_mode_e'(round % 2),
+          ScaleTable,
+          $urandom_range(
+              2, 28
+          ),
+          round < 4 ? $urandom_range(
+              65, 96
+          ) : $urandom_range(
+              1, 128)
+      );
       job.ctx = 1;
       plan.push_back(job);
       held_job = job;
       held_rows = 0;
       held_wait = 0;
       held_wait_limit = $urandom_range(4, 40);
-      job = fixed_job(jobs++, WeightFromKvVals, WeightInt8, GroupAllK, ScaleTable,
-                      $urandom_range(2, 200), $urandom_range(65, 96));
+      job = fixed_job(
+          jobs++,
+          WeightFromKvVals,
+          WeightInt8,
+          GroupAllK,
+          ScaleTable,
+          $urandom_range(
+              2, 200
+          ),
+          $urandom_range(
+              65, 96)
+      );
       job.ctx = 1;
       plan.push_back(job);
       run_plan($sformatf("held scales %0d", round));
@@ -1008,8 +1074,9 @@ module tb_fn_tensor;
         held_job = null;
       end
     end
-    $display("aborts while a scale-table read waited: %0d, %0d of them with rows home and the stream landed",
-             scale_wait_aborts, scale_only_aborts);
+    $display(
+        "aborts while a scale-table read waited: %0d, %0d of them with rows home and the stream landed",
+        scale_wait_aborts, scale_only_aborts);
     if (scale_only_aborts == 0) fail("no abort came while only the scales were missing");
   endtask
 

@@ -3,11 +3,11 @@
 module fn_fault_cover
   import fn_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input epoch_t [NumCtx-1:0]        epoch_i,
-    input logic                       sched_fault_valid_i,
-    input fault_t                     sched_fault_i
+    input logic                clk_i,
+    input logic                rst_ni,
+    input epoch_t [NumCtx-1:0] epoch_i,
+    input logic                sched_fault_valid_i,
+    input fault_t              sched_fault_i
 );
 
   // Decode and counter faults are registered in the scheduler, so one found in the cycle an

@@ -1711,7 +1711,8 @@ module tb_fn_npu_abort;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.launch_valid && u_dut.launch_ready && u_dut.launch.ctx == 1'b1) draft_launch <= cycle;
+      if (u_dut.launch_valid && u_dut.launch_ready && u_dut.launch.ctx == 1'b1)
+        draft_launch <= cycle;
       if (u_dut.u_fault.sched_fault_valid_i && u_dut.u_fault.sched_fault_i.ctx == 1'b1) begin
         sched_fault_at <= cycle;
         sched_fault_current <= u_dut.u_fault.sched_fault_i.epoch == u_dut.u_fault.epoch_i[1];
@@ -1753,8 +1754,13 @@ module tb_fn_npu_abort;
       ctx_status(1, state, seen, raw);
       if (seen == epoch && state != StateSquashing && state != StateFaulted) return;
     end while (cycle - start < 5000);
-    fail($sformatf("%s: draft at state %0d epoch %0d, expected epoch %0d out of the abort", what,
-                   state, seen, epoch));
+    fail($sformatf(
+         "%s: draft at state %0d epoch %0d, expected epoch %0d out of the abort",
+         what,
+         state,
+         seen,
+         epoch
+         ));
   endtask
 
   task automatic check_draft_irq(string what);
@@ -1806,7 +1812,8 @@ module tb_fn_npu_abort;
         fault_delay = int'(sched_fault_at - launch);
         wait_cycles(4);
         check_fault_info(1, CauseIllegalOpcode, epoch, what);
-        host.read_expect(CtxBank[1] + CtxFaultAddrLo, FaultPad, '1, RespOkay, {what, ": FAULT_ADDR_LO"});
+        host.read_expect(CtxBank[1] + CtxFaultAddrLo, FaultPad, '1, RespOkay, {
+                         what, ": FAULT_ADDR_LO"});
         check_draft_irq(what);
         wait_draft_idle_epoch((epoch + 1) % 256, what);
 
@@ -1840,16 +1847,19 @@ module tb_fn_npu_abort;
         if (aborts == 2) cases[2]++;
         else if (fault_first) cases[0]++;
         else cases[1]++;
-        $display("%0d: %s: host abort at launch + %0d, scheduler abort at + %0d, fault from decode %s",
-                 cycle, what, host_abort_at - launch, abort_req_at - launch,
-                 sched_fault_at > launch ? $sformatf("at + %0d%s", sched_fault_at - launch,
-                 sched_fault_current ? "" : " with the old epoch") : "none");
+        $display(
+            "%0d: %s: host abort at launch + %0d, scheduler abort at + %0d, fault from decode %s",
+            cycle, what, host_abort_at - launch, abort_req_at - launch,
+            sched_fault_at > launch ? $sformatf("at + %0d%s", sched_fault_at - launch,
+                                                sched_fault_current ? "" : " with the old epoch")
+            : "none");
         wait_draft_idle_epoch((epoch + aborts) % 256, what);
         if (aborts == 2) begin
           check_fault_info(1, CauseHostAbort, (epoch + 1) % 256, what);
         end else if (fault_first) begin
           check_fault_info(1, CauseIllegalOpcode, epoch, what);
-          host.read_expect(CtxBank[1] + CtxFaultAddrLo, FaultPad, '1, RespOkay, {what, ": FAULT_ADDR_LO"});
+          host.read_expect(CtxBank[1] + CtxFaultAddrLo, FaultPad, '1, RespOkay, {
+                           what, ": FAULT_ADDR_LO"});
         end else begin
           check_fault_info(1, CauseHostAbort, epoch, what);
         end
@@ -1861,10 +1871,13 @@ module tb_fn_npu_abort;
     host.poll(RegStatus, 32'h3, 32'h2, 20000, met_stop);
     if (!met_stop) fail("fault_at_abort: run not done after STOP");
     check_no_fault(0, "fault_at_abort");
-    $display("fault_at_abort: fault recorded first %0d, host abort recorded %0d, two aborts %0d; fault sent with the epoch before the abort %0d times",
-             cases[0], cases[1], cases[2], fault_at_start);
-    if (fault_at_start == 0) fail("fault_at_abort: decode never found the fault in the cycle the abort started");
-    if (cases[0] == 0 || cases[1] == 0) fail("fault_at_abort: the offsets did not reach both sides of the fault");
+    $display(
+        "fault_at_abort: fault recorded first %0d, host abort recorded %0d, two aborts %0d; fault sent with the epoch before the abort %0d times",
+        cases[0], cases[1], cases[2], fault_at_start);
+    if (fault_at_start == 0)
+      fail("fault_at_abort: decode never found the fault in the cycle the abort started");
+    if (cases[0] == 0 || cases[1] == 0)
+      fail("fault_at_abort: the offsets did not reach both sides of the fault");
   endtask
 
   // Main

@@ -1733,8 +1733,8 @@ module tb_fn_npu_spec;
         u_dut.launch.step.tokens != 4'd1) begin
       zero_verifies++;
       if (int'(u_dut.launch.step.tokens) != int'(run_cfg_value[6:4]) + 1) begin
-        fail($sformatf("verify of %0d tokens at depth %0d", u_dut.launch.step.tokens,
-                       run_cfg_value[6:4]));
+        fail($sformatf(
+             "verify of %0d tokens at depth %0d", u_dut.launch.step.tokens, run_cfg_value[6:4]));
       end
     end
   end
