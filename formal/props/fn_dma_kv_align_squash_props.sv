@@ -8,7 +8,12 @@
 module fn_dma_kv_align_squash_props
   import fn_pkg::*;
   import fn_dma_pkg::*;
-(
+#(
+    localparam int unsigned OutDepth = 4,
+    localparam int unsigned OutPointerW = $clog2(OutDepth),
+    localparam int unsigned OutCountW = $clog2(OutDepth + 1),
+    localparam int unsigned OutEntryW = $bits(epoch_t) + $bits(lane_beat_t)
+) (
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic                 row_free_o,
@@ -30,7 +35,19 @@ module fn_dma_kv_align_squash_props
     input logic                 combine_write,
     input logic                 out_pop,
     input logic                 out_write,
-    input logic    [NumCtx-1:0] write_busy_o
+    input logic    [NumCtx-1:0] write_busy_o,
+    input logic    [KvRows-1:0] stale_q,
+
+    // Read pipeline, output FIFO and its count per context
+    input ctx_t meta_ctx,
+    input epoch_t meta_epoch,
+    input ctx_t combine_ctx,
+    input epoch_t combine_epoch,
+    input logic [OutCountW-1:0] out_count,
+    input logic [OutPointerW-1:0] out_read_pointer,
+    input logic [OutPointerW-1:0] out_write_pointer,
+    input logic [OutEntryW-1:0] out_storage[OutDepth],
+    input logic [NumCtx-1:0][OutCountW-1:0] queued_count
 );
 
   // Rows from their allocation to the read of their last word, and whether their context was
@@ -73,12 +90,15 @@ module fn_dma_kv_align_squash_props
   // Words from the RAM read to the FIFO output: the read stage, the combine stage and a shadow of
   // the FIFO, each with its context, its write flag and whether it is old (its row aborted or of
   // another epoch at the read, or its context aborted or given a new epoch since)
-  localparam int unsigned OutDepth = 4;
-
   logic [NumCtx-1:0] touched, stage_write, stage_old, queued_write, waiting_write;
   ctx_t read_ctx_q, combine_ctx_q;
   logic read_old_q, combine_old_q;
   logic contract_kept, head_queued, head_old, head_current;
+  logic [OutDepth-1:0] entry_valid, entry_write, entry_old;
+  ctx_t [OutDepth-1:0] entry_ctx;
+  logic [OutPointerW-1:0] shadow_in, shadow_out;
+  epoch_t [NumCtx-1:0] epoch_last;
+  logic epoch_seen, contract_was_kept;
 
   always_comb begin
     stage_write = '0;
@@ -113,23 +133,78 @@ module fn_dma_kv_align_squash_props
   fn_squash_queue_shadow #(
       .DEPTH(OutDepth)
   ) u_out_shadow (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .epoch_i        (epoch_i),
-      .abort_i        (abort_i),
-      .push_i         (combine_valid_q),
-      .push_write_i   (combine_write),
-      .push_old_i     (combine_old_q || touched[combine_ctx_q]),
-      .push_ctx_i     (combine_ctx_q),
-      .pop_i          (out_pop),
-      .outside_old_i  (stage_old),
-      .touched_o      (touched),
-      .queued_write_o (queued_write),
-      .contract_kept_o(contract_kept),
-      .head_valid_o   (head_queued),
-      .head_old_o     (head_old),
-      .head_current_o (head_current)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .epoch_i            (epoch_i),
+      .abort_i            (abort_i),
+      .push_i             (combine_valid_q),
+      .push_write_i       (combine_write),
+      .push_old_i         (combine_old_q || touched[combine_ctx_q]),
+      .push_ctx_i         (combine_ctx_q),
+      .pop_i              (out_pop),
+      .outside_old_i      (stage_old),
+      .touched_o          (touched),
+      .queued_write_o     (queued_write),
+      .contract_kept_o    (contract_kept),
+      .head_valid_o       (head_queued),
+      .head_old_o         (head_old),
+      .head_current_o     (head_current),
+      .entry_valid_o      (entry_valid),
+      .entry_write_o      (entry_write),
+      .entry_old_o        (entry_old),
+      .entry_ctx_o        (entry_ctx),
+      .in_pointer_o       (shadow_in),
+      .out_pointer_o      (shadow_out),
+      .epoch_last_o       (epoch_last),
+      .epoch_seen_o       (epoch_seen),
+      .contract_was_kept_o(contract_was_kept)
   );
+
+  // Invariants of the queued proof
+  // A word to be written in the read stage, the combine stage or the FIFO has the epoch of the
+  // cycle before unless it is old. An old one differs from it for as long as the scheduler keeps
+  // its contract, which is what carries the proof past the pipeline and FIFO depth.
+  typedef struct packed {
+    epoch_t epoch;
+    lane_beat_t beat;
+  } out_entry_t;
+
+  out_entry_t [OutDepth-1:0] out_entry;
+  logic [OutDepth-1:0] entry_in_fifo, entry_mirrored;
+  logic [NumCtx-1:0] count_mirrored;
+  logic read_stage_mirrored, combine_stage_mirrored;
+
+  always_comb begin
+    for (int index = 0; index < OutDepth; index++) begin
+      out_entry[index] = out_storage[index];
+      entry_in_fifo[index] = 32'(OutPointerW'(index - out_read_pointer)) < 32'(out_count);
+      entry_mirrored[index] = !entry_valid[index] ||
+          (out_entry[index].beat.write == entry_write[index] &&
+           out_entry[index].beat.ctx == entry_ctx[index] &&
+           (!entry_write[index] ||
+            (entry_old[index] ?
+                 (!contract_was_kept || out_entry[index].epoch != epoch_last[entry_ctx[index]]) :
+                 out_entry[index].epoch == epoch_last[entry_ctx[index]])));
+    end
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      int unsigned tally;
+      tally = 0;
+      for (int index = 0; index < OutDepth; index++) begin
+        if (entry_valid[index] && entry_write[index] && entry_ctx[index] == ctx_t'(ctx)) tally++;
+      end
+      count_mirrored[ctx] = 32'(queued_count[ctx]) == tally;
+    end
+    read_stage_mirrored = !meta_valid_q ||
+        (read_ctx_q == meta_ctx &&
+         (!meta_write ||
+          (read_old_q ? meta_epoch != epoch_last[meta_ctx] : meta_epoch == epoch_last[meta_ctx])));
+    combine_stage_mirrored = !combine_valid_q ||
+        (combine_ctx_q == combine_ctx &&
+         (!combine_write ||
+          (combine_old_q ?
+               (!contract_was_kept || combine_epoch != epoch_last[combine_ctx]) :
+               combine_epoch == epoch_last[combine_ctx])));
+  end
 
 `ifdef FORMAL
   logic started_q = 1'b0;
@@ -153,7 +228,8 @@ module fn_dma_kv_align_squash_props
     end
   end
 
-  // Words read out of the staging RAMs, a bounded proof of its own (fn_dma_kv_align_words.sby)
+  // Words read out of the staging RAMs, proved by induction in a job of its own
+  // (fn_dma_kv_align_words.sby)
 `ifdef FN_QUEUED_PROOF
   always_comb begin
     if (rst_ni) begin
@@ -161,6 +237,18 @@ module fn_dma_kv_align_squash_props
       queued_current_written_i : assert (!(head_current && !out_write));
       waiting_word_busy_i : assert ((waiting_write & ~write_busy_o) == '0);
       queue_in_step_i : assert (out_valid_o == head_queued);
+      rows_mirrored_i : assert (held_q == used_q && aborted_q == stale_q);
+      read_stage_mirrored_i : assert (read_stage_mirrored);
+      combine_stage_mirrored_i : assert (combine_stage_mirrored);
+      out_credit_kept_i :
+      assert (32'(out_count) + 32'(meta_valid_q) + 32'(combine_valid_q) <= OutDepth);
+      out_pointers_i : assert (out_write_pointer == OutPointerW'(out_read_pointer + out_count));
+      shadow_pointers_i : assert (shadow_in == out_write_pointer && shadow_out == out_read_pointer);
+      shadow_occupancy_i : assert (entry_valid == entry_in_fifo);
+      shadow_entries_i : assert (&entry_mirrored);
+      queued_count_i : assert (&count_mirrored);
+      words_after_first_cycle_i :
+      assert (epoch_seen || !(meta_valid_q || combine_valid_q || out_count != '0));
     end
   end
 
@@ -180,13 +268,33 @@ module fn_dma_kv_align_squash_props
   `FN_ASSERT(queued_current_written_a, head_current |-> out_write)
   `FN_ASSERT(waiting_word_busy_a, (waiting_write & ~write_busy_o) == '0)
   `FN_ASSERT(queue_in_step_a, out_valid_o == head_queued)
+  `FN_ASSERT(rows_mirrored_a, held_q == used_q && aborted_q == stale_q)
+  `FN_ASSERT(read_stage_mirrored_a, read_stage_mirrored)
+  `FN_ASSERT(combine_stage_mirrored_a, combine_stage_mirrored)
+  `FN_ASSERT(out_credit_kept_a,
+             32'(out_count) + 32'(meta_valid_q) + 32'(combine_valid_q) <= OutDepth)
+  `FN_ASSERT(out_pointers_a, out_write_pointer == OutPointerW'(out_read_pointer + out_count))
+  `FN_ASSERT(shadow_pointers_a, shadow_in == out_write_pointer && shadow_out == out_read_pointer)
+  `FN_ASSERT(shadow_occupancy_a, entry_valid == entry_in_fifo)
+  `FN_ASSERT(shadow_entries_a, &entry_mirrored)
+  `FN_ASSERT(queued_count_a, &count_mirrored)
+  `FN_ASSERT(words_after_first_cycle_a,
+             epoch_seen || !(meta_valid_q || combine_valid_q || out_count != '0))
 `endif
 
 endmodule
 
 bind fn_dma_kv_align fn_dma_kv_align_squash_props u_fn_dma_kv_align_squash_props (
     .*,
-    .meta_write   (meta_q.write),
-    .combine_write(combine_q.beat.write),
-    .out_write    (out_o.write)
+    .meta_write       (meta_q.write),
+    .combine_write    (combine_q.beat.write),
+    .out_write        (out_o.write),
+    .meta_ctx         (meta_q.ctx),
+    .meta_epoch       (meta_q.epoch),
+    .combine_ctx      (combine_q.beat.ctx),
+    .combine_epoch    (combine_q.epoch),
+    .out_read_pointer (u_out.read_pointer_q),
+    .out_write_pointer(u_out.write_pointer_q),
+    .out_storage      (u_out.storage_q),
+    .queued_count     ({u_queued.g_ctx[1].count_q, u_queued.g_ctx[0].count_q})
 );

@@ -30,7 +30,18 @@ module fn_squash_queue_shadow
     output logic              contract_kept_o,
     output logic              head_valid_o,
     output logic              head_old_o,
-    output logic              head_current_o
+    output logic              head_current_o,
+
+    // Entries and epochs, for the invariants of the proofs
+    output logic   [        DEPTH-1:0] entry_valid_o,
+    output logic   [        DEPTH-1:0] entry_write_o,
+    output logic   [        DEPTH-1:0] entry_old_o,
+    output ctx_t   [        DEPTH-1:0] entry_ctx_o,
+    output logic   [POINTER_WIDTH-1:0] in_pointer_o,
+    output logic   [POINTER_WIDTH-1:0] out_pointer_o,
+    output epoch_t [       NumCtx-1:0] epoch_last_o,
+    output logic                       epoch_seen_o,
+    output logic                       contract_was_kept_o
 );
 
   logic [DEPTH-1:0] queued_q, queued_write_q, queued_old_q;
@@ -70,6 +81,16 @@ module fn_squash_queue_shadow
       (queued_old_q[queue_out_q] || touched_o[queued_ctx_q[queue_out_q]]);
   assign head_current_o = pop_i && queued_write_q[queue_out_q] && !queued_old_q[queue_out_q] &&
       !touched_o[queued_ctx_q[queue_out_q]];
+
+  assign entry_valid_o = queued_q;
+  assign entry_write_o = queued_write_q;
+  assign entry_old_o = queued_old_q;
+  assign entry_ctx_o = queued_ctx_q;
+  assign in_pointer_o = queue_in_q;
+  assign out_pointer_o = queue_out_q;
+  assign epoch_last_o = epoch_last_q;
+  assign epoch_seen_o = epoch_seen_q;
+  assign contract_was_kept_o = contract_kept_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

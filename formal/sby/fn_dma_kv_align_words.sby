@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 14
+mode prove
+depth 8
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -DFN_QUEUED_PROOF -I. --top fn_dma_kv_align fn_pkg.sv fn_axi_pkg.sv fn_dma_pkg.sv fn_fifo.sv fn_ram_1r1w.sv fn_dma_ctx_count.sv fn_dma_kv_align.sv fn_squash_queue_shadow.sv fn_dma_kv_align_squash_props.sv
