@@ -2148,12 +2148,14 @@ blocks' own assertions stay out of the proofs, because ``read_slang`` defines
        context busy, a tracker records the context and epoch of its burst
      - ``tb_fn_vqdec``
 
-Every proof is unbounded (the ``abc pdr`` engine), so none has a depth, and
-all of them pass. Each property was also shown to fail on a planted fault
-before it was kept, for example a read pointer that skips an entry, a priority
-that no longer rotates, a counter that adds on a meet, and a tracker freed
-before its last beat. The checkers run in the simulator and in Verilator in
-the tests named above, all of which pass.
+Every proof is unbounded, and all of them pass. Most use the ``abc pdr``
+engine and have no depth. The two jobs on queued read words under `Squash
+rules`_ are proved by k-induction (``smtbmc`` with Yices) to depth 8, with
+invariants that make their properties inductive. Each property was also shown
+to fail on a planted fault before it was kept, for example a read pointer that
+skips an entry, a priority that no longer rotates, a counter that adds on a
+meet, and a tracker freed before its last beat. The checkers run in the
+simulator and in Verilator in the tests named above, all of which pass.
 
 ``make formal`` took about 15 seconds on a quiet machine for the first nine
 proofs, the two tracker proofs being the longest. With the squash proofs it
@@ -2252,14 +2254,39 @@ a context is not aborted again while one of its old words still waits. The
 checker watches that contract and the two properties are stated under it, so
 they are not weakened elsewhere. The contract holds in ``fn_npu`` because the
 read side's busy is part of ``engine_busy_i``, which squash done waits for
-(``done_when_drained``), and a new abort needs a new step. These two jobs are
-bounded proofs of 14 cycles from reset, which is long enough for several beats
-to queue in a lane FIFO behind a stalled lane and meet an abort, and for a K
-row to be staged, read out towards the output FIFO and meet an abort. They do
-not reach a full lane FIFO of eight beats. The unbounded engine did not decide
-the properties within 30 minutes, and a bounded run to 24 cycles had reached
-13 after about four minutes, each further cycle taking about twice as long as
-the one before.
+(``done_when_drained``), and a new abort needs a new step.
+
+These two jobs (``fn_dma_rd_port_lanes`` and ``fn_dma_kv_align_words``) are
+proved by k-induction. The ``abc pdr`` engine did not decide them in 30
+minutes. With the invariants below it had still not decided five of the 15
+properties of the lane job after four minutes, because it proves each
+assertion on its own and does not use the others as lemmas. The induction
+uses the invariants as lemmas. Each is an assertion of its own and is proved
+with the rest:
+
+* The shadow's pointers equal those of the FIFO, its entries are valid
+  exactly from the read pointer up to the count, and each valid entry has the
+  write flag and context of the FIFO entry of the same index.
+* A valid shadow entry to be written holds the epoch of the cycle before if
+  it is not old. If it is old, its epoch differs from that one for as long as
+  the contract is kept, because its context is then neither aborted nor
+  given a new epoch while the word waits.
+* The count of ``fn_dma_ctx_count`` for a context equals the number of valid
+  shadow entries of that context to be written.
+* The FIFO count is at most the depth and the write pointer is the read
+  pointer plus the count. In the realigner the FIFO count plus the words in
+  the read and combine stages is at most 4, which is the reader's credit rule.
+* The checker's flags of trackers and rows equal the block's (``tracked_q``
+  and ``valid_q``, ``aborted_q`` and ``stale_q``). In the realigner, the read
+  and combine stages keep the context and the epoch relation of the FIFO
+  entries in the same way.
+* No word waits in the first cycle after reset, before the shadow has seen an
+  epoch.
+
+With these lemmas the induction succeeds at its second step. The base case
+runs to depth 8, deeper than the first failure of each planted fault below.
+Being unbounded, the proofs also cover a full lane FIFO of eight beats, which
+the earlier bounded runs of 14 cycles from reset did not reach.
 
 The realigner still stages an old K word into its own row's slots of the
 staging RAM, so the row can count its words and be freed. This writes no
@@ -2276,51 +2303,46 @@ buffer that a step reads.
    * - ``fn_sched_squash``
      - PASS, 50 properties
      - unbounded
-     - 208 s
-     - 72 s
+     - 130 s
+     - 76 s
    * - ``fn_dma_wr_squash``
      - PASS, 4 properties
      - unbounded
-     - 49 s
-     - 19 s
+     - 26 s
+     - 14 s
    * - ``fn_dma_rd_port_squash``
      - PASS, 4 properties
      - unbounded
-     - 96 s
-     - 24 s
+     - 41 s
+     - 25 s
    * - ``fn_dma_kv_align_squash``
      - PASS, 3 properties
      - unbounded
-     - 91 s
-     - 27 s
+     - 33 s
+     - 25 s
    * - ``fn_vqdec_rd_squash``
      - PASS, 9 properties
      - unbounded
-     - 60 s
-     - 15 s
+     - 28 s
+     - 16 s
    * - ``fn_dma_rd_port_lanes``
-     - PASS, 8 properties
-     - bounded, depth 14
-     - 144 s
-     - 29 s
+     - PASS, 16 properties
+     - unbounded, k-induction
+     - 33 s
+     - 19 s
    * - ``fn_dma_kv_align_words``
-     - PASS, 7 properties
-     - bounded, depth 14
-     - 141 s
-     - 18 s
+     - PASS, 17 properties
+     - unbounded, k-induction
+     - 10 s
+     - 6 s
 
-The two bounded jobs, and ``fn_dma_rd_port_squash``, ``fn_dma_kv_align_squash``
-and ``fn_sched_squash`` after the changes for queued read words and the epoch
-hold, were run one job at a time with the command of ``make formal``. Both
-bounded jobs were also run as cover jobs to the same depth, and a dropped old
-word and a written current word are reached within seven cycles in each, so
-neither bounded proof passes for want of a case. A whole ``make formal``
-after these changes passed all 16 tasks in 7.7 minutes on the loaded machine.
-The other rows and the times are those of an earlier ``make formal`` while
-other work kept the shared
-8-core machine at a load of 80 to 100, so the wall times are about three
-times the CPU times. The whole target took 10.7 minutes there, 3.5 minutes of
-it CPU time, which is about what it takes on a quiet machine.
+The times are those of a whole ``make formal NPROC=2``, which passed all 16
+tasks in 373 s while other work kept the shared 8-core machine at a load of
+14 to 60. The properties of the two induction jobs include their invariants
+(8 of the lane job and 10 of the realigner's). Both jobs were also run as
+cover jobs to depth 16, and a dropped old word and a written current word are
+reached at step 5 in the lane job and at step 7 in the realigner's, so the
+assumptions leave those cases open.
 
 Before they were kept, the properties were run on planted faults, one at a
 time on a copy of the RTL, and each fault was found by the property named:
@@ -2335,12 +2357,17 @@ trackers (``busy_while_outstanding``), a write error judged without its epoch
 stay marked when reused (``aborted_row_not_written``, ``clean_row_written``),
 NMS beats that reach the FIFOs or the copy lanes although old or aborted
 (``dropped_beat_no_fifo_place``, ``old_beat_no_copy``) and a copy lane that
-does not keep its context busy (``shown_word_busy``). An overflow needs
-sixteen completions in a row, deeper than the prover found a counterexample in
-the time given, so ``overflow_recorded`` was shown to fail in ``tb_fn_sched``
-instead, whose overflow case fires it on every seed when the overflow does not
-reach the fault record. The prover stops at the first property that fails,
-so the others of a job were not each shown to fail alone.
+does not keep its context busy (``shown_word_busy``). For the two induction
+jobs, a lane FIFO and a realigner output FIFO whose head is written without
+the epoch check fail ``queued_old_not_written`` in the base case, at step 5
+and step 7. A lane count that takes every popped beat, also one not to be
+written, fails ``queued_count``, and a realigner write busy that leaves out
+the combine stage fails ``waiting_word_busy``, both in the base case. An
+overflow needs sixteen completions in a row, deeper than the prover found a
+counterexample in the time given, so ``overflow_recorded`` was shown to fail
+in ``tb_fn_sched`` instead, whose overflow case fires it on every seed when
+the overflow does not reach the fault record. The prover stops at the first
+property that fails, so the others of a job were not each shown to fail alone.
 
 The squash checkers run in the simulator in the tests named in the table above,
 ``tb_fn_sched``, ``tb_fn_dma`` and ``tb_fn_vqdec``, all of which pass with

@@ -118,7 +118,7 @@ of the requirements.
 | KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (65 runs, total 98.9% and 98.3%), and every cover point it runs is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
-| Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass: 14 proved unbounded and the two jobs on read words queued at an abort bounded at 14 cycles (the unbounded engine did not decide them in 30 minutes); every squash rule holds | `make formal` |
+| Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all proved unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8); every squash rule holds | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions, 3 in the scratchpad's request stage): 73 killed, 13 proved equivalent, 2 waived, none open. Every unit runs in CI: 1,827 s on two jobs for the whole list, of which tensor and spec take 198 s, on the shared machine at a load of about 22 | `make mutants-ci NPROC=2`, `make mutants UNITS="tensor spec" NPROC=2` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 20.4 ps (WC) and 603.0 ps (BC), worst hold slack 3.8 ps (WC) and 6.1 ps (BC), no failing endpoint, 0 DRC faults. 133,720 cells, 38,607 um², 44.9% utilization, 24.80 mW (WC) and 34.50 mW (BC) at the flow's default activity, 32 minutes | `make pnr-fn_sched` |
 | Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 537.0 ps (WC) and 1,245.0 ps (BC), worst hold slack 37.7 ps (WC) and 8.8 ps (BC), no failing endpoint, 0 DRC faults. 26,739 cells, 3,554 um², 49.6% utilization, 3.66 mW (WC) and 5.94 mW (BC), 9 minutes | `make pnr-fn_spec` |
