@@ -93,7 +93,11 @@ suite exercises the case yet.
        first issue, the restarted step's appends and draft token against the
        model) and ``tb_fn_npu_restart_target`` (no write of a squashed step
        answered after the restart, checked by the port monitor),
-       ``tb_fn_npu_random_changes`` (SLVERR on both contexts among squashes)
+       ``tb_fn_npu_random_changes`` (SLVERR on both contexts among squashes),
+       ``tb_fn_npu_fault_at_abort`` (decode faults swept across the first
+       cycles of a host abort, one abort and cause 13 recorded) and
+       ``tb_fn_sched_squash_fault`` (a decode fault in the squash's cycle
+       leaves the scheduler with the squashed epoch)
    * - R7
      - A new draft program base either mixes old and new instructions in one
        step or makes the restart wait for a 16 KB program load.
