@@ -270,53 +270,18 @@ of a read port. Those paths are about 20 cells deep and pass three
 unbuffered nets with fan-outs of 89, 52 and 104, which take about half of
 the time and which layout buffers.
 
-The whole design was synthesized once more with every unit in it, after the
-vector unit's table functions moved to fixed point (``make synth``, slow
-corner, 2.6 ns, built for 90% of the period). It has 1,667,384 cells, of them
-305,473 registers, and 929,769 um² with the RAM macros. The worst slack is
--128 ps over 441 failing endpoints (-20,263 ps in total), and the layout
-estimate of synthesis meets the clock with 264 ps to spare. The run took
-1,445 s of CPU time and at most 10.3 GB of memory. The earlier run, before
-the table functions changed, had 2,249,568 cells and 5,432 failing endpoints
-with -227 ps worst.
+The whole design is also synthesized with every unit in it and each unit kept
+apart (``make synth``, slow corner, 2.6 ns, built for 90% of the period). The
+run after the vector unit's table functions moved to fixed point had 1,667,384
+cells, of them 305,473 registers, and 929,769 um² with the RAM macros. It
+missed the clock by 128 ps on 441 endpoints (-20,263 ps in total), while the
+layout estimate of synthesis met it with 264 ps to spare. The failing
+endpoints were 220 in the decompressor, 162 in the DMA, 44 in the rotation
+unit, 10 in the vector unit, 4 in the scratchpad and 1 in the tensor engine.
+The run before that, with the FP32 table functions, had 2,249,568 cells and
+5,432 failing endpoints with -227 ps worst.
 
-.. list-table:: Whole design, ``make synth``, instances kept apart
-   :header-rows: 1
-
-   * - Instance
-     - Cells
-     - Failing endpoints
-     - Worst slack (ps)
-   * - ``u_dma``
-     - 96,723
-     - 162
-     - -124
-   * - ``u_spad``
-     - 290,675
-     - 4
-     - -24
-   * - ``u_tensor``
-     - 513,373
-     - 1
-     - -18
-   * - ``u_vec``
-     - 332,019
-     - 10
-     - -67
-   * - ``u_rot``
-     - 235,760
-     - 44
-     - -67
-   * - ``u_vqdec``
-     - 54,210
-     - 220
-     - -128
-   * - ``u_regs``, ``u_sched``, ``u_spec``, ``u_fault``
-     - 41,885, 78,825, 22,489, 1,192
-     - 0
-     - 113, 102, 139, 855
-
-The failing paths fell into two groups:
+Most of the 441 failing paths fell into two groups:
 
 * The scratchpad grant. Every failing endpoint of ``u_dma``, ``u_spad`` and
   ``u_vec`` started at the read pointer of a DMA read port's lane FIFO. The
@@ -337,9 +302,8 @@ The failing paths fell into two groups:
   registers that drive only a few loads each ("Timing and area" in
   :doc:`uarch/vqdec`).
 
-Synthesized alone with the same constraints, both units now meet the clock
-with no failing endpoint. The whole-design run in the table above was made
-before these changes and was not repeated after them.
+Synthesized alone with the same constraints, both units then met the clock
+with no failing endpoint.
 
 .. list-table:: Units synthesized alone after the changes
    :header-rows: 1
@@ -359,6 +323,100 @@ before these changes and was not repeated after them.
      - 54,915
      - 23,836
      - +260
+
+The whole design was synthesized again after both changes (``make synth
+NPROC=2``, on a machine at a load of 20 to 27). It has 1,567,250 cells, of
+them 312,921 registers, and 915,351 um² with the RAM macros. The scratchpad
+alone is about 119,000 cells smaller than in the run before. The worst slack
+is -174 ps over 78 failing endpoints (-2,714 ps in total), and the layout
+estimate of synthesis meets the clock with 191 ps to spare. The run took 31
+minutes, 1,239 s of CPU time and at most 9,652 MB of memory.
+
+.. list-table:: Whole design, ``make synth``, instances kept apart
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Failing endpoints
+     - Worst slack (ps)
+     - Failing endpoints in the run before
+   * - ``u_vec``
+     - 333,324
+     - 53
+     - -174
+     - 10
+   * - ``u_regs``
+     - 41,930
+     - 25
+     - -20
+     - 0
+   * - ``u_vqdec``
+     - 54,678
+     - 0
+     - 265
+     - 220
+   * - ``u_dma``
+     - 99,101
+     - 0
+     - 82
+     - 162
+   * - ``u_rot``
+     - 244,409
+     - 0
+     - 89
+     - 44
+   * - ``u_spad``
+     - 171,282
+     - 0
+     - 469
+     - 4
+   * - ``u_tensor``
+     - 519,483
+     - 0
+     - 90
+     - 1
+   * - ``u_sched``, ``u_spec``, ``u_fault``
+     - 79,062, 22,523, 1,204
+     - 0
+     - 236, 107, 910
+     - 0
+
+The grant and decompressor paths are gone. The 78 failing endpoints form three
+new groups, and nothing was changed after this run:
+
+* Lane settings in the vector unit (36 endpoints, -174 ps worst). Each path
+  starts at bit 2 of lane 0's settings register (``g_lane[0].u_lane.cfg_q``,
+  the low bit of the tap field) and ends in the carry-save registers of the
+  first multiplier (``u_mul_a.carry_save_q``) in 13 of the 16 lanes. Each
+  lane registers its own copy of the settings to keep their fan-out off the
+  operand muxes, but the copies hold equal values and synthesis merged them.
+  Only lane 0's five bits and bit 0 of lane 8 are left in the netlist, so
+  lane 0's flops drive every lane. The worst path (into lane 13) is 42 cells
+  deep. The select reaches the operand muxes after 735 ps, about 510 ps of
+  it in an INVx1 with 37 loads and the buffers behind it, which reach 245
+  loads. The operand mux and the carry-save tree take the other 1,960 ps.
+  Keeping the lane copies
+  apart in synthesis should restore the intended fan-out, but it was not
+  tried.
+* The exp polynomial of the vector lanes (17 endpoints in 9 lanes, -26 ps
+  worst). They run from the cube register ``uc_q`` to the polynomial sum
+  ``p_q`` and from ``p_q`` to its product with the table entry (``tp_q``),
+  about 42 cells deep. The worst starts at ``p_q[18]`` in lane 7, whose flop
+  drives 26 loads, among them an INVx1 with 32 loads, and those two stages
+  take about 475 ps.
+* A shadow register word in ``fn_regs`` (25 endpoints, -20 ps). Every
+  endpoint is in bits 448 to 479 of context 0's shadow registers, and every
+  path starts at the AXI-Lite access address (``access_addr_q[3]``). The path
+  is 21 cells deep, and four unbuffered nets of the write enable with fan-outs
+  of 32 to 76 take about 975 ps of it.
+
+In all three groups the logic alone fits the period and the nets of high
+fan-out, which layout buffers, make up the rest. Whether layout repair closes
+them is not known, because the whole design has not been laid out
+("Layout"). The depth of the exp paths was counted by timing the vector
+unit's netlist on its own. That gives slacks 40 to 60 ps better than the
+whole-design run for the same paths (-135 ps instead of -174 ps for the worst
+lane settings path), so only the depth is taken from it.
 
 The vector unit was the largest logic block, 891,561 cells and 136,024 um²
 (the row above), against 522,727 cells and 79,503 um² for the tensor engine.

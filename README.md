@@ -130,7 +130,7 @@ of the requirements.
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles, 970 s (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns, after the table functions moved to fixed point | no negative slack, area at most the tensor engine's | +84 ps, 0 failing endpoints. 337,140 cells and 54,548 um² (891,561 cells and 136,024 um² before), 69% of the tensor engine's 79,503 um² | `make synth MAIN_BUILD=fn_vec SYN_UNITS=` |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -128 ps worst over 441 failing endpoints before layout repair (decompressor 220, DMA 162, rotation unit 44, vector unit 10, scratchpad 4, tensor engine 1), met by the synthesis estimate of the layout (264 ps). 1,667,384 cells, 929,769 um² with the RAM macros, peak memory 10.3 GB. Run after the vector unit's fixed-point table functions and before the scratchpad's request stage | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -174 ps worst over 78 failing endpoints before layout repair (vector unit 53, register file 25, every other unit none), met by the synthesis estimate of the layout (191 ps). 1,567,250 cells, 915,351 um² with the RAM macros, peak memory 9,652 MB, 31 minutes on two threads at a load of 20 to 27. Run after the scratchpad's request stage and the decompressor's registered fan-out | `make synth` |
 
 ## Known issues
 
@@ -145,7 +145,7 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 |---|---|
 | Mutant proofs too slow for CI | the eqy proofs of M018 (tensor issue stage) and M026 (speculation controller) had decided a quarter and a fifth of their partitions after 16 minutes, so the tensor and controller units stay out of `dv/mutants_units.list` and `make mutants UNITS="tensor spec"` runs them. Neither proof was run to the end in this round ("Mutants" in `doc/verification.rst`) |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
-| Synthesis timing | the last whole-design `make synth` (-128 ps over 441 failing endpoints, most in the decompressor and the DMA) was run before the scratchpad's request stage and the decompressor's registered fan-out, and was not run again. Synthesized alone after those changes, the scratchpad meets 2.6 ns with 364 ps to spare and the decompressor with 260 ps (`make synth MAIN_BUILD=fn_spad SYN_UNITS=`, `make synth MAIN_BUILD=fn_vqdec SYN_UNITS=`), so whether the whole design now meets the clock before layout repair is not known ("Timing and area" in `doc/microarchitecture.rst`) |
+| Synthesis timing | the whole-design `make synth` misses 2.6 ns by 174 ps on 78 endpoints before layout repair. 36 are the first multiplier's carry-save registers in the vector lanes, all driven from lane 0's settings register, because synthesis merged the sixteen equal per-lane copies into one. 17 are in the exp polynomial of the lanes (-26 ps worst) and 25 in one shadow register word of `fn_regs` (-20 ps). The DMA, scratchpad and decompressor paths of the run before are gone. The synthesis estimate of the layout meets the clock with 191 ps, but the whole design has not been laid out, so layout repair of these paths is not shown ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs` and `fn_fault` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out before the CTX_STATUS drain bits widened its status port and has not run again. `fn_rot` (237,021 cells from synthesis, -49.9 ps on 5 endpoints before repair) was stopped in detailed routing for lack of time, 52 minutes into the flow. After global routing it met setup at WC with 459.9 ps and hold with 0.02 ps, with no failing endpoint (`make pnr-fn_rot`). `fn_spad`, `fn_vqdec` and `fn_dma` were not laid out, because their RTL is changing in other work. Every run shared the 8-core machine with other jobs at a load of 25 to 35, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | not run again. The earlier run was stopped by the kernel for lack of memory in floorplan after 12 minutes (522,727 cells, peak 2.4 GB). A run of this size needs at least 12 GB free, which the shared machine did not have (7 to 9 GB) until the layout of `fn_rot` had started, and layouts run one at a time |
 | Vector unit and whole-block layout | `fn_vec` now has layout settings (`syn/fn_vec`), but they have not run, because the layouts run one at a time and the other units took the time. `fn_npu` was not tried, and no variant with a smaller scratchpad was made |
