@@ -600,6 +600,50 @@ its drained and queue-empty bits, which widened the ``ctx_status_t`` port of
 the unit. It has not been laid out again since, so its figures are those of
 the earlier RTL. ``fn_fault`` has not changed since its layout.
 
+The tensor engine was laid out a second time once the machine had 17 GB
+free (``make pnr-fn_tensor NPROC=2 PNR_CORES=4``). Synthesis of the unit
+alone, which the target runs first, gave 522,520 cells, 79,465 um² and
+237 ps of slack with no failing endpoint. The flow passed floorplan,
+placement, clock tree synthesis and global routing, and the timing before
+detailed routing is in the table below. Detailed routing then stopped with
+847 DRC faults, 181 of them shorts, once their count no longer fell over its
+rounds. Every fault lies at the pin edge of one of the four drain RAMs,
+which the flow placed side by side near the top of the die: 342 at column
+0, 175 at column 1 and 330 at column 2, all three in R0 orientation. Column
+3, placed mirrored, has none, and why it differs was not found. Parasitic
+extraction refuses a layout with shorts, so the final report and the GDS
+were not written, and ``scripts/layout_report.py`` fails for want of the
+sign-off reports. The flow took 66 minutes and synthesis 6 more, at a load
+of 13 to 34. The peak memory was 7.5 GB, in detailed routing, and the
+machine never had less than 9.8 GB free during the run.
+
+.. list-table:: ``make pnr-fn_tensor`` before detailed routing, WC
+   :header-rows: 1
+
+   * - Stage
+     - Setup worst slack (ps)
+     - Hold worst slack (ps)
+     - Cells
+     - Area (um²)
+     - Utilization
+   * - Clock tree synthesis
+     - 36.9
+     - 6.1
+     - 638,947
+     - 88,394
+     - 55.6%
+   * - Global routing
+     - 121.8
+     - 0.003
+     - 642,262
+     - 88,709
+     - 55.8%
+
+The cell counts include tap cells, buffers and the clock tree, and the
+area includes the four macros (1,124 um²). The hold repair after global
+routing added 3,224 buffers. WC has no failing endpoint at either stage.
+BC figures come only from the final report, which did not run.
+
 The other units did not reach GDS:
 
 .. list-table:: Units not laid out
@@ -618,13 +662,18 @@ The other units did not reach GDS:
    * - ``fn_vec``
      - not started for lack of time. Its settings in ``syn/fn_vec`` have not
        run
-   * - ``fn_tensor`` (522,727 cells)
-     - not started, because the machine had 7 to 9 GB free while the layout
-       slot was open and a run of this size needs at least 12 GB. The earlier
-       run was stopped by the kernel for lack of memory in floorplan after 12
-       minutes (peak 2.4 GB)
+   * - ``fn_tensor`` (522,520 cells)
+     - routed with 847 DRC faults at the drain RAM pins, so no final report
+       and no GDS (see above). The first run was stopped by the kernel for
+       lack of memory in floorplan after 12 minutes (peak 2.4 GB), when the
+       machine had only 7 to 9 GB free
    * - ``fn_npu``
-     - not tried, and no variant with a smaller scratchpad was made
+     - not run. Its netlist from ``make synth`` has 1,567,250 cells, three
+       times the tensor engine's, whose layout alone took 66 minutes of flow
+       and 7.5 GB without closing its routing. The whole block would hold
+       every unit and all of the scratchpad's macros in one run on a machine
+       that six jobs share, so it was not started, and no variant with a
+       smaller scratchpad was made
 
 Unit pages
 ----------

@@ -125,6 +125,7 @@ of the requirements.
 | Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 537.0 ps (WC) and 1,245.0 ps (BC), worst hold slack 37.7 ps (WC) and 8.8 ps (BC), no failing endpoint, 0 DRC faults. 26,739 cells, 3,554 um², 49.6% utilization, 3.66 mW (WC) and 5.94 mW (BC), 9 minutes | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 406.7 ps (WC) and 700.5 ps (BC), worst hold slack 60.4 ps (WC) and 17.3 ps (BC), 0 DRC faults. 57,072 cells, 8,261 um², 34.3% utilization, 7.53 mW (WC) and 12.20 mW (BC) at the flow's default activity. Laid out before the CTX_STATUS drain bits were added and not run again | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 700.4 ps (WC) and 848.1 ps (BC), worst hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults. 1,817 cells, 220 um², 56.1% utilization, 0.23 mW (WC) and 0.38 mW (BC) | `make pnr-fn_fault` |
+| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met: detailed routing left 847 DRC faults (181 shorts), all at the pin edges of three of the drain RAMs, so the final report and GDS were not written. After global routing it met setup at WC with 121.8 ps and hold with 0.003 ps, with no failing endpoint, in 642,262 cells, 88,709 um² and 55.8% utilization. 66 minutes of flow after 6 of synthesis, peak memory 7.5 GB | `make pnr-fn_tensor` |
 | Equivalence of the control units' netlists with the RTL | every unit proved | synthesized netlists, before the CTX_STATUS change: `fn_spec` (96 s), `fn_fault` (14 s), `fn_regs` (808 s) and `fn_sched` (1,724 s) proved, `fn_vqdec` and `fn_dma` no answer within 1,800 s. Part by part: `fn_vqdec` proved (six proofs, 522 s of checking), `fn_dma` not (3 of 4 parts proved, `fn_dma_wr` no answer within 1,800 s). Routed netlists: `fn_fault` (29 s), `fn_spec` (142 s) and `fn_sched` (795 s) proved. The routed `fn_regs`, laid out before the CTX_STATUS change, proved against the RTL of that time (419 s, where the first try had no answer within 1,500 s) | `make eq`, `make eq-parts-UNIT`, `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass with the shared output checker (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 837 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles, 970 s (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
@@ -147,8 +148,8 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | Synthesis timing | the whole-design `make synth` misses 2.6 ns by 174 ps on 78 endpoints before layout repair. 36 are the first multiplier's carry-save registers in the vector lanes, all driven from lane 0's settings register, because synthesis merged the sixteen equal per-lane copies into one. 17 are in the exp polynomial of the lanes (-26 ps worst) and 25 in one shadow register word of `fn_regs` (-20 ps). The DMA, scratchpad and decompressor paths of the run before are gone. The synthesis estimate of the layout meets the clock with 191 ps, but the whole design has not been laid out, so layout repair of these paths is not shown ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs` and `fn_fault` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out before the CTX_STATUS drain bits widened its status port and has not run again. `fn_rot` (237,021 cells from synthesis, -49.9 ps on 5 endpoints before repair) was stopped in detailed routing for lack of time, 52 minutes into the flow. After global routing it met setup at WC with 459.9 ps and hold with 0.02 ps, with no failing endpoint (`make pnr-fn_rot`). `fn_spad`, `fn_vqdec` and `fn_dma` were not laid out, because their RTL is changing in other work. Every run shared the 8-core machine with other jobs at a load of 25 to 35, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
-| Tensor engine layout | not run again. The earlier run was stopped by the kernel for lack of memory in floorplan after 12 minutes (522,727 cells, peak 2.4 GB). A run of this size needs at least 12 GB free, which the shared machine did not have (7 to 9 GB) until the layout of `fn_rot` had started, and layouts run one at a time |
-| Vector unit and whole-block layout | `fn_vec` now has layout settings (`syn/fn_vec`), but they have not run, because the layouts run one at a time and the other units took the time. `fn_npu` was not tried, and no variant with a smaller scratchpad was made |
+| Tensor engine layout | `make pnr-fn_tensor` fails. Detailed routing leaves 847 DRC faults, 181 of them shorts, and every one lies at the pin edge of a drain RAM placed in R0 orientation (342, 175 and 330 at columns 0 to 2). The mirrored RAM of column 3 has none. Parasitic extraction refuses a layout with shorts, so there is no final report, no sign-off figure at either corner and no GDS. Before detailed routing WC met setup and hold with no failing endpoint. The run needed 7.5 GB at most, where the first run had been stopped by the kernel in floorplan when the machine had only 7 to 9 GB free ("Layout" in `doc/microarchitecture.rst`) |
+| Vector unit and whole-block layout | `fn_vec` now has layout settings (`syn/fn_vec`), but they have not run, because the layouts run one at a time and the other units took the time. `fn_npu` was not run. Its netlist has 1,567,250 cells, three times the tensor engine's, whose layout alone took 66 minutes of flow and 7.5 GB without closing its routing, and the whole block would hold every unit and all of the scratchpad's macros at once on a machine that six jobs share. No variant with a smaller scratchpad was made |
 | Equivalence | proved: the synthesized netlists of `fn_spec`, `fn_fault`, `fn_regs` and `fn_sched` (before their latest RTL changes), the routed netlists of `fn_fault`, `fn_spec` and `fn_sched`, and `fn_vqdec` part by part with its submodules kept apart. Not proved: the flat netlists of `fn_vqdec` and `fn_dma` (no answer within 1,800 s), `fn_dma` part by part (its write side had no answer within 1,800 s, the other parts proved), and the routed `fn_regs` against the present RTL, because its layout is of the RTL before the CTX_STATUS change (against that RTL it proved in 419 s). Each of these fails `make eq` ("Equivalence" in `doc/verification.rst`) |
 | Gate-level simulation of the whole design | only one short decode (two tokens, one layer of hidden 64) has run on the whole design's netlist. The routed netlists were not simulated |
 | Known-value assertions from unknown state | started from all-unknown values in RTL simulation instead of random ones, a two-token decode passes but the arithmetic units' known-value assertions fail 66,262 times, in unused token lanes whose TB rows the step never wrote ("Gate-level simulation" in `doc/verification.rst`) |
