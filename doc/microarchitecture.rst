@@ -610,12 +610,12 @@ detailed routing is in the table below. Detailed routing then stopped with
 rounds. Every fault lies at the pin edge of one of the four drain RAMs,
 which the flow placed side by side near the top of the die: 342 at column
 0, 175 at column 1 and 330 at column 2, all three in R0 orientation. Column
-3, placed mirrored, has none, and why it differs was not found. Parasitic
-extraction refuses a layout with shorts, so the final report and the GDS
-were not written, and ``scripts/layout_report.py`` fails for want of the
-sign-off reports. The flow took 66 minutes and synthesis 6 more, at a load
-of 13 to 34. The peak memory was 7.5 GB, in detailed routing, and the
-machine never had less than 9.8 GB free during the run.
+3, placed mirrored, has none. Parasitic extraction refuses a layout with
+shorts, so the final report and the GDS were not written, and
+``scripts/layout_report.py`` fails for want of the sign-off reports. The
+flow took 66 minutes and synthesis 6 more, at a load of 13 to 34. The peak
+memory was 7.5 GB, in detailed routing, and the machine never had less than
+9.8 GB free during the run.
 
 .. list-table:: ``make pnr-fn_tensor`` before detailed routing, WC
    :header-rows: 1
@@ -643,6 +643,17 @@ The cell counts include tap cells, buffers and the clock tree, and the
 area includes the four macros (1,124 um²). The hold repair after global
 routing added 3,224 buffers. WC has no failing endpoint at either stage.
 BC figures come only from the final report, which did not run.
+
+To see whether the 2 um halo of ``syn/layout.mk`` was the cause, the same
+netlist was run once more with the platform's halo of 10 um on every side,
+from a copy of the settings outside the repository. The RAMs were placed
+elsewhere, and detailed routing again stopped with 637 faults. All but one
+lie at the pin edges of two RAMs (319 at column 0 in R0 and 317 at column 3
+mirrored), while the other two RAMs, one in each orientation, were clean.
+So neither the halo nor the orientation decides it, and the cause has not
+been found. After global routing this run met setup at WC with 68.9 ps and
+hold with 0.02 ps. It stopped after the fill cells, 37 minutes into the
+flow, when the shared disk ran full, and its settings were not kept.
 
 The other units did not reach GDS:
 
