@@ -325,7 +325,7 @@ with no failing endpoint.
      - +260
 
 The whole design was synthesized again after both changes (``make synth
-NPROC=2``, on a machine at a load of 20 to 27). It has 1,567,250 cells, of
+NPROC=2``, on a machine at a load of up to 30). It has 1,567,250 cells, of
 them 312,921 registers, and 915,351 um² with the RAM macros. The scratchpad
 alone is about 119,000 cells smaller than in the run before. The worst slack
 is -174 ps over 78 failing endpoints (-2,714 ps in total), and the layout

@@ -131,7 +131,7 @@ of the requirements.
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles, 970 s (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns, after the table functions moved to fixed point | no negative slack, area at most the tensor engine's | +84 ps, 0 failing endpoints. 337,140 cells and 54,548 um² (891,561 cells and 136,024 um² before), 69% of the tensor engine's 79,503 um² | `make synth MAIN_BUILD=fn_vec SYN_UNITS=` |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -174 ps worst over 78 failing endpoints before layout repair (vector unit 53, register file 25, every other unit none), met by the synthesis estimate of the layout (191 ps). 1,567,250 cells, 915,351 um² with the RAM macros, peak memory 9,652 MB, 31 minutes on two threads at a load of 20 to 27. Run after the scratchpad's request stage and the decompressor's registered fan-out | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -174 ps worst over 78 failing endpoints before layout repair (vector unit 53, register file 25, every other unit none), met by the synthesis estimate of the layout (191 ps). 1,567,250 cells, 915,351 um² with the RAM macros, peak memory 9,652 MB, 31 minutes on two threads at a load of up to 30. Run after the scratchpad's request stage and the decompressor's registered fan-out | `make synth` |
 
 ## Known issues
 
