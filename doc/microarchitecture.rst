@@ -382,7 +382,7 @@ minutes, 1,239 s of CPU time and at most 9,652 MB of memory.
      - 0
 
 The grant and decompressor paths are gone. The 78 failing endpoints form three
-new groups, and nothing was changed after this run:
+new groups:
 
 * Lane settings in the vector unit (36 endpoints, -174 ps worst). Each path
   starts at bit 2 of lane 0's settings register (``g_lane[0].u_lane.cfg_q``,
@@ -395,9 +395,11 @@ new groups, and nothing was changed after this run:
   deep. The select reaches the operand muxes after 735 ps, about 510 ps of
   it in an INVx1 with 37 loads and the buffers behind it, which reach 245
   loads. The operand mux and the carry-save tree take the other 1,960 ps.
-  Keeping the lane copies
-  apart in synthesis should restore the intended fan-out, but it was not
-  tried.
+  After this run the copies were marked to be kept (``keep`` on ``cfg_q``).
+  Synthesized alone (``make synth-fn_vec``), the vector unit then keeps all
+  80 settings flops of its 16 lanes and meets the clock with 25.6 ps to spare
+  (330,863 cells, 53,749 um²). The whole design was not synthesized again
+  after that change.
 * The exp polynomial of the vector lanes (17 endpoints in 9 lanes, -26 ps
   worst). They run from the cube register ``uc_q`` to the polynomial sum
   ``p_q`` and from ``p_q`` to its product with the table entry (``tp_q``),

@@ -144,7 +144,7 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Item | Reason |
 |---|---|
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
-| Synthesis timing | the whole-design `make synth` misses 2.6 ns by 174 ps on 78 endpoints before layout repair. 36 are the first multiplier's carry-save registers in the vector lanes, all driven from lane 0's settings register, because synthesis merged the sixteen equal per-lane copies into one. 17 are in the exp polynomial of the lanes (-26 ps worst) and 25 in one shadow register word of `fn_regs` (-20 ps). The DMA, scratchpad and decompressor paths of the run before are gone. The synthesis estimate of the layout meets the clock with 191 ps, but the whole design has not been laid out, so layout repair of these paths is not shown ("Timing and area" in `doc/microarchitecture.rst`) |
+| Synthesis timing | the whole-design `make synth` misses 2.6 ns by 174 ps on 78 endpoints before layout repair. 36 are the first multiplier's carry-save registers in the vector lanes, all driven from lane 0's settings register, because synthesis merged the sixteen equal per-lane copies into one. The copies are now kept apart, and the vector unit synthesized alone keeps all 80 settings flops and meets the clock with 25.6 ps (`make synth-fn_vec`), but the whole design was not synthesized again after that change. 17 are in the exp polynomial of the lanes (-26 ps worst) and 25 in one shadow register word of `fn_regs` (-20 ps). The DMA, scratchpad and decompressor paths of the run before are gone. The synthesis estimate of the layout meets the clock with 191 ps, but the whole design has not been laid out, so layout repair of these paths is not shown ("Timing and area" in `doc/microarchitecture.rst`) |
 | Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs` and `fn_fault` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out before the CTX_STATUS drain bits widened its status port and has not run again. `fn_rot` (237,021 cells from synthesis, -49.9 ps on 5 endpoints before repair) was stopped in detailed routing for lack of time, 52 minutes into the flow. After global routing it met setup at WC with 459.9 ps and hold with 0.02 ps, with no failing endpoint (`make pnr-fn_rot`). `fn_spad`, `fn_vqdec` and `fn_dma` were not laid out, because their RTL is changing in other work. Every run shared the 8-core machine with other jobs at a load of 25 to 35, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | `make pnr-fn_tensor` fails. Detailed routing leaves 847 DRC faults, 181 of them shorts, and every one lies at the pin edge of a drain RAM placed in R0 orientation (342, 175 and 330 at columns 0 to 2). The mirrored RAM of column 3 has none. A run with a 10 um halo round each RAM, whose settings were not kept, still left 637 faults, all but one at the pin edges of two RAMs, one of them mirrored, so the cause is not yet known. Parasitic extraction refuses a layout with shorts, so there is no final report, no sign-off figure at either corner and no GDS. Before detailed routing WC met setup and hold with no failing endpoint. The run needed 7.5 GB at most, where the first run had been stopped by the kernel in floorplan when the machine had only 7 to 9 GB free ("Layout" in `doc/microarchitecture.rst`) |
 | Vector unit and whole-block layout | `fn_vec` now has layout settings (`syn/fn_vec`), but they have not run, because the layouts run one at a time and the other units took the time. `fn_npu` was not run. Its netlist has 1,567,250 cells, three times the tensor engine's, whose layout alone took 66 minutes of flow and 7.5 GB without closing its routing, and the whole block would hold every unit and all of the scratchpad's macros at once on a machine that six jobs share. No variant with a smaller scratchpad was made |
