@@ -307,8 +307,13 @@ eq-%: netlist-%
 # of that netlist, copies and top included, is proved against its RTL module
 # with the other listed submodules as boxes. This proves the kept-hierarchy
 # netlist, not the flat one that layout takes.
+# The kept run writes its stages flat, so these proofs have no hints. A part
+# named in EQ_HINTS_UNIT is also synthesized alone, and the stages of that run
+# guide the proof of its copies (the checker trusts nothing in them). Only
+# listed parts get them, because on fn_dma_rd they slowed the search.
 EQ_PARTS_fn_vqdec := fn_vqdec_gen fn_vqdec_rd fn_vqdec_books fn_vqdec_stream
 EQ_PARTS_fn_dma := fn_dma_hist fn_dma_rd fn_dma_wr
+EQ_HINTS_fn_dma := fn_dma_wr
 eq-parts-%: SYN_UNITS = $(EQ_PARTS_$*)
 eq-parts-%:
 	@test -n "$(EQ_PARTS_$*)" || { echo "eq: no parts listed for $*"; exit 1; }
@@ -317,13 +322,20 @@ eq-parts-%:
 	$(FLIST) $(PREFIX_ARGS) rtl/$*.f -o $(EQ_OUT)/parts/$*/files.f
 	$(call syn_run,$*,$(EQ_OUT)/parts/$*/files.f,syn/fn_npu.sdc,$(EQ_OUT)/parts/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
 	  > $(EQ_OUT)/parts/$*/synth.log 2>&1
+	@mkdir -p $(EQ_OUT)/parts/$*/alone
+	@for part in $(EQ_HINTS_$*); do \
+	  $(let SYN_UNITS,,$(call syn_run,$$part,$(EQ_OUT)/parts/$*/files.f,syn/fn_npu.sdc,$(EQ_OUT)/parts/$*/alone/$$part,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS))) \
+	    > $(EQ_OUT)/parts/$*/alone/$$part.log 2>&1 || echo "eq: $$part alone did not synthesize, proved without hints"; \
+	done
 	@status=0; report=""; netlist=$(EQ_OUT)/parts/$*/$*.v; \
 	for module in $$(sed -n 's/^module \([^(]*\)(.*/\1/p' $$netlist); do \
 	  base=$$(echo "$$module" | sed 's/[$$][0-9]*$$//'); \
 	  out=$(EQ_OUT)/parts/$*/eq/$$(echo "$$module" | tr '$$' _); \
 	  boxes=$$(echo " $(EQ_PARTS_$*) " | sed "s/ $$base / /"); \
+	  stages=$(EQ_OUT)/parts/$*/alone/$$base/stages; \
+	  test -d $$stages || stages=none; \
 	  start=$$(date +%s); \
-	  if EQ_NET_TOP=$$module EQ_BOXES="$$boxes" $(call eq_run,$$base,$(EQ_OUT)/parts/$*/files.f,$$netlist,none,$$out,$(EQ_MACRO_MODELS)) \
+	  if EQ_NET_TOP=$$module EQ_BOXES="$$boxes" $(call eq_run,$$base,$(EQ_OUT)/parts/$*/files.f,$$netlist,$$stages,$$out,$(EQ_MACRO_MODELS)) \
 	    > $$out.log 2>&1; then result=proved; else result=FAILED; status=1; fi; \
 	  report+="$$(printf '%-24s %-7s %5d s' $$module $$result $$(( $$(date +%s) - start )))"$$'\n'; \
 	done; \
