@@ -277,9 +277,10 @@ pnr-%: netlist-%
 # Equivalence of each unit's synthesized netlist, and of its routed netlist where
 # layout has written one, with the RTL. Only a proof counts: a difference, no
 # answer within EQ_BUDGET seconds or a missing netlist fails.
-EQ_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
+# The rotation, vector and tensor units are proved part by part only.
+EQ_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma fn_spad
 EQ_ROUTED_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
-EQ_PARTS_UNITS ?= fn_vqdec fn_dma
+EQ_PARTS_UNITS ?= fn_vqdec fn_dma fn_rot fn_vec fn_tensor
 EQ_OUT := $(BUILD)/eq
 EQ_MACRO_MODELS = $(shell $(FLIST) --files $(MACRO_LIST))
 eq:
@@ -314,6 +315,12 @@ eq-%: netlist-%
 EQ_PARTS_fn_vqdec := fn_vqdec_gen fn_vqdec_rd fn_vqdec_books fn_vqdec_stream
 EQ_PARTS_fn_dma := fn_dma_hist fn_dma_rd fn_dma_wr
 EQ_HINTS_fn_dma := fn_dma_wr
+EQ_PARTS_fn_rot := fn_rot_convert fn_rot_fwht fn_rot_mix fn_rot_post fn_rot_track fn_vec_qscale fn_vec_rcp \
+  fn_fp32_mul fn_fp16_to_fp32 fn_fp32_to_fp16 fn_fp32_to_int8 fn_int32_to_fp32
+EQ_PARTS_fn_vec := fn_vec_ctrl fn_vec_feed fn_vec_lane fn_vec_token fn_vec_output fn_vec_transpose fn_vec_exp \
+  fn_vec_rcp fn_vec_rsqrt fn_vec_qscale fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_fp32_to_fp16 fn_fp32_to_int8
+EQ_PARTS_fn_tensor := fn_tensor_wfetch fn_tensor_afetch fn_tensor_scales fn_tensor_issue fn_tensor_array \
+  fn_tensor_drain fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_int32_to_fp32
 eq-parts-%: SYN_UNITS = $(EQ_PARTS_$*)
 eq-parts-%:
 	@test -n "$(EQ_PARTS_$*)" || { echo "eq: no parts listed for $*"; exit 1; }
