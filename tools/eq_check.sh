@@ -64,8 +64,14 @@ if [ -d "$stages" ]; then
 
   # The stages name the macros without defining them, and eqcheck drops every
   # stage it cannot read, so each copy gets the box modules of the reference.
+  # gatesyn compresses the stages of a large design, and text appended to a
+  # gzip file spoils it, so those are unpacked first.
   if grep -q '^module' "$out/in/ref.v.boxes"; then
     for stage in "$out"/in/stages/*.v; do
+      if gzip -t "$stage" 2> /dev/null; then
+        gzip -dc "$stage" > "$stage.text"
+        mv "$stage.text" "$stage"
+      fi
       cat "$out/in/ref.v.boxes" >> "$stage"
     done
   fi
