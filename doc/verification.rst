@@ -2164,9 +2164,9 @@ package constants), so every proof runs at the size that is built.
 Equivalence
 -----------
 
-``make eq`` proves with the equivalence checker that each control unit's
-synthesized netlist (``make synth-UNIT``) does what its RTL does, and then does
-the same for the routed netlist that layout writes (``6_final.v`` of
+``make eq`` proves with the equivalence checker that each unit's synthesized
+netlist (``make synth-UNIT``) does what its RTL does, and then does the same
+for the routed netlist that layout writes (``6_final.v`` of
 ``make pnr-UNIT``). The RTL is read as a word-level reference in which the RAM
 macros are black boxes, so the macros are compared at their pins. Registers
 may be merged, copied or moved, and every power-up state of the netlist must
@@ -2179,151 +2179,414 @@ of such a unit lets any value stand for it. Only a proof counts: a difference,
 a refused input or no answer within ``EQ_BUDGET`` (1,800 s) fails the target,
 and a unit without a routed netlist fails its ``eq-routed-UNIT`` step.
 
-.. list-table:: ``make eq``, synthesized netlists
+Three lists in the Makefile say what ``make eq`` runs. ``EQ_UNITS`` holds the
+units whose whole netlist is proved, ``EQ_PARTS_UNITS`` those proved part by
+part, and ``EQ_ROUTED_UNITS`` those whose routed netlist is proved. The
+rotation, vector and tensor units (250,000 to 540,000 cells) are only proved
+part by part, and ``fn_spad``, ``fn_rot``, ``fn_vec`` and ``fn_tensor`` are
+not in ``EQ_ROUTED_UNITS`` (see below). A layout made in another tree is
+checked with ``make eq-routed-UNIT PNR_OUT=DIR``.
+
+Every result below is for the RTL of this tree. The checks ran with one
+checker thread each, two at a time, on the shared 8-core machine at a load of
+9 to 32. The times are those of the check alone, and synthesis comes on top.
+
+.. list-table:: ``make eq-UNIT``, synthesized netlists
    :header-rows: 1
 
    * - Unit
      - Cells
+     - RAM macros
      - Result
      - Time (s)
-   * - ``fn_spec``
-     - 22,277
-     - proved
-     - 96
    * - ``fn_fault``
      - 1,183
+     - 0
      - proved
-     - 14
+     - 2
+   * - ``fn_spec``
+     - 22,277
+     - 0
+     - proved
+     - 24
    * - ``fn_regs``
-     - 42,167
+     - 42,116
+     - 0
      - proved
-     - 808
-   * - ``fn_sched``
-     - 78,647
-     - proved, 8 macros compared at their pins
-     - 1,724
+     - 97
    * - ``fn_vqdec``
-     - 53,964
-     - no answer within 1,800 s (fails)
-     - 1,800
+     - 54,915
+     - 56
+     - proved
+     - 189
+   * - ``fn_sched``
+     - 79,505
+     - 8
+     - proved
+     - 154
    * - ``fn_dma``
-     - 96,408
-     - stopped for lack of time after about 630 s without an answer (fails)
-     - 630
+     - 97,847
+     - 16
+     - proved
+     - 290
+   * - ``fn_spad``
+     - 172,952
+     - 224
+     - proved
+     - 774
+
+The earlier runs of ``fn_vqdec`` and ``fn_dma`` had no answer within 1,800 s
+at a load of 90 to 120, where the checker got 75 s of CPU time in 1,800 s.
+On the quieter machine both whole netlists proved with 84 s and 147 s of CPU
+time.
 
 .. list-table:: ``make eq-routed-UNIT``, routed netlists
    :header-rows: 1
 
    * - Unit
+     - Layout
      - Result
      - Time (s)
    * - ``fn_fault``
+     - from a synthesized netlist equal to that of this RTL
      - proved
-     - 29
-   * - ``fn_regs``
-     - no answer within 1,500 s (fails)
-     - 1,515
-   * - ``fn_regs``, second try
-     - proved, against the RTL it was laid out from
-     - 419
+     - 12
    * - ``fn_spec``
+     - from a synthesized netlist equal to that of this RTL
      - proved
-     - 142
+     - 117
+   * - ``fn_regs``
+     - from this RTL, with the CTX_STATUS drain bits
+     - proved
+     - 258
+   * - ``fn_vqdec``
+     - from this RTL, second run with the larger hold margin
+     - proved
+     - 94
+   * - ``fn_dma``
+     - from this RTL
+     - proved
+     - 525
    * - ``fn_sched``
-     - proved, 8 macros compared at their pins
-     - 795
+     - made before the scheduler's epoch hold input was removed
+     - refused, because the netlist has the port ``epoch_hold_i`` that the RTL
+       lacks (fails)
+     - 13
 
-The routed ``fn_spec`` and ``fn_sched`` runs were made at a load of about 30
-on 8 cores, and the others at a load of 90 to 120, where the checker got a
-small share of one core. The first
-``fn_sched`` run had no answer within 1,800 s, because the synthesis stages
-it reads as hints named the RAM macros without defining them and were all
-dropped. The check now appends the box modules to each stage, and the second
-run was proved. Both ``fn_regs`` rows and the synthesized ``fn_sched`` row are
-for the RTL before the CTX_STATUS drain bits were added. The routed
-``fn_sched`` and ``fn_spec`` rows are for the RTL with them. The ``fn_regs``
-layout has not been made again since that change, which widened its status
-port, so its second try ran the equivalence script by hand on the RTL of the
-commit before the change, with the stages of the synthesis run that layout
-took. ``make eq-routed-fn_regs`` compares the routed netlist with the present
-RTL and fails until ``fn_regs`` is laid out again.
+The routed netlists come from layout runs made beside these checks in a
+separate build folder (``PNR_OUT``). The synthesized netlist that each
+layout started from (``1_2_yosys.v``) is equal, byte for byte, to what
+``make synth-UNIT`` gives here for ``fn_fault``, ``fn_spec``, ``fn_regs``,
+``fn_vqdec`` and ``fn_dma``. ``fn_fault`` and ``fn_spec`` were laid out before
+the latest RTL changes, which did not alter their netlists. The first
+``fn_vqdec`` layout of this RTL proved as well (142 s), and the table gives the
+second, which replaced it. ``fn_sched`` was laid out before the scheduler's
+epoch hold input was removed, so its netlist has the port ``epoch_hold_i``
+that the RTL no longer has, and the checker refuses it (exit 3). Against the
+RTL of its time it proved in 795 s. ``make eq-routed-fn_sched`` fails until
+``fn_sched`` is laid out again.
+
+The layouts of ``fn_spad``, ``fn_rot`` and ``fn_vec`` had not finished when
+these checks were made and ``fn_tensor`` has none, so these units are left out of
+``EQ_ROUTED_UNITS`` and their routed netlists are not checked.
 
 Part by part
 ~~~~~~~~~~~~
 
-``fn_vqdec`` and ``fn_dma`` have no answer as whole netlists, so
-``make eq-parts-UNIT`` proves them one submodule at a time. The unit is
-synthesized again with the submodules listed in ``EQ_PARTS_UNIT`` kept apart
-(the burst generators, read side, codebooks and stream of ``fn_vqdec``, and
-the history, read and write sides of ``fn_dma``). Each module of that netlist
-is then proved against its own RTL module with the other listed submodules as
-boxes, and last the unit's top, in which every listed submodule is a box
-compared at its pins. Synthesis may write a second copy of a kept module,
-such as ``fn_vqdec_gen$1`` for the second context's burst generator, and
-every copy is proved against the one RTL module. The synthesis stages are
-written flat, so these proofs run without hints. ``make eq`` runs this for
-the units in ``EQ_PARTS_UNITS`` (``fn_vqdec`` and ``fn_dma``), beside their
-whole-unit checks.
+A unit that is too large to prove whole, or that we want proved in smaller
+pieces as well, is proved one submodule at a time by
+``make eq-parts-UNIT``. The unit is synthesized again with the submodules
+listed in ``EQ_PARTS_UNIT`` kept apart. Each module of that netlist is then
+proved against its own RTL module with the other listed submodules as boxes,
+and last the unit's top, in which every listed submodule is a box compared at
+its pins. Synthesis may write several copies of a kept module, such as
+``fn_vqdec_gen$1`` for the second context's burst generator or one
+``fn_fp32_mul`` for each lane of the rotation unit's output stage, and every
+copy is proved against the one RTL module. A module that synthesis writes once
+and instantiates several times, such as ``fn_vec_lane``, is proved once.
+
+Only modules without parameters are kept apart, because every copy is proved
+against the RTL module with its default parameters. The FIFOs, skid buffers,
+arbiters and RAM wrappers therefore stay inside the parts that use them.
+
+The kept run writes its synthesis stages flat, so these proofs have no hints.
+A part named in ``EQ_HINTS_UNIT`` is synthesized alone as well, and the stages
+of that run guide the proof of each of its copies. We do this only for
+``fn_dma_wr``. Without hints it had no answer within 1,800 s on the loaded
+machine ("no relation between the registers was found"), and with them it
+proved in 128 s. The same hints slowed the proof of ``fn_dma_rd``, which we
+stopped without an answer after about 720 s, where it proves in 249 s without
+them. So they are given part by part.
 
 Note that this proves the netlist with the hierarchy kept, not the flat
 netlist of ``make synth-UNIT`` that layout and gate-level simulation take.
 Both come from the same RTL and the same script, and differ only in the
 boundaries that synthesis may optimize across.
 
-.. list-table:: ``make eq-parts-UNIT``, 1,800 s for each proof
+.. list-table:: ``make eq-parts-UNIT``, control units, 1,800 s for each proof
    :header-rows: 1
 
    * - Module
+     - Copies
      - Cells
      - Result
      - Time (s)
-   * - ``fn_vqdec_gen`` (two copies)
-     - 2,570 and 2,526
+   * - ``fn_vqdec_gen``
+     - 2
+     - 2,532 and 2,533
      - proved, both copies
-     - 15 and 11
+     - 6 and 10
    * - ``fn_vqdec_rd``
-     - 28,016
+     - 1
+     - 28,478
      - proved
-     - 381
+     - 129
    * - ``fn_vqdec_books``
-     - 2,076
+     - 1
+     - 2,063
+     - proved
+     - 7
+   * - ``fn_vqdec_stream``
+     - 1
+     - 19,056
+     - proved
+     - 26
+   * - ``fn_vqdec`` with 5 boxes
+     - 1
+     - 255
+     - proved
+     - 5
+   * - ``fn_dma_hist``
+     - 1
+     - 5,411
+     - proved
+     - 14
+   * - ``fn_dma_rd``
+     - 1
+     - 69,495
+     - proved
+     - 253
+   * - ``fn_dma_wr``, with hints
+     - 1
+     - 23,179
+     - proved
+     - 130
+   * - ``fn_dma`` with 3 boxes
+     - 1
+     - 635
+     - proved
+     - 10
+
+The cell counts are each module's own, with the boxes and RAM macros not
+counted. The time of each proof includes writing its reference.
+``make eq-parts-fn_vqdec`` took 258 s in all, synthesis included, and
+``make eq-parts-fn_dma`` 589 s.
+
+The datapath units split into their stages and their floating-point
+operators. Their check ran with ``EQ_BUDGET=600``, so each proof had 600 s.
+
+.. list-table:: ``make eq-parts-UNIT EQ_BUDGET=600``, datapath units
+   :header-rows: 1
+
+   * - Unit
+     - Proofs
+     - Result
+     - Longest proofs (s)
+     - Checking, in all (s)
+     - Make target in all (s)
+   * - ``fn_rot``
+     - 75
+     - every one proved
+     - ``fn_rot_mix`` 272, ``fn_rot`` 145, ``fn_rot_fwht`` 96
+     - 1,707
+     - 2,244
+   * - ``fn_vec``
+     - 49
+     - every one proved
+     - ``fn_vec_exp`` 297, ``fn_vec_transpose`` 104, ``fn_vec_feed`` 65
+     - 999
+     - 1,907
+   * - ``fn_tensor``
+     - 48
+     - 46 proved, ``fn_tensor_array`` and ``fn_tensor_wfetch`` no answer
+       (fails)
+     - ``fn_tensor_array`` 618, ``fn_tensor_wfetch`` 537, ``fn_tensor_scales`` 29
+     - 1,487
+     - 2,173
+
+.. list-table:: Parts of the datapath units, ``EQ_BUDGET=600``
+   :header-rows: 1
+
+   * - Module
+     - Copies in ``fn_rot``, ``fn_vec``, ``fn_tensor``
+     - Cells of one copy
+     - Result
+     - Time of one proof (s)
+   * - ``fn_fp32_mul``
+     - 17, 4, 16
+     - 1,908 to 2,001
+     - proved, every copy
+     - 5 to 32
+   * - ``fn_fp32_add``
+     - 0, 17, 8
+     - 1,110 to 1,143
+     - proved, every copy
+     - 4 to 17
+   * - ``fn_fp16_to_fp32``
+     - 17, 17, 9
+     - 132 to 144
+     - proved, every copy
+     - 4 to 24
+   * - ``fn_fp32_to_fp16``
+     - 1, 2, 0
+     - 199 to 201
+     - proved, every copy
+     - 4 to 18
+   * - ``fn_fp32_to_int8``
+     - 16, 1, 0
+     - 133 to 136
+     - proved, every copy
+     - 4 to 13
+   * - ``fn_int32_to_fp32``
+     - 16, 0, 8
+     - 541 to 563
+     - proved, every copy
+     - 4 to 21
+   * - ``fn_vec_rcp``
+     - 1, 2, 0
+     - 1,889 to 1,924
+     - proved, every copy
+     - 10 to 23
+   * - ``fn_vec_qscale``
+     - 1, 1, 0
+     - 1,385 to 1,390
+     - proved, every copy
+     - 7 to 16
+   * - ``fn_vec_exp``
+     - 0, 1, 0
+     - 4,380
+     - proved
+     - 297
+   * - ``fn_vec_rsqrt``
+     - 0, 1, 0
+     - 3,230
+     - proved
+     - 27
+   * - ``fn_rot_convert``
+     - 1, 0, 0
+     - 9,489
      - proved
      - 15
-   * - ``fn_vqdec_stream``
-     - 18,755
+   * - ``fn_rot_fwht``
+     - 1, 0, 0
+     - 56,805
      - proved
-     - 77
-   * - ``fn_vqdec`` with 5 boxes
-     - 256
+     - 96
+   * - ``fn_rot_mix``
+     - 1, 0, 0
+     - 80,536
      - proved
-     - 23
-   * - ``fn_dma_hist``
-     - 5,594
+     - 272
+   * - ``fn_rot_post``
+     - 1, 0, 0
+     - 15,725
+     - proved
+     - 25
+   * - ``fn_rot_track``
+     - 1, 0, 0
+     - 2,608
+     - proved
+     - 24
+   * - ``fn_rot``
+     - 1, 0, 0
+     - 36,314
+     - proved
+     - 145
+   * - ``fn_vec_lane``
+     - 0, 1, 0
+     - 887
+     - proved
+     - 5
+   * - ``fn_vec_token``
+     - 0, 1, 0
+     - 29,382
+     - proved
+     - 59
+   * - ``fn_vec_feed``
+     - 0, 1, 0
+     - 46,346
+     - proved
+     - 65
+   * - ``fn_vec_transpose``
+     - 0, 1, 0
+     - 16,359
+     - proved
+     - 104
+   * - ``fn_vec_output``
+     - 0, 1, 0
+     - 11,301
+     - proved
+     - 21
+   * - ``fn_vec_ctrl``
+     - 0, 1, 0
+     - 7,389
+     - proved
+     - 25
+   * - ``fn_vec``
+     - 0, 1, 0
+     - 304
+     - proved
+     - 8
+   * - ``fn_tensor_wfetch``
+     - 0, 0, 1
+     - 32,590
+     - no answer within 600 s
+     - 537
+   * - ``fn_tensor_afetch``
+     - 0, 0, 1
+     - 9,126
+     - proved
+     - 9
+   * - ``fn_tensor_scales``
+     - 0, 0, 1
+     - 18,697
      - proved
      - 29
-   * - ``fn_dma_rd``
-     - 66,302
+   * - ``fn_tensor_issue``
+     - 0, 0, 1
+     - 7,094
      - proved
-     - 517
-   * - ``fn_dma_wr``
-     - 23,776
-     - no answer within the budget (fails)
-     - 1,760
-   * - ``fn_dma`` with 3 boxes
-     - 640
+     - 11
+   * - ``fn_tensor_array``
+     - 0, 0, 1
+     - 396,979
+     - no answer within 600 s
+     - 618
+   * - ``fn_tensor_drain``
+     - 0, 0, 1
+     - 18,999
      - proved
-     - 16
+     - 17
+   * - ``fn_tensor``
+     - 0, 0, 1
+     - 7,551
+     - proved
+     - 6
 
-The cell counts are each module's own, with the boxes not counted, and the
-RAM macros inside a part are compared at their pins as in the whole-unit
-check. ``make eq-parts-fn_vqdec`` took 657 s in all, synthesis included, and
-``make eq-parts-fn_dma`` 2,676 s. The ``fn_dma`` run was made before each
-part's proof boxed the other parts, which none of its parts instantiates. So ``fn_vqdec`` is proved in this form and
-``fn_dma`` is not. The checker
-found no relation between the registers of ``fn_dma_wr`` and its RTL in the
-time given. Its four-context store generators are a parameterized module
-(``CTX``), and splitting them off as parts would need boxes told apart by
-their parameters, which has not been done.
+The floating-point multipliers, whose RTL spells out the carry-save tree,
+proved in 5 to 32 s a copy. The two parts of
+``fn_tensor`` that had no answer are the open items of ``make eq``:
+
+* ``fn_tensor_wfetch`` ended with "no relation between the registers was
+  found", as ``fn_dma_wr`` did. The stages of its own synthesis run did not
+  help it, and a run with them had no answer within 600 s either. The checker
+  suggests naming the reset, which would prove the netlist only from reset
+  and not from every power-up state.
+* ``fn_tensor_array`` holds the 1,024 multipliers and INT32 accumulators of
+  the MAC array in one module of 396,979 cells. At 600 s, 48,039 of its
+  168,309 compare points were still open.
+  The same proof run alone with a budget of 2,700 s (1,820 s of CPU time)
+  had no answer either.
 
 Gate-level simulation
 ---------------------
