@@ -2579,9 +2579,10 @@ proved in 5 to 32 s a copy. The two parts of
 
 * ``fn_tensor_wfetch`` ended with "no relation between the registers was
   found", as ``fn_dma_wr`` did. The stages of its own synthesis run did not
-  help it, and a run with them had no answer within 600 s either. The checker
-  suggests naming the reset, which would prove the netlist only from reset
-  and not from every power-up state.
+  help it, and a run with them had no answer within 600 s either. Neither
+  had a run that named the reset (``rst_ni``), which would have proved the
+  netlist only from reset and not from every power-up state. That run was
+  made by hand on the same inputs and is not part of ``make eq``.
 * ``fn_tensor_array`` holds the 1,024 multipliers and INT32 accumulators of
   the MAC array in one module of 396,979 cells. At 600 s, 48,039 of its
   168,309 compare points were still open.
