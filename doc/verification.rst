@@ -2267,6 +2267,10 @@ time.
      - from this RTL
      - proved
      - 525
+   * - ``fn_vec``
+     - from this RTL
+     - no answer within 1,500 s (fails)
+     - 1,500
    * - ``fn_sched``
      - made before the scheduler's epoch hold input was removed
      - refused, because the netlist has the port ``epoch_hold_i`` that the RTL
@@ -2286,9 +2290,14 @@ that the RTL no longer has, and the checker refuses it (exit 3). Against the
 RTL of its time it proved in 795 s. ``make eq-routed-fn_sched`` fails until
 ``fn_sched`` is laid out again.
 
-The layouts of ``fn_spad``, ``fn_rot`` and ``fn_vec`` had not finished when
-these checks were made and ``fn_tensor`` has none, so these units are left out of
-``EQ_ROUTED_UNITS`` and their routed netlists are not checked.
+The ``fn_vec`` layout (343,047 cells from synthesis) finished late, so its
+check took the synthesis stages of the layout's own run as hints, whose file
+list and netlist equal this tree's, and ran with ``EQ_BUDGET=1500``. It had no
+answer (19,301 compare points still open, among them the write data pins of the
+output writer's RAM macros), so ``fn_vec`` stays out of ``EQ_ROUTED_UNITS``. An earlier try stopped
+after about 540 s when the shared disk filled. The layouts of ``fn_spad`` and
+``fn_rot`` had not finished when these checks were made and ``fn_tensor`` has
+none, so their routed netlists are not checked either.
 
 Part by part
 ~~~~~~~~~~~~

@@ -125,7 +125,7 @@ of the requirements.
 | Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 537.0 ps (WC) and 1,245.0 ps (BC), worst hold slack 37.7 ps (WC) and 8.8 ps (BC), no failing endpoint, 0 DRC faults. 26,739 cells, 3,554 um², 49.6% utilization, 3.66 mW (WC) and 5.94 mW (BC), 9 minutes | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 406.7 ps (WC) and 700.5 ps (BC), worst hold slack 60.4 ps (WC) and 17.3 ps (BC), 0 DRC faults. 57,072 cells, 8,261 um², 34.3% utilization, 7.53 mW (WC) and 12.20 mW (BC) at the flow's default activity. Laid out before the CTX_STATUS drain bits were added and not run again | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 700.4 ps (WC) and 848.1 ps (BC), worst hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults. 1,817 cells, 220 um², 56.1% utilization, 0.23 mW (WC) and 0.38 mW (BC) | `make pnr-fn_fault` |
-| Equivalence of the units' netlists with the RTL | every unit's synthesized netlist proved, and the routed netlists of at least the control units | synthesized netlists, whole: `fn_fault` (2 s), `fn_spec` (24 s), `fn_regs` (97 s), `fn_sched` (154 s), `fn_vqdec` (189 s), `fn_dma` (290 s) and `fn_spad` (774 s) proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4, the write side guided by its own synthesis run), `fn_rot` (75) and `fn_vec` (49) proved in every part. `fn_tensor` proved 46 of its 48 parts, and `fn_tensor_wfetch` and `fn_tensor_array` (the MAC array) had no answer within 600 s. Routed netlists: `fn_fault` (12 s), `fn_spec` (117 s), `fn_regs` (258 s), `fn_vqdec` (94 s) and `fn_dma` (525 s) proved. The routed `fn_sched` is of the RTL before its epoch hold input was removed and is refused. Check times only, with synthesis on top | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`), `make eq-routed-UNIT` |
+| Equivalence of the units' netlists with the RTL | every unit's synthesized netlist proved, and the routed netlists of at least the control units | synthesized netlists, whole: `fn_fault` (2 s), `fn_spec` (24 s), `fn_regs` (97 s), `fn_sched` (154 s), `fn_vqdec` (189 s), `fn_dma` (290 s) and `fn_spad` (774 s) proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4, the write side guided by its own synthesis run), `fn_rot` (75) and `fn_vec` (49) proved in every part. `fn_tensor` proved 46 of its 48 parts, and `fn_tensor_wfetch` and `fn_tensor_array` (the MAC array) had no answer within 600 s. Routed netlists: `fn_fault` (12 s), `fn_spec` (117 s), `fn_regs` (258 s), `fn_vqdec` (94 s) and `fn_dma` (525 s) proved. The routed `fn_vec` had no answer within 1,500 s. The routed `fn_sched` is of the RTL before its epoch hold input was removed and is refused. Check times only, with synthesis on top | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`), `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass with the shared output checker (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 837 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles, 970 s (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns, after the table functions moved to fixed point | no negative slack, area at most the tensor engine's | +84 ps, 0 failing endpoints. 337,140 cells and 54,548 um² (891,561 cells and 136,024 um² before), 69% of the tensor engine's 79,503 um² | `make synth MAIN_BUILD=fn_vec SYN_UNITS=` |
@@ -149,7 +149,7 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs` and `fn_fault` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out before the CTX_STATUS drain bits widened its status port and has not run again. `fn_rot` (237,021 cells from synthesis, -49.9 ps on 5 endpoints before repair) was stopped in detailed routing for lack of time, 52 minutes into the flow. After global routing it met setup at WC with 459.9 ps and hold with 0.02 ps, with no failing endpoint (`make pnr-fn_rot`). `fn_spad`, `fn_vqdec` and `fn_dma` were not laid out, because their RTL is changing in other work. Every run shared the 8-core machine with other jobs at a load of 25 to 35, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | not run again. The earlier run was stopped by the kernel for lack of memory in floorplan after 12 minutes (522,727 cells, peak 2.4 GB). A run of this size needs at least 12 GB free, which the shared machine did not have (7 to 9 GB) until the layout of `fn_rot` had started, and layouts run one at a time |
 | Vector unit and whole-block layout | `fn_vec` now has layout settings (`syn/fn_vec`), but they have not run, because the layouts run one at a time and the other units took the time. `fn_npu` was not tried, and no variant with a smaller scratchpad was made |
-| Equivalence | `make eq` fails on two items. The routed `fn_sched` was laid out before the scheduler's epoch hold input was removed, so its netlist has a port that the RTL lacks, and it fails until `fn_sched` is laid out again (against the RTL of its time it proved in 795 s). `fn_tensor` fails part by part, because two of its 48 parts had no answer within 600 s: the weight fetch stage, where no relation between the registers was found, and the MAC array of 1,024 multipliers and accumulators (396,979 cells), with 48,039 of its 168,309 compare points still open. The array also had no answer when given 2,700 s alone. The routed netlists of `fn_spad`, `fn_rot`, `fn_vec` and `fn_tensor` are not in `make eq`, because their layouts had not finished when the checks were made. `fn_rot`, `fn_vec` and `fn_tensor` are proved part by part only, which covers the netlist with the submodules kept, not the flat one that layout takes ("Equivalence" in `doc/verification.rst`) |
+| Equivalence | `make eq` fails on two items. The routed `fn_sched` was laid out before the scheduler's epoch hold input was removed, so its netlist has a port that the RTL lacks, and it fails until `fn_sched` is laid out again (against the RTL of its time it proved in 795 s). `fn_tensor` fails part by part, because two of its 48 parts had no answer within 600 s: the weight fetch stage, where no relation between the registers was found, and the MAC array of 1,024 multipliers and accumulators (396,979 cells), with 48,039 of its 168,309 compare points still open. The array also had no answer when given 2,700 s alone. The routed netlists of `fn_spad`, `fn_rot` and `fn_tensor` are not in `make eq`, because their layouts had not finished when the checks were made, and neither is that of `fn_vec`, which had no answer within 1,500 s. `fn_rot`, `fn_vec` and `fn_tensor` are proved part by part only, which covers the netlist with the submodules kept, not the flat one that layout takes ("Equivalence" in `doc/verification.rst`) |
 | Gate-level simulation of the whole design | only one short decode (two tokens, one layer of hidden 64) has run on the whole design's netlist. The routed netlists were not simulated |
 | Known-value assertions from unknown state | started from all-unknown values in RTL simulation instead of random ones, a two-token decode passes but the arithmetic units' known-value assertions fail 66,262 times, in unused token lanes whose TB rows the step never wrote ("Gate-level simulation" in `doc/verification.rst`) |
 | Layout power | the power figures use the flow's default switching activity, not that of a test |
