@@ -2260,7 +2260,7 @@ time.
      - proved
      - 258
    * - ``fn_vqdec``
-     - from this RTL, second run with the larger hold margin
+     - from this RTL, second run, with hold repaired to a 20 ps margin
      - proved
      - 94
    * - ``fn_dma``
@@ -2290,12 +2290,13 @@ that the RTL no longer has, and the checker refuses it (exit 3). Against the
 RTL of its time it proved in 795 s. ``make eq-routed-fn_sched`` fails until
 ``fn_sched`` is laid out again.
 
-The ``fn_vec`` layout (343,047 cells from synthesis) finished late, so its
+The ``fn_vec`` layout (336,532 cells from synthesis) finished late, so its
 check took the synthesis stages of the layout's own run as hints, whose file
 list and netlist equal this tree's, and ran with ``EQ_BUDGET=1500``. It had no
-answer (19,301 compare points still open, among them the write data pins of the
-output writer's RAM macros), so ``fn_vec`` stays out of ``EQ_ROUTED_UNITS``. An earlier try stopped
-after about 540 s when the shared disk filled. The layouts of ``fn_spad`` and
+answer (19,301 compare points still open, among them the write data pins of
+the output writer's RAM macros), so ``fn_vec`` stays out of
+``EQ_ROUTED_UNITS``. An earlier try stopped after about 540 s when the shared
+disk filled. The layouts of ``fn_spad`` and
 ``fn_rot`` had not finished when these checks were made and ``fn_tensor`` has
 none, so their routed netlists are not checked either.
 
