@@ -279,9 +279,10 @@ pnr-%: netlist-%
 # Equivalence of each unit's synthesized netlist, and of its routed netlist where
 # layout has written one, with the RTL. Only a proof counts: a difference, no
 # answer within EQ_BUDGET seconds or a missing netlist fails.
-EQ_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
+# The rotation, vector and tensor units are proved part by part only.
+EQ_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma fn_spad
 EQ_ROUTED_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
-EQ_PARTS_UNITS ?= fn_vqdec fn_dma
+EQ_PARTS_UNITS ?= fn_vqdec fn_dma fn_rot fn_vec fn_tensor
 EQ_OUT := $(BUILD)/eq
 EQ_MACRO_MODELS = $(shell $(FLIST) --files $(MACRO_LIST))
 eq:
@@ -309,8 +310,19 @@ eq-%: netlist-%
 # of that netlist, copies and top included, is proved against its RTL module
 # with the other listed submodules as boxes. This proves the kept-hierarchy
 # netlist, not the flat one that layout takes.
+# The kept run writes its stages flat, so these proofs have no hints. A part
+# named in EQ_HINTS_UNIT is also synthesized alone, and the stages of that run
+# guide the proof of its copies (the checker trusts nothing in them). Only
+# listed parts get them, because on fn_dma_rd they slowed the search.
 EQ_PARTS_fn_vqdec := fn_vqdec_gen fn_vqdec_rd fn_vqdec_books fn_vqdec_stream
 EQ_PARTS_fn_dma := fn_dma_hist fn_dma_rd fn_dma_wr
+EQ_HINTS_fn_dma := fn_dma_wr
+EQ_PARTS_fn_rot := fn_rot_convert fn_rot_fwht fn_rot_mix fn_rot_post fn_rot_track fn_vec_qscale fn_vec_rcp \
+  fn_fp32_mul fn_fp16_to_fp32 fn_fp32_to_fp16 fn_fp32_to_int8 fn_int32_to_fp32
+EQ_PARTS_fn_vec := fn_vec_ctrl fn_vec_feed fn_vec_lane fn_vec_token fn_vec_output fn_vec_transpose fn_vec_exp \
+  fn_vec_rcp fn_vec_rsqrt fn_vec_qscale fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_fp32_to_fp16 fn_fp32_to_int8
+EQ_PARTS_fn_tensor := fn_tensor_wfetch fn_tensor_afetch fn_tensor_scales fn_tensor_issue fn_tensor_array \
+  fn_tensor_drain fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_int32_to_fp32
 eq-parts-%: SYN_UNITS = $(EQ_PARTS_$*)
 eq-parts-%:
 	@test -n "$(EQ_PARTS_$*)" || { echo "eq: no parts listed for $*"; exit 1; }
@@ -319,13 +331,20 @@ eq-parts-%:
 	$(FLIST) $(PREFIX_ARGS) rtl/$*.f -o $(EQ_OUT)/parts/$*/files.f
 	$(call syn_run,$*,$(EQ_OUT)/parts/$*/files.f,syn/fn_npu.sdc,$(EQ_OUT)/parts/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
 	  > $(EQ_OUT)/parts/$*/synth.log 2>&1
+	@mkdir -p $(EQ_OUT)/parts/$*/alone
+	@for part in $(EQ_HINTS_$*); do \
+	  $(let SYN_UNITS,,$(call syn_run,$$part,$(EQ_OUT)/parts/$*/files.f,syn/fn_npu.sdc,$(EQ_OUT)/parts/$*/alone/$$part,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS))) \
+	    > $(EQ_OUT)/parts/$*/alone/$$part.log 2>&1 || echo "eq: $$part alone did not synthesize, proved without hints"; \
+	done
 	@status=0; report=""; netlist=$(EQ_OUT)/parts/$*/$*.v; \
 	for module in $$(sed -n 's/^module \([^(]*\)(.*/\1/p' $$netlist); do \
 	  base=$$(echo "$$module" | sed 's/[$$][0-9]*$$//'); \
 	  out=$(EQ_OUT)/parts/$*/eq/$$(echo "$$module" | tr '$$' _); \
 	  boxes=$$(echo " $(EQ_PARTS_$*) " | sed "s/ $$base / /"); \
+	  stages=$(EQ_OUT)/parts/$*/alone/$$base/stages; \
+	  test -d $$stages || stages=none; \
 	  start=$$(date +%s); \
-	  if EQ_NET_TOP=$$module EQ_BOXES="$$boxes" $(call eq_run,$$base,$(EQ_OUT)/parts/$*/files.f,$$netlist,none,$$out,$(EQ_MACRO_MODELS)) \
+	  if EQ_NET_TOP=$$module EQ_BOXES="$$boxes" $(call eq_run,$$base,$(EQ_OUT)/parts/$*/files.f,$$netlist,$$stages,$$out,$(EQ_MACRO_MODELS)) \
 	    > $$out.log 2>&1; then result=proved; else result=FAILED; status=1; fi; \
 	  report+="$$(printf '%-24s %-7s %5d s' $$module $$result $$(( $$(date +%s) - start )))"$$'\n'; \
 	done; \
