@@ -464,16 +464,16 @@ wherever the worst slack is positive, so it is left out.
      - 5.94
    * - ``fn_regs``
      - WC
-     - 406.7
-     - 60.4
+     - 442.3
+     - 61.4
      - 0
-     - 7.53
+     - 7.59
    * - ``fn_regs``
      - BC
-     - 700.5
-     - 17.3
+     - 760.5
+     - 17.5
      - 0
-     - 12.20
+     - 12.30
    * - ``fn_fault``
      - WC
      - 700.4
@@ -497,6 +497,7 @@ wherever the worst slack is positive, so it is left out.
      - Utilization
      - DRC faults
      - Run time
+     - Load
    * - ``fn_sched``
      - 133,720
      - 8
@@ -504,6 +505,7 @@ wherever the worst slack is positive, so it is left out.
      - 44.9%
      - 0
      - 32 min
+     - 25 to 35
    * - ``fn_spec``
      - 26,739
      - 0
@@ -511,13 +513,15 @@ wherever the worst slack is positive, so it is left out.
      - 49.6%
      - 0
      - 9 min
+     - 25 to 35
    * - ``fn_regs``
-     - 57,072
+     - 57,416
      - 0
-     - 8,261
-     - 34.3%
+     - 8,300
+     - 34.4%
      - 0
-     - 87 min
+     - 6 min
+     - 6 to 16
    * - ``fn_fault``
      - 1,817
      - 0
@@ -525,22 +529,25 @@ wherever the worst slack is positive, so it is left out.
      - 56.1%
      - 0
      - 29 min
+     - 90 to 120
 
 Every unit in the table meets the clock at both corners with no failing
 endpoint, reset recovery and removal included, on the first run of the
 settings above. The run time is that of the flow alone, synthesis not
-counted. All runs shared an 8-core machine with other jobs, so the times
-mostly measure the load. ``fn_regs`` and ``fn_fault`` ran at a load of 90 to
-120, and ``fn_sched``, ``fn_spec`` and ``fn_rot`` at 25 to 35 with three threads. The
+counted, and the load is the machine's one-minute load average while the flow
+ran. All runs shared an 8-core machine with other jobs and used three
+threads, so the times mostly measure the load. The
 tightest paths in ``fn_sched`` are the fetch base registers at WC
 (``u_fetch.base_q``, 20.4 ps) and the write data pins of the program bank
 macros for hold (3.8 ps). After clock tree synthesis the scheduler's
 ``cmp_cmd_o`` outputs still missed by 18 ps, and the later repair closed them.
 
-The ``fn_regs`` layout was made from the RTL before ``CTX_STATUS`` gained
-its drained and queue-empty bits, which widened the ``ctx_status_t`` port of
-the unit. It has not been laid out again since, so its figures are those of
-the earlier RTL. ``fn_fault`` has not changed since its layout.
+``fn_regs`` was laid out again after ``CTX_STATUS`` gained its drained and
+queue-empty bits, which widened the unit's ``ctx_status_t`` port. Its worst
+setup path at WC ends on the performance counter snapshot
+(``u_perf.narrow_q``, 442.3 ps) and its worst hold path at BC on
+``u_perf.snapshot_q`` (17.5 ps). ``fn_fault`` has not changed since its
+layout.
 
 The other units did not reach GDS:
 
