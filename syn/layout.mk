@@ -11,7 +11,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Macros
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
-FAKERAM_LEF = $(PLATFORM_DIR)/lef/$(1).lef
+
+# The register file's abstract leaves M4 open for 76 nm inside its pin edge,
+# beside the ends of its 96 nm power stripes, and the router put pin access
+# metal there, closer than the 72 nm that wide M4 needs. We route against a
+# copy that blocks M4 over the whole macro, as the platform's fakeram7 abstracts do.
+FAKERAM_LEF = $(if $(1),$(shell python3 $(LAYOUT_SCRIPTS)/full_obstruction.py \
+  $(PLATFORM_DIR)/lef/$(1).lef $(WORK_HOME)/macros/$(1).lef))
 FAKERAM_LIB = $(PLATFORM_DIR)/lib/NLDM/$(1).lib
 
 # Reset timing from clock tree synthesis on
