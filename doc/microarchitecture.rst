@@ -417,6 +417,17 @@ the flow with a halo of 2 um and have no layout in the GDS. ``fn_regs`` and
 ``fn_dma`` need 5,739 and 9,527 port pins, which set the die size, so their
 utilization is 30% and 25%, against 40% to 50% elsewhere.
 
+The abstract of ``fakeregfile_128x64`` blocks M4 only from 100 nm inside its
+pin edge, while its 96 nm wide power stripes start 48 nm from that edge. The
+router used the open strip for pin access metal, which came within 24 nm of
+the stripes where wide M4 needs 72 nm. The first run of ``fn_vqdec`` still
+had 4,152 violations after five passes of detailed routing, 3,552 of them M4
+spacing at the RAM pin edges, and was stopped after 18 minutes. The earlier
+``fn_rot`` run showed the same pattern. The flow now routes against a copy of
+the abstract that blocks M4 over the whole macro, as the ``fakeram7``
+abstracts do (``syn/layout/full_obstruction.py``, written into the run folder
+by ``syn/layout.mk``). With it ``fn_vqdec`` routed with no violation.
+
 ``scripts/layout_report.py`` reads the reports of each run and prints the
 worst slack, total negative slack and failing endpoints of setup and hold at
 both corners, the cells, area and utilization, the router's DRC count and the
@@ -486,6 +497,18 @@ wherever the worst slack is positive, so it is left out.
      - 17.2
      - 0
      - 0.38
+   * - ``fn_vqdec``
+     - WC
+     - 824.1
+     - 46.0
+     - 0
+     - 134.00
+   * - ``fn_vqdec``
+     - BC
+     - 1,339.3
+     - -5.3
+     - 3 (hold)
+     - 140.00
 
 .. list-table:: ``make pnr-UNIT``, size and routing
    :header-rows: 1
@@ -530,10 +553,23 @@ wherever the worst slack is positive, so it is left out.
      - 0
      - 29 min
      - 90 to 120
+   * - ``fn_vqdec``
+     - 83,117
+     - 56
+     - 26,049
+     - 43.2%
+     - 0
+     - 24 min
+     - 17 to 34
 
-Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, on the first run of the
-settings above. The run time is that of the flow alone, synthesis not
+Every unit in the table but ``fn_vqdec`` meets the clock at both corners with
+no failing endpoint, reset recovery and removal included, on the first run of
+the settings above. ``fn_vqdec`` misses hold at BC on three write data pins of
+two codebook RAMs (``u_books.u_fifo``, ``wdata_in[23]`` and ``wdata_in[62]``
+of column 1 and ``wdata_in[62]`` of column 7), by 5.3 ps at worst and 8.8 ps
+in all. They met after global routing, and the hold repair there had no
+margin (``HOLD_SLACK_MARGIN`` 0), so the detailed routes took the last few
+picoseconds. Its setup slack of 824 ps leaves ample room for hold buffers. The run time is that of the flow alone, synthesis not
 counted, and the load is the machine's one-minute load average while the flow
 ran. All runs shared an 8-core machine with other jobs and used three
 threads, so the times mostly measure the load. The
@@ -556,7 +592,7 @@ The other units did not reach GDS:
 
    * - Unit
      - Stage reached
-   * - ``fn_spad``, ``fn_vqdec``, ``fn_dma``
+   * - ``fn_spad``, ``fn_dma``
      - not run, because their RTL is changing in other work
    * - ``fn_rot``
      - detailed routing, stopped for lack of time 52 minutes into the flow

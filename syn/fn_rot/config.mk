@@ -9,3 +9,7 @@ export ADDITIONAL_LIBS = $(call FAKERAM_LIB,fakeregfile_128x64)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Detailed routing took up to 10 ps of hold slack from RAM write data pins at
+# BC, so hold is repaired with 20 ps in hand
+export HOLD_SLACK_MARGIN = 20
