@@ -509,6 +509,18 @@ wherever the worst slack is positive, so it is left out.
      - -5.3
      - 3 (hold)
      - 140.00
+   * - ``fn_dma``
+     - WC
+     - 257.3
+     - 38.7
+     - 0
+     - 59.60
+   * - ``fn_dma``
+     - BC
+     - 691.5
+     - 8.6
+     - 0
+     - 74.80
 
 .. list-table:: ``make pnr-UNIT``, size and routing
    :header-rows: 1
@@ -561,6 +573,14 @@ wherever the worst slack is positive, so it is left out.
      - 0
      - 24 min
      - 17 to 34
+   * - ``fn_dma``
+     - 141,607
+     - 16
+     - 22,607
+     - 29.6%
+     - 0
+     - 28 min
+     - 16 to 21
 
 Every unit in the table but ``fn_vqdec`` meets the clock at both corners with
 no failing endpoint, reset recovery and removal included, on the first run of
@@ -569,7 +589,11 @@ two codebook RAMs (``u_books.u_fifo``, ``wdata_in[23]`` and ``wdata_in[62]``
 of column 1 and ``wdata_in[62]`` of column 7), by 5.3 ps at worst and 8.8 ps
 in all. They met after global routing, and the hold repair there had no
 margin (``HOLD_SLACK_MARGIN`` 0), so the detailed routes took the last few
-picoseconds. Its setup slack of 824 ps leaves ample room for hold buffers. The run time is that of the flow alone, synthesis not
+picoseconds. Its setup slack of 824 ps leaves ample room for hold buffers.
+``fn_dma`` was the first unit routed against the corrected register-file
+abstract from its start. Its tightest paths are the read programmer's address
+registers at WC (``u_rd.u_prog.addr_q``, 257.3 ps) and the K realigner's
+combine registers for hold at BC (``u_rd.u_align.combine_q``, 8.6 ps). The run time is that of the flow alone, synthesis not
 counted, and the load is the machine's one-minute load average while the flow
 ran. All runs shared an 8-core machine with other jobs and used three
 threads, so the times mostly measure the load. The
@@ -592,8 +616,8 @@ The other units did not reach GDS:
 
    * - Unit
      - Stage reached
-   * - ``fn_spad``, ``fn_dma``
-     - not run, because their RTL is changing in other work
+   * - ``fn_spad``
+     - not run, because its RTL is changing in other work
    * - ``fn_rot``
      - detailed routing, stopped for lack of time 52 minutes into the flow
        (synthesis took 12 more). After global routing it met setup at WC
