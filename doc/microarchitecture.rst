@@ -499,15 +499,15 @@ wherever the worst slack is positive, so it is left out.
      - 0.38
    * - ``fn_vqdec``
      - WC
-     - 824.1
-     - 46.0
+     - 788.1
+     - 57.9
      - 0
      - 134.00
    * - ``fn_vqdec``
      - BC
-     - 1,339.3
-     - -5.3
-     - 3 (hold)
+     - 1,323.7
+     - 3.1
+     - 0
      - 140.00
    * - ``fn_dma``
      - WC
@@ -566,13 +566,13 @@ wherever the worst slack is positive, so it is left out.
      - 29 min
      - 90 to 120
    * - ``fn_vqdec``
-     - 83,117
+     - 84,999
      - 56
-     - 26,049
-     - 43.2%
+     - 26,210
+     - 43.5%
      - 0
-     - 24 min
-     - 17 to 34
+     - 21 min
+     - 14 to 21
    * - ``fn_dma``
      - 141,607
      - 16
@@ -582,14 +582,21 @@ wherever the worst slack is positive, so it is left out.
      - 28 min
      - 16 to 21
 
-Every unit in the table but ``fn_vqdec`` meets the clock at both corners with
-no failing endpoint, reset recovery and removal included, on the first run of
-the settings above. ``fn_vqdec`` misses hold at BC on three write data pins of
-two codebook RAMs (``u_books.u_fifo``, ``wdata_in[23]`` and ``wdata_in[62]``
-of column 1 and ``wdata_in[62]`` of column 7), by 5.3 ps at worst and 8.8 ps
-in all. They met after global routing, and the hold repair there had no
-margin (``HOLD_SLACK_MARGIN`` 0), so the detailed routes took the last few
-picoseconds. Its setup slack of 824 ps leaves ample room for hold buffers.
+Every unit in the table meets the clock at both corners with no failing
+endpoint, reset recovery and removal included. All but ``fn_vqdec`` did so on
+the first run of their settings. Routed against the corrected abstract,
+``fn_vqdec`` first missed hold at BC on three write data pins of two codebook
+RAMs (``u_books.u_fifo``, ``wdata_in[23]`` and ``wdata_in[62]`` of column 1
+and ``wdata_in[62]`` of column 7), by 5.3 ps at worst and 8.8 ps in all, in
+24 minutes at a load of 17 to 34. Those pins had met after global routing,
+where hold was repaired with no margin, and the detailed routes took the last
+few picoseconds. The units with RAMs that had not yet been laid out
+(``fn_vqdec``, ``fn_vec``, ``fn_rot`` and ``fn_spad``) now repair hold with
+20 ps in hand (``HOLD_SLACK_MARGIN``), and the second run of ``fn_vqdec``,
+whose figures are in the tables, met. Its tightest hold path is again a RAM
+write data pin (``u_stream.u_fifo``, 3.1 ps at BC), so detailed routing still
+took most of the margin, and its tightest setup path ends on the index
+address registers (``u_gen.index_addr_q``, 788.1 ps at WC).
 ``fn_dma`` was the first unit routed against the corrected register-file
 abstract from its start. Its tightest paths are the read programmer's address
 registers at WC (``u_rd.u_prog.addr_q``, 257.3 ps) and the K realigner's
