@@ -521,6 +521,18 @@ wherever the worst slack is positive, so it is left out.
      - 8.6
      - 0
      - 74.80
+   * - ``fn_vec``
+     - WC
+     - 417.0
+     - 21.0
+     - 0
+     - 98.80
+   * - ``fn_vec``
+     - BC
+     - 764.6
+     - 13.9
+     - 0
+     - 126.00
 
 .. list-table:: ``make pnr-UNIT``, size and routing
    :header-rows: 1
@@ -581,6 +593,14 @@ wherever the worst slack is positive, so it is left out.
      - 0
      - 28 min
      - 16 to 21
+   * - ``fn_vec``
+     - 412,204
+     - 25
+     - 60,084
+     - 55.3%
+     - 0
+     - 33 min
+     - 9 to 63
 
 Every unit in the table meets the clock at both corners with no failing
 endpoint, reset recovery and removal included. All but ``fn_vqdec`` did so on
@@ -597,6 +617,11 @@ whose figures are in the tables, met. Its tightest hold path is again a RAM
 write data pin (``u_stream.u_fifo``, 3.1 ps at BC), so detailed routing still
 took most of the margin, and its tightest setup path ends on the index
 address registers (``u_gen.index_addr_q``, 788.1 ps at WC).
+
+``fn_vec`` met on its first run, with the hold margin. Its tightest setup path
+ends in a lane's reciprocal stage (``g_lane[8].u_lane.u_rcp.y_q``, 417.0 ps at
+WC) and its tightest hold path on a write data pin of the feed's delay RAM
+(``u_feed.u_delay_ram``, 13.9 ps at BC).
 ``fn_dma`` was the first unit routed against the corrected register-file
 abstract from its start. Its tightest paths are the read programmer's address
 registers at WC (``u_rd.u_prog.addr_q``, 257.3 ps) and the K realigner's
@@ -631,9 +656,6 @@ The other units did not reach GDS:
        with 459.9 ps and hold with 0.02 ps, with no failing endpoint, in
        323,059 cells and 67 macros, 60,645 um² and 44.8% utilization. BC was
        not yet reported
-   * - ``fn_vec``
-     - not started for lack of time. Its settings in ``syn/fn_vec`` have not
-       run
    * - ``fn_tensor`` (522,727 cells)
      - not started, because the machine had 7 to 9 GB free while the layout
        slot was open and a run of this size needs at least 12 GB. The earlier
