@@ -649,7 +649,9 @@ The other units did not reach GDS:
    * - Unit
      - Stage reached
    * - ``fn_spad``
-     - not run, because its RTL is changing in other work
+     - not laid out for lack of time, because the layouts run one at a time
+       and it comes last. Its synthesis for the layout stopped when the
+       shared disk ran full, and it waits behind ``fn_rot``
    * - ``fn_rot``
      - detailed routing, stopped for lack of time 52 minutes into the flow
        (synthesis took 12 more). After global routing it met setup at WC
