@@ -653,11 +653,15 @@ The other units did not reach GDS:
        and it comes last. Its synthesis for the layout stopped when the
        shared disk ran full, and it waits behind ``fn_rot``
    * - ``fn_rot``
-     - detailed routing, stopped for lack of time 52 minutes into the flow
-       (synthesis took 12 more). After global routing it met setup at WC
-       with 459.9 ps and hold with 0.02 ps, with no failing endpoint, in
-       323,059 cells and 67 macros, 60,645 um² and 44.8% utilization. BC was
-       not yet reported
+     - detailed routing, still running when these figures were taken, 29
+       minutes into the flow at a load of 30 to 40. It was the first run of
+       ``fn_rot`` against the corrected register-file abstract and with the
+       hold margin. After global routing the clock slack was 379.5 ps, in
+       346,793 cells, 62,838 um² and 46% utilization, and the first pass of
+       detailed routing left 3,222 violations (11,917 in the earlier run
+       against the PDK's abstract, which was stopped in detailed routing
+       for lack of time). An earlier try of this round stopped in floorplan
+       when the shared disk ran full
    * - ``fn_tensor`` (522,727 cells)
      - not started, because the machine had 7 to 9 GB free while the layout
        slot was open and a run of this size needs at least 12 GB. The earlier
