@@ -654,7 +654,7 @@ The other units did not reach GDS:
        shared disk ran full, and it waits behind ``fn_rot``
    * - ``fn_rot``
      - detailed routing, still running when these figures were taken, 29
-       minutes into the flow at a load of 30 to 40. It was the first run of
+       minutes into the flow at a load of 1 to 58. It was the first run of
        ``fn_rot`` against the corrected register-file abstract and with the
        hold margin. After global routing the clock slack was 379.5 ps, in
        346,793 cells, 62,838 um² and 46% utilization, and the first pass of
