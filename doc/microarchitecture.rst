@@ -533,6 +533,18 @@ wherever the worst slack is positive, so it is left out.
      - 13.9
      - 0
      - 126.00
+   * - ``fn_rot``
+     - WC
+     - 394.3
+     - 42.7
+     - 0
+     - 194.00
+   * - ``fn_rot``
+     - BC
+     - 720.9
+     - 15.3
+     - 0
+     - 223.00
 
 .. list-table:: ``make pnr-UNIT``, size and routing
    :header-rows: 1
@@ -601,6 +613,14 @@ wherever the worst slack is positive, so it is left out.
      - 0
      - 33 min
      - 9 to 63
+   * - ``fn_rot``
+     - 346,793
+     - 67
+     - 62,838
+     - 45.7%
+     - 0
+     - 34 min
+     - 1 to 58
 
 Every unit in the table meets the clock at both corners with no failing
 endpoint, reset recovery and removal included. All but ``fn_vqdec`` did so on
@@ -622,6 +642,15 @@ address registers (``u_gen.index_addr_q``, 788.1 ps at WC).
 ends in a lane's reciprocal stage (``g_lane[8].u_lane.u_rcp.y_q``, 417.0 ps at
 WC) and its tightest hold path on a write data pin of the feed's delay RAM
 (``u_feed.u_delay_ram``, 13.9 ps at BC).
+
+``fn_rot`` met on its first run against the corrected abstract, with the hold
+margin. Detailed routing left 3,222 violations after its first pass (11,917
+in the earlier run against the PDK's abstract, which was stopped for lack of
+time) and none at the end. Its tightest setup path ends in the scale
+reciprocal (``u_scale.u_rcp.y_q``, 394.3 ps at WC) and its tightest hold path
+in a lane's float delay line (``u_post.g_lane[3].u_float_delay``, 15.3 ps at
+BC). A try earlier in the same round stopped in floorplan when the shared
+disk ran full.
 ``fn_dma`` was the first unit routed against the corrected register-file
 abstract from its start. Its tightest paths are the read programmer's address
 registers at WC (``u_rd.u_prog.addr_q``, 257.3 ps) and the K realigner's
@@ -652,16 +681,6 @@ The other units did not reach GDS:
      - not laid out for lack of time, because the layouts run one at a time
        and it comes last. Its synthesis for the layout stopped when the
        shared disk ran full, and it waits behind ``fn_rot``
-   * - ``fn_rot``
-     - detailed routing, still running when these figures were taken, 29
-       minutes into the flow at a load of 1 to 58. It was the first run of
-       ``fn_rot`` against the corrected register-file abstract and with the
-       hold margin. After global routing the clock slack was 379.5 ps, in
-       346,793 cells, 62,838 um² and 46% utilization, and the first pass of
-       detailed routing left 3,222 violations (11,917 in the earlier run
-       against the PDK's abstract, which was stopped in detailed routing
-       for lack of time). An earlier try of this round stopped in floorplan
-       when the shared disk ran full
    * - ``fn_tensor`` (522,727 cells)
      - not started, because the machine had 7 to 9 GB free while the layout
        slot was open and a run of this size needs at least 12 GB. The earlier

@@ -128,6 +128,7 @@ of the requirements.
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 788.1 ps (WC) and 1,323.7 ps (BC), worst hold slack 57.9 ps (WC) and 3.1 ps (BC), no failing endpoint, 0 DRC faults. 84,999 cells, 26,210 um², 43.5% utilization, 134.00 mW (WC) and 140.00 mW (BC) at the flow's default activity, 21 minutes at a load of 14 to 21. Second run, with a hold margin of 20 ps: the first missed hold at BC by 5.3 ps on 3 RAM write data pins | `make pnr-fn_vqdec` |
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 257.3 ps (WC) and 691.5 ps (BC), worst hold slack 38.7 ps (WC) and 8.6 ps (BC), no failing endpoint, 0 DRC faults. 141,607 cells, 22,607 um², 29.6% utilization, 59.60 mW (WC) and 74.80 mW (BC) at the flow's default activity, 28 minutes at a load of 16 to 21 | `make pnr-fn_dma` |
 | Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 417.0 ps (WC) and 764.6 ps (BC), worst hold slack 21.0 ps (WC) and 13.9 ps (BC), no failing endpoint, 0 DRC faults. 412,204 cells, 60,084 um², 55.3% utilization, 98.80 mW (WC) and 126.00 mW (BC) at the flow's default activity, 33 minutes at a load of 9 to 63 | `make pnr-fn_vec` |
+| Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 394.3 ps (WC) and 720.9 ps (BC), worst hold slack 42.7 ps (WC) and 15.3 ps (BC), no failing endpoint, 0 DRC faults. 346,793 cells, 62,838 um², 45.7% utilization, 194.00 mW (WC) and 223.00 mW (BC) at the flow's default activity, 34 minutes at a load of 1 to 58 | `make pnr-fn_rot` |
 | Equivalence of the control units' netlists with the RTL | every unit proved | synthesized netlists, before the CTX_STATUS change: `fn_spec` (96 s), `fn_fault` (14 s), `fn_regs` (808 s) and `fn_sched` (1,724 s) proved, `fn_vqdec` and `fn_dma` no answer within 1,800 s. Part by part: `fn_vqdec` proved (six proofs, 522 s of checking), `fn_dma` not (3 of 4 parts proved, `fn_dma_wr` no answer within 1,800 s). Routed netlists: `fn_fault` (29 s), `fn_spec` (142 s) and `fn_sched` (795 s) proved. The routed `fn_regs`, laid out before the CTX_STATUS change, proved against the RTL of that time (419 s, where the first try had no answer within 1,500 s) | `make eq`, `make eq-parts-UNIT`, `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass with the shared output checker (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 837 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles, 970 s (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
@@ -149,7 +150,7 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Mutant proofs too slow for CI | the eqy proofs of M018 (tensor issue stage) and M026 (speculation controller) had decided a quarter and a fifth of their partitions after 16 minutes, so the tensor and controller units stay out of `dv/mutants_units.list` and `make mutants UNITS="tensor spec"` runs them. Neither proof was run to the end in this round ("Mutants" in `doc/verification.rst`) |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | Synthesis timing | the last whole-design `make synth` (-128 ps over 441 failing endpoints, most in the decompressor and the DMA) was run before the scratchpad's request stage and the decompressor's registered fan-out, and was not run again. Synthesized alone after those changes, the scratchpad meets 2.6 ns with 364 ps to spare and the decompressor with 260 ps (`make synth MAIN_BUILD=fn_spad SYN_UNITS=`, `make synth MAIN_BUILD=fn_vqdec SYN_UNITS=`), so whether the whole design now meets the clock before layout repair is not known ("Timing and area" in `doc/microarchitecture.rst`) |
-| Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs`, `fn_fault`, `fn_dma`, `fn_vqdec` and `fn_vec` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out again after the CTX_STATUS drain bits widened its status port. `fn_rot` (241,449 cells from synthesis, +86 ps) was still in detailed routing at the last update, 29 minutes into the flow, after global routing had left a clock slack of 379.5 ps, and has no sign-off figures yet (`make pnr-fn_rot`). Its earlier run was stopped in detailed routing for lack of time. The first run of `fn_vqdec`, against the PDK's register-file abstract, was stopped in detailed routing with 4,152 violations at the RAM pin edges, and the layouts now use a copy of that abstract that blocks M4 over the whole macro. `fn_spad` was not laid out for lack of time, because the layouts run one at a time and it comes last (its synthesis for the layout stopped once when the shared disk ran full). Every run shared the 8-core machine with other jobs, at loads of 6 to 120, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
+| Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs`, `fn_fault`, `fn_dma`, `fn_vqdec`, `fn_vec` and `fn_rot` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out again after the CTX_STATUS drain bits widened its status port. `fn_rot` met on its first run against the corrected register-file abstract, where the earlier run against the PDK's abstract was stopped in detailed routing for lack of time. The first run of `fn_vqdec`, against the PDK's register-file abstract, was stopped in detailed routing with 4,152 violations at the RAM pin edges, and the layouts now use a copy of that abstract that blocks M4 over the whole macro. `fn_spad` was not laid out for lack of time, because the layouts run one at a time and it comes last (its synthesis for the layout stopped once when the shared disk ran full). Every run shared the 8-core machine with other jobs, at loads of 6 to 120, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | not run again. The earlier run was stopped by the kernel for lack of memory in floorplan after 12 minutes (522,727 cells, peak 2.4 GB). A run of this size needs at least 12 GB free, which the shared machine did not have (7 to 9 GB) until the layout of `fn_rot` had started, and layouts run one at a time |
 | Whole-block layout | `fn_npu` was not tried, and no variant with a smaller scratchpad was made |
 | Equivalence | proved: the synthesized netlists of `fn_spec`, `fn_fault`, `fn_regs` and `fn_sched` (before their latest RTL changes), the routed netlists of `fn_fault`, `fn_spec` and `fn_sched`, and `fn_vqdec` part by part with its submodules kept apart. Not proved: the flat netlists of `fn_vqdec` and `fn_dma` (no answer within 1,800 s), `fn_dma` part by part (its write side had no answer within 1,800 s, the other parts proved), and the routed `fn_regs` against the present RTL, because its new layout, made after the CTX_STATUS change, has not been checked yet (the earlier layout proved against its own RTL in 419 s). Each of these fails `make eq` ("Equivalence" in `doc/verification.rst`) |
