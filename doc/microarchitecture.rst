@@ -679,8 +679,9 @@ The other units did not reach GDS:
      - Stage reached
    * - ``fn_spad``
      - not laid out for lack of time, because the layouts run one at a time
-       and it comes last. Its synthesis for the layout stopped when the
-       shared disk ran full, and it waits behind ``fn_rot``
+       and it comes last. Its first synthesis for the layout stopped when the
+       shared disk ran full, and the second started after ``fn_rot`` ended,
+       too late for these figures
    * - ``fn_tensor`` (522,727 cells)
      - not started, because the machine had 7 to 9 GB free while the layout
        slot was open and a run of this size needs at least 12 GB. The earlier

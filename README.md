@@ -150,7 +150,7 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Mutant proofs too slow for CI | the eqy proofs of M018 (tensor issue stage) and M026 (speculation controller) had decided a quarter and a fifth of their partitions after 16 minutes, so the tensor and controller units stay out of `dv/mutants_units.list` and `make mutants UNITS="tensor spec"` runs them. Neither proof was run to the end in this round ("Mutants" in `doc/verification.rst`) |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | Synthesis timing | the last whole-design `make synth` (-128 ps over 441 failing endpoints, most in the decompressor and the DMA) was run before the scratchpad's request stage and the decompressor's registered fan-out, and was not run again. Synthesized alone after those changes, the scratchpad meets 2.6 ns with 364 ps to spare and the decompressor with 260 ps (`make synth MAIN_BUILD=fn_spad SYN_UNITS=`, `make synth MAIN_BUILD=fn_vqdec SYN_UNITS=`), so whether the whole design now meets the clock before layout repair is not known ("Timing and area" in `doc/microarchitecture.rst`) |
-| Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs`, `fn_fault`, `fn_dma`, `fn_vqdec`, `fn_vec` and `fn_rot` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out again after the CTX_STATUS drain bits widened its status port. `fn_rot` met on its first run against the corrected register-file abstract, where the earlier run against the PDK's abstract was stopped in detailed routing for lack of time. The first run of `fn_vqdec`, against the PDK's register-file abstract, was stopped in detailed routing with 4,152 violations at the RAM pin edges, and the layouts now use a copy of that abstract that blocks M4 over the whole macro. `fn_spad` was not laid out for lack of time, because the layouts run one at a time and it comes last (its synthesis for the layout stopped once when the shared disk ran full). Every run shared the 8-core machine with other jobs, at loads of 6 to 120, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
+| Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs`, `fn_fault`, `fn_dma`, `fn_vqdec`, `fn_vec` and `fn_rot` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out again after the CTX_STATUS drain bits widened its status port. `fn_rot` met on its first run against the corrected register-file abstract, where the earlier run against the PDK's abstract was stopped in detailed routing for lack of time. The first run of `fn_vqdec`, against the PDK's register-file abstract, was stopped in detailed routing with 4,152 violations at the RAM pin edges, and the layouts now use a copy of that abstract that blocks M4 over the whole macro. `fn_spad` was not laid out for lack of time, because the layouts run one at a time and it comes last (its first synthesis for the layout stopped when the shared disk ran full, and the second started too late for these figures). Every run shared the 8-core machine with other jobs, at loads of 6 to 120, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | not run again. The earlier run was stopped by the kernel for lack of memory in floorplan after 12 minutes (522,727 cells, peak 2.4 GB). A run of this size needs at least 12 GB free, which the shared machine did not have (7 to 9 GB) until the layout of `fn_rot` had started, and layouts run one at a time |
 | Whole-block layout | `fn_npu` was not tried, and no variant with a smaller scratchpad was made |
 | Equivalence | proved: the synthesized netlists of `fn_spec`, `fn_fault`, `fn_regs` and `fn_sched` (before their latest RTL changes), the routed netlists of `fn_fault`, `fn_spec` and `fn_sched`, and `fn_vqdec` part by part with its submodules kept apart. Not proved: the flat netlists of `fn_vqdec` and `fn_dma` (no answer within 1,800 s), `fn_dma` part by part (its write side had no answer within 1,800 s, the other parts proved), and the routed `fn_regs` against the present RTL, because its new layout, made after the CTX_STATUS change, has not been checked yet (the earlier layout proved against its own RTL in 419 s). Each of these fails `make eq` ("Equivalence" in `doc/verification.rst`) |
