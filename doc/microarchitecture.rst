@@ -477,6 +477,17 @@ the flow with a halo of 2 um and have no layout in the GDS. ``fn_regs`` and
 ``fn_dma`` need 5,739 and 9,527 port pins, which set the die size, so their
 utilization is 30% and 25%, against 40% to 50% elsewhere.
 
+The abstract of ``fakeregfile_128x64`` blocks M4 only from 100 nm inside its
+pin edge, while its 96 nm wide power stripes start 48 nm from that edge. The
+router used the open strip for pin access metal, which came within 24 nm of
+the stripes where wide M4 needs 72 nm. The first run of ``fn_vqdec`` still
+had 4,152 violations after five passes of detailed routing, 3,552 of them M4
+spacing at the RAM pin edges, and was stopped after 18 minutes. The earlier
+``fn_rot`` run showed the same pattern. The flow now routes against a copy of
+the abstract that blocks M4 over the whole macro, as the ``fakeram7``
+abstracts do (``syn/layout/full_obstruction.py``, written into the run folder
+by ``syn/layout.mk``). With it ``fn_vqdec`` routed with no violation.
+
 ``scripts/layout_report.py`` reads the reports of each run and prints the
 worst slack, total negative slack and failing endpoints of setup and hold at
 both corners, the cells, area and utilization, the router's DRC count and the
@@ -524,16 +535,16 @@ wherever the worst slack is positive, so it is left out.
      - 5.94
    * - ``fn_regs``
      - WC
-     - 406.7
-     - 60.4
+     - 442.3
+     - 61.4
      - 0
-     - 7.53
+     - 7.59
    * - ``fn_regs``
      - BC
-     - 700.5
-     - 17.3
+     - 760.5
+     - 17.5
      - 0
-     - 12.20
+     - 12.30
    * - ``fn_fault``
      - WC
      - 700.4
@@ -546,6 +557,54 @@ wherever the worst slack is positive, so it is left out.
      - 17.2
      - 0
      - 0.38
+   * - ``fn_vqdec``
+     - WC
+     - 788.1
+     - 57.9
+     - 0
+     - 134.00
+   * - ``fn_vqdec``
+     - BC
+     - 1,323.7
+     - 3.1
+     - 0
+     - 140.00
+   * - ``fn_dma``
+     - WC
+     - 257.3
+     - 38.7
+     - 0
+     - 59.60
+   * - ``fn_dma``
+     - BC
+     - 691.5
+     - 8.6
+     - 0
+     - 74.80
+   * - ``fn_vec``
+     - WC
+     - 417.0
+     - 21.0
+     - 0
+     - 98.80
+   * - ``fn_vec``
+     - BC
+     - 764.6
+     - 13.9
+     - 0
+     - 126.00
+   * - ``fn_rot``
+     - WC
+     - 394.3
+     - 42.7
+     - 0
+     - 194.00
+   * - ``fn_rot``
+     - BC
+     - 720.9
+     - 15.3
+     - 0
+     - 223.00
 
 .. list-table:: ``make pnr-UNIT``, size and routing
    :header-rows: 1
@@ -557,6 +616,7 @@ wherever the worst slack is positive, so it is left out.
      - Utilization
      - DRC faults
      - Run time
+     - Load
    * - ``fn_sched``
      - 133,720
      - 8
@@ -564,6 +624,7 @@ wherever the worst slack is positive, so it is left out.
      - 44.9%
      - 0
      - 32 min
+     - 25 to 35
    * - ``fn_spec``
      - 26,739
      - 0
@@ -571,13 +632,15 @@ wherever the worst slack is positive, so it is left out.
      - 49.6%
      - 0
      - 9 min
+     - 25 to 35
    * - ``fn_regs``
-     - 57,072
+     - 57,416
      - 0
-     - 8,261
-     - 34.3%
+     - 8,300
+     - 34.4%
      - 0
-     - 87 min
+     - 6 min
+     - 6 to 16
    * - ``fn_fault``
      - 1,817
      - 0
@@ -585,22 +648,87 @@ wherever the worst slack is positive, so it is left out.
      - 56.1%
      - 0
      - 29 min
+     - 90 to 120
+   * - ``fn_vqdec``
+     - 84,999
+     - 56
+     - 26,210
+     - 43.5%
+     - 0
+     - 21 min
+     - 14 to 21
+   * - ``fn_dma``
+     - 141,607
+     - 16
+     - 22,607
+     - 29.6%
+     - 0
+     - 28 min
+     - 16 to 21
+   * - ``fn_vec``
+     - 412,204
+     - 25
+     - 60,084
+     - 55.3%
+     - 0
+     - 33 min
+     - 9 to 63
+   * - ``fn_rot``
+     - 346,793
+     - 67
+     - 62,838
+     - 45.7%
+     - 0
+     - 34 min
+     - 1 to 58
 
 Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, on the first run of the
-settings above. The run time is that of the flow alone, synthesis not
-counted. All runs shared an 8-core machine with other jobs, so the times
-mostly measure the load. ``fn_regs`` and ``fn_fault`` ran at a load of 90 to
-120, and ``fn_sched``, ``fn_spec`` and ``fn_rot`` at 25 to 35 with three threads. The
+endpoint, reset recovery and removal included. All but ``fn_vqdec`` did so on
+the first run of their settings. Routed against the corrected abstract,
+``fn_vqdec`` first missed hold at BC on three write data pins of two codebook
+RAMs (``u_books.u_fifo``, ``wdata_in[23]`` and ``wdata_in[62]`` of column 1
+and ``wdata_in[62]`` of column 7), by 5.3 ps at worst and 8.8 ps in all, in
+24 minutes at a load of 17 to 34. Those pins had met after global routing,
+where hold was repaired with no margin, and the detailed routes took the last
+few picoseconds. The units with RAMs that had not yet been laid out
+(``fn_vqdec``, ``fn_vec``, ``fn_rot`` and ``fn_spad``) now repair hold with
+20 ps in hand (``HOLD_SLACK_MARGIN``), and the second run of ``fn_vqdec``,
+whose figures are in the tables, met. Its tightest hold path is again a RAM
+write data pin (``u_stream.u_fifo``, 3.1 ps at BC), so detailed routing still
+took most of the margin, and its tightest setup path ends on the index
+address registers (``u_gen.index_addr_q``, 788.1 ps at WC).
+
+``fn_vec`` met on its first run, with the hold margin. Its tightest setup path
+ends in a lane's reciprocal stage (``g_lane[8].u_lane.u_rcp.y_q``, 417.0 ps at
+WC) and its tightest hold path on a write data pin of the feed's delay RAM
+(``u_feed.u_delay_ram``, 13.9 ps at BC).
+
+``fn_rot`` met on its first run against the corrected abstract, with the hold
+margin. Detailed routing left 3,222 violations after its first pass (11,917
+in the earlier run against the PDK's abstract, which was stopped for lack of
+time) and none at the end. Its tightest setup path ends in the scale
+reciprocal (``u_scale.u_rcp.y_q``, 394.3 ps at WC) and its tightest hold path
+in a lane's float delay line (``u_post.g_lane[3].u_float_delay``, 15.3 ps at
+BC). A try earlier in the same round stopped in floorplan when the shared
+disk ran full.
+``fn_dma`` was the first unit routed against the corrected register-file
+abstract from its start. Its tightest paths are the read programmer's address
+registers at WC (``u_rd.u_prog.addr_q``, 257.3 ps) and the K realigner's
+combine registers for hold at BC (``u_rd.u_align.combine_q``, 8.6 ps). The run time is that of the flow alone, synthesis not
+counted, and the load is the machine's one-minute load average while the flow
+ran. All runs shared an 8-core machine with other jobs and used three
+threads, so the times mostly measure the load. The
 tightest paths in ``fn_sched`` are the fetch base registers at WC
 (``u_fetch.base_q``, 20.4 ps) and the write data pins of the program bank
 macros for hold (3.8 ps). After clock tree synthesis the scheduler's
 ``cmp_cmd_o`` outputs still missed by 18 ps, and the later repair closed them.
 
-The ``fn_regs`` layout was made from the RTL before ``CTX_STATUS`` gained
-its drained and queue-empty bits, which widened the ``ctx_status_t`` port of
-the unit. It has not been laid out again since, so its figures are those of
-the earlier RTL. ``fn_fault`` has not changed since its layout.
+``fn_regs`` was laid out again after ``CTX_STATUS`` gained its drained and
+queue-empty bits, which widened the unit's ``ctx_status_t`` port. Its worst
+setup path at WC ends on the performance counter snapshot
+(``u_perf.narrow_q``, 442.3 ps) and its worst hold path at BC on
+``u_perf.snapshot_q`` (17.5 ps). ``fn_fault`` has not changed since its
+layout.
 
 The tensor engine was laid out a second time once the machine had 17 GB
 free (``make pnr-fn_tensor NPROC=2 PNR_CORES=4``). Synthesis of the unit
@@ -664,17 +792,11 @@ The other units did not reach GDS:
 
    * - Unit
      - Stage reached
-   * - ``fn_spad``, ``fn_vqdec``, ``fn_dma``
-     - not run, because their RTL is changing in other work
-   * - ``fn_rot``
-     - detailed routing, stopped for lack of time 52 minutes into the flow
-       (synthesis took 12 more). After global routing it met setup at WC
-       with 459.9 ps and hold with 0.02 ps, with no failing endpoint, in
-       323,059 cells and 67 macros, 60,645 um² and 44.8% utilization. BC was
-       not yet reported
-   * - ``fn_vec``
-     - not started for lack of time. Its settings in ``syn/fn_vec`` have not
-       run
+   * - ``fn_spad``
+     - not laid out for lack of time, because the layouts run one at a time
+       and it comes last. Its first synthesis for the layout stopped when the
+       shared disk ran full, and the second started after ``fn_rot`` ended,
+       too late for these figures
    * - ``fn_tensor`` (522,520 cells)
      - routed with 847 DRC faults at the drain RAM pins, so no final report
        and no GDS (see above). The first run was stopped by the kernel for
