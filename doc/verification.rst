@@ -2428,9 +2428,15 @@ part by part, and ``fn_spad``, ``fn_rot``, ``fn_vec`` and ``fn_tensor`` are
 not in ``EQ_ROUTED_UNITS`` (see below). A layout made in another tree is
 checked with ``make eq-routed-UNIT PNR_OUT=DIR``.
 
-Every result below is for the RTL of this tree. The checks ran with one
-checker thread each, two at a time, on the shared 8-core machine at a load of
-9 to 32. The times are those of the check alone, and synthesis comes on top.
+Every result below is for the RTL of this tree, with two exceptions. The
+``fn_regs`` rows were run before its ARM loading bit changed, and after that
+change ``make eq-fn_regs`` and ``make eq-routed-fn_regs`` (on a new
+``make pnr-fn_regs``) proved again. The ``fn_vec`` rows were run before its
+lane settings registers were marked to be kept apart in synthesis, an
+attribute that changes no function, and they were not run again. The checks
+ran with one checker thread each, two at a time, on the shared 8-core machine
+at a load of 9 to 32. The times are those of the check alone, and synthesis
+comes on top.
 
 .. list-table:: ``make eq-UNIT``, synthesized netlists
    :header-rows: 1
