@@ -28,19 +28,19 @@ LPDDR <-| fn_dma    | | fn_vqdec |  | fn_tensor  fn_vec  fn_rot |
         +-------------------------------------------------+
 ```
 
-## Release 1.0
+## Status
 
-This is release 1.0 of the block, tagged `v1.0`. Every unit of the plan is
-built and runs at the top level, and the block decodes bit-exactly against the
-reference model in target-only, sequential and adaptive parallel modes, at the
-limit sizes of the specification too. `make ci` runs lint, the reference
-model's tests, 199 tests, the elaboration checks, 16 unbounded proofs, the 88
-mutants and line and branch coverage of a stated subset of the tests. Every
-figure below names the make target that measured it, and the known issues list
-what this release does not reach. The largest are that the whole design
-misses 2.6 ns in synthesis before layout repair, that the tensor engine's and
-the scratchpad's layouts and the whole block's layout have not been completed,
-and that two parts of the tensor engine are not proved equal to their RTL.
+Every unit of the plan is built and runs at the top level. The block decodes
+bit-exactly against the reference model in target-only, sequential and
+adaptive parallel modes, and at each size limit of the specification in
+`make test-long`. `make ci` runs lint, the reference model's tests, 199 tests,
+the elaboration checks, 16 unbounded proofs, the 88 mutants and line and
+branch coverage of a stated subset of the tests. Every figure below names the
+make target that measured it, and the known issues list what the block does
+not reach yet. The largest are that the whole design misses 2.6 ns in
+synthesis before layout repair, that the tensor engine's, the scratchpad's and
+the whole block's layouts have not been completed, and that two parts of the
+tensor engine are not proved equal to their RTL.
 
 ## Features
 
