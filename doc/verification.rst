@@ -1673,7 +1673,8 @@ Coverage in CI
 ``dv/coverage_ci.list`` with the same checks, and it is the last step of
 ``make ci``. The list holds one seed of every unit testbench test, the
 register and reset tests of ``tb_fn_npu`` and one seed of every test of the
-abort testbench, 65 runs in all. The other top-level tests (decoding,
+abort testbench, and one seed of each test of the hard cases (see
+`Tests for the hard cases`_), 71 runs in all. The other top-level tests (decoding,
 rotation, speculative and rate runs) are left to ``make coverage``, because
 an instrumented decoding run takes more than half an hour at ``-O0`` on this
 machine (``tb_fn_npu_decode`` had not ended after 38 minutes) and each of
@@ -1712,7 +1713,15 @@ The check now counts only while reset stays high.
 Results
 ~~~~~~~
 
-The subset was run with ``make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1
+The figures below come from ``.ci/run`` in a clean clone with an empty HOME,
+at the default ``NPROC`` of 8, on this machine while other work ran beside
+it. The step took 550 s, all 71 runs passed, every unit is above 90% of lines
+and of branches, and every test plan cover point of the subset was hit. The
+whole ``.ci/run`` took 45 minutes 40 seconds: lint 62 s, model tests 40 s,
+``make test`` 1,546 s, elaboration 2 s, proofs 189 s, mutants 336 s and
+coverage 550 s.
+
+Before the hard-case tests joined the list, the subset of 65 runs was run with ``make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1
 VERILATOR_JOBS=2`` on the shared 8-core machine, whose load stayed between 9
 and 20 from other work. It took 2,542 s (42 minutes) and 3,552 s of CPU, all
 65 runs passed, every unit is above 90% of lines and of branches, and the
@@ -1745,16 +1754,11 @@ at ``-O0``, so ``-O1`` could not repay its compile even if the runs took no
 time. The ``-O1`` build was stopped at that point and never run, and ``-Os``
 (Verilator's own setting) was not measured again.
 
-The step has not been timed on the CI machine. ``make ci`` runs it at
-``NPROC`` (8 there), that is two builds at a time with four compile jobs
-each and six runs beside them. The 3,552 s of CPU above give at least 7.4
-minutes on eight idle cores, and the two top-level builds, which start
-together, each spend about two minutes in Verilator on one thread. We expect
-the step to stay within the 20 minutes that we aim for, so that CI, whose
-other steps take about 31 minutes, stays within its hour, but that estimate
-is not a measurement.
+``make ci`` runs the step at ``NPROC``, that is two builds at a time with
+four compile jobs each and six runs beside them, which is how the clean-clone
+run above took 550 s.
 
-.. list-table:: Line and branch coverage per unit (``make coverage-ci``)
+.. list-table:: Line and branch coverage per unit (``make coverage-ci``, 71 runs)
    :header-rows: 1
 
    * - Unit
@@ -1764,8 +1768,8 @@ is not a measurement.
      - 408/424 (96.2%)
      - 113/116 (97.4%)
    * - dma
-     - 1,156/1,168 (99.0%)
-     - 344/351 (98.0%)
+     - 1,137/1,149 (99.0%)
+     - 332/339 (97.9%)
    * - fault
      - 96/96 (100.0%)
      - 18/18 (100.0%)
@@ -1774,19 +1778,19 @@ is not a measurement.
      - 205/207 (99.0%)
    * - rot
      - 524/524 (100.0%)
-     - 218/220 (99.1%)
+     - 219/220 (99.5%)
    * - sched
      - 835/846 (98.7%)
-     - 242/251 (96.4%)
+     - 243/251 (96.8%)
    * - spad
      - 67/67 (100.0%)
      - 22/22 (100.0%)
    * - spec
-     - 705/710 (99.3%)
-     - 225/228 (98.7%)
+     - 708/710 (99.7%)
+     - 226/228 (99.1%)
    * - tensor
-     - 722/732 (98.6%)
-     - 212/215 (98.6%)
+     - 729/732 (99.6%)
+     - 215/215 (100.0%)
    * - vec
      - 962/965 (99.7%)
      - 335/338 (99.1%)
@@ -1794,8 +1798,8 @@ is not a measurement.
      - 600/606 (99.0%)
      - 235/241 (97.5%)
    * - Total
-     - 6,518/6,588 (98.9%)
-     - 2,169/2,207 (98.3%)
+     - 6,509/6,569 (99.1%)
+     - 2,163/2,195 (98.5%)
 
 What the subset leaves unreached falls into three groups:
 
@@ -1809,18 +1813,14 @@ What the subset leaves unreached falls into three groups:
   ``fn_dma_wr_gen``), since decode faults a size below 1, a window length
   below zero in ``fn_sched_decode``, and a copy beat of ``fn_rot_track``
   outside both passes, since decode faults passes that do not cover n.
-* Hard cases that no test reaches yet: the rotation unit waiting in its mix
-  start state for the order-m stage to empty its output (``fn_rot`` line
-  612, which needs the write lanes held back), a fault found in the cycle an
-  abort starts (``fn_sched_ctrl``), a commit check with a count of
-  zero (``fn_spec``), a draft depth register of zero (``fn_spec_draft``),
-  MATMUL with more than two words per k (``fn_tensor``), an abort while the
-  issue stage waits for its scales, three-lane rows (``fn_tensor_issue``) and
-  one stage of the drain's value delay (``fn_tensor_drain``). The whole list
-  adds the top-level decoding and rotation runs, which may reach some of
-  these, but it has not been run to its end. Tests for these cases were
-  added later (see `Tests for the hard cases`_), and the CI subset has not
-  been measured again.
+* Hard cases that no test reaches yet: a draft depth register of zero
+  (``fn_spec_draft``), which the register port refuses, so no legal write
+  reaches it, one stage of the drain's value delay (``fn_tensor_drain`` line
+  185) and two lines of the tensor issue stage (``fn_tensor_issue`` lines 258
+  and 259). The tests of the hard cases reach the rotation unit's wait in its
+  mix start state, the fault in the cycle an abort starts, the commit check
+  with a count of zero, MATMUL with more than two words per k and the abort while the issue stage waits
+  for its scales, all of which the 65-run subset had missed.
 
 ``make coverage`` on the whole list did not finish. It was started with
 ``NPROC=2 COVERAGE_BUILD_JOBS=1 VERILATOR_JOBS=2`` beside the CI run and

@@ -131,7 +131,7 @@ of the requirements.
 | Argmax over 131,072 tokens at eight positions (depth 7, hidden 128, one layer) | bit-exact, every draft accepted | bit-exact: 9 tokens equal target-only decoding, two verifies of eight positions, 7 of 7 drafts accepted, 1,705,105 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_argmax_131072`) |
 | KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
-| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.4% of branches over the CI subset (65 runs, total 98.9% and 98.3%), and every cover point it runs is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
+| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.8% of branches over the CI subset (71 runs, total 99.1% and 98.5%), and every test plan cover point of the subset is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all proved unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8); every squash rule holds | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions, 3 in the scratchpad's request stage): 73 killed, 13 proved equivalent, 2 waived, none open. Every unit runs in CI: 1,827 s on two jobs for the whole list, of which tensor and spec take 198 s, on the shared machine at a load of about 22 | `make mutants-ci NPROC=2`, `make mutants UNITS="tensor spec" NPROC=2` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 20.4 ps (WC) and 603.0 ps (BC), worst hold slack 3.8 ps (WC) and 6.1 ps (BC), no failing endpoint, 0 DRC faults. 133,720 cells, 38,607 um², 44.9% utilization, 24.80 mW (WC) and 34.50 mW (BC) at the flow's default activity, 32 minutes | `make pnr-fn_sched` |
@@ -175,4 +175,4 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
 | Vector unit area | 337,140 cells and 54,548 um² after the table functions moved to fixed point (891,561 and 136,024 before), 69% of the tensor engine's 79,503 um², so the aim of half is not reached. The two FP32 multipliers of each lane are now the largest part (`make synth MAIN_BUILD=fn_vec SYN_UNITS=`) |
-| CI time with coverage in CI | `make coverage-ci` is the last step of `make ci` again. It had been left out because the instrumented `tb_fn_dma` stalled after reset, which came from a static variable in the testbench's landing check and is fixed ("Coverage in CI" in `doc/verification.rst`). The CI time with the step has not been measured on the CI machine. On this machine, shared with other work at a load of 9 to 20, `make coverage-ci NPROC=2 COVERAGE_BUILD_JOBS=1 VERILATOR_JOBS=2` passed in 2,542 s with 3,552 s of CPU, and almost all of the time went to its 20 builds one after another. The other steps take about 31 minutes on the CI machine, so the step should stay under 20 minutes there. From its CPU time it needs at least 7.4 minutes on eight idle cores, but its CI time is not shown yet. The mutants of the tensor engine and the speculation controller, now in `make mutants-ci`, add about 200 s on two jobs on the shared machine |
+| CI time | `.ci/run` in a clean clone with an empty HOME passed in 45 minutes 40 seconds on this machine while other work ran beside it, with `make coverage-ci` taking 550 s of that. It has not been timed on the CI machine with the coverage step in |
