@@ -511,16 +511,16 @@ wherever the worst slack is positive, so it is left out.
      - Power (mW)
    * - ``fn_sched``
      - WC
-     - 20.4
-     - 3.8
+     - 190.0
+     - 13.7
      - 0
-     - 24.80
+     - 24.40
    * - ``fn_sched``
      - BC
-     - 603.0
-     - 6.1
+     - 726.6
+     - 7.2
      - 0
-     - 34.50
+     - 33.80
    * - ``fn_spec``
      - WC
      - 537.0

@@ -2519,10 +2519,9 @@ time.
      - no answer within 1,500 s (fails)
      - 1,500
    * - ``fn_sched``
-     - made before the scheduler's epoch hold input was removed
-     - refused, because the netlist has the port ``epoch_hold_i`` that the RTL
-       lacks (fails)
-     - 13
+     - from this RTL, laid out again after the first try below
+     - proved
+     - 100
 
 The routed netlists come from layout runs made beside these checks in a
 separate build folder (``PNR_OUT``). The synthesized netlist that each
@@ -2531,11 +2530,11 @@ layout started from (``1_2_yosys.v``) is equal, byte for byte, to what
 ``fn_vqdec`` and ``fn_dma``. ``fn_fault`` and ``fn_spec`` were laid out before
 the latest RTL changes, which did not alter their netlists. The first
 ``fn_vqdec`` layout of this RTL proved as well (142 s), and the table gives the
-second, which replaced it. ``fn_sched`` was laid out before the scheduler's
-epoch hold input was removed, so its netlist has the port ``epoch_hold_i``
-that the RTL no longer has, and the checker refuses it (exit 3). Against the
-RTL of its time it proved in 795 s. ``make eq-routed-fn_sched`` fails until
-``fn_sched`` is laid out again.
+second, which replaced it. The first routed ``fn_sched`` checked was laid out before the scheduler's
+epoch hold input was removed, so its netlist had the port ``epoch_hold_i``
+that the RTL no longer has, and the checker refused it (exit 3). After
+``make pnr-fn_sched`` was run again on this RTL, ``make eq-routed-fn_sched``
+proved in 100 s.
 
 The ``fn_vec`` layout (336,532 cells from synthesis) finished late, so its
 check took the synthesis stages of the layout's own run as hints, whose file

@@ -134,7 +134,7 @@ of the requirements.
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.8% of branches over the CI subset (71 runs, total 99.1% and 98.5%), and every test plan cover point of the subset is hit. The whole list did not finish (see the known issues) | `make coverage-ci`, `make coverage` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all proved unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8); every squash rule holds | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions, 3 in the scratchpad's request stage): 73 killed, 13 proved equivalent, 2 waived, none open. Every unit runs in CI: 1,827 s on two jobs for the whole list, of which tensor and spec take 198 s, on the shared machine at a load of about 22 | `make mutants-ci NPROC=2`, `make mutants UNITS="tensor spec" NPROC=2` |
-| Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 20.4 ps (WC) and 603.0 ps (BC), worst hold slack 3.8 ps (WC) and 6.1 ps (BC), no failing endpoint, 0 DRC faults. 133,720 cells, 38,607 um², 44.9% utilization, 24.80 mW (WC) and 34.50 mW (BC) at the flow's default activity, 32 minutes | `make pnr-fn_sched` |
+| Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 190.0 ps (WC) and 726.6 ps (BC), worst hold slack 13.7 ps (WC) and 7.2 ps (BC), no failing endpoint, 0 DRC faults. 119,338 cells, 37,378 um², 43.5% utilization, 24.40 mW (WC) and 33.80 mW (BC) at the flow's default activity, 414 s with its synthesis on the otherwise quiet machine. Laid out again after the epoch hold input was removed, and its routed netlist proved equal to the RTL in 100 s (`make eq-routed-fn_sched`) | `make pnr-fn_sched` |
 | Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 537.0 ps (WC) and 1,245.0 ps (BC), worst hold slack 37.7 ps (WC) and 8.8 ps (BC), no failing endpoint, 0 DRC faults. 26,739 cells, 3,554 um², 49.6% utilization, 3.66 mW (WC) and 5.94 mW (BC), 9 minutes | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 439.9 ps (WC) and 818.7 ps (BC), worst hold slack 62.1 ps (WC) and 17.8 ps (BC), no failing endpoint, 0 DRC faults. 57,109 cells, 8,276 um², 34.3% utilization, 7.38 mW (WC) and 12.00 mW (BC) at the flow's default activity, 284 s with its synthesis. Laid out with the CTX_STATUS drain bits and the ARM loading bit; its synthesized and routed netlists proved equal to this RTL (`make eq-fn_regs`, `make eq-routed-fn_regs`) | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 700.4 ps (WC) and 848.1 ps (BC), worst hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults. 1,817 cells, 220 um², 56.1% utilization, 0.23 mW (WC) and 0.38 mW (BC) | `make pnr-fn_fault` |
@@ -143,7 +143,7 @@ of the requirements.
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 257.3 ps (WC) and 691.5 ps (BC), worst hold slack 38.7 ps (WC) and 8.6 ps (BC), no failing endpoint, 0 DRC faults. 141,607 cells, 22,607 um², 29.6% utilization, 59.60 mW (WC) and 74.80 mW (BC) at the flow's default activity, 28 minutes at a load of 16 to 21 | `make pnr-fn_dma` |
 | Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 417.0 ps (WC) and 764.6 ps (BC), worst hold slack 21.0 ps (WC) and 13.9 ps (BC), no failing endpoint, 0 DRC faults. 412,204 cells, 60,084 um², 55.3% utilization, 98.80 mW (WC) and 126.00 mW (BC) at the flow's default activity, 33 minutes at a load of 9 to 63. Laid out before the lane settings registers were marked to be kept apart in synthesis and not run again | `make pnr-fn_vec` |
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 394.3 ps (WC) and 720.9 ps (BC), worst hold slack 42.7 ps (WC) and 15.3 ps (BC), no failing endpoint, 0 DRC faults. 346,793 cells, 62,838 um², 45.7% utilization, 194.00 mW (WC) and 223.00 mW (BC) at the flow's default activity, 34 minutes at a load of 1 to 58 | `make pnr-fn_rot` |
-| Equivalence of the units' netlists with the RTL | every unit's synthesized netlist proved, and the routed netlists of at least the control units | synthesized netlists, whole: `fn_fault` (2 s), `fn_spec` (24 s), `fn_regs` (97 s), `fn_sched` (154 s), `fn_vqdec` (189 s), `fn_dma` (290 s) and `fn_spad` (774 s) proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4, the write side guided by its own synthesis run), `fn_rot` (75) and `fn_vec` (49) proved in every part. `fn_tensor` proved 46 of its 48 parts, and `fn_tensor_wfetch` and `fn_tensor_array` (the MAC array) had no answer within 600 s. Routed netlists: `fn_fault` (12 s), `fn_spec` (117 s), `fn_regs` (258 s, and proved again with its synthesized netlist after the ARM loading bit changed), `fn_vqdec` (94 s) and `fn_dma` (525 s) proved. The routed `fn_vec` had no answer within 1,500 s. The routed `fn_sched` is of the RTL before its epoch hold input was removed and is refused. Check times only, with synthesis on top | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`), `make eq-routed-UNIT` |
+| Equivalence of the units' netlists with the RTL | every unit's synthesized netlist proved, and the routed netlists of at least the control units | synthesized netlists, whole: `fn_fault` (2 s), `fn_spec` (24 s), `fn_regs` (97 s), `fn_sched` (154 s), `fn_vqdec` (189 s), `fn_dma` (290 s) and `fn_spad` (774 s) proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4, the write side guided by its own synthesis run), `fn_rot` (75) and `fn_vec` (49) proved in every part. `fn_tensor` proved 46 of its 48 parts, and `fn_tensor_wfetch` and `fn_tensor_array` (the MAC array) had no answer within 600 s. Routed netlists: `fn_fault` (12 s), `fn_spec` (117 s), `fn_regs` (258 s, and proved again with its synthesized netlist after the ARM loading bit changed), `fn_vqdec` (94 s) and `fn_dma` (525 s) proved. The routed `fn_vec` had no answer within 1,500 s. The routed `fn_sched`, laid out again on this RTL, proved in 100 s. Check times only, with synthesis on top | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`), `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass with the shared output checker (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 837 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles, 970 s (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns, after the table functions moved to fixed point | no negative slack, area at most the tensor engine's | +84 ps, 0 failing endpoints. 337,140 cells and 54,548 um² (891,561 cells and 136,024 um² before), 69% of the tensor engine's 79,503 um² | `make synth MAIN_BUILD=fn_vec SYN_UNITS=` |
@@ -163,10 +163,10 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 |---|---|
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | Synthesis timing | the whole-design `make synth` misses 2.6 ns by 174 ps on 78 endpoints before layout repair. 36 are the first multiplier's carry-save registers in the vector lanes, all driven from lane 0's settings register, because synthesis merged the sixteen equal per-lane copies into one. The copies are now kept apart, and the vector unit synthesized alone keeps all 80 settings flops and meets the clock with 25.6 ps (`make synth-fn_vec`), but the whole design was not synthesized again after that change. 17 are in the exp polynomial of the lanes (-26 ps worst) and 25 in one shadow register word of `fn_regs` (-20 ps). The DMA, scratchpad and decompressor paths of the run before are gone. The synthesis estimate of the layout meets the clock with 191 ps, but the whole design has not been laid out, so layout repair of these paths is not shown ("Timing and area" in `doc/microarchitecture.rst`) |
-| Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs`, `fn_fault`, `fn_dma`, `fn_vqdec`, `fn_vec` and `fn_rot` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out again after the CTX_STATUS drain bits widened its status port, but `fn_sched` was laid out before its epoch hold input was removed and was not laid out again. `fn_rot` met on its first run against the corrected register-file abstract, where the earlier run against the PDK's abstract was stopped in detailed routing for lack of time. The first run of `fn_vqdec`, against the PDK's register-file abstract, was stopped in detailed routing with 4,152 violations at the RAM pin edges, and the layouts now use a copy of that abstract that blocks M4 over the whole macro. `fn_spad` was not laid out for lack of time, because the layouts run one at a time and it comes last (its first synthesis for the layout stopped when the shared disk ran full, and the second started too late for these figures). Every run shared the 8-core machine with other jobs, at loads of 6 to 120, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
+| Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs`, `fn_fault`, `fn_dma`, `fn_vqdec`, `fn_vec` and `fn_rot` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out again after the CTX_STATUS drain bits widened its status port, and `fn_sched` after its epoch hold input was removed. `fn_rot` met on its first run against the corrected register-file abstract, where the earlier run against the PDK's abstract was stopped in detailed routing for lack of time. The first run of `fn_vqdec`, against the PDK's register-file abstract, was stopped in detailed routing with 4,152 violations at the RAM pin edges, and the layouts now use a copy of that abstract that blocks M4 over the whole macro. `fn_spad` was not laid out for lack of time, because the layouts run one at a time and it comes last (its first synthesis for the layout stopped when the shared disk ran full, and the second started too late for these figures). Every run shared the 8-core machine with other jobs, at loads of 6 to 120, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | `make pnr-fn_tensor` fails. Detailed routing leaves 847 DRC faults, 181 of them shorts, and every one lies at the pin edge of a drain RAM placed in R0 orientation (342, 175 and 330 at columns 0 to 2). The mirrored RAM of column 3 has none. A run with a 10 um halo round each RAM, whose settings were not kept, still left 637 faults, all but one at the pin edges of two RAMs, one of them mirrored, so the cause is not yet known. Parasitic extraction refuses a layout with shorts, so there is no final report, no sign-off figure at either corner and no GDS. Before detailed routing WC met setup and hold with no failing endpoint. The run needed 7.5 GB at most, where the first run had been stopped by the kernel in floorplan when the machine had only 7 to 9 GB free ("Layout" in `doc/microarchitecture.rst`) |
 | Whole-block layout | `fn_npu` was not run. Its netlist has 1,567,250 cells, three times the tensor engine's, whose layout alone took 66 minutes of flow and 7.5 GB without closing its routing, and the whole block would hold every unit and all of the scratchpad's macros at once on a machine that six jobs share. No variant with a smaller scratchpad was made |
-| Equivalence | `make eq` fails on two items. The routed `fn_sched` was laid out before the scheduler's epoch hold input was removed, so its netlist has a port that the RTL lacks, and it fails until `fn_sched` is laid out again (against the RTL of its time it proved in 795 s). `fn_tensor` fails part by part, because two of its 48 parts had no answer within 600 s: the weight fetch stage, where no relation between the registers was found, and the MAC array of 1,024 multipliers and accumulators (396,979 cells), with 48,039 of its 168,309 compare points still open. The array also had no answer when given 2,700 s alone. The routed netlists of `fn_spad`, `fn_rot` and `fn_tensor` are not in `make eq`, because their layouts had not finished when the checks were made, and neither is that of `fn_vec`, which had no answer within 1,500 s. `fn_rot`, `fn_vec` and `fn_tensor` are proved part by part only, which covers the netlist with the submodules kept, not the flat one that layout takes ("Equivalence" in `doc/verification.rst`) |
+| Equivalence | `make eq` fails on `fn_tensor`, which fails part by part, because two of its 48 parts had no answer within 600 s: the weight fetch stage, where no relation between the registers was found, and the MAC array of 1,024 multipliers and accumulators (396,979 cells), with 48,039 of its 168,309 compare points still open. The array also had no answer when given 2,700 s alone. The routed netlists of `fn_spad`, `fn_rot` and `fn_tensor` are not in `make eq`, because their layouts had not finished when the checks were made, and neither is that of `fn_vec`, which had no answer within 1,500 s. `fn_rot`, `fn_vec` and `fn_tensor` are proved part by part only, which covers the netlist with the submodules kept, not the flat one that layout takes ("Equivalence" in `doc/verification.rst`) |
 | Gate-level simulation of the whole design | only one short decode (two tokens, one layer of hidden 64) has run on the whole design's netlist. The routed netlists were not simulated |
 | Known-value assertions from unknown state | started from all-unknown values in RTL simulation instead of random ones, a two-token decode passes but the arithmetic units' known-value assertions fail 66,262 times, in unused token lanes whose TB rows the step never wrote ("Gate-level simulation" in `doc/verification.rst`) |
 | Layout power | the power figures use the flow's default switching activity, not that of a test |
