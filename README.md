@@ -171,6 +171,8 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 | Known-value assertions from unknown state | started from all-unknown values in RTL simulation instead of random ones, a two-token decode passes but the arithmetic units' known-value assertions fail 66,262 times, in unused token lanes whose TB rows the step never wrote ("Gate-level simulation" in `doc/verification.rst`) |
 | Layout power | the power figures use the flow's default switching activity, not that of a test |
 | Coverage of the whole test list | `make coverage` did not finish on this machine: it was stopped after 84 minutes with 50 of its 172 runs done, because the instrumented decoding runs take over 35 minutes each at `-O0`. The subset of `dv/coverage_ci.list` (`make coverage-ci`) leaves out the decoding, rotation, speculative and rate runs of the top-level testbenches and so the cover points `cp_all_accept_ring_wrap` and `cp_reject_pos0_inflight` ("Coverage" in `doc/verification.rst`) |
+| Code no test reaches | the CI subset leaves one stage of the tensor drain's value delay (`fn_tensor_drain` line 185) and two lines of the tensor issue stage (`fn_tensor_issue` lines 258 and 259) unreached, and the draft depth zero case of `fn_spec_draft`, which the register port never passes on because it refuses depth 0 ("Coverage in CI" in `doc/verification.rst`) |
+| Faults that meet a squash | a fault found in the cycle a squash of its context starts, or during the squash, carries the squashed epoch and is dropped like every old-epoch error, as the meeting points of the specification say. The fault unit counts these drops, but no register shows the count, so the host cannot see them (`tb_fn_sched_squash_fault`) |
 | Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25. The 1,792-channel ROTATE still fits its MATMUL (`doc/uarch/rot.rst`) |
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in `doc/uarch/vqdec.rst`) |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set; the tests use 2, 62 and 66 |
