@@ -1960,7 +1960,7 @@ unit at the top level, and fails when that count is zero.
    * - A commit of zero tokens
      - ``tb_fn_spec_zero_commit`` (seeds 1 to 3)
      - commits for which the model finds no room, 17 or 18 per seed
-   * - An abort that drops a planned history read (not reached, see below)
+   * - An abort that drops a planned history read (not reached by this test, see below)
      - ``tb_fn_spec_planned_read_abort`` (seeds 1 to 3)
      - aborts of a context while its planned read is shown on the history
        port and not taken, 16 to 19 per seed, and 39 to 43 as the read is
@@ -2050,7 +2050,9 @@ still missed, among them the depth of zero), nor the drain's value delay in
 planned-read test got its aborts at the read's answer and after START, with
 ``tb_fn_spec`` and ``tb_fn_spec_parallel_faults`` as the base, still found
 the same 4 lines of ``fn_spec_ctx`` missed, so the abort that drops a planned
-history read is not reached. The top-level tests were not measured.
+history read is not reached by that test. The whole CI subset (71 runs,
+see `Coverage in CI`_) reaches every line and branch of ``fn_spec_ctx``, so
+another test of the subset reaches the drop. Which one was not traced.
 
 Formal proofs
 -------------
