@@ -2248,8 +2248,10 @@ the tensor, vector and rotation engines.
 The properties of the lane FIFOs and of the realigner's words keep a shadow of
 each queue in the checker, with the context of each word, its write flag and
 whether it has become old. Both checkers use the same shadow module
-(``formal/props/fn_squash_queue_shadow.sv``), and the realigner's checker adds
-the words of its read and combine stages to what the shadow holds. The
+(``formal/props/fn_squash_queue_shadow.sv``), which also compares itself
+with the queue it follows for the induction invariants, and the realigner's
+checker adds the words of its read and combine stages to what the shadow
+holds. The
 properties hold while the scheduler keeps to its side of the protocol: the
 epoch of a context changes exactly in the cycles that ``abort_i`` pulses, and
 a context is not aborted again while one of its old words still waits. The

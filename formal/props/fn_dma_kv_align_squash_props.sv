@@ -94,9 +94,7 @@ module fn_dma_kv_align_squash_props
   ctx_t read_ctx_q, combine_ctx_q;
   logic read_old_q, combine_old_q;
   logic contract_kept, head_queued, head_old, head_current;
-  logic [OutDepth-1:0] entry_valid, entry_write, entry_old;
-  ctx_t [OutDepth-1:0] entry_ctx;
-  logic [OutPointerW-1:0] shadow_in, shadow_out;
+  logic pointers_mirrored, occupancy_mirrored, entries_mirrored, count_mirrored;
   epoch_t [NumCtx-1:0] epoch_last;
   logic epoch_seen, contract_was_kept;
 
@@ -133,67 +131,41 @@ module fn_dma_kv_align_squash_props
   fn_squash_queue_shadow #(
       .DEPTH(OutDepth)
   ) u_out_shadow (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .epoch_i            (epoch_i),
-      .abort_i            (abort_i),
-      .push_i             (combine_valid_q),
-      .push_write_i       (combine_write),
-      .push_old_i         (combine_old_q || touched[combine_ctx_q]),
-      .push_ctx_i         (combine_ctx_q),
-      .pop_i              (out_pop),
-      .outside_old_i      (stage_old),
-      .touched_o          (touched),
-      .queued_write_o     (queued_write),
-      .contract_kept_o    (contract_kept),
-      .head_valid_o       (head_queued),
-      .head_old_o         (head_old),
-      .head_current_o     (head_current),
-      .entry_valid_o      (entry_valid),
-      .entry_write_o      (entry_write),
-      .entry_old_o        (entry_old),
-      .entry_ctx_o        (entry_ctx),
-      .in_pointer_o       (shadow_in),
-      .out_pointer_o      (shadow_out),
-      .epoch_last_o       (epoch_last),
-      .epoch_seen_o       (epoch_seen),
-      .contract_was_kept_o(contract_was_kept)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .epoch_i              (epoch_i),
+      .abort_i              (abort_i),
+      .push_i               (combine_valid_q),
+      .push_write_i         (combine_write),
+      .push_old_i           (combine_old_q || touched[combine_ctx_q]),
+      .push_ctx_i           (combine_ctx_q),
+      .pop_i                (out_pop),
+      .outside_old_i        (stage_old),
+      .touched_o            (touched),
+      .queued_write_o       (queued_write),
+      .contract_kept_o      (contract_kept),
+      .head_valid_o         (head_queued),
+      .head_old_o           (head_old),
+      .head_current_o       (head_current),
+      .queue_read_pointer_i (out_read_pointer),
+      .queue_write_pointer_i(out_write_pointer),
+      .queue_count_i        (out_count),
+      .queue_storage_i      (out_storage),
+      .queue_write_count_i  (queued_count),
+      .pointers_mirrored_o  (pointers_mirrored),
+      .occupancy_mirrored_o (occupancy_mirrored),
+      .entries_mirrored_o   (entries_mirrored),
+      .count_mirrored_o     (count_mirrored),
+      .epoch_last_o         (epoch_last),
+      .epoch_seen_o         (epoch_seen),
+      .contract_was_kept_o  (contract_was_kept)
   );
 
   // Invariants of the queued proof
-  // A word to be written in the read stage, the combine stage or the FIFO has the epoch of the
-  // cycle before unless it is old. An old one differs from it for as long as the scheduler keeps
-  // its contract, which is what carries the proof past the pipeline and FIFO depth.
-  typedef struct packed {
-    epoch_t epoch;
-    lane_beat_t beat;
-  } out_entry_t;
-
-  out_entry_t [OutDepth-1:0] out_entry;
-  logic [OutDepth-1:0] entry_in_fifo, entry_mirrored;
-  logic [NumCtx-1:0] count_mirrored;
+  // The read and combine stages follow the epoch rules of the FIFO entries (see the shadow).
   logic read_stage_mirrored, combine_stage_mirrored;
 
   always_comb begin
-    for (int index = 0; index < OutDepth; index++) begin
-      out_entry[index] = out_storage[index];
-      entry_in_fifo[index] = 32'(OutPointerW'(index - out_read_pointer)) < 32'(out_count);
-      entry_mirrored[index] = !entry_valid[index] ||
-          (out_entry[index].beat.write == entry_write[index] &&
-           out_entry[index].beat.ctx == entry_ctx[index] &&
-           (!entry_write[index] ||
-            (entry_old[index] ?
-                 (!contract_was_kept || out_entry[index].epoch != epoch_last[entry_ctx[index]]) :
-                 out_entry[index].epoch == epoch_last[entry_ctx[index]])));
-    end
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      int unsigned tally;
-      tally = 0;
-      for (int index = 0; index < OutDepth; index++) begin
-        if (entry_valid[index] && entry_write[index] && entry_ctx[index] == ctx_t'(ctx)) tally++;
-      end
-      count_mirrored[ctx] = 32'(queued_count[ctx]) == tally;
-    end
     read_stage_mirrored = !meta_valid_q ||
         (read_ctx_q == meta_ctx &&
          (!meta_write ||
@@ -243,10 +215,10 @@ module fn_dma_kv_align_squash_props
       out_credit_kept_i :
       assert (32'(out_count) + 32'(meta_valid_q) + 32'(combine_valid_q) <= OutDepth);
       out_pointers_i : assert (out_write_pointer == OutPointerW'(out_read_pointer + out_count));
-      shadow_pointers_i : assert (shadow_in == out_write_pointer && shadow_out == out_read_pointer);
-      shadow_occupancy_i : assert (entry_valid == entry_in_fifo);
-      shadow_entries_i : assert (&entry_mirrored);
-      queued_count_i : assert (&count_mirrored);
+      shadow_pointers_i : assert (pointers_mirrored);
+      shadow_occupancy_i : assert (occupancy_mirrored);
+      shadow_entries_i : assert (entries_mirrored);
+      queued_count_i : assert (count_mirrored);
       words_after_first_cycle_i :
       assert (epoch_seen || !(meta_valid_q || combine_valid_q || out_count != '0));
     end
@@ -274,10 +246,10 @@ module fn_dma_kv_align_squash_props
   `FN_ASSERT(out_credit_kept_a,
              32'(out_count) + 32'(meta_valid_q) + 32'(combine_valid_q) <= OutDepth)
   `FN_ASSERT(out_pointers_a, out_write_pointer == OutPointerW'(out_read_pointer + out_count))
-  `FN_ASSERT(shadow_pointers_a, shadow_in == out_write_pointer && shadow_out == out_read_pointer)
-  `FN_ASSERT(shadow_occupancy_a, entry_valid == entry_in_fifo)
-  `FN_ASSERT(shadow_entries_a, &entry_mirrored)
-  `FN_ASSERT(queued_count_a, &count_mirrored)
+  `FN_ASSERT(shadow_pointers_a, pointers_mirrored)
+  `FN_ASSERT(shadow_occupancy_a, occupancy_mirrored)
+  `FN_ASSERT(shadow_entries_a, entries_mirrored)
+  `FN_ASSERT(queued_count_a, count_mirrored)
   `FN_ASSERT(words_after_first_cycle_a,
              epoch_seen || !(meta_valid_q || combine_valid_q || out_count != '0))
 `endif

@@ -99,76 +99,46 @@ module fn_dma_rd_port_squash_props
   // Shadow of the lane FIFO
   logic [NumCtx-1:0] touched, queued_for_write;
   logic contract_kept, head_queued, head_old, head_current;
-  logic [LaneDepth-1:0] entry_valid, entry_write, entry_old;
-  ctx_t [LaneDepth-1:0] entry_ctx;
-  logic [LanePointerW-1:0] shadow_in, shadow_out;
-  epoch_t [NumCtx-1:0] epoch_last;
-  logic epoch_seen, contract_was_kept;
+  logic pointers_mirrored, occupancy_mirrored, entries_mirrored, count_mirrored;
+  logic epoch_seen;
 
   fn_squash_queue_shadow #(
       .DEPTH(LaneDepth)
   ) u_lane_shadow (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .epoch_i            (epoch_i),
-      .abort_i            (abort_i),
-      .push_i             (lane_push),
-      .push_write_i       (lane_beat.write),
-      .push_old_i         (old),
-      .push_ctx_i         (lane_beat.ctx),
-      .pop_i              (lane_pop),
-      .outside_old_i      ('0),
-      .touched_o          (touched),
-      .queued_write_o     (queued_for_write),
-      .contract_kept_o    (contract_kept),
-      .head_valid_o       (head_queued),
-      .head_old_o         (head_old),
-      .head_current_o     (head_current),
-      .entry_valid_o      (entry_valid),
-      .entry_write_o      (entry_write),
-      .entry_old_o        (entry_old),
-      .entry_ctx_o        (entry_ctx),
-      .in_pointer_o       (shadow_in),
-      .out_pointer_o      (shadow_out),
-      .epoch_last_o       (epoch_last),
-      .epoch_seen_o       (epoch_seen),
-      .contract_was_kept_o(contract_was_kept)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .epoch_i              (epoch_i),
+      .abort_i              (abort_i),
+      .push_i               (lane_push),
+      .push_write_i         (lane_beat.write),
+      .push_old_i           (old),
+      .push_ctx_i           (lane_beat.ctx),
+      .pop_i                (lane_pop),
+      .outside_old_i        ('0),
+      .touched_o            (touched),
+      .queued_write_o       (queued_for_write),
+      .contract_kept_o      (contract_kept),
+      .head_valid_o         (head_queued),
+      .head_old_o           (head_old),
+      .head_current_o       (head_current),
+      .queue_read_pointer_i (lane_read_pointer),
+      .queue_write_pointer_i(lane_write_pointer),
+      .queue_count_i        (lane_count),
+      .queue_storage_i      (lane_storage),
+      .queue_write_count_i  (queued_count),
+      .pointers_mirrored_o  (pointers_mirrored),
+      .occupancy_mirrored_o (occupancy_mirrored),
+      .entries_mirrored_o   (entries_mirrored),
+      .count_mirrored_o     (count_mirrored),
+      .epoch_last_o         (),
+      .epoch_seen_o         (epoch_seen),
+      .contract_was_kept_o  ()
   );
 
-  // Invariants of the queued proof
-  // Every FIFO entry is mirrored by the shadow entry of the same index, and a queued write has
-  // the epoch of the cycle before unless it is old. An old one differs from it for as long as
-  // the scheduler keeps its contract, which is what carries the proof past the FIFO depth.
-  typedef struct packed {
-    epoch_t epoch;
-    lane_beat_t beat;
-  } lane_entry_t;
-
-  lane_entry_t [LaneDepth-1:0] lane_entry;
-  logic [LaneDepth-1:0] entry_in_fifo, entry_mirrored;
-  logic [NumCtx-1:0] count_mirrored;
+  // Trackers as the port keeps them
   logic [SlotsPerPort-1:0] flags_mirrored;
 
   always_comb begin
-    for (int index = 0; index < LaneDepth; index++) begin
-      lane_entry[index] = lane_storage[index];
-      entry_in_fifo[index] = 32'(LanePointerW'(index - lane_read_pointer)) < 32'(lane_count);
-      entry_mirrored[index] = !entry_valid[index] ||
-          (lane_entry[index].beat.write == entry_write[index] &&
-           lane_entry[index].beat.ctx == entry_ctx[index] &&
-           (!entry_write[index] ||
-            (entry_old[index] ?
-                 (!contract_was_kept || lane_entry[index].epoch != epoch_last[entry_ctx[index]]) :
-                 lane_entry[index].epoch == epoch_last[entry_ctx[index]])));
-    end
-    for (int ctx = 0; ctx < NumCtx; ctx++) begin
-      int unsigned tally;
-      tally = 0;
-      for (int index = 0; index < LaneDepth; index++) begin
-        if (entry_valid[index] && entry_write[index] && entry_ctx[index] == ctx_t'(ctx)) tally++;
-      end
-      count_mirrored[ctx] = 32'(queued_count[ctx]) == tally;
-    end
     for (int slot = 0; slot < SlotsPerPort; slot++) begin
       flags_mirrored[slot] = tracker_q[slot].client != ClientData ||
           aborted_q[slot] == stale_q[slot];
@@ -230,11 +200,10 @@ module fn_dma_rd_port_squash_props
       lane_count_in_range_i : assert (lane_count <= LaneCountW'(LaneDepth));
       lane_pointers_i :
       assert (lane_write_pointer == LanePointerW'(lane_read_pointer + lane_count));
-      shadow_pointers_i :
-      assert (shadow_in == lane_write_pointer && shadow_out == lane_read_pointer);
-      shadow_occupancy_i : assert (entry_valid == entry_in_fifo);
-      shadow_entries_i : assert (&entry_mirrored);
-      queued_count_i : assert (&count_mirrored);
+      shadow_pointers_i : assert (pointers_mirrored);
+      shadow_occupancy_i : assert (occupancy_mirrored);
+      shadow_entries_i : assert (entries_mirrored);
+      queued_count_i : assert (count_mirrored);
       queued_after_first_cycle_i : assert (epoch_seen || lane_count == '0);
       trackers_mirrored_i : assert (tracked_q == valid_q && &flags_mirrored);
     end
@@ -259,10 +228,10 @@ module fn_dma_rd_port_squash_props
   `FN_ASSERT(queue_in_step_a, lane_valid_o == head_queued)
   `FN_ASSERT(lane_count_in_range_a, lane_count <= LaneCountW'(LaneDepth))
   `FN_ASSERT(lane_pointers_a, lane_write_pointer == LanePointerW'(lane_read_pointer + lane_count))
-  `FN_ASSERT(shadow_pointers_a, shadow_in == lane_write_pointer && shadow_out == lane_read_pointer)
-  `FN_ASSERT(shadow_occupancy_a, entry_valid == entry_in_fifo)
-  `FN_ASSERT(shadow_entries_a, &entry_mirrored)
-  `FN_ASSERT(queued_count_a, &count_mirrored)
+  `FN_ASSERT(shadow_pointers_a, pointers_mirrored)
+  `FN_ASSERT(shadow_occupancy_a, occupancy_mirrored)
+  `FN_ASSERT(shadow_entries_a, entries_mirrored)
+  `FN_ASSERT(queued_count_a, count_mirrored)
   `FN_ASSERT(queued_after_first_cycle_a, epoch_seen || lane_count == '0)
   `FN_ASSERT(trackers_mirrored_a, tracked_q == valid_q && &flags_mirrored)
 `endif

@@ -3,12 +3,16 @@
 // and whether it was old then or its context has been aborted or changed epoch since. The
 // contract flag drops once the scheduler breaks its rules: it bumps the epoch with each abort
 // pulse and never aborts a context again while an old word of it still waits to be written.
+// The mirror outputs compare the shadow with the queue it follows, for the induction proofs.
 
 module fn_squash_queue_shadow
   import fn_pkg::*;
+  import fn_dma_pkg::*;
 #(
     parameter int unsigned DEPTH = 4,
-    localparam int unsigned POINTER_WIDTH = $clog2(DEPTH)
+    localparam int unsigned POINTER_WIDTH = $clog2(DEPTH),
+    localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1),
+    localparam int unsigned ENTRY_WIDTH = $bits(epoch_t) + $bits(lane_beat_t)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,16 +36,21 @@ module fn_squash_queue_shadow
     output logic              head_old_o,
     output logic              head_current_o,
 
-    // Entries and epochs, for the invariants of the proofs
-    output logic   [        DEPTH-1:0] entry_valid_o,
-    output logic   [        DEPTH-1:0] entry_write_o,
-    output logic   [        DEPTH-1:0] entry_old_o,
-    output ctx_t   [        DEPTH-1:0] entry_ctx_o,
-    output logic   [POINTER_WIDTH-1:0] in_pointer_o,
-    output logic   [POINTER_WIDTH-1:0] out_pointer_o,
-    output epoch_t [       NumCtx-1:0] epoch_last_o,
-    output logic                       epoch_seen_o,
-    output logic                       contract_was_kept_o
+    // The queue that is shadowed, with its count of words to be written per context
+    input logic [POINTER_WIDTH-1:0] queue_read_pointer_i,
+    input logic [POINTER_WIDTH-1:0] queue_write_pointer_i,
+    input logic [COUNT_WIDTH-1:0] queue_count_i,
+    input logic [ENTRY_WIDTH-1:0] queue_storage_i[DEPTH],
+    input logic [NumCtx-1:0][COUNT_WIDTH-1:0] queue_write_count_i,
+
+    // Mirror of that queue and epochs, for the invariants of the proofs
+    output logic                pointers_mirrored_o,
+    output logic                occupancy_mirrored_o,
+    output logic                entries_mirrored_o,
+    output logic                count_mirrored_o,
+    output epoch_t [NumCtx-1:0] epoch_last_o,
+    output logic                epoch_seen_o,
+    output logic                contract_was_kept_o
 );
 
   logic [DEPTH-1:0] queued_q, queued_write_q, queued_old_q;
@@ -82,12 +91,6 @@ module fn_squash_queue_shadow
   assign head_current_o = pop_i && queued_write_q[queue_out_q] && !queued_old_q[queue_out_q] &&
       !touched_o[queued_ctx_q[queue_out_q]];
 
-  assign entry_valid_o = queued_q;
-  assign entry_write_o = queued_write_q;
-  assign entry_old_o = queued_old_q;
-  assign entry_ctx_o = queued_ctx_q;
-  assign in_pointer_o = queue_in_q;
-  assign out_pointer_o = queue_out_q;
   assign epoch_last_o = epoch_last_q;
   assign epoch_seen_o = epoch_seen_q;
   assign contract_was_kept_o = contract_kept_q;
@@ -125,5 +128,48 @@ module fn_squash_queue_shadow
   always_ff @(posedge clk_i) begin
     epoch_last_q <= epoch_i;
   end
+
+  // Mirror of the queue
+  // A word to be written has the epoch of the cycle before unless it is old. An old one differs
+  // from it for as long as the scheduler keeps its contract, which is what carries the proofs past
+  // the queue depth.
+  typedef struct packed {
+    epoch_t epoch;
+    lane_beat_t beat;
+  } queue_entry_t;
+
+  queue_entry_t [DEPTH-1:0] queue_entry;
+  logic [DEPTH-1:0] entry_in_queue, entry_mirrored;
+  logic [NumCtx-1:0] ctx_count_mirrored;
+
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      queue_entry[index] = queue_storage_i[index];
+      entry_in_queue[index] =
+          32'(POINTER_WIDTH'(index - queue_read_pointer_i)) < 32'(queue_count_i);
+      entry_mirrored[index] = !queued_q[index] ||
+          (queue_entry[index].beat.write == queued_write_q[index] &&
+           queue_entry[index].beat.ctx == queued_ctx_q[index] &&
+           (!queued_write_q[index] ||
+            (queued_old_q[index] ?
+                 (!contract_kept_q ||
+                  queue_entry[index].epoch != epoch_last_q[queued_ctx_q[index]]) :
+                 queue_entry[index].epoch == epoch_last_q[queued_ctx_q[index]])));
+    end
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      int unsigned tally;
+      tally = 0;
+      for (int index = 0; index < DEPTH; index++) begin
+        if (queued_q[index] && queued_write_q[index] && queued_ctx_q[index] == ctx_t'(ctx)) tally++;
+      end
+      ctx_count_mirrored[ctx] = 32'(queue_write_count_i[ctx]) == tally;
+    end
+  end
+
+  assign pointers_mirrored_o = queue_in_q == queue_write_pointer_i &&
+      queue_out_q == queue_read_pointer_i;
+  assign occupancy_mirrored_o = queued_q == entry_in_queue;
+  assign entries_mirrored_o = &entry_mirrored;
+  assign count_mirrored_o = &ctx_count_mirrored;
 
 endmodule
