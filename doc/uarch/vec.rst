@@ -81,36 +81,62 @@ starts with the multipliers, and softmax's exp pass feeds the adder's output
    * - exp
      - softmax exp pass
      - multipliers, adder, exp
-     - 18
+     - 19
    * - second multiplier after the reciprocal
      - SWIGLU
      - exp, adder, reciprocal, multiplier, multiplier
-     - 27
+     - 28
 
 The table functions follow "Table functions" of the numerics: they compute
 in integers and round once at the end (``fn_vec_round``), instead of chaining
-FP32 operators. Exp takes 10 cycles and reciprocal 6, and reciprocal square
-root 8, in the token unit.
+FP32 operators. Exp takes 11 cycles and reciprocal 6, and reciprocal square
+root 8, in the token unit. Each stage holds at most about one 16 x 16 multiply
+or one wide add, which is what fits the period at the slow corner, so exp
+splits its wider products in two halves and adds them in the next stage.
 
-* Exp forms the exact product of the 24-bit significand and the 36-bit
-  constant INV_LN2 as two 24 x 18 products, which the next stage adds, and
-  shifts it by the exponent. The nearest integer n and the remainder U come
-  from one 39-bit add. The cubic takes U times the 25-bit C1, a 16-bit
-  square and a 10-bit cube, and the last product is the 22-bit table entry
-  times the 25-bit P.
-* Reciprocal takes D = 2^32 - M R0 from a 24 x 9 product, a 16-bit square,
-  an 11 x 10 product and a 9 x 26 product.
-* Reciprocal square root takes R0^2 (10 x 10), M R0^2 as two 25 x 10
-  products, a 17-bit square, a 16 x 11 product and a 10 x 25 product.
+.. list-table:: Exp pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - input register and special cases
+   * - 2
+     - the 24-bit significand times the 36-bit INV_LN2, as two 24 x 18
+       products
+   * - 3
+     - sum of the two halves
+   * - 4
+     - shift by the exponent (A)
+   * - 5
+     - n and U from one 39-bit add
+   * - 6
+     - U times both halves of the 25-bit C1 (five set bits each), the squares
+       of U >> 8 (16 bits) and U >> 14 (10 bits), and (U >> 14) C3
+   * - 7
+     - U C1 as one 50-bit add, us^2 C2, and the cube term as a 20 x 15 product
+   * - 8
+     - P as the sum of its three terms, and the table entry Tj
+   * - 9
+     - (Tj >> 9) P as a 22 x 13 and a 22 x 12 product
+   * - 10
+     - Y as one 51-bit sum of Tj and both halves
+   * - 11
+     - rounding
+
+Reciprocal takes D = 2^32 - M R0 from a 24 x 9 product, a 16-bit square,
+an 11 x 10 product and a 9 x 26 product. Reciprocal square root takes R0^2
+(10 x 10), M R0^2 as two 25 x 10 products, a 17-bit square, a 16 x 11 product
+and a 10 x 25 product.
 
 The tables and constants are ROMs in ``fn_vec_table_pkg.sv``, which
 ``fn_vec_table_gen.py`` writes. Run the script again after any change of the
 table rules and commit both files.
 
-SWIGLU needs g and u again 21 cycles after the lane entry, when the
+SWIGLU needs g and u again 22 cycles after the lane entry, when the
 reciprocal is done. We write them into a 128 x 1,024-bit RAM every cycle and
 read them back at a fixed address offset, so the delay costs 16 register file
-macros (4,400 um²) instead of 1,350 flops per lane.
+macros (4,400 um²) instead of about 1,400 flops per lane.
 
 Masked softmax rows are forced to -inf at the exp input, which gives the +0 of
 the numerics without a separate path. The maximum pass drops masked rows with

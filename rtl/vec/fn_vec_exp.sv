@@ -1,8 +1,7 @@
-// Exponential of one FP32 value per cycle in fixed point, with a fixed latency of ExpLatency
-// cycles ("Table functions" of the vector numerics). One exact product M x INV_LN2, shifted by
-// the exponent, gives |x| 64 / ln 2 with 24 fraction bits. Its nearest integer n picks the table
-// entry 2^((n mod 64) / 64) and the power 2^floor(n / 64), and the remainder U feeds a cubic in
-// fixed point. Y = EXP[j] (1 + P) is rounded once. NaN and inputs beyond EXP_HIGH bypass the
+// Exponential of one FP32 value per cycle in fixed point, the exp of "Table functions" in the
+// vector numerics. The exact product M x INV_LN2, shifted by the exponent, gives n and the
+// remainder U, and U feeds a cubic whose terms take one stage each before they are summed.
+// Y = EXP[n mod 64] (1 + P) is rounded once, and NaN and inputs beyond EXP_HIGH bypass the
 // datapath through a code.
 
 `include "fn_assert.svh"
@@ -31,6 +30,18 @@ module fn_vec_exp
   localparam int unsigned PW = 25;  // |P| < 2^22
   localparam int unsigned TW = EXP_WIDTH;  // table entries, 30 fraction bits
   localparam int unsigned YF = 30;
+  localparam int unsigned IndexW = $clog2(EXP_ENTRIES);
+  localparam int unsigned UsW = UW - 8;  // U >> 8
+  localparam int unsigned UcW = UW - 14;  // U >> 14
+  localparam int unsigned UcC3W = UcW + 5;  // (U >> 14) C3
+  localparam int unsigned C1W = 25;
+  localparam int unsigned C1SplitW = 15;  // C1 is multiplied in two halves of five set bits each
+  localparam int unsigned C1HighW = UW + C1W - C1SplitW;
+  localparam int unsigned C1LowW = UW + C1SplitW;
+  localparam int unsigned PSplitW = 12;  // (Tj >> 9) P is formed in two halves
+  localparam int unsigned TpHighW = TW - 9 + PW - PSplitW + 1;
+  localparam int unsigned TpLowW = TW - 9 + PSplitW;
+  localparam int unsigned SumW = YF + 21;
 
   typedef enum logic [1:0] {
     SpecialNone     = 2'd0,
@@ -93,48 +104,66 @@ module fn_vec_exp
   assign n_d = NW'(v >>> 24);
   assign u_d = {~v[23], v[22:0]};
 
-  // Stage 6: U C1, the square of U >> 8, the square of U >> 14, and the table
-  logic signed [T1W-1:0] t1_d, t1_q;
-  logic signed [UW+25:0] u_c1;
-  logic signed [ UW-9:0] us;
-  logic signed [UW-15:0] uc_d, uc_q;
-  logic [2*(UW-8)-1:0] us2_d, us2_q;
-  logic [2*(UW-14)-1:0] uc2_d, uc2_q;
-  logic signed [2*(UW-8)-1:0] us_square;
-  logic signed [2*(UW-14)-1:0] uc_square;
-  logic [TW-1:0] tj_q[3];
-  logic signed [9:0] k_q[4];
+  // Stage 6: U C1 in two halves, the squares of U >> 8 and U >> 14, and (U >> 14) C3
+  logic signed [C1HighW-1:0] u_c1_high_d, u_c1_high_q;
+  logic signed [C1LowW-1:0] u_c1_low_d, u_c1_low_q;
+  logic signed [UsW-1:0] us;
+  logic signed [UcW-1:0] uc;
+  logic [2*UsW-1:0] us2_d, us2_q;
+  logic [2*UcW-1:0] uc2_d, uc2_q;
+  logic signed [2*UsW-1:0] us_square;
+  logic signed [2*UcW-1:0] uc_square;
+  logic signed [UcC3W-1:0] uc_c3_d, uc_c3_q;
+  logic signed [9:0] k_q[5];
 
-  assign u_c1 = u_q * signed'({1'b0, EXP_C1});
-  assign t1_d = T1W'(u_c1 >>> 26);
+  assign u_c1_high_d = u_q * signed'({1'b0, EXP_C1[C1W-1:C1SplitW]});
+  assign u_c1_low_d = u_q * signed'({1'b0, EXP_C1[C1SplitW-1:0]});
   assign us = u_q[UW-1:8];
-  assign uc_d = u_q[UW-1:14];
+  assign uc = u_q[UW-1:14];
   assign us_square = us * us;
-  assign uc_square = uc_d * uc_d;
+  assign uc_square = uc * uc;
   assign us2_d = us_square;
   assign uc2_d = uc_square;
+  assign uc_c3_d = uc * signed'({1'b0, EXP_C3});
 
-  // Stage 7: P = t1 + (us^2 C2 >> 31) + (uc^3 C3 >> 28)
-  logic [2*(UW-8)+13:0] us2_c2;
-  logic signed [3*(UW-14)+5:0] uc3_c3;
-  logic signed [PW-1:0] p_d, p_q;
+  // Stage 7: the three terms of P, (U C1) >> 26, (us^2 C2) >> 31 and (uc^2 uc C3) >> 28
+  logic signed [UW+25:0] u_c1;
+  logic signed [T1W-1:0] t1_d, t1_q;
+  logic [2*UsW+13:0] us2_c2;
+  logic signed [3*UcW+5:0] uc3_c3;
+  logic [PW-1:0] c2_term_d, c2_term_q;
+  logic signed [PW-1:0] c3_term_d, c3_term_q;
 
+  assign u_c1 = ((UW + 26)'(u_c1_high_q) <<< C1SplitW) + (UW + 26)'(u_c1_low_q);
+  assign t1_d = T1W'(u_c1 >>> 26);
   assign us2_c2 = us2_q * EXP_C2;
-  assign uc3_c3 = signed'({1'b0, uc2_q}) * uc_q * signed'({1'b0, EXP_C3});
-  assign p_d = PW'(t1_q) + PW'(us2_c2 >> 31) + PW'(uc3_c3 >>> 28);
+  assign uc3_c3 = signed'({1'b0, uc2_q}) * uc_c3_q;
+  assign c2_term_d = PW'(us2_c2 >> 31);
+  assign c3_term_d = PW'(uc3_c3 >>> 28);
 
-  // Stage 8: (Tj >> 9) P
-  localparam int unsigned ProdW = TW - 9 + PW;
-  logic signed [ProdW-1:0] tp_d, tp_q;
+  // Stage 8: P = t1 + c2 + c3, and the table entry
+  logic signed [PW-1:0] p_d, p_q;
+  logic [IndexW-1:0] index_q[2];
+  logic [TW-1:0] tj_q[2];
 
-  assign tp_d = signed'({1'b0, tj_q[1][TW-1:9]}) * p_q;
+  assign p_d = PW'(t1_q) + c2_term_q + c3_term_q;
 
-  // Stage 9: Y = Tj + ((Tj >> 9) P >> 20)
+  // Stage 9: (Tj >> 9) times both halves of P
+  logic signed [TpHighW-1:0] tp_high_d, tp_high_q;
+  logic [TpLowW-1:0] tp_low_d, tp_low_q;
+
+  assign tp_high_d = signed'({1'b0, tj_q[0][TW-1:9]}) * signed'(p_q[PW-1:PSplitW]);
+  assign tp_low_d  = tj_q[0][TW-1:9] * p_q[PSplitW-1:0];
+
+  // Stage 10: Y = Tj + ((Tj >> 9) P >> 20). Both halves are summed at full width, since their
+  // low bits carry into Y.
+  logic [SumW-1:0] y_sum;
   logic [YF:0] y_d, y_q;
 
-  assign y_d = (YF + 1)'(tj_q[2]) + (YF + 1)'(tp_q >>> 20);
+  assign y_sum = (SumW'(tj_q[1]) << 20) + (SumW'(tp_high_q) << PSplitW) + SumW'(tp_low_q);
+  assign y_d   = (YF + 1)'(y_sum >> 20);
 
-  // Stage 10: round
+  // Stage 11: round
   fp32_t special_value, result_d, result_q;
 
   always_comb begin
@@ -149,7 +178,7 @@ module fn_vec_exp
       .YF(YF)
   ) u_round (
       .y_i(y_q),
-      .k_i(k_q[3]),
+      .k_i(k_q[4]),
       .sign_i(1'b0),
       .special_i(special_q[ExpLatency-2] != SpecialNone),
       .special_value_i(special_value),
@@ -172,19 +201,25 @@ module fn_vec_exp
     a_q <= a_d;
     n_q <= n_d;
     u_q <= u_d;
+    u_c1_high_q <= u_c1_high_d;
+    u_c1_low_q <= u_c1_low_d;
     t1_q <= t1_d;
-    uc_q <= uc_d;
     us2_q <= us2_d;
     uc2_q <= uc2_d;
-    tj_q[0] <= EXP_TABLE[n_q[5:0]];
-    k_q[0] <= 10'(n_q >>> 6);
+    uc_c3_q <= uc_c3_d;
+    c2_term_q <= c2_term_d;
+    c3_term_q <= c3_term_d;
     p_q <= p_d;
+    index_q[0] <= n_q[IndexW-1:0];
+    index_q[1] <= index_q[0];
+    tj_q[0] <= EXP_TABLE[index_q[1]];
     tj_q[1] <= tj_q[0];
-    tj_q[2] <= tj_q[1];
-    for (int stage = 1; stage < 4; stage++) begin
+    k_q[0] <= 10'(n_q >>> 6);
+    for (int stage = 1; stage < 5; stage++) begin
       k_q[stage] <= k_q[stage-1];
     end
-    tp_q <= tp_d;
+    tp_high_q <= tp_high_d;
+    tp_low_q <= tp_low_d;
     y_q <= y_d;
     result_q <= result_d;
     special_q <= {special_q[ExpLatency-3:0], special_d};

@@ -23,7 +23,7 @@ package fn_vec_pkg;
 
   // Pipeline latencies of the fixed-point table functions
   localparam int unsigned RcpLatency = 6;
-  localparam int unsigned ExpLatency = 10;
+  localparam int unsigned ExpLatency = 11;
   localparam int unsigned RsqrtLatency = 8;
 
   // Lane entry to the reciprocal output of SWIGLU: exp, the adder for 1 + e, reciprocal
