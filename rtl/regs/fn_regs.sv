@@ -1,7 +1,7 @@
 // AXI4-Lite register port: run control, status, interrupts, counters and both context banks.
-// One access is handled at a time. A write needs its address and data together, and a write
-// that meets a read in the same cycle goes first. Responses are registered and held until the
-// manager takes them.
+// One access is handled at a time, and a write that meets a read goes first. The access is
+// registered as it is taken and performed in the next cycle, and its response is held until the
+// manager takes it.
 
 `include "fn_assert.svh"
 
@@ -71,7 +71,11 @@ module fn_regs
   logic read_go;
   logic access_q;
   logic access_write_q;
+  reg_addr_t request_addr;
+  logic [NumCtx-1:0] request_bank;
+  reg_addr_t request_offset;
   reg_addr_t access_addr_q;
+  logic [NumCtx-1:0] access_bank_q;
   logic [31:0] access_wdata_q;
   logic [3:0] access_strobe_q;
   logic b_valid_q;
@@ -80,27 +84,41 @@ module fn_regs
   lite_r_t r_q;
   logic busy;
 
-  // The out-of-reset flag gates the readies, so no transfer is taken in reset and the first one
-  // is taken in the first cycle after it, while the reset net feeds only reset pins
+  // A write is taken with its address and data together. The out-of-reset flag gates the
+  // readies, so no transfer is taken in reset and the first one is taken in the first cycle
+  // after it, while the reset net feeds only reset pins
   assign busy = b_valid_q || r_valid_q || access_q || !run_i;
   assign accept_write = s_axil_req_i.aw_valid && s_axil_req_i.w_valid && !busy;
   assign accept_read = s_axil_req_i.ar_valid && !accept_write && !busy;
 
-  // Accepted requests are registered before decode, so the port's input delay and the decode
-  // into every register enable fall in different cycles
+  // Context bank that holds an address, if any
+  function automatic logic [NumCtx-1:0] bank_of(reg_addr_t address);
+    bank_of[0] = address >= CtxBankBase0 && address < CtxBankBase0 + 12'(CtxBankBytes);
+    bank_of[1] = address >= CtxBankBase1 && address < CtxBankBase1 + 12'(CtxBankBytes);
+  endfunction
+
+  // Bank and bank offset of the request being taken
+  assign request_addr   = accept_write ? s_axil_req_i.aw.addr : s_axil_req_i.ar.addr;
+  assign request_bank   = bank_of(request_addr);
+  assign request_offset = request_addr - (request_bank[1] ? CtxBankBase1 : CtxBankBase0);
+
+  // Taken requests are registered, with their bank and the context banks' shadow decode, so
+  // the port's input delay and the write enables of the registers fall in different cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       access_q <= 1'b0;
       access_write_q <= 1'b0;
+      access_bank_q <= '0;
     end else begin
       access_q <= accept_write || accept_read;
       access_write_q <= accept_write;
+      if (accept_write || accept_read) access_bank_q <= request_bank;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (accept_write || accept_read) begin
-      access_addr_q   <= accept_write ? s_axil_req_i.aw.addr : s_axil_req_i.ar.addr;
+      access_addr_q   <= request_addr;
       access_wdata_q  <= s_axil_req_i.w.data;
       access_strobe_q <= s_axil_req_i.w.strb;
     end
@@ -115,8 +133,7 @@ module fn_regs
   // Bank decode
   logic [NumCtx-1:0] bank_hit;
   reg_addr_t bank_offset;
-  assign bank_hit[0] = addr >= CtxBankBase0 && addr < CtxBankBase0 + 12'(CtxBankBytes);
-  assign bank_hit[1] = addr >= CtxBankBase1 && addr < CtxBankBase1 + 12'(CtxBankBytes);
+  assign bank_hit = access_bank_q;
   assign bank_offset = addr - (bank_hit[1] ? CtxBankBase1 : CtxBankBase0);
 
   logic strobe_ok;
@@ -325,6 +342,8 @@ module fn_regs
     ) u_ctx (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
+        .accept_i         (accept_write || accept_read),
+        .accept_offset_i  (request_offset),
         .write_i          (write_go && bank_hit[ctx] && strobe_ok),
         .read_i           (read_go && bank_hit[ctx]),
         .offset_i         (bank_offset),
@@ -418,6 +437,7 @@ module fn_regs
   // Assertions
   `FN_ASSERT(a_one_access, !(write_go && read_go))
   `FN_ASSERT_ONEHOT0(a_bank_onehot, bank_hit)
+  `FN_ASSERT(a_bank_matches_addr, access_q |-> bank_hit == bank_of(addr))
   `FN_ASSERT(a_b_hold, b_valid_q && !s_axil_req_i.b_ready |=> b_valid_q && $stable(b_resp_q))
   `FN_ASSERT(a_r_hold, r_valid_q && !s_axil_req_i.r_ready |=> r_valid_q && $stable(r_q))
   `FN_ASSERT_KNOWN(a_irq_known, irq_o)

@@ -1,8 +1,7 @@
 // Shadow and active register set of one context, with arming.
-// The host writes shadow registers, each with its own dirty bit, and ARM moves the dirty bits
-// into an armed mask. Armed registers are copied into the active set at a layer marker, a step
-// start or, when a new program is part of the set, at the first step start after its load.
-// Shadow writes are refused while anything is armed, so the shadow values are the armed values.
+// Host writes go to the shadow set and mark each register dirty. ARM turns the dirty bits into
+// an armed mask, and the armed registers are copied into the active set at a layer marker, a
+// step start or the first step start after a new program has loaded.
 
 `include "fn_assert.svh"
 
@@ -15,7 +14,10 @@ module fn_regs_ctx
     input logic clk_i,
     input logic rst_ni,
 
-    // Host access, already decoded to this bank
+    // Host access, already decoded to this bank. The offset of an access arrives with
+    // accept_i, a cycle ahead of its write_i or read_i.
+    input  logic             accept_i,
+    input  reg_addr_t        accept_offset_i,
     input  logic             write_i,
     input  logic             read_i,
     input  reg_addr_t        offset_i,
@@ -115,8 +117,8 @@ module fn_regs_ctx
 
   logic pending;
   logic loading;
-  logic shadow_hit;
-  shadow_index_t shadow_index;
+  logic shadow_hit_q;
+  shadow_index_t shadow_index_q;
   logic value_ok;
   logic write_shadow;
   logic arm_write;
@@ -125,50 +127,78 @@ module fn_regs_ctx
   assign pending = |armed_q;
   assign loading = load_state_q inside {LoadRequest, LoadBusy};
 
-  // Offset decode
-  always_comb begin
-    shadow_hit   = 1'b1;
-    shadow_index = '0;
-    casez (offset_i)
-      CtxProgBaseLo: shadow_index = RegProgBaseLo;
-      CtxProgBaseHi: shadow_index = RegProgBaseHi;
-      CtxProgLen: shadow_index = RegProgLen;
-      CtxLayerSize0: shadow_index = RegLayerSize;
-      CtxLayerSize1: shadow_index = RegLayerSize + 7'd1;
-      CtxLayerSize2: shadow_index = RegLayerSize + 7'd2;
-      CtxLayerSize3: shadow_index = RegLayerSize + 7'd3;
-      CtxKvBaseLo: shadow_index = RegKvBaseLo;
-      CtxKvBaseHi: shadow_index = RegKvBaseHi;
-      CtxKvCapLog2: shadow_index = RegKvCap;
-      CtxTbWinBase: shadow_index = RegTbWinBase;
-      CtxTbWinLimit: shadow_index = RegTbWinLimit;
-      CtxRotN: shadow_index = RegRotN;
-      CtxRotUpper: shadow_index = RegRotUpper;
-      CtxRotLower: shadow_index = RegRotLower;
+  // Shadow register at a bank offset
+  typedef struct packed {
+    logic hit;
+    shadow_index_t index;
+  } shadow_decode_t;
+
+  function automatic shadow_decode_t decode_shadow(reg_addr_t offset);
+    shadow_decode_t decode;
+    decode.hit   = 1'b1;
+    decode.index = '0;
+    casez (offset)
+      CtxProgBaseLo: decode.index = RegProgBaseLo;
+      CtxProgBaseHi: decode.index = RegProgBaseHi;
+      CtxProgLen: decode.index = RegProgLen;
+      CtxLayerSize0: decode.index = RegLayerSize;
+      CtxLayerSize1: decode.index = RegLayerSize + 7'd1;
+      CtxLayerSize2: decode.index = RegLayerSize + 7'd2;
+      CtxLayerSize3: decode.index = RegLayerSize + 7'd3;
+      CtxKvBaseLo: decode.index = RegKvBaseLo;
+      CtxKvBaseHi: decode.index = RegKvBaseHi;
+      CtxKvCapLog2: decode.index = RegKvCap;
+      CtxTbWinBase: decode.index = RegTbWinBase;
+      CtxTbWinLimit: decode.index = RegTbWinLimit;
+      CtxRotN: decode.index = RegRotN;
+      CtxRotUpper: decode.index = RegRotUpper;
+      CtxRotLower: decode.index = RegRotLower;
       default: begin
-        if (offset_i >= CtxBaseLo2 && offset_i < CtxBaseLo2 + 12'h30) begin
-          shadow_index = RegBase + 7'((offset_i - CtxBaseLo2) >> 2);
-        end else if (offset_i >= CtxHmatUpper && offset_i < CtxHmatUpper + 12'h100) begin
-          shadow_index = RegHmatUpper + 7'((offset_i - CtxHmatUpper) >> 2);
+        if (offset >= CtxBaseLo2 && offset < CtxBaseLo2 + 12'h30) begin
+          decode.index = RegBase + 7'((offset - CtxBaseLo2) >> 2);
+        end else if (offset >= CtxHmatUpper && offset < CtxHmatUpper + 12'h100) begin
+          decode.index = RegHmatUpper + 7'((offset - CtxHmatUpper) >> 2);
         end else begin
-          shadow_hit = 1'b0;
+          decode.hit = 1'b0;
         end
       end
     endcase
+    return decode;
+  endfunction
+
+  function automatic shadow_mask_t select_of(logic hit, shadow_index_t index);
+    return hit ? shadow_mask_t'(1) << index : '0;
+  endfunction
+
+  // Offset decode, registered as the port takes the access. The shadow word enables then start
+  // from flops, because decoding them from the access address took the whole period.
+  shadow_decode_t accept_decode;
+  shadow_mask_t   shadow_select_q;
+
+  assign accept_decode = decode_shadow(accept_offset_i);
+
+  always_ff @(posedge clk_i) begin
+    if (accept_i) begin
+      shadow_hit_q <= accept_decode.hit;
+      shadow_index_q <= accept_decode.index;
+      shadow_select_q <= select_of(accept_decode.hit, accept_decode.index);
+    end
   end
 
   // Value checks
   always_comb begin
     value_ok = 1'b1;
-    case (shadow_index)
-      RegProgBaseLo: value_ok = wdata_i[4:0] == '0;
-      RegProgLen: value_ok = wdata_i != '0 && wdata_i <= MaxProgLen;
-      RegKvCap: value_ok = wdata_i >= KvCapLog2Min && wdata_i <= KvCapLog2Max;
-      RegTbWinLimit: value_ok = wdata_i <= TbWords;
-      RegRotN: value_ok = wdata_i < RotNMax;
-      RegRotUpper, RegRotLower: value_ok = wdata_i[2:0] >= 3'd1 && wdata_i[2:0] <= 3'd6;
-      default: value_ok = 1'b1;
-    endcase
+    if (shadow_select_q[RegProgBaseLo] && wdata_i[4:0] != '0) value_ok = 1'b0;
+    if (shadow_select_q[RegProgLen] && (wdata_i == '0 || wdata_i > MaxProgLen)) value_ok = 1'b0;
+    if (shadow_select_q[RegKvCap] && (wdata_i < KvCapLog2Min || wdata_i > KvCapLog2Max)) begin
+      value_ok = 1'b0;
+    end
+    if (shadow_select_q[RegTbWinLimit] && wdata_i > TbWords) value_ok = 1'b0;
+    if (shadow_select_q[RegRotN] && wdata_i >= RotNMax) value_ok = 1'b0;
+    if ((shadow_select_q[RegRotUpper] || shadow_select_q[RegRotLower]) &&
+        (wdata_i[2:0] < 3'd1 || wdata_i[2:0] > 3'd6)) begin
+      value_ok = 1'b0;
+    end
   end
 
   // Write decode
@@ -178,7 +208,7 @@ module fn_regs_ctx
     direct_write = 1'b0;
     error_o = 1'b0;
     if (write_i) begin
-      if (shadow_hit) begin
+      if (shadow_hit_q) begin
         if (pending || !value_ok) begin
           error_o = 1'b1;
         end else begin
@@ -209,7 +239,7 @@ module fn_regs_ctx
         CtxArm, CtxKvSeedLen, CtxKvLen, CtxWdogLimit, CtxRetryBudget, CtxFaultInfo, CtxFaultAddrLo,
             CtxFaultAddrHi, CtxStatus:
         error_o = 1'b0;
-        default: error_o = !shadow_hit;
+        default: error_o = !shadow_hit_q;
       endcase
     end
   end
@@ -236,7 +266,7 @@ module fn_regs_ctx
     armed_d = armed_q & ~take;
     dirty_d = dirty_q;
     if (write_shadow) begin
-      dirty_d[shadow_index] = 1'b1;
+      dirty_d = dirty_d | shadow_select_q;
     end
     if (arm_write) begin
       armed_d = dirty_q;
@@ -302,10 +332,10 @@ module fn_regs_ctx
       shadow_q[RegRotLower] <= 32'd1;
       active_q[RegRotLower] <= 32'd1;
     end else begin
-      if (write_shadow) begin
-        shadow_q[shadow_index] <= wdata_i;
-      end
       for (int unsigned index = 0; index < NumShadow; index++) begin
+        if (write_shadow && shadow_select_q[index]) begin
+          shadow_q[index] <= wdata_i;
+        end
         if (take[index]) begin
           active_q[index] <= shadow_q[index];
         end
@@ -355,8 +385,8 @@ module fn_regs_ctx
   // Read data
   always_comb begin
     rdata_o = '0;
-    if (shadow_hit) begin
-      rdata_o = shadow_q[shadow_index];
+    if (shadow_hit_q) begin
+      rdata_o = shadow_q[shadow_index_q];
     end else begin
       case (offset_i)
         CtxArm: rdata_o = 32'({active_bank_i, bank_valid_i, loading, pending});
@@ -422,6 +452,8 @@ module fn_regs_ctx
   `FN_ASSERT(a_no_shadow_write_pending, !(write_shadow && pending))
   `FN_ASSERT(a_load_done_only_busy, prog_load_done_i |-> load_state_q == LoadBusy)
   `FN_ASSERT(a_one_access, !(write_i && read_i))
+  `FN_ASSERT(a_select_matches_index, write_i || read_i |-> shadow_select_q == select_of(
+                                     shadow_hit_q, shadow_index_q))
   `FN_ASSERT(a_fault_ctx, fault_valid_i |-> fault_i.ctx == CTX)
 
 endmodule
