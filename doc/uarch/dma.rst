@@ -363,14 +363,12 @@ before its report.
        full KVB ring while the target's KV windows, a LOAD2D and a WLOAD
        longer than the WB complete
 
-The weight stream runs at 57.6 to 57.7 B per cycle while it flows, from the
-first landed words to the last (three seeds, with the scratchpad's request
-stage), against 57 required and 57.6 that 10% R backpressure leaves. Over the
-whole command, with its fill and drain, it is 57.1 to 57.3 B per cycle (57.0
-to 57.2 before the stage). With the model's
-refresh stalls (30 cycles in 1,498) on, the ceiling falls to about 56.5 B per
-cycle, and we measured 56.5 while the stream flows and 55.9 over the whole
-command.
+The weight stream of the throughput test runs at 57.6 to 57.8 B per cycle
+while it flows, from the first landed words to the last, and at 57.0 to 57.1
+over the whole command with its fill and drain (``make test``, ``tb_fn_dma``,
+three seeds), against 57 required and 57.6 that 10% R backpressure leaves.
+With the model's refresh stalls (30 cycles in 1,498) on, the ceiling falls to
+about 56.5 B per cycle.
 
 Known limits
 ------------

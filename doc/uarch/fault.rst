@@ -209,22 +209,5 @@ cases was seen at least once:
    * - run start
      - START clears a non-zero retry count
 
-Each simulation runs 60,000 cycles. The results:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-   * - simulator, seeds 1 to 3, with the NMS source
-     - pass
-   * - Verilator, seeds 1 to 3, with the NMS source
-     - pass
-   * - simulator, seed 4 with a random start state of ``fn_fault``, with the NMS source
-     - pass
-   * - 12 hand-made faults in the RTL (priority, record order, epoch filter, watchdog bound and hold,
-       done in the request cycle, retry counting, START clear, stale count), before the NMS source
-     - each one fails the test
-   * - synthesis of ``fn_fault`` alone at the slow corner with the top-level constraints, before the
-       NMS source
-     - 1,107 cells, 228 registers, worst slack +704 ps at 2,604 ps
+Each simulation runs 60,000 cycles (``tb_fn_fault`` and
+``tb_fn_fault_random_init`` in ``make test``).

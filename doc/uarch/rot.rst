@@ -135,77 +135,27 @@ Rate
 Every sweep runs at two rows per cycle with full grants, except that the copy
 sweep reads one word of two FP16 rows per cycle (its writes are the limit). The
 read side keeps up to eight reads in flight on each lane, because a read
-returns three cycles after the scratchpad takes it; with four, as before the
-request stage, the ROTATE below took 6,673 cycles.
-The ROTATE of 1,792 channels for eight tokens with one k = 6, m = 28 block
-(the input of the 512 x 1,792 down projection) takes 5,976 cycles against the
-budget of 8,000 in ``tb_fn_rot`` (5,967 without the scratchpad's request
-stage). The steps below were counted without the stage, and each sweep's last
-writes now end a few cycles later:
-
-.. list-table:: ROTATE of 1,792 channels, k = 6, m = 28, one upper block
-   :header-rows: 1
-
-   * - Step
-     - Cycles
-   * - setup
-     - 4
-   * - copy sweep and its last writes
-     - 915
-   * - pass setup, load, FWHT and its flush
-     - 946
-   * - order-m stage (112 groups of 28 cycles) and the pass's last writes
-     - 3,162
-   * - scale and reciprocal of eight tokens
-     - 51
-   * - quantize sweep, scale word and last writes
-     - 917
-
-Each block also costs about 25 cycles of read latency, FWHT flush and start,
-so passes of many small blocks are slower than their row count suggests. With
-the grants at 70% a 4,096-channel ROTATE of two passes of 116 and 131 small
-blocks takes 20,446 cycles.
+returns three cycles after the scratchpad takes it. The ROTATE of 1,792
+channels for eight tokens with one k = 6, m = 28 block (the input of the
+512 x 1,792 down projection) takes 5,976 cycles against the budget of 8,000
+(``make test``, ``tb_fn_rot``). More than half of that is the order-m stage,
+112 groups of 28 cycles. Each block also costs about 25 cycles of read latency, FWHT flush
+and start, so passes of many small blocks are slower than their row count
+suggests.
 
 Area and timing
 ---------------
 
-Synthesis of the unit alone at the ASAP7 slow corner gives 251,177 cells, of
-which 59,022 are registers, and 67 register-file macros (58 for the block
-buffer, 9 for the write queue). That is about 30% of the vector unit. The
-order-m stage is the largest part, and its 128 adders set the rate of a pass:
-halving them would halve the rate for m of 16 and more, and the 1,792-channel
-case would then take about 9,100 cycles, over its budget.
-
-.. list-table:: Cells by block
-   :header-rows: 1
-
-   * - Block
-     - Cells
-   * - ``fn_rot_mix``
-     - 79,434
-   * - ``fn_rot_fwht``
-     - 56,543
-   * - ``fn_rot_post``
-     - 50,766
-   * - read side
-     - 17,016
-   * - ``fn_rot_scale`` (now ``fn_vec_qscale``)
-     - 14,835
-   * - write queue
-     - 9,348
-   * - control, tracking and packing
-     - 23,235
-
-The table was taken before the quantization scale became the vector unit's
-``fn_vec_qscale``, whose fixed-point reciprocal replaced four FP32 multipliers
-and four adders. The netlist timed with ideal clocks and fan-out wire loads
-missed 2.6 ns by 12 ps on one path inside the common FP32 multiplier of the
-scale pipeline, and
-the layout estimate meets the period with 63 ps to spare. The order-m sums and
-the magnitude step of the output lanes carry 34 bits, two more than the usual
-limit, because a sum of 32 runs of 29-bit values needs them. The buffer's
-address and write-enable registers drive all its macro columns, so they load
-every cycle and have nothing in front of them.
+In the whole design's synthesis (``make synth``) the unit takes 244,409 cells
+and meets the clock with 89 ps to spare. It has 67 register-file macros (58
+for the block buffer, 9 for the write queue). The order-m stage is the largest
+part, and its 128 adders set the rate of a pass: halving them would halve the
+rate for m of 16 and more, and the 1,792-channel case would then take about
+9,100 cycles, over its budget. The order-m sums and the magnitude step of the
+output lanes carry 34 bits, two more than the usual limit, because a sum of 32
+runs of 29-bit values needs them. The buffer's address and write-enable
+registers drive all its macro columns, so they load every cycle and have
+nothing in front of them.
 
 Abort
 -----
@@ -215,8 +165,7 @@ its abort state at once. It stops issuing reads, drops the read data still
 arriving, clears the FWHT and the order-m stage, empties the write queue
 (writes already on a lane finish) and lets the output lanes and the scale
 pipeline run dry. It then goes idle, with busy low, and posts no completion.
-An abort in the completion cycle wins. The unit was idle 3 to 13 cycles after
-the abort in the testbench.
+An abort in the completion cycle wins.
 
 Verification
 ------------
@@ -249,7 +198,7 @@ reported would read old rows and fail.
      - the cases of ``tb_fn_rot`` with every register of the unit starting
        from a random value, because no register may carry control out of
        reset
-   * - ``tb_fn_npu_decode_rotate``
+   * - ``tb_fn_npu_decode``
      - three decoding steps of the rotated target model at the top level,
        with the ROTATE instructions of its program
    * - ``tb_fn_rot_long`` (seeds 1 and 2)
@@ -265,5 +214,5 @@ Pass widths are multiples of 2^k with k at least 1, so the overlap U + L - n
 is always even. The odd overlaps of 1, 63 and 65 channels cannot be
 configured and are replaced by 2, 62 and 66.
 
-The worst signal-to-error figure over all cases was 104.4 dB. The 14,336-channel
-ROTATE with eight k = 6, m = 28 blocks took 47,134 cycles with full grants.
+The worst signal-to-error figure over the cases of ``tb_fn_rot`` is 104.4 dB
+(``make test``).

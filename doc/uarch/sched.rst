@@ -151,8 +151,8 @@ D1 gives each range its kind by opcode, function and element type, and D2 forms 
 that a kind can name from the resolved size side by side: K + 1, K + 3, K + 7, K + 15 and K + 31
 shifted, and for ROPE ``(K + h + 1) / 2`` beside the compare ``K >= h``. The range's kind picks one
 of them into the D3 register. A VECTOR range therefore reaches D3 as a start and a word count like
-every other range, and D3 compares the same three ranges as before, so the path from D3 through
-the window fault to the program counter is unchanged. The ROPE count is formed only for range 1,
+every other range, and D3 compares three ranges for every instruction, so no count is formed on the
+path from D3 through the window fault to the program counter. The ROPE count is formed only for range 1,
 which an assertion checks.
 
 Issue

@@ -468,59 +468,7 @@ Three further scenarios run with ``+scenario=``:
   the value the next plan reads is known. Every verify must carry the depth
   read at the launch of the chain step that started its round at Lt.
 
-The planted faults below were each found by the scenarios shown, and none was
-committed: no squash request (all four), a chain kept only when the guess is
-not drafted yet (all four), the floor left unchanged at a switch
-(``switch``), and the next round given the front round's depth
-(``changes``, two of three seeds). Ignoring a wrong draft step that retires in the cycle of the
-commit made no difference, because the clamp covers it, so that term was
-removed from the RTL.
-
-.. list-table:: Results
-   :header-rows: 1
-
-   * - Test
-     - Seeds
-     - Result
-   * - ``tb_fn_spec_argmax``
-     - 1, 2, 3
-     - pass, also from a random start state and in Verilator
-   * - ``tb_fn_spec``
-     - 1, 2, 3
-     - pass, also from a random start state and in Verilator, fastest
-       relaunch two cycles
-   * - ``tb_fn_spec_big_vocab``
-     - 1
-     - pass
-   * - ``tb_fn_spec_mode_change``
-     - 1, 2, 3
-     - pass
-   * - ``tb_fn_spec_zero_commit``
-     - 1, 2, 3
-     - pass, 17 or 18 commits of zero tokens per seed
-   * - ``tb_fn_spec_planned_read_abort``
-     - 1, 2, 3
-     - pass, 104 to 110 aborts with a read planned per seed, 16 to 19 of
-       them while the read was shown and 39 to 43 as it was answered
-   * - ``tb_fn_spec_parallel``
-     - 1, 2, 3
-     - pass, also from a random start state (``faults``, seed 4) and in
-       Verilator. 985 verifies, 659 squash requests (504 after rejecting
-       d1, 17 dropped because the END had gone out), relaunch two cycles
-       after every squash done
-   * - ``tb_fn_spec_parallel_faults``
-     - 1, 2, 3
-     - pass, also in Verilator. 228 faults, 67 of them meeting a squash,
-       24 parks
-   * - ``tb_fn_spec_parallel_switch``
-     - 1, 2, 3
-     - pass, also in Verilator. 319 program switches, 26 of them racing a
-       waiting launch
-   * - ``tb_fn_spec_parallel_changes``
-     - 1, 2, 3
-     - pass, also in Verilator. 571 verifies across mode and depth changes
-
-Faults planted in scratch copies of the RTL were found, with one exception.
-Removing the epoch check of the argmax input stage passes, because the key
-stage checks the epoch again. Removing the stale marking of a draft step, or
-the clamp of the valid length at a commit, fails ``tb_fn_spec_mode_change``.
+Every test runs in ``make test``. ``tb_fn_spec_zero_commit`` fails when no
+commit of zero tokens is seen, and ``tb_fn_spec_planned_read_abort`` when no
+abort met a shown read. The argmax input stage and the key stage both check
+the epoch, so a fault in one of them alone is masked by the other.

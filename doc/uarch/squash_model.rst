@@ -113,26 +113,20 @@ cycle with the count implied by the instructions issued and completed in the cur
 Results
 -------
 
-Both models pass. Run times are on an eight-core machine with rumur's default thread count.
+Both models pass in ``make model``.
 
-.. list-table:: Model runs
+.. list-table:: Model runs (``make model``)
    :header-rows: 1
 
    * - model
      - states
      - rules fired
-     - run time
-     - result
    * - squash_msgs.m
      - 8,482,548
      - 39,429,307
-     - 127 s (25 s search, the rest liveness)
-     - pass
    * - squash_pipe.m
      - 548
      - 17,443
-     - under 1 s
-     - pass
 
 To show that the checks can fail, each fault below was applied to a scratch copy of a model, never
 committed, and run the same way. Every one was found, and each trace became a directed test (see the
@@ -235,21 +229,21 @@ Completion, retirement and commit:
 
 Pipeline (P1 to P8 are the stalls and bypasses the scheduler has, and no others):
 
-P1. A stage advances when the next register is empty or empties in the same cycle.
-P2. A queue write uses the fill level at the start of the cycle, so a slot freed by an issue is reused a
-    cycle later. An instruction written into a queue issues one cycle later at the earliest.
-P3. The issue check reads counters as they were at the start of the cycle. A completion's increment can
-    be used by an issue one cycle later.
-P4. Each counter takes at most one decrement (an issue of its child queue) and one increment (a completion
-    of its parent queue) per cycle, applied together. Overflow is judged on the net value.
-P5. CMP issues only when no CMP instruction was outstanding at the start of the cycle. LD and ST issue
-    while fewer than their outstanding limit were outstanding at the start of the cycle.
-P6. A squash in cycle t flushes the F/D and D/Q registers and every queue, and bumps the epoch at the end of
-    cycle t. It wins over a queue write, decode, fetch or END retirement in the same cycle. An issue in
-    cycle t goes out with the old epoch and is drained with the rest.
-P7. A completion in the squash cycle is compared with the epoch before the bump.
-P8. END waits in the D/Q register and retires on the start-of-cycle state. Squash done can be followed by a
-    launch in the next cycle, and fetch restarts at index 0.
+* P1. A stage advances when the next register is empty or empties in the same cycle.
+* P2. A queue write uses the fill level at the start of the cycle, so a slot freed by an issue is reused a
+  cycle later. An instruction written into a queue issues one cycle later at the earliest.
+* P3. The issue check reads counters as they were at the start of the cycle. A completion's increment can
+  be used by an issue one cycle later.
+* P4. Each counter takes at most one decrement (an issue of its child queue) and one increment (a completion
+  of its parent queue) per cycle, applied together. Overflow is judged on the net value.
+* P5. CMP issues only when no CMP instruction was outstanding at the start of the cycle. LD and ST issue
+  while fewer than their outstanding limit were outstanding at the start of the cycle.
+* P6. A squash in cycle t flushes the F/D and D/Q registers and every queue, and bumps the epoch at the end of
+  cycle t. It wins over a queue write, decode, fetch or END retirement in the same cycle. An issue in
+  cycle t goes out with the old epoch and is drained with the rest.
+* P7. A completion in the squash cycle is compared with the epoch before the bump.
+* P8. END waits in the D/Q register and retires on the start-of-cycle state. Squash done can be followed by a
+  launch in the next cycle, and fetch restarts at index 0.
 
 Left out
 --------

@@ -236,8 +236,7 @@ trackers allow 256 beats outstanding.
      - 0.343
 
 The first two rows are ``tb_fn_vqdec_rate``, which fails below 0.90, and the
-others ``tb_fn_vqdec_sweep``, which only reports. Built with Verilator, whose
-random latencies differ, the rate test gives 0.963 and 0.965. Each figure runs from the
+others ``tb_fn_vqdec_sweep``, which only reports (``make test``). Each figure runs from the
 cycle the DLOAD is taken to its last beat with the tensor engine always ready,
 so the 2,048-beat matrices of the sweep carry their start-up of 300 to 800
 cycles.
@@ -254,20 +253,13 @@ endpoint, and by its estimate of the layout with 400 ps to spare.
 
 Synthesis leaves the buffering of a heavy net to layout, so a register or a
 decision that drives many pins is slow in its report even where the logic
-before it is short. The unit had two such paths. The issue path ran from the
-index FIFO's read pointer (one inverter driving 22 to 25 loads, 96 fF, 609 to
-657 ps) through the room check and the issue decision, which drove every
-tracker bit and the reservations unbuffered (fan-out 75 to 96), to the
-codebook end position and the generators: -368 ps alone and -227 ps in the
-whole design. Once the issue path was shorter, a build showed the same kind of
-path in the lookup, from the slot register (35 loads, 174 fF) through the
-lookup decision (fan-out 47 and 123, to all 32 lane RAM read enables, the entry
-picks and the walk registers), at -1,946 ps. What was done:
+before it is short. The issue and the lookup are built so that no decision
+drives many pins:
 
 * The free counts of the two FIFOs are registers (see "Commands and bursts"),
   so the read pointers and the subtractions are out of the issue decision.
 * The issue is registered, and the tracker contents, the reservations and the
-  codebook walk end are written from that register one cycle later; the issue
+  codebook walk end are written from that register one cycle later. The issue
   decision drives only the new tracker's valid bit, the AR register and the
   generators.
 * The lookup decision is a register made a cycle ahead from the next state of
@@ -275,13 +267,9 @@ picks and the walk registers), at -1,946 ps. What was done:
   the 32 lanes are kept in four and eight copies. The copies carry
   ``(* keep *)``, because synthesis joins equal registers otherwise. The entry
   picks load every cycle and need no enable.
-
-The rates and the weight stream are unchanged to the cycle
-(``tb_fn_vqdec_rate`` gives 0.958 and 0.972 as before). The wide sums of the
-generator (the first codebook address, the index beats of a row and the tile
-offset) each have an adder of their own and are registered a cycle ahead of
-their use, because a shared adder behind the state decode was the slowest
-path.
+* The wide sums of the generator (the first codebook address, the index beats
+  of a row and the tile offset) each have an adder of their own and are
+  registered a cycle ahead of their use.
 
 Abort and errors
 ----------------
@@ -379,9 +367,6 @@ abort, and the AXI rules (no ID reused while outstanding, at most 16 beats, no
    * - ``tb_fn_vqdec_sweep``
      - the rate at other spans and G, reported only
 
-All of them pass in the simulator, and ``tb_fn_vqdec`` (seeds 1 to 3) and
-``tb_fn_vqdec_rate`` also in Verilator. A version of the unit whose abort left
-the codebook slots valid failed ``tb_fn_vqdec`` with all three seeds.
 
 Known limits
 ------------
