@@ -332,7 +332,8 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x090
      - ROT_N
      - step
-     - [14:0] channels n of the rotated vector, 1 to 16,384 (0 means 16,384)
+     - [14:0] channels n of the rotated vector, 1 to 16,383, or 0 for
+       16,384. A value of 16,384 or more is refused.
    * - 0x094
      - ROT_UPPER
      - step
