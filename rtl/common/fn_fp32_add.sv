@@ -1,8 +1,7 @@
-// Pipelined FP32 adder with round to nearest even, where subtract_i negates b.
-// Stage one orders the operands by magnitude, stage two aligns the smaller significand with
-// guard, round and sticky bits, stage three adds, stage four normalizes and stage five rounds
-// and packs. Subnormal inputs count as zero, results below 2^-126 flush to a signed zero, and
-// every NaN result is the canonical NaN.
+// Pipelined FP32 adder with round to nearest even, where subtract_i negates b. The five stages
+// order the operands by magnitude, align the smaller significand with guard, round and sticky
+// bits, add, normalize, and round and pack. Subnormal inputs count as zero, results below 2^-126
+// flush to a signed zero, and every NaN result is the canonical NaN.
 
 `include "fn_assert.svh"
 

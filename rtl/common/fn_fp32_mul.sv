@@ -1,9 +1,7 @@
-// Pipelined FP32 multiplier with round to nearest even.
-// Stage one forms the 24 partial product rows of the significands, reduces them with a tree of
-// carry-save adders to a sum and a carry word and adds the low halves of the two. Stage two adds
-// the high halves with the carry from below, and stage three normalizes, rounds and packs.
-// Subnormal inputs count as zero, products below 2^-126 flush to a signed zero, and every NaN
-// result is the canonical NaN.
+// Pipelined FP32 multiplier with round to nearest even. Stage one reduces the 24 partial product
+// rows with a tree of carry-save adders and adds the low halves, stage two adds the high halves,
+// and stage three normalizes, rounds and packs. Subnormal inputs count as zero, products below
+// 2^-126 flush to a signed zero, and every NaN result is the canonical NaN.
 
 `include "fn_assert.svh"
 

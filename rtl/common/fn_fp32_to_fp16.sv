@@ -1,8 +1,7 @@
-// Pipelined FP32 to FP16 conversion with round to nearest even.
-// Stage one selects the FP16 normal field or, for small values, shifts the significand into
-// the subnormal position with guard and sticky bits. Stage two adds the rounding increment to
-// the packed exponent and mantissa, so a carry moves a subnormal up to the smallest normal and
-// the largest normal up to infinity. Subnormal FP32 inputs count as zero.
+// Pipelined FP32 to FP16 conversion with round to nearest even. Stage one selects the FP16 normal
+// field or shifts a small value into the subnormal position with guard and sticky bits, and stage
+// two adds the rounding increment to the packed exponent and mantissa, so a carry can move a value
+// up to the next binade or to infinity. Subnormal FP32 inputs count as zero.
 
 `include "fn_assert.svh"
 

@@ -1,8 +1,7 @@
-// Single-port RAM with a read latency of one cycle and whole-word writes.
-// Arrays of up to 4,096 bits are built from flops. Larger arrays are tiled from the PDK's
-// one-port macros, in columns of 256 bits and rows of 64 or 256 words, and the row of a read
-// is registered beside the macro so that the output mux selects the row that was read.
-// read_data_o holds the last word read until the next read, and a write leaves it unchanged.
+// Single-port RAM with a read latency of one cycle and whole-word writes. Arrays of up to 4,096
+// bits are flops, and larger ones are tiled from the PDK's one-port macros in columns of 256 bits
+// and rows of 64 or 256 words, with the read row registered for the output mux. read_data_o holds
+// the last word read until the next read.
 
 `include "fn_assert.svh"
 

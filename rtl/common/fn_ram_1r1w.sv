@@ -1,8 +1,7 @@
-// RAM with one read and one write port on one clock and a read latency of one cycle.
-// Arrays of up to 4,096 bits are flops. Larger ones are tiled from the PDK's 128 x 64 register
-// file macros, 64 bits per column and 128 words per row, with the read row registered for the
-// output mux. A read of the address written in the same cycle returns the old word, in the
-// macros and in flops alike.
+// RAM with one read and one write port on one clock and a read latency of one cycle. Arrays of up
+// to 4,096 bits are flops, and larger ones are tiled from the PDK's 128 x 64 register file macros
+// with the read row registered for the output mux. A read of the address written in the same
+// cycle returns the old word.
 
 `include "fn_assert.svh"
 

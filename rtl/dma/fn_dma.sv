@@ -1,8 +1,6 @@
-// DMA between LPDDR and the scratchpad.
-// The read side streams LD commands of both contexts, program fetches and token-history reads over
-// the two read managers, and the write side sends ST commands and history writes over the write
-// manager. Errors of the current epoch fault their context once per epoch, and errors of an old
-// epoch are only reported for the log.
+// DMA between LPDDR and the scratchpad. The read side streams LD commands, program fetches and
+// token-history reads over the two read managers, and the write side sends ST commands and history
+// writes over the write manager. Errors of the current epoch fault their context once per epoch.
 
 `include "fn_assert.svh"
 

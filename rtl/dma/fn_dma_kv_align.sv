@@ -1,12 +1,7 @@
-// Realigner of K rows.
-// The 128 slots of a K tile row start at any byte of the ring, so its four KVB words are cut from
-// five aligned source words, and those may come back in any order on either port. Source words
-// are kept in a staging RAM per port until the whole row has arrived, then read out in order and
-// shifted into place, one KVB word per cycle. The row table counts a staged word one cycle after
-// the RAM takes it, so a row is never read before its last word is in the RAM. Words already in
-// the read pipeline or the output FIFO at an abort are checked against the epoch as they leave.
-// An abort can drop the later bursts of a row, so a stale row is read out (unwritten, to land its
-// unit) as soon as every word issued for it has arrived.
+// Realigner of K rows. The 128 slots of a K tile row start at any byte of the ring, so its four
+// KVB words are cut from five aligned source words, which may come back in any order on either
+// port. The words wait in a staging RAM per port until the whole row has arrived, and are then read
+// out in order and shifted into place, one KVB word per cycle.
 
 `include "fn_assert.svh"
 

@@ -1,10 +1,7 @@
-// Read side of the DMA.
-// Four clients offer bursts (the LD generators of both contexts, program fetch and token history)
-// and one is issued per cycle, round robin, to whichever read manager has a free tracker. Data
-// lands through two scratchpad write lanes, one per manager, and the K realigner borrows the
-// second lane when it has a word ready. A beat counts as landed once the scratchpad reports it
-// written, and landing is put back in order per context. A context stays busy after an abort
-// until its words queued for the scratchpad have left the lanes and been written.
+// Read side of the DMA. Four clients (the LD generators of both contexts, program fetch and token
+// history) offer bursts, and one is issued per cycle, round robin, to a read manager with a free
+// tracker. Data lands through two scratchpad write lanes, one per manager, which the K realigner
+// shares, and a beat counts as landed once the scratchpad reports it written.
 
 `include "fn_assert.svh"
 

@@ -1,9 +1,7 @@
-// Burst generator of one context's LD commands.
-// A command is walked as a list of rows, each a run of words in external memory that may wrap
-// inside a ring (the KV caches), and every row is cut into bursts of up to 16 beats that never
-// cross 4 KB or the ring end. Ring streams reserve their destination words as bursts are made,
-// so a burst only leaves when the ring has room, and a K row of the window becomes one unit of
-// four KVB words that the realigner builds from up to five source words.
+// Burst generator of one context's LD commands. A command is walked as rows, each a run of words
+// that may wrap inside a ring, and every row is cut into bursts of up to 16 beats that never cross
+// 4 KB or the ring end. Ring streams reserve their destination words as bursts are made, so a burst
+// only leaves when the ring has room.
 
 `include "fn_assert.svh"
 

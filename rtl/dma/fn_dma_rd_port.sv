@@ -1,9 +1,7 @@
-// One LPDDR read manager with its 16 trackers.
-// A burst takes a free tracker, whose slot is the low part of the AXI ID, so each returning beat
-// finds its destination by slot alone and beats of different bursts may interleave freely. Data
-// beats go to a scratchpad write lane or to the K realigner, program and history beats to their
-// clients. Old-epoch data beats still report their unit but write nothing, and that includes
-// beats that were already waiting in the lane FIFO when their context was aborted.
+// One LPDDR read manager with its 16 trackers. A burst takes a free tracker, whose slot is the low
+// part of the AXI ID, so each beat finds its destination by slot alone and bursts may interleave.
+// Data beats go to a scratchpad write lane or the K realigner, and old-epoch beats report their
+// unit but write nothing, also when they already wait in the lane FIFO.
 
 `include "fn_assert.svh"
 

@@ -1,9 +1,7 @@
-// Write side of the DMA.
-// Store bursts of both contexts and history writes share the write manager, one AW per cycle, with
-// up to 16 bursts waiting for their responses. W beats follow in AW order: each beat's TB word is
-// read through the scratchpad read lane, with credits so that no read response ever waits, and is
-// shaped into a beat (whole word, K slots with strobes, or history entries). A store completes
-// once every burst of it has had an OKAY response, in command order per context.
+// Write side of the DMA. Store bursts of both contexts and history writes share the write manager,
+// one AW per cycle, with up to 16 bursts waiting for their responses. Each W beat's TB word is read
+// through the scratchpad read lane and shaped into a whole word, K slots with strobes or history
+// entries, and a store completes once every burst of it has had an OKAY response.
 
 `include "fn_assert.svh"
 

@@ -1,8 +1,7 @@
 // Fault unit: collects faults from the scheduler, the DMA, the decompressor, the speculation
-// controller, the host and its own watchdogs, drops those of old epochs and turns the rest into one abort per context.
-// The first event of an abort is recorded in FAULT_INFO and FAULT_ADDR, and events that arrive
-// while it is in progress merge into it. The unit also keeps the retry count behind RETRY_BUDGET
-// and counts the errors it dropped for their epoch.
+// controller, the host and its own watchdogs, drops those of old epochs and turns the rest into one
+// abort per context. The first event of an abort is recorded in FAULT_INFO and FAULT_ADDR, and
+// events that arrive while it is in progress merge into it.
 
 `include "fn_assert.svh"
 

@@ -1,9 +1,7 @@
 // Rotation unit: ROTATE of n FP16 channel rows of eight tokens with up to two block-diagonal
 // Hadamard passes, then per-token absmax INT8 quantization, one command at a time. A copy sweep
-// writes the input to the work rows as FP32 and finds the first pass's block exponents. Each pass
-// then reads its blocks back as 20-fraction-bit integers, runs them through the FWHT, the block
-// buffer and the order-m stage and writes FP32 rows to work, tracking the next pass's exponents
-// and the maxima on the way out, and a final sweep quantizes work into dest.
+// writes the input to the work rows as FP32, each pass runs its blocks through the FWHT and the
+// order-m stage back into work, and a final sweep quantizes work into dest.
 
 `include "fn_assert.svh"
 

@@ -1,9 +1,7 @@
-// Streaming fast Walsh-Hadamard transform over runs of 2^k channel rows, two rows of eight
-// tokens a step in channel order. Stage 0 combines the two rows of a step, and stage s pairs rows
-// 2^s apart through a delay line of 2^(s-1) steps: the first half of each group is stored, the
-// second half leaves the sums at once and stores the differences, which leave during the next
-// group's first half. Stages at or above k pass their input through. The pipeline advances only
-// with input or while it flushes after the last step of a block, so the output stays in order.
+// Streaming fast Walsh-Hadamard transform over runs of 2^k channel rows, two rows of eight tokens
+// a step. Stage s pairs rows 2^s apart through a delay line of 2^(s-1) steps, and stages at or
+// above k pass their input through. The pipeline advances only with input or while it flushes
+// after the last step of a block, so the output stays in order.
 
 `include "fn_assert.svh"
 

@@ -1,8 +1,7 @@
-// Order-m stage of the rotation: y[r][i] = sum over a of Hm[r][a] x z[a][i] over one block.
-// The FWHT output of a block is collected into words of sixteen channel rows in a block buffer.
-// A group of sixteen output rows then accumulates one buffer word per run a, m cycles in all,
-// with 128 adders, and moves to an output buffer that leaves two rows a beat. Runs shorter than
-// sixteen rows (k < 4) are packed sixteen rows to a group, each row taking its own run's signs.
+// Order-m stage of the rotation: y[r][i] = sum over a of Hm[r][a] x z[a][i] over one block. The
+// FWHT output of a block is collected in a buffer of sixteen-row words, and a group of sixteen
+// output rows accumulates one buffer word per run, m cycles in all, with 128 adders. Runs shorter
+// than sixteen rows (k < 4) are packed sixteen rows to a group.
 
 `include "fn_assert.svh"
 

@@ -1,8 +1,7 @@
 // Sixteen output lanes of the rotation unit, two channel rows of eight tokens a beat. A lane
-// takes an order-m sum, an FP16 value or an FP32 value, multiplies it by its token's FP32
-// factor and either scales the product by a power of two or converts it to INT8. Sums of 2^30
-// or more are shifted right by two with a sticky bit before the 32-bit conversion, which rounds
-// the same way, and the scale adds the two back. The latency is fixed and the lanes never stall.
+// multiplies an order-m sum, an FP16 value or an FP32 value by its token's FP32 factor, and then
+// scales the product by a power of two or converts it to INT8. The latency is fixed and the lanes
+// never stall.
 
 `include "fn_assert.svh"
 

@@ -1,10 +1,7 @@
-// Command scheduler of both contexts.
-// Each context fetches its step program from the running bank, executes the control
-// instructions at fetch, resolves and checks every other instruction in two decode stages and
-// writes it into one of its four in-order queues. Queue heads issue to the engines when their
-// counters allow, completions come back in order per queue and update the counters, and END
-// retires once the context has drained. Squash and abort empty one context and move it to a
-// new epoch while the other keeps running.
+// Command scheduler of both contexts. Each context fetches its step program from the running bank,
+// executes control instructions at fetch, checks every other instruction in two decode stages and
+// writes it into one of four in-order queues, whose heads issue when their counters allow. Squash
+// and abort empty one context and move it to a new epoch while the other runs on.
 
 `include "fn_assert.svh"
 

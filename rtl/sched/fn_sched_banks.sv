@@ -1,11 +1,7 @@
-// Program banks of both contexts and their background loads.
-// Each context has two banks of 512 words of two instructions. A load always fills the bank
-// that the context will not run at its next launch, and the bank becomes the running one at the
-// first launch after the load has completed without error. A load that starts while an earlier
-// loaded bank still waits for its launch (a program armed while the context was idle, before
-// START or while parked) keeps that bank and fills the other one, which is not running because
-// no launch has happened since; the next launch runs whichever bank completed last. Fetch reads
-// only the running bank, so a load and a fetch never meet on one RAM.
+// Program banks of both contexts and their background loads. Each context has two banks of 512
+// words of two instructions, and a load fills the bank that the next launch will not run, which
+// becomes the running one at the first launch after the load has completed without error. Fetch
+// reads only the running bank, so a load and a fetch never meet on one RAM.
 
 `include "fn_assert.svh"
 

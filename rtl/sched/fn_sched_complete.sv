@@ -1,8 +1,7 @@
-// Completion side of both contexts.
-// Completions are registered on arrival and checked against the context's epoch a cycle
-// later, so one that was in flight across an abort is dropped. Each queue keeps the signal
-// masks of its issued instructions in issue order, and an accepted completion takes the
-// oldest one, because every engine completes a context's instructions in order.
+// Completion side of both contexts. Completions are registered on arrival and checked against the
+// context's epoch a cycle later, so one in flight across an abort is dropped. Each queue keeps the
+// signal masks of its issued instructions in issue order, and a completion takes the oldest one,
+// because every engine completes a context's instructions in order.
 
 `include "fn_assert.svh"
 

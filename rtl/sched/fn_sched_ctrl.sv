@@ -1,9 +1,7 @@
-// Step control of both contexts: launch, END retirement, faults, epochs and aborts.
-// A launch starts a short prologue in which the register port makes the armed set active,
-// then fetch begins at index zero. A squash or abort empties the context at once, bumps its
-// epoch and waits until the DMA has no write in flight and no engine is busy for the context,
-// then clears the counters and reports squash done. Requests that arrive while the context
-// drains are merged into the abort in progress.
+// Step control of both contexts: launch, END retirement, faults, epochs and aborts. A launch runs a
+// short prologue in which the register port makes the armed set active, then fetch begins at index
+// zero. A squash or abort empties the context, bumps its epoch and waits until no write and no
+// engine is busy for it, then clears the counters and reports squash done.
 
 `include "fn_assert.svh"
 

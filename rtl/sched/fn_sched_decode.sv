@@ -1,9 +1,7 @@
-// Operand resolution and checks of one context (decode stages D2 and D3).
-// D2 adds the base register to the offset, resolves the size operands, checks the operands and
-// works out which TB words the instruction touches. D3 compares those words with the context's
-// TB window and a ROTATE length with the rotation settings, and then either writes the command
-// into its queue or reports the fault. A fault found here kills every younger instruction still
-// in fetch.
+// Operand resolution and checks of one context (decode stages D2 and D3). D2 adds the base register
+// to the offset, resolves the size operands, checks the operands and works out the TB words the
+// instruction touches. D3 checks those words against the TB window and a ROTATE against the
+// rotation settings, and then writes the command into its queue or reports the fault.
 
 `include "fn_assert.svh"
 

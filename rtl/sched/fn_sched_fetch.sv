@@ -1,8 +1,7 @@
-// Fetch of one context: program counter, loops, base registers and the first decode stage.
-// The bank RAM is read one instruction per cycle (F0 address, F1 data), and D1 executes the
-// control instructions, checks opcode, masks and loop nesting, and picks out the operand
-// fields that the later stages need. A taken ENDLOOP costs two bubbles because the two
-// instructions behind it were read on the fall-through path.
+// Fetch of one context: program counter, loops, base registers and the first decode stage. The bank
+// RAM is read one instruction per cycle (F0 address, F1 data), and D1 executes the control
+// instructions, checks opcode, masks and loop nesting, and picks out the operand fields. A taken
+// ENDLOOP costs two bubbles, because the two instructions behind it were read on the fall-through.
 
 `include "fn_assert.svh"
 

@@ -1,9 +1,7 @@
-// Issue of the queue heads of both contexts to the engines.
-// A head issues when every counter named by its wait mask is non-zero and its engine takes it.
-// CMP heads also wait for the previous CMP instruction of the context to complete (a MATMUL
-// only for a previous non-MATMUL) and, for a MATMUL, for the issue of its paired stream. Each
-// CMP engine picks between the two contexts in round-robin order and keeps its choice while
-// the engine is not ready, so a presented command never changes.
+// Issue of the queue heads of both contexts to the engines. A head issues when every counter named
+// by its wait mask is non-zero and its engine takes it, and a CMP head also waits for the previous
+// CMP instruction of its context and, for a MATMUL, for the issue of its paired stream. Each CMP
+// engine picks between the contexts round robin and keeps its choice while it is not ready.
 
 `include "fn_assert.svh"
 

@@ -1,8 +1,7 @@
-// Draft decompressor: NMS read manager and 32-lane codebook lookup.
-// Each context holds one DWL command at a time (DLOAD or NMSCOPY), whose generator offers bursts
-// that are interleaved with the other context's. NMSCOPY beats go to the TB on two write lanes.
-// DLOAD codebooks are written into the idle slot of every lane RAM of their block while the
-// other slot serves the lookup, which turns 32 indices per cycle into 128 INT4 weights.
+// Draft decompressor: NMS read manager and 32-lane codebook lookup. Each context holds one DWL
+// command at a time (DLOAD or NMSCOPY), and NMSCOPY beats go to the TB on two write lanes. DLOAD
+// codebooks fill the idle slot of the lane RAMs while the other slot serves the lookup, which turns
+// 32 indices per cycle into 128 INT4 weights.
 
 `include "fn_assert.svh"
 

@@ -1,8 +1,7 @@
-// Codebook FIFO and the writer that copies each codebook into the lanes of its block.
-// Codebook beats land at the FIFO place reserved for them and are taken in order. A beat holds
-// 32 entries, which the writer puts into the lane RAMs as eight words over eight cycles, into
-// every lane of the block at once. A row of codebooks fills the slot that the lookup is not
-// using, and the slot is handed over when the row's last word has been written.
+// Codebook FIFO and the writer that copies each codebook into the lanes of its block. A beat holds
+// 32 entries, which the writer puts into every lane RAM of the block as eight words over eight
+// cycles. A row of codebooks fills the slot that the lookup is not using, and the slot is handed
+// over when the row's last word has been written.
 
 `include "fn_assert.svh"
 

@@ -1,8 +1,7 @@
-// Burst generator of one context's active DWL command.
-// NMSCOPY is one run of beats. DLOAD walks its matrix row by row, where a row is one block of
-// input channels of one tile: the row's codebooks come first and then the index beats up to the
-// end of the row, so each codebook is fetched once and ahead of the indices that use it. Each
-// burst is planned in one cycle and offered in the next, and the pointers move when it is taken.
+// Burst generator of one context's DWL command. NMSCOPY is one run of beats, and DLOAD walks its
+// matrix row by row, a row being one block of input channels of one tile, with the row's codebooks
+// ahead of its index beats, so each codebook is fetched once and before the indices that use it.
+// Each burst is planned in one cycle and offered in the next.
 
 `include "fn_assert.svh"
 

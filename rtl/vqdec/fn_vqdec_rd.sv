@@ -1,8 +1,7 @@
-// NMS read manager of the decompressor: burst issue, 16 trackers, read beats and copy writes.
-// The two contexts' generators offer bursts, and one is issued per cycle, round robin, when a
-// tracker is free and, for index and codebook bursts, when the FIFO has room for every beat,
-// which is reserved at issue. Each beat is routed by its tracker: index and codebook beats go
-// to their reserved FIFO place, and copy beats become two TB words on the two write lanes.
+// NMS read manager of the decompressor: burst issue, 16 trackers, read beats and copy writes. The
+// contexts' bursts are issued one per cycle, round robin, once a tracker is free and, for index and
+// codebook bursts, once the FIFO has room for every beat, which is reserved at issue. Index and
+// codebook beats go to their reserved FIFO place, and copy beats become two TB words.
 
 `include "fn_assert.svh"
 

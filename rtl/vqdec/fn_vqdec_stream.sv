@@ -1,11 +1,7 @@
-// Index FIFO, lane RAMs and lookup of the draft weight stream.
-// Index beats land at their reserved FIFO place and are read in order into a small queue. The
-// lookup takes half a beat (32 indices, one per lane) per input channel, reads one word of
-// each lane's codebook RAM from the slot of the current row, picks the entry in the next cycle
-// and queues 128 weights for the tensor engine. A slot is released at the last channel of its
-// row, and the matrix is retired at its last beat. The lookup decision and the registers that
-// steer all 32 lanes are kept in several copies, each driving a share of the lanes, because
-// synthesis leaves the buffering of a heavy net to layout.
+// Index FIFO, lane RAMs and lookup of the draft weight stream. The lookup takes half an index beat
+// (32 indices, one per lane) per input channel, reads each lane's codebook RAM in the slot of the
+// current row, picks the entry a cycle later and queues 128 weights for the tensor engine. A slot
+// is released at the last channel of its row, and the matrix is retired at its last beat.
 
 `include "fn_assert.svh"
 
