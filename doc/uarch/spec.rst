@@ -394,7 +394,10 @@ it), and the step must not start past the draft's valid length.
 Since adaptive parallel mode has its own testbench, ``tb_fn_spec`` runs only
 target-only and sequential mode. Both testbenches include one harness
 (``spec_tb_harness.svh``) with the DUT, the beats and HANDOFFs of the
-scheduler model, the history ring and the checks of every commit.
+scheduler model, the history ring and the checks of every commit. The
+including testbench provides ``target_next``, ``draft_result``,
+``model_retire``, ``hist_accept``, ``configure_run``, ``model_start`` and
+``check_run_end``.
 
 ``tb_fn_spec_mode_change`` writes RUN_CFG during sequential runs at k = 7, in
 three runs per seed:

@@ -1,6 +1,4 @@
-// Bank arbitration check of the scratchpad, bound to its request stages: every bank grants the
-// head of DMA write lane 0, else that of DMA write lane 1 in the WB and KVB, and else the next
-// requesting head in round-robin order after the last lane it served that way.
+// Bank arbitration check of the scratchpad, bound to its request stages
 
 module fn_spad_arb_check
   import fn_pkg::*;

@@ -1,14 +1,4 @@
-// Scratchpad testbench: the lane protocol, the write-to-read ordering and the bank arbitration
-// under random traffic on all 21 lanes, against a model of the words.
-//
-// Every lane offers requests at random into a small window of each region it reaches, so the
-// banks are contended. The model keeps, per word, the value of the last write whose wr_done_o
-// pulse has come (the committed value) and every write that is taken and not yet reported. A read
-// taken in cycle a may return the value committed at a, a value committed since, or the value of
-// a write to that word still open when the answer comes; any other value fails. A read taken in
-// or after the pulse of a write therefore must see it or a later write, as the lane protocol
-// promises. Writes open at a reset may or may not have been made, so they stay allowed until
-// their word is written again.
+// Scratchpad testbench: random traffic on all 21 lanes against a model of the words
 `timescale 1ns / 1ps
 
 module tb_fn_spad;

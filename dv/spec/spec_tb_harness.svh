@@ -1,6 +1,4 @@
-// Harness of the speculation controller testbenches, included in the body of each of them.
-// The including testbench provides target_next, draft_result, model_retire, hist_accept,
-// configure_run, model_start and check_run_end.
+// Harness of the speculation controller testbenches, included in the body of each
 
 localparam int Target = 0;
 localparam int Draft = 1;

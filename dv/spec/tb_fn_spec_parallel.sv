@@ -1,5 +1,4 @@
-// Adaptive parallel drafting of the speculation controller against models of the scheduler, the
-// tensor drain and the history client
+// Testbench of adaptive parallel drafting in the speculation controller
 module tb_fn_spec_parallel;
 
   import fn_pkg::*;

@@ -1,6 +1,4 @@
-// END and squash done of each context for the host's CTX_STATUS drain reads, bound into the
-// scheduler in every top-level testbench. It also marks a context whose queues hold work, so the
-// host knows when a read can no longer show the state that the event left.
+// END and squash done of each context for the host's drain reads, bound into the scheduler
 
 module fn_sched_drain_events
   import fn_pkg::*;

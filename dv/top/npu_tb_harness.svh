@@ -1,10 +1,4 @@
-// Harness of the top-level testbenches of fn_npu, included in the body of each of them: clock and
-// reset, fn_npu with the LPDDR and NMS models and the port monitor on its ports, the host, the
-// watchdog, the set-up before the first test step and the verdict at the end.
-// The including testbench imports fn_axi_pkg and fn_host_pkg and provides, ahead of the include,
-// TbName (its module name, for the PASS and FAIL lines), DefaultWatchdog (cycles) and run_label()
-// (what the watchdog and the verdict name after the count: " in test NAME", or "" for nothing).
-// A testbench without the port monitor defines FN_NPU_TB_NO_MONITOR ahead of the include.
+// Harness of the top-level testbenches, included in the body of each
 
 logic clk = 1'b0;
 // Reset starts high and falls before the first clock edge, so the asynchronous resets see an

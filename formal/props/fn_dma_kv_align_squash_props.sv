@@ -1,7 +1,4 @@
-// Old-epoch K rows of the realigner: a row whose context was aborted while the row was held is
-// read out with the write cleared, so its staged words reach no KVB word, and a row that was never
-// aborted is written. A word already read out when its context is aborted leaves the output FIFO
-// with the write cleared, and keeps its context busy until it leaves.
+// Squash properties of the K realigner
 
 `include "fn_assert.svh"
 

@@ -1,9 +1,4 @@
-// Old-epoch read data of one LPDDR read manager: a data beat whose burst was issued in another
-// epoch than its context's current one, or whose context was aborted since the burst was issued,
-// reaches its scratchpad lane with the write cleared and raises no fault. A beat of the current
-// epoch that was never aborted is written, and a tracker records the epoch of its burst. A beat
-// that waits in the lane FIFO across an abort of its context leaves it with the write cleared,
-// and keeps its context busy until it leaves.
+// Squash properties of one LPDDR read manager
 
 `include "fn_assert.svh"
 

@@ -1,7 +1,4 @@
-// Write side of a squash: every data burst that the write manager has started keeps its context
-// busy until its write response, so the scheduler's squash done, which waits for busy to fall,
-// never comes while a write of the context is outstanding; no data burst starts in an abort cycle
-// of its context; and a write response of an old epoch raises no fault.
+// Squash properties of the DMA write side
 
 `include "fn_assert.svh"
 

@@ -1,9 +1,4 @@
-// Squash rules of the scheduler: a squash starts in the cycle it is taken, and a squashed context
-// issues nothing, changes no counter and takes no launch from the cycle after its squash or abort
-// starts up to squash done. Squash done comes only after a cycle with no write outstanding and no
-// engine busy for the context, and finds its counters cleared. A completion with another epoch
-// than the context's never reaches a counter, an issue never takes a counter below zero, and a
-// completion that would take one past 15 is recorded as the overflow fault.
+// Squash properties of the scheduler
 
 `include "fn_assert.svh"
 

@@ -1,9 +1,4 @@
 // Shadow of a queue of DMA words for the squash properties of the read side
-// Each entry keeps the context of its word, whether the word was to be written when it went in,
-// and whether it was old then or its context has been aborted or changed epoch since. The
-// contract flag drops once the scheduler breaks its rules: it bumps the epoch with each abort
-// pulse and never aborts a context again while an old word of it still waits to be written.
-// The mirror outputs compare the shadow with the queue it follows, for the induction proofs.
 
 module fn_squash_queue_shadow
   import fn_pkg::*;

@@ -1,9 +1,4 @@
-// Old-epoch read data of the decompressor's NMS read manager: a beat whose burst was issued in
-// another epoch than its context's current one, or whose context was aborted since, writes no
-// index or codebook FIFO place, queues no copy word and raises no fault. A copy word leaves its
-// queue for the TB write lane only in its context's current epoch, and a word shown on the lane,
-// which stays until the scratchpad takes it, keeps its context busy. A tracker records the
-// context and epoch of its burst in the cycle after the issue.
+// Squash properties of the decompressor's NMS read manager
 
 `include "fn_assert.svh"
 

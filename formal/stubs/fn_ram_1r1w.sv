@@ -1,5 +1,4 @@
-// Proof stand-in for fn_ram_1r1w: the read data is free in every cycle, so a proof with it holds
-// for any content of the RAM. Used where a proof is about control state and not about data.
+// Proof stand-in for fn_ram_1r1w, with free read data
 
 module fn_ram_1r1w #(
     parameter int unsigned WIDTH = 64,

@@ -1,5 +1,4 @@
-// Proof stand-in for the program banks of fn_sched: every output is free in every cycle, so a
-// proof with it holds for any program, any bank state and any program load.
+// Proof stand-in for the program banks of fn_sched, with every output free
 
 module fn_sched_banks
   import fn_pkg::*;
