@@ -72,19 +72,16 @@ Model checks
 ``make model-test`` runs ``pytest`` on ``dv/model/tests``. Besides the FP rules
 on known IEEE cases, it runs the following.
 
-``test_table_functions.py`` checks exp, rcp and rsqrt. The C model of the
-vector testbench (``dv/vec/model.c``) implements the same fixed-point steps
-with its own table generation and rounding code. The test compiles it into a
-shared library, feeds both models the same inputs and requires the same bits,
-and holds every result to the accuracy table of the vector numerics against
-float64. The inputs are every exponent field with 64 mantissas, the specials,
-every mantissa at the exponents where rcp and rsqrt repeat, every pattern near
-the overflow and flush thresholds, and 16 blocks of 2^18 random inputs. rcp
-depends only on the mantissa and rsqrt on the mantissa and the exponent's
-parity, so the sweeps give their worst error over every normal result. The
-worst exp input, found once over every FP32 pattern below 89 in magnitude, is
-among the specials. The test also checks the tables against
-``rtl/vec/fn_vec_table_gen.py``, and ``FN_TABLE_SWEEP=quick`` thins the sweeps.
+``test_table_functions.py`` checks exp, rcp and rsqrt against the C model of the
+vector testbench (``dv/vec/model.c``), which implements the same fixed-point
+steps with its own table generation and rounding, bit for bit, and against the
+accuracy table of the vector numerics in float64. The inputs are every
+exponent field with 64 mantissas, the specials, every mantissa at the exponents
+where rcp and rsqrt repeat, every pattern near the overflow and flush
+thresholds, and 16 blocks of 2^18 random inputs. rcp depends only on the
+mantissa and rsqrt on the mantissa and the exponent's parity, so the sweeps
+give their worst error over every normal result, and the worst exp input over
+every FP32 pattern below 89 in magnitude is among the specials.
 
 .. table:: Table functions against float64 (``make model-test``)
 
@@ -421,14 +418,11 @@ Test                                       Case
 ``tb_fn_npu_axi_slverr_draft``             SLVERR faults the draft, which relaunches
 ``tb_fn_npu_axi_decerr_target``            DECERR faults the target, which relaunches
 ``tb_fn_npu_retry_park``                   an error with RETRY_BUDGET 0 parks the draft
-``tb_fn_npu_sq01_epoch_alias``             a read held over 255 aborts, released when the
-                                           epoch has wrapped to its value, is not used
+``tb_fn_npu_sq01_epoch_alias``             a read held over 255 aborts until the epoch wraps
 ``tb_fn_npu_sq02_write_drain``             a store's B held 200 cycles after the abort
 ``tb_fn_npu_sq03_stale_error``             an old-epoch SLVERR records nothing
-``tb_fn_npu_sq03_merge``                   an SLVERR 0 to 7 cycles after an abort gives one
-                                           epoch step
-``tb_fn_npu_sq04_prog_load``               a program load across an abort (``_error``: a
-                                           failed load records cause 10 and keeps the bank)
+``tb_fn_npu_sq03_merge``                   an SLVERR 0 to 7 cycles after an abort
+``tb_fn_npu_sq04_prog_load``               a program load across an abort, and ``_error``
 ``tb_fn_npu_sq05_store_load``              a load waiting on a store reads the new data
 ``tb_fn_npu_sq05_store_slverr``            a store error reruns the step before it commits
 ``tb_fn_npu_sq06_abort_after_launch``      a second abort 0 to 23 cycles after the relaunch
@@ -436,13 +430,10 @@ Test                                       Case
 ``tb_fn_npu_sq08_store_outstanding``       a held store that signals a later load
 ``tb_fn_npu_sq09_issue_sweep``             aborts across the CMP and ST issue
 ``tb_fn_npu_sq10_abort_at_end``            aborts across the last store's B
-``tb_fn_npu_wdog_wait_counter``            cause 9 within 390 to 440 cycles at WDOG_LIMIT
-                                           400 (``_no_complete``: held read data)
+``tb_fn_npu_wdog_wait_counter``            cause 9 at WDOG_LIMIT 400, and ``_no_complete``
 ``tb_fn_npu_abort_reg_access``             register accesses through twelve aborts
-``tb_fn_npu_drain_after_abort``            the drain read at squash done finds every
-                                           counter zero
-``tb_fn_npu_fault_at_abort``               a decode fault swept across the start of an
-                                           abort, recorded if it came first, else cause 13
+``tb_fn_npu_drain_after_abort``            every counter zero at the drain read
+``tb_fn_npu_fault_at_abort``               a decode fault swept across the start of an abort
 =========================================  ==================================================
 
 Speculative runs
