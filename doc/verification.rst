@@ -343,22 +343,14 @@ Rotation runs
 Each program stores its ROTATE output and work rows, and the j-th write of
 each word is compared with the model's j-th step of its context. The work rows
 of every token must also be 70 dB above the error of a float64 rotation
-(``MEASURE rotation_db_worst``).
-
-================================  ==========================================================
-Test                              Case
-================================  ==========================================================
-``tb_fn_npu_rotate_overlap``      n = 1,792, upper pass of 11 blocks of 2^3 x 12 and lower
-                                  pass of 2 blocks of 2^5 x 20, overlap cutting a block
-``tb_fn_npu_rotate_overlap_m5``   3 blocks of 2^6 x 5 (a random order-5 matrix) and 3 of
-                                  2^5 x 12
-``tb_fn_npu_rotate_full``         n = 16,384 written as ROT_N = 0
-``tb_fn_npu_rotate_busy``         m = 2 while a LOAD2D writes the same TB banks, and the
-                                  unit's writes must be held back at least once
-``tb_fn_npu_rotate_arm``          settings armed while the draft is held and between two
-                                  ROTATEs of one target step
-``tb_fn_npu_rotate_fault``        six ROTATEs that decode must refuse with cause 3
-================================  ==========================================================
+(``MEASURE rotation_db_worst``). ``tb_fn_npu_rotate_overlap`` runs n = 1,792
+with an upper pass of 11 blocks of 2^3 x 12 and a lower pass of 2 blocks of
+2^5 x 20, whose overlap cuts a block of each, and ``_overlap_m5`` a random
+order-5 matrix. ``_full`` runs n = 16,384 written as ROT_N = 0. ``_busy`` runs
+m = 2 while a LOAD2D writes the same TB banks, and the unit's writes must be
+held back at least once. ``_arm`` arms new settings while the draft is held
+and between two ROTATEs of one target step, and ``_fault`` runs six ROTATEs
+that decode must refuse with cause 3.
 
 Vector unit table functions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -973,19 +965,11 @@ Open points
 The following are read from the specification as stated here, and the tests
 follow these readings:
 
-* Every register resets to zero unless its table gives another value.
 * What a shadow register read returns while its value is dirty is not
   checked.
-* INT4 weights are two's complement.
-* With a scale table, the table address is taken from the ``scale`` field.
-  The test programs do not use this mode.
 * ROTATE results are compared for the token lanes below the step's token
   count, because the specification does not say that ROTATE computes the
   other lanes the way VECTOR does.
-* An operand that the instruction does not use, such as ``src_b`` of COPY or
-  ``dest_addr`` of a MATMUL into the argmax, is not held to the TB window,
-  and the test programs leave it zero.
-* ROTATE takes n from ROT_N, and the test programs set ``length`` equal to it.
 * A context with KV_SEED_LEN S runs its prompt steps from position S on.
   Results do not depend on the step shape, so the model fills the seeded rings
   with prompt steps from position 0.
@@ -997,10 +981,8 @@ follow these readings:
   that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
   accepts a park after its 256th abort with RETRY_BUDGET 255.
 * HANDOFF with no MATMUL in the step hands over channel 0 in every lane.
-* A decode fault found in the cycle a squash of its context starts, or during
-  it, carries the squashed epoch and is dropped as an old-epoch error, as the
-  meeting points of the specification say (``tb_fn_sched_squash_fault``).
-  With a host abort the fault merges into the abort, which records cause 13
-  (``tb_fn_npu_fault_at_abort``). No top-level test makes a controller squash
-  meet a fault at a chosen cycle, because that needs a draft that differs
-  from the target at a chosen cycle.
+* No top-level test makes a controller squash meet a fault at a chosen cycle,
+  because that needs a draft that differs from the target at a chosen cycle.
+  ``tb_fn_sched_squash_fault`` shows such a fault leaving the scheduler with
+  the squashed epoch, and ``tb_fn_npu_fault_at_abort`` the same meeting with
+  a host abort.
