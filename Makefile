@@ -137,8 +137,7 @@ COVERAGE_OPT_ARGS = $(if $(COVERAGE_OPT),OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COV
 COVERAGE_PICK ?=
 COVERAGE_OUTSIDE ?=
 COVERAGE_CI_PICK := dv/coverage_ci.list
-# Reached only by long runs of the speculative testbench, which CI leaves to make coverage, and
-# by tb_fn_npu_fault_at_abort, which the subset does not pick yet
+# Reached only by long runs of the speculative testbench, which CI leaves to make coverage
 COVERAGE_CI_OUTSIDE := cp_all_accept_ring_wrap cp_reject_pos0_inflight
 VERILATOR_COVERAGE ?= verilator_coverage
 coverage-ci:

@@ -21,10 +21,10 @@ A pass on token t is computed exactly as follows.
 1. The input values v_c of the pass's range are FP16 rows (first pass) or the
    FP32 output of the upper pass, with FP32 subnormals read as zero.
 2. The block exponent e_t is the largest unbiased exponent of a non-zero
-   |v_c| over the range, with FP16 subnormals taking their true exponent. If
+   abs(v_c) over the range, with FP16 subnormals taking their true exponent. If
    every value is zero the pass outputs zeros.
 3. Each value becomes the integer a_c = round_half_even(v_c x 2^(20 - e_t)),
-   so |a_c| <= 2^21.
+   so abs(a_c) <= 2^21.
 4. The FWHT and the order-m stage are computed exactly in integers. The
    results fit in 34 bits, signed, because a block of 2,048 values can sum
    to 2^32.

@@ -163,7 +163,7 @@ The special cases of each function are tested first, in the order listed, and
 a subnormal input is read as a zero of its sign. For a normal input x we write
 s for the sign bit, f for the exponent field, F for the mantissa field (bits
 22 to 0), ``M = 2^23 + F`` and ``E = f - 127``, so that
-|x| = M x 2^(E - 23).
+abs(x) = M x 2^(E - 23).
 
 Final rounding
   ``finish(Y, YF, k, s)`` turns the positive integer Y, which stands for the
@@ -251,8 +251,8 @@ Reciprocal ``rcp(x)``
      result = finish(Y, 39, -E, s)
 
   S / 2^30 is 1 + d + d^2 + d^3, the series of 1 / (1 - d), so Y / 2^39 is
-  about r0 / (m r0) = 1 / m, |D| < 2^25 and 2^38 <= Y < 2^39. An input
-  with |x| > 2^126 gives a zero of its sign through the flush of ``finish``,
+  about r0 / (m r0) = 1 / m, abs(D) < 2^25 and 2^38 <= Y < 2^39. An input
+  with abs(x) > 2^126 gives a zero of its sign through the flush of ``finish``,
   or 2^-126 of its sign where the rounding reaches it.
 
 Reciprocal square root ``rsqrt(x)``
@@ -269,7 +269,7 @@ Reciprocal square root ``rsqrt(x)``
      result = finish(Y, 40, -((E - b) >> 1), 0)
 
   S / 2^30 is 1 + d/2 + 3 d^2 / 8 + 5 d^3 / 16, the series of
-  1 / sqrt(1 - d), so Y / 2^40 is about 1 / sqrt(2^b m), and |D| < 2^37.
+  1 / sqrt(1 - d), so Y / 2^40 is about 1 / sqrt(2^b m), and abs(D) < 2^37.
   (E - b) is even, so the shift is an exact halving.
 
 Exponential ``exp(x)``
@@ -278,7 +278,7 @@ Exponential ``exp(x)``
   zeros and subnormals included, takes the steps below, with M = 0 for a
   zero (or subnormal, read as zero) and E any value, since A is then 0::
 
-     A    = (M INV_LN2) >> (28 - E)            |x| 64 / ln 2, 24 fraction bits
+     A    = (M INV_LN2) >> (28 - E)            abs(x) 64 / ln 2, 24 fraction bits
      T    = A if s = 0, else -A
      n    = (T + 2^23) >> 24                   nearest integer, halves up
      U    = T - (n << 24)                      -2^23 <= U < 2^23
@@ -293,9 +293,9 @@ Exponential ``exp(x)``
   64)/64) x exp(r) with n the integer nearest to 64 x / ln 2 and
   r = x - n ln 2 / 64, but n and r come from one exact fixed-point product
   instead of a chain of FP32 steps: u = U / 2^24 is r in units of ln 2 / 64,
-  with |u| <= 1/2. P / 2^29 is exp(w) - 1 to third order in w = u ln 2 / 64,
+  with abs(u) <= 1/2. P / 2^29 is exp(w) - 1 to third order in w = u ln 2 / 64,
   that is w + w^2 / 2 + w^3 / 6, and Y / 2^30 is 2^(j/64) exp(w). The shift
-  28 - E is at least 22 because |x| < 89, and A is 0 when it is 60 or more,
+  28 - E is at least 22 because abs(x) < 89, and A is 0 when it is 60 or more,
   since M INV_LN2 < 2^60 (a C model must not shift an int64 by 64 or more).
   n lies in [-8218, 8218], Y in
   [2^29, 2^31), and inputs below about -87.34 flush to +0 through
@@ -304,7 +304,7 @@ Exponential ``exp(x)``
 Accuracy
   The bounds compare each result with NumPy in float64 on the same input
   read as float64 (``np.exp(x)``, ``1 / x``, ``1 / np.sqrt(x)``). ulp(v) is
-  2^(floor(log2 |v|) - 23) for the exact value v, so an error of e ulp is a
+  2^(floor(log2 abs(v)) - 23) for the exact value v, so an error of e ulp is a
   relative error below e x 2^-23. They were measured over every FP32 input of
   each function with a bit-exact model of the steps above (a scratch model
   outside the repository, which also matched the RTL on 90,000 inputs).
@@ -316,10 +316,10 @@ Accuracy
        - Inputs
        - Result
      * - rcp
-       - normal x with |x| <= 2^126 (exact result normal)
+       - normal x with abs(x) <= 2^126 (exact result normal)
        - within 0.566 ulp, relative error below 6.18e-8 (2^-23.9)
      * - rcp
-       - 2^126 < |x| < 2^128 (exact result below 2^-126)
+       - 2^126 < abs(x) < 2^128 (exact result below 2^-126)
        - a zero of the sign of x, or -2^-126 or 2^-126 where the rounded
          value reaches it; absolute error below 2^-126
      * - rcp
