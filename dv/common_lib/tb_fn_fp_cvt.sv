@@ -50,6 +50,7 @@ module tb_fn_fp_cvt;
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .valid_i (valid_in[INT_TO_FP]),
+      .used_i (1'b1),
       .value_i (int_operand),
       .valid_o (valid_out[INT_TO_FP]),
       .result_o(int_result)
@@ -59,6 +60,7 @@ module tb_fn_fp_cvt;
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .valid_i (valid_in[HALF_TO_FP]),
+      .used_i (1'b1),
       .value_i (half_operand),
       .valid_o (valid_out[HALF_TO_FP]),
       .result_o(half_result)
@@ -68,6 +70,7 @@ module tb_fn_fp_cvt;
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .valid_i (valid_in[FP_TO_HALF]),
+      .used_i (1'b1),
       .value_i (single_operand),
       .valid_o (valid_out[FP_TO_HALF]),
       .result_o(narrow_result)
@@ -77,6 +80,7 @@ module tb_fn_fp_cvt;
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .valid_i (valid_in[FP_TO_INT8]),
+      .used_i (1'b1),
       .value_i (single_operand_int8),
       .valid_o (valid_out[FP_TO_INT8]),
       .result_o(int8_result)

@@ -22,6 +22,15 @@ module tb_fn_rot;
   epoch_t [NumCtx-1:0] epoch;
   logic [NumCtx-1:0] abort, busy;
   ctx_cfg_t [NumCtx-1:0] ctx_cfg;
+  // Every token lane of a row carries data, so every lane is checked
+  step_t [NumCtx-1:0] step;
+
+  always_comb begin
+    for (int context_index = 0; context_index < NumCtx; context_index++) begin
+      step[context_index] = '0;
+      step[context_index].tokens = 4'(TokenLanes);
+    end
+  end
   logic [1:0] rd_valid, rd_ready, rd_rsp_valid;
   spad_req_t [1:0] rd_req;
   spad_rsp_t [1:0] rd_rsp;
@@ -40,6 +49,7 @@ module tb_fn_rot;
       .abort_i(abort),
       .busy_o(busy),
       .ctx_cfg_i(ctx_cfg),
+      .step_i(step),
       .spad_rd_valid_o(rd_valid),
       .spad_rd_ready_i(rd_ready),
       .spad_rd_o(rd_req),

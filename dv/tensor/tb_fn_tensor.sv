@@ -126,6 +126,16 @@ module tb_fn_tensor;
   argmax_upd_t argmax;
   logic mac_busy;
 
+  // Every token lane of a row carries data, so every lane is checked
+  step_t [NumCtx-1:0] ctx_step;
+
+  always_comb begin
+    for (int context_index = 0; context_index < NumCtx; context_index++) begin
+      ctx_step[context_index] = '0;
+      ctx_step[context_index].tokens = 4'(TokenLanes);
+    end
+  end
+
   fn_tensor dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
@@ -137,6 +147,7 @@ module tb_fn_tensor;
       .epoch_i             (epoch),
       .abort_i             (abort),
       .busy_o              (busy),
+      .step_i              (ctx_step),
       .wb_landed_i         (wb_landed),
       .wb_release_o        (wb_release),
       .kvb_landed_i        (kvb_landed),

@@ -12,6 +12,7 @@ module fn_fp32_to_fp16
     input  logic  clk_i,
     input  logic  rst_ni,
     input  logic  valid_i,
+    input  logic  used_i,
     input  fp32_t value_i,
     output logic  valid_o,
     output fp16_t result_o
@@ -118,8 +119,23 @@ module fn_fp32_to_fp16
   assign result_o = result_q;
 
   // Checks
+  // Data is checked only where it reaches a kept result (used_i). A token lane past the step's
+  // count may carry TB words that the step never wrote, and used_q carries the flag to the result.
+`ifdef FN_ASSERTIONS_ON
+  logic [LATENCY-1:0] used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      used_q <= LATENCY'({used_q, valid_i && used_i});
+    end
+  end
+`endif
+
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
-  `FN_ASSERT_KNOWN(operand_known_a, valid_i ? value_i : '0)
-  `FN_ASSERT_KNOWN(result_known_a, valid_o ? result_o : '0)
+  `FN_ASSERT_KNOWN(used_known_a, valid_i ? used_i : '0)
+  `FN_ASSERT_KNOWN(operand_known_a, valid_i && used_i ? value_i : '0)
+  `FN_ASSERT_KNOWN(result_known_a, valid_o && used_q[LATENCY-1] ? result_o : '0)
 
 endmodule

@@ -27,6 +27,10 @@ module fn_rot
     input  logic     [NumCtx-1:0] abort_i,
     output logic     [NumCtx-1:0] busy_o,
     input  ctx_cfg_t [NumCtx-1:0] ctx_cfg_i,
+    // Only the token counts are read, by the checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  step_t    [NumCtx-1:0] step_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic      [1:0] spad_rd_valid_o,
     input  logic      [1:0] spad_rd_ready_i,
@@ -338,6 +342,15 @@ module fn_rot
       .out_row_o(mix_out_row)
   );
 
+  // Token lanes in use by the command's step, for the checks of the arithmetic units
+  logic [Tokens-1:0] token_used;
+
+  always_comb begin
+    for (int token = 0; token < Tokens; token++) begin
+      token_used[token] = 4'(token) < step_i[ctx_q].tokens;
+    end
+  end
+
   // Output lanes
   logic rotating, post_in_valid;
   source_e post_source;
@@ -408,6 +421,7 @@ module fn_rot
       .quant_i(post_quant),
       .factor_i(post_factor),
       .shift_i(post_shift),
+      .token_used_i(token_used),
       .valid_i(post_in_valid),
       .tag_i(post_in_tag),
       .int_i(mix_out),
@@ -460,6 +474,7 @@ module fn_rot
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(scale_start),
+      .token_used_i(token_used),
       .amax_i(amax),
       .busy_o(scale_busy),
       .scale_o(token_scale),

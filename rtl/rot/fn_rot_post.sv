@@ -18,6 +18,7 @@ module fn_rot_post
     input logic quant_i,
     input fp32_t [Tokens-1:0] factor_i,
     input logic signed [Tokens-1:0][9:0] shift_i,
+    input logic [Tokens-1:0] token_used_i,
 
     input logic                             valid_i,
     input post_tag_t                        tag_i,
@@ -87,6 +88,7 @@ module fn_rot_post
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(valid_q[1] && source_i == SourceInt),
+        .used_i(token_used_i[Token]),
         .value_i(narrow_q),
         .valid_o(converted_valid),
         .result_o(converted)
@@ -100,6 +102,7 @@ module fn_rot_post
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(valid_i && source_i == SourceFp16),
+        .used_i(token_used_i[Token]),
         .value_i(fp16_i[lane]),
         .valid_o(half_valid),
         .result_o(half_value)
@@ -141,6 +144,7 @@ module fn_rot_post
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(valid_q[PostConvertLatency-1]),
+        .used_i(token_used_i[Token]),
         .a_i(source_i == SourceInt ? converted : float_delayed),
         .b_i(factor_i[Token]),
         .valid_o(product_valid),
@@ -172,6 +176,7 @@ module fn_rot_post
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(product_valid && quant_i),
+        .used_i(token_used_i[Token]),
         .value_i(product),
         .valid_o(int8_valid),
         .result_o(int8_o[lane])

@@ -24,6 +24,10 @@ module fn_tensor
     input  epoch_t [NumCtx-1:0] epoch_i,
     input  logic   [NumCtx-1:0] abort_i,
     output logic   [NumCtx-1:0] busy_o,
+    // Only the token counts are read, by the checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  step_t  [NumCtx-1:0] step_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Rings
     input  ring_ptr_t              wb_landed_i,
@@ -356,10 +360,22 @@ module fn_tensor
       .pop_i           (lane_pop)
   );
 
+  // Token lanes in use by each slot's step, for the checks of the arithmetic units
+  logic [NumSlots-1:0][TokenLanes-1:0] slot_lanes;
+
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      for (int token = 0; token < TokenLanes; token++) begin
+        slot_lanes[slot][token] = 4'(token) < step_i[slots_q[slot].ctx].tokens;
+      end
+    end
+  end
+
   fn_tensor_afetch u_afetch (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .slots_i         (slots_q),
+      .slot_lanes_i    (slot_lanes),
       .alloc_ptr_i     (alloc_ptr_q),
       .slot_aborted_i  (slot_aborted_q),
       .issue_ptr_i     (issue_ptr),
@@ -455,6 +471,7 @@ module fn_tensor
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .slots_i         (slots_q),
+      .slot_lanes_i    (slot_lanes),
       .slot_aborted_i  (slot_aborted_q),
       .ascale_i        (ascale_q),
       .capture_i       (capture),

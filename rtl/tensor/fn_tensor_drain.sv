@@ -14,6 +14,7 @@ module fn_tensor_drain
     input logic rst_ni,
 
     input matmul_t [NumSlots-1:0]                       slots_i,
+    input logic    [NumSlots-1:0][TokenLanes-1:0]       slot_lanes_i,
     input logic    [NumSlots-1:0]                       slot_aborted_i,
     input logic    [NumSlots-1:0][TokenLanes-1:0][31:0] ascale_i,
 
@@ -138,6 +139,7 @@ module fn_tensor_drain
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (fire),
+      .used_i  (1'b1),
       .value_i (weight_scale),
       .valid_o (weight_scale_valid),
       .result_o(weight_scale32)
@@ -162,6 +164,7 @@ module fn_tensor_drain
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (at_scale.valid && !at_scale.marker),
+        .used_i  (slot_lanes_i[at_scale.slot][token]),
         .a_i     (weight_scale32),
         .b_i     (fp32_t'(ascale_i[at_scale.slot][token])),
         .valid_o (scale_valid[token]),
@@ -173,6 +176,7 @@ module fn_tensor_drain
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (fire && !hold_meta_q.marker),
+        .used_i  (slot_lanes_i[hold_meta_q.slot][token]),
         .value_i (hold_lane_i[token]),
         .valid_o (value_valid[token]),
         .result_o(values[token])
@@ -192,6 +196,7 @@ module fn_tensor_drain
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (meta_q[ScaleProduct].valid && !meta_q[ScaleProduct].marker),
+        .used_i  (slot_lanes_i[meta_q[ScaleProduct].slot][token]),
         .a_i     (values_late[token]),
         .b_i     (scale_product[token]),
         .valid_o (product_valid[token]),
@@ -206,6 +211,7 @@ module fn_tensor_drain
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .valid_i   (at_add.valid && !at_add.marker),
+        .used_i    (slot_lanes_i[at_add.slot][token]),
         .a_i       (partial_sums[token]),
         .b_i       (products[token]),
         .subtract_i(1'b0),

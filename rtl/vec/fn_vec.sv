@@ -79,6 +79,20 @@ module fn_vec
       .token_busy_i(token_busy)
   );
 
+  // Token lanes in use by the running command's step, for the checks of the arithmetic units
+  logic [Tokens-1:0] token_used;
+
+  always_comb begin
+    token_used = '0;
+    for (int context_index = 0; context_index < NumCtx; context_index++) begin
+      for (int token = 0; token < Tokens; token++) begin
+        if (busy_o[context_index] && 4'(token) < step_i[context_index].tokens) begin
+          token_used[token] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Read groups and lane feed
   logic read_idle, read_take, queue_release, transpose_ready, output_idle;
   logic [QueueCountW-1:0] queue_free;
@@ -103,6 +117,7 @@ module fn_vec
       .take_o(read_take),
       .group_o(read_group),
       .factor_i(factor),
+      .token_used_i(token_used),
       .operand_valid_o(operand_valid),
       .operand_o(operand),
       .spad_rd_valid_o(spad_rd_valid_o),
@@ -129,6 +144,7 @@ module fn_vec
         .rst_ni(rst_ni),
         .cfg_i(pass_cfg.lane[Half]),
         .valid_i(operand_valid),
+        .used_i(token_used[Token]),
         .a1_i(operand[lane].a1),
         .b1_i(operand[lane].b1),
         .a2_i(operand[lane].a2),
@@ -235,6 +251,7 @@ module fn_vec
       .start_i(token_start),
       .finish_i(finish_kind),
       .count_i(command.count),
+      .token_used_i(token_used),
       .epsilon_i(command.ops.imm),
       .busy_o(token_busy),
       .rcp_valid_o(token_rcp_valid),

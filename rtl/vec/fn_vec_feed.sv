@@ -27,6 +27,7 @@ module fn_vec_feed
     output read_group_t                   group_o,
 
     input  fp32_t    [Tokens-1:0] factor_i,
+    input  logic     [Tokens-1:0] token_used_i,
     output logic                  operand_valid_o,
     output operand_t [ Lanes-1:0] operand_o,
 
@@ -342,6 +343,7 @@ module fn_vec_feed
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(read_pop && func == VecToFp32),
+        .used_i(token_used_i[lane%Tokens]),
         .value_i(read_data[0][(lane/Tokens)*128+(lane%Tokens)*16+:16]),
         .valid_o(),
         .result_o(converted[lane])

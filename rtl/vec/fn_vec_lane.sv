@@ -15,6 +15,7 @@ module fn_vec_lane
     input  logic              rst_ni,
     input  lane_cfg_t         cfg_i,
     input  logic              valid_i,
+    input  logic              used_i,
     input  fp32_t             a1_i,
     input  fp32_t             b1_i,
     input  fp32_t             a2_i,
@@ -70,6 +71,7 @@ module fn_vec_lane
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .valid_i(swiglu ? rcp_valid_o : valid_i),
+      .used_i(used_i),
       .a_i(mul_a_in_a),
       .b_i(mul_a_in_b),
       .valid_o(mul_a_valid),
@@ -113,6 +115,7 @@ module fn_vec_lane
       .rst_ni(rst_ni),
       .valid_i(mul_first_b ? valid_i && cfg_q.add_uses_mul_b :
                              mul_a_valid && cfg_q.tap inside {TapMulD, TapMulE}),
+      .used_i(used_i),
       .a_i(mul_b_in_a),
       .b_i(mul_b_in_b),
       .valid_o(mul_b_valid),
@@ -130,6 +133,7 @@ module fn_vec_lane
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .valid_i(swiglu ? exp_valid : mul_a_valid && mul_first_b),
+      .used_i(used_i),
       .a_i(add_a),
       .b_i(add_b),
       .subtract_i(cfg_q.add_subtract && !swiglu),
@@ -209,6 +213,7 @@ module fn_vec_lane
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .valid_i(tap_valid_o),
+      .used_i(used_i),
       .value_i(tap_o),
       .valid_o(),
       .result_o(out_fp16_o)
@@ -219,6 +224,7 @@ module fn_vec_lane
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .valid_i(tap_valid_o),
+      .used_i(used_i),
       .value_i(tap_o),
       .valid_o(out_valid_o),
       .result_o(out_int8_o)

@@ -13,6 +13,7 @@ module fn_vec_qscale
     input logic rst_ni,
 
     input  logic               start_i,
+    input  logic  [Tokens-1:0] token_used_i,
     input  fp32_t [Tokens-1:0] amax_i,
     output logic               busy_o,
     output fp16_t [Tokens-1:0] scale_o,
@@ -23,7 +24,8 @@ module fn_vec_qscale
 
   logic issuing_q;
   logic [TokenW-1:0] issue_token_q, half_token_q, inverse_token_q;
-  logic [TokenW:0] pending_q;
+  logic [  TokenW:0] pending_q;
+  logic [TokenW-1:0] sc_token_q;
 
   // Scale, FP16, back to FP32, reciprocal
   logic sc_valid, half_valid, back_valid, inverse_valid;
@@ -34,6 +36,7 @@ module fn_vec_qscale
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .valid_i(issuing_q),
+      .used_i(token_used_i[issue_token_q]),
       .a_i(amax_i[issue_token_q]),
       .b_i(InvInt8Max),
       .valid_o(sc_valid),
@@ -44,6 +47,7 @@ module fn_vec_qscale
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .valid_i(sc_valid),
+      .used_i(token_used_i[sc_token_q]),
       .value_i(sc),
       .valid_o(half_valid),
       .result_o(half)
@@ -53,6 +57,7 @@ module fn_vec_qscale
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .valid_i(half_valid),
+      .used_i(token_used_i[half_token_q]),
       .value_i(half),
       .valid_o(back_valid),
       .result_o(back)
@@ -74,18 +79,24 @@ module fn_vec_qscale
       half_token_q <= '0;
       inverse_token_q <= '0;
       pending_q <= '0;
+      sc_token_q <= '0;
     end else begin
       if (start_i) begin
         issuing_q <= 1'b1;
         issue_token_q <= '0;
         half_token_q <= '0;
         inverse_token_q <= '0;
+        sc_token_q <= '0;
         pending_q <= (TokenW + 1)'(Tokens);
       end else if (issuing_q) begin
         issue_token_q <= issue_token_q + 1'b1;
         if (issue_token_q == TokenW'(Tokens - 1)) begin
           issuing_q <= 1'b0;
         end
+      end
+      // Token entering the FP16 conversion, read only by its checks
+      if (sc_valid) begin
+        sc_token_q <= sc_token_q + 1'b1;
       end
       if (half_valid) begin
         half_token_q <= half_token_q + 1'b1;
