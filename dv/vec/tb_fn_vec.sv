@@ -630,7 +630,9 @@ module tb_fn_vec;
     ctx_cfg = '0;
     rd_rsp_valid = '0;
     rd_rsp = '0;
+    // Every token lane is in use until a softmax step sets its own count
     for (int context_index = 0; context_index < NumCtx; context_index++) begin
+      step[context_index].tokens = 4'(TokenLanes);
       ctx_cfg[context_index].kv_cap_log2 = 4'd6;
     end
     repeat (5) @(negedge clk);
