@@ -231,6 +231,13 @@ and reports it one cycle later, and a write outside work and dest fails. A
 sweep that read back rows before the writes of the sweep before it were
 reported would read old rows and fail.
 
+The FP32 and conversion units of the output lanes and of the scale pipeline
+check that their operands and results are known only in the token lanes of
+the command's step. The unit takes ``step_i`` from the scheduler for this
+alone, and it drives no logic in synthesis. Lanes at or above the token count
+carry TB words that the step never wrote, and no kept result reads them.
+``tb_fn_rot`` sets eight tokens, so every lane is checked there.
+
 .. list-table:: Tests
    :header-rows: 1
 
