@@ -870,12 +870,25 @@ at the ports only, with the port monitor, the registers at the end and the
 token history. ``dv/gatesim/fn_npu_known.sv`` fails the run if a handshake
 output or ``irq_o`` is unknown in any cycle after reset.
 
-Started from an all-unknown state in RTL simulation instead of random values,
-the same decode passes, but the known-value assertions of the arithmetic units
-fail. They fire in unused token lanes, such as the activation scales of lanes
-1 to 7 in one-token steps, which carry TB contents that the step never wrote.
-Every other top-level test starts ``fn_npu`` from random values, which hides
-this.
+Unknown start in RTL simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_fn_npu_decode_unknown_start`` runs the same decode through ``tb_fn_npu``
+without a random start state, so every register and RAM of ``fn_npu`` starts
+unknown. Every assertion of the design and of the binds is on, and a single
+firing fails the run. It is part of ``make test``.
+
+The FP32 and conversion units of the common library check operands and
+results for unknown bits only where the instantiating unit sets ``used_i``.
+A token lane at or above the step's token count is exempt, because it carries
+TB words that the step never wrote and no kept result reads it. The tensor
+engine takes the count from the step of each slot's context, and the vector
+and rotation units from the step of the running command's context. The flag
+travels beside valid to the result check, and valid, the flag and the adder's
+subtract input are checked in every cycle. The unit testbenches set eight
+tokens, so every lane is checked there. With the lane bound set one token too
+wide in a copy of the tree, the same run fails with 12,030 firings, all in
+token lane 1, so the checks stay live at the edge of the lanes in use.
 
 Mutants
 -------

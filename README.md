@@ -100,6 +100,7 @@ of the requirements.
 | Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (49) proved in every part, `fn_tensor` in 46 of its 48 parts | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
 | Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_vec` no answer within 1,500 s | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 837 to 185,254 cycles checked per unit | `make gatesim` |
+| Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +25.6 ps, 330,863 cells and 53,749 um², against the tensor engine's 79,503 um² | `make synth-fn_vec` |
 | Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | -174 ps worst over 78 failing endpoints before layout repair (vector unit 53, register file 25), met by the synthesis estimate of the layout (191 ps). 1,567,250 cells, 915,351 um² with the RAM macros | `make synth` |
@@ -120,7 +121,6 @@ reads.
 | Routed netlists not proved for `fn_rot`, `fn_vec`, `fn_tensor`, `fn_spad` | `fn_vec` has no answer within 1,500 s, `fn_tensor` and `fn_spad` have no routed netlist, and `fn_rot`'s layout finished after the checks were made and has not been checked since |
 | `fn_rot`, `fn_vec` and `fn_tensor` proved part by part only | too large to prove whole, and the parts prove the netlist with the hierarchy kept, not the flat one that layout takes |
 | Gate-level simulation covers little of the whole design | only one short decode (two tokens, one layer of hidden 64) runs on the whole netlist, and the routed netlists are not simulated |
-| Known-value assertions fail from an all-unknown start | unused token lanes read TB words that the step never wrote, so every top-level test starts from random values ("Gate-level simulation" in Verification) |
 | Layout power is not that of a test | the figures use the flow's default switching activity |
 | `make coverage` not run to its end | an instrumented decoding run takes over 35 minutes at `-O0`, so CI measures a subset without the top-level decoding, rotation, speculative and rate runs and their two cover points ("Coverage in CI" in Verification) |
 | Code no test reaches | `fn_tensor_drain` line 185, `fn_tensor_issue` lines 258 and 259, and the depth zero case of `fn_spec_draft`, which the register port never passes on |
