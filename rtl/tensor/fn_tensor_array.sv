@@ -1,7 +1,7 @@
 // MAC array of 128 weight lanes by 8 token lanes with INT32 accumulators and the hold bank.
-// One stage multiplies and the next adds the product into the accumulator, which a group's
-// first channel starts from zero. A capturing channel also writes its sums into the hold bank,
-// which the drain empties as a shift register, lane 0 first, together with the group scales.
+// Each cell multiplies in one stage and adds the product into its accumulator in the next,
+// starting from zero at a group's first channel. A capturing channel also writes the sums into
+// the hold bank, which the drain empties as a shift register, lane 0 first, with the group scales.
 
 `include "fn_assert.svh"
 
@@ -28,13 +28,10 @@ module fn_tensor_array
 );
 
   mac_ctrl_t ctrl_q;
-  product_t [WeightLanes-1:0][TokenLanes-1:0] products_q;
-  acc_t [WeightLanes-1:0][TokenLanes-1:0] acc_q, sums;
-  acc_t [WeightLanes-1:0][TokenLanes-1:0] hold_q;
+  acc_t [WeightLanes-1:0][TokenLanes-1:0] hold, hold_next;
   fp16_t [WeightLanes-1:0] hold_scale_q;
   logic capture_data, capture_scales;
 
-  // Multiply
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q <= '0;
@@ -43,48 +40,38 @@ module fn_tensor_array
     end
   end
 
-  // Products load every cycle and count only with an add
-  always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < WeightLanes; lane++) begin
-      for (int token = 0; token < TokenLanes; token++) begin
-        products_q[lane][token] <= weights_i[lane] * acts_i[token];
-      end
-    end
-  end
-
-  // Accumulate
-  always_comb begin
-    for (int lane = 0; lane < WeightLanes; lane++) begin
-      for (int token = 0; token < TokenLanes; token++) begin
-        sums[lane][token] = acc_q[lane][token] + acc_t'(products_q[lane][token]);
-      end
-    end
-  end
-
-  // We clear the accumulators while a group's first channel is still in the operand register,
-  // so the wide first flag stays off the adder path
-  always_ff @(posedge clk_i) begin
-    if (ctrl_i.first) begin
-      for (int lane = 0; lane < WeightLanes; lane++) begin
-        acc_q[lane] <= '0;
-      end
-    end else if (ctrl_q.add) begin
-      acc_q <= sums;
-    end
-  end
-
-  // Hold bank
   assign capture_data   = ctrl_q.capture && ctrl_q.add;
   assign capture_scales = capture_data && ctrl_q.meta.uses_queue;
 
-  always_ff @(posedge clk_i) begin
-    if (capture_data) begin
-      hold_q <= sums;
-    end else if (shift_i) begin
-      for (int lane = 0; lane < WeightLanes - 1; lane++) begin
-        hold_q[lane] <= hold_q[lane+1];
-      end
+  // Cells
+  // We clear the accumulators while a group's first channel is still in the operand register,
+  // so the wide first flag stays off the adder path. The last lane of the hold bank keeps its
+  // word on a shift.
+  for (genvar lane = 0; lane < WeightLanes; lane++) begin : g_lane
+    if (lane < WeightLanes - 1) begin : g_next
+      assign hold_next[lane] = hold[lane+1];
+    end else begin : g_last
+      assign hold_next[lane] = hold[lane];
     end
+
+    for (genvar token = 0; token < TokenLanes; token++) begin : g_token
+      fn_tensor_mac u_mac (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .weight_i   (weights_i[lane]),
+          .act_i      (acts_i[token]),
+          .clear_i    (ctrl_i.first),
+          .add_i      (ctrl_q.add),
+          .capture_i  (capture_data),
+          .shift_i    (shift_i),
+          .hold_next_i(hold_next[lane][token]),
+          .hold_o     (hold[lane][token])
+      );
+    end
+  end
+
+  // Hold scales
+  always_ff @(posedge clk_i) begin
     if (capture_scales) begin
       hold_scale_q <= scales_i;
     end else if (shift_i) begin
@@ -94,7 +81,7 @@ module fn_tensor_array
     end
   end
 
-  assign hold_lane_o = hold_q[0];
+  assign hold_lane_o = hold[0];
   assign hold_scale_o = hold_scale_q[0];
   assign capture_o = ctrl_q.capture;
   assign capture_meta_o = ctrl_q.meta;
