@@ -6,4 +6,5 @@ rtl/spec/fn_spec_commit.sv
 rtl/spec/fn_spec_plan.sv
 rtl/spec/fn_spec_ctx.sv
 rtl/spec/fn_spec_draft.sv
+rtl/spec/fn_spec_window.sv
 rtl/spec/fn_spec.sv

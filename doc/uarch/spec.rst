@@ -39,6 +39,8 @@ either keeps the chain or rolls it back to the new Lt.
      - prefix match, MAX_TOKENS and EOS cut, new lengths (three stages)
    * - ``fn_spec_hist.sv``
      - token-history client, split at the ring end
+   * - ``fn_spec_window.sv``
+     - history window read ahead for the catch-up of a pending program switch
 
 Argmax
 ------
@@ -228,6 +230,19 @@ floor register takes F, V is set to F and both rounds end, and every later
 draft step carries F. The draft then catches up from F to Lt through the
 history, up to eight tokens a step, before it drafts again.
 
+The first of these catch-up steps does not read the history itself. From the
+cycle the load completes, whatever the draft is doing, ``fn_spec_window``
+reads the committed entries from F onwards into sixteen slots, one per entry
+modulo 16, up to eight entries a read, until it holds the entries below
+min(F + 16, limit). The catch-up is launched from the slots once they hold
+its entries. A commit moves F by at most eight, so the slots still hold the
+catch-up's entries after the commit that squashes the draft, and the window
+reads on in the background to stay sixteen entries ahead. For example, with
+a capacity of 64 (W = 48) and Lt = 60 the window holds entries 12 to 27. A
+commit of three tokens moves F to 15, and the catch-up takes entries 15 to 22
+from the slots at once. The window is emptied at START and kept from one
+switch to the next, because committed entries do not change during a run.
+
 KV_CAP_LOG2 here is the capacity the switch launch will run with. The top
 level connects ``draft_cap_log2_i`` to the register port's ``kv_cap_next_o``,
 the draft's shadow KV_CAP_LOG2, which equals the armed value while the program
@@ -263,8 +278,8 @@ because ``retry_allowed_i`` only refers to faults.
 History client
 ~~~~~~~~~~~~~~
 
-The commit write goes first, then the target's reads, then the draft's. One
-request is outstanding at a time. The entry index is masked to the ring, and
+The commit write goes first, then the target's reads, then the draft's, and
+the window's last. One request is outstanding at a time. The entry index is masked to the ring, and
 an access that would run past the end is split into two requests, the second
 from entry 0, whose data is merged back into lane order. A read that comes
 back with an error is dropped and the step is planned again. A write that
@@ -288,10 +303,13 @@ of a relaunch that needs no history read takes two cycles, which is one cycle
 to clear the abort and one to register the plan. The same holds after a
 squash, whose relaunch is a chain step from registers. With the scheduler's
 ten cycles from launch to first issue, the restarted draft step issues about
-twelve cycles after the squash done. Two cases are slower by design. In
-sequential mode a restarted round waits for the target to go idle, and a
-pending program switch makes the restart the switch's catch-up, which reads
-the history first.
+twelve cycles after the squash done. In sequential mode a restarted round
+waits for the target to go idle, which is slower by design. A pending program
+switch makes the restart the switch's catch-up, which is launched from the
+history window and so waits only for the squash done, like any other restart.
+It waits for the history too only when the load completed so shortly before
+the restart that the window has not been read yet, which takes one LPDDR read
+latency (about 150 cycles) from the load's completion.
 
 Launch port
 -----------
@@ -319,7 +337,9 @@ planned at once. The floor of a program switch takes two more stages, one for
 Lt - W and one for the gaps from F to Lt and to PROMPT_LEN, and is checked
 against the Lt, KV_CAP_LOG2 and PROMPT_LEN it was formed from in the same way.
 KV_CAP_LOG2 is registered at the input, because the subtraction does not fit
-behind the port's input delay.
+behind the port's input delay. The history window forms its next read from
+the floor in three more stages and registers its cover of the catch-up, and
+after every read it waits three cycles before it trusts either again.
 
 In adaptive parallel mode the draft plans while a commit is on its way, but
 not in the cycle the commit lands, so no plan is formed from a chain that the

@@ -229,6 +229,9 @@ module fn_spec
   logic [AheadW-1:0] ahead;
   pos_t floor;
   logic floor_valid;
+  pos_t switch_end;
+  logic window_covered;
+  token_t [DraftSlots-1:0] window_tokens;
   logic commit_landing, commit_apply;
 
   assign commit_landing = commit_q == CommitWait && hist_done;
@@ -254,11 +257,14 @@ module fn_spec
       .commit_idle_i   (commit_q == CommitIdle),
       .commit_landing_i(commit_landing),
       .status_i        (status),
+      .window_covered_i(window_covered),
+      .window_tokens_i (window_tokens),
       .plan_o          (plan),
       .draft_limit_o   (draft_limit),
       .ahead_o         (ahead),
       .floor_o         (floor),
-      .floor_valid_o   (floor_valid)
+      .floor_valid_o   (floor_valid),
+      .switch_end_o    (switch_end)
   );
 
   // Run control
@@ -303,7 +309,35 @@ module fn_spec
     );
   end
 
-  // History arbitration: the commit write first, then the target's reads
+  // History window of a pending program switch
+  logic window_request, window_busy;
+  pos_t window_index;
+  logic [3:0] window_count;
+
+  fn_spec_window u_window (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_ok),
+      .active_i        (run_active_q && !stopping_q),
+      .switch_pending_i(draft_state.switch_pending),
+      .floor_i         (floor),
+      .floor_valid_i   (floor_valid),
+      .limit_i         (draft_limit),
+      .switch_end_i    (switch_end),
+      .read_request_o  (window_request),
+      .read_index_o    (window_index),
+      .read_count_o    (window_count),
+      .read_issued_i   (hist_op_valid && hist_op_ready && hist_client == ClientWindow),
+      .read_done_i     (hist_done && client_q == ClientWindow),
+      .read_error_i    (hist_error),
+      .read_tokens_i   (hist_tokens),
+      .busy_o          (window_busy),
+      .covered_o       (window_covered),
+      .tokens_o        (window_tokens)
+  );
+
+  // History arbitration: the commit write first, then the target's reads, the draft's and the
+  // window's
   always_comb begin
     hist_op_valid = 1'b0;
     hist_client   = ClientCommit;
@@ -330,6 +364,11 @@ module fn_spec
       hist_client   = ClientDraft;
       hist_op_index = plan_step[Draft].position;
       hist_op_count = plan_step[Draft].tokens;
+    end else if (window_request) begin
+      hist_op_valid = 1'b1;
+      hist_client   = ClientWindow;
+      hist_op_index = window_index;
+      hist_op_count = window_count;
     end
   end
 
@@ -484,7 +523,7 @@ module fn_spec
   end
 
   always_comb begin
-    quiet = commit_q == CommitIdle;
+    quiet = commit_q == CommitIdle && !window_busy;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (status[ctx].plan != PlanIdle || status[ctx].busy || status[ctx].aborted
           || status[ctx].squashing) begin
@@ -589,9 +628,11 @@ module fn_spec
   `FN_ASSERT(commit_only_target_idle_a, commit_q != CommitIdle |-> !status[Target].busy)
   `FN_ASSERT(commit_grows_a, token_commit_q |-> committed_q > $past(committed_q))
   `FN_ASSERT(target_never_drafts_a, !drafting[Target])
-  `FN_ASSERT(
-      one_hist_client_a,
-      hist_done |-> client_q == ClientCommit ? commit_q == CommitWait : status[client_q==ClientTarget?Target : Draft].plan == PlanRead)
+  `FN_ASSERT(commit_hist_client_a, hist_done && client_q == ClientCommit |-> commit_q == CommitWait)
+  `FN_ASSERT(target_hist_client_a,
+             hist_done && client_q == ClientTarget |-> status[Target].plan == PlanRead)
+  `FN_ASSERT(draft_hist_client_a,
+             hist_done && client_q == ClientDraft |-> status[Draft].plan == PlanRead)
   `FN_ASSERT_KNOWN(end_valid_known_a, end_valid_i)
   `FN_ASSERT_KNOWN(launch_ready_known_a, launch_ready_i)
   `FN_ASSERT_KNOWN(hist_rsp_valid_known_a, hist_rsp_valid_i)

@@ -37,7 +37,8 @@ package fn_spec_pkg;
   typedef enum logic [1:0] {
     ClientCommit,
     ClientTarget,
-    ClientDraft
+    ClientDraft,
+    ClientWindow
   } client_e;
 
   // What the controller keeps about a planned or running step besides its launch parameters

@@ -3,7 +3,8 @@
 // that step may be planned now, as a history read or directly as a launch. The gaps to the
 // prompt end and to the draft's limit are registered together with the lengths they were formed
 // from, and a plan that needs them waits until those lengths are the current ones. The same
-// holds for the draft's window floor after a program switch, which takes two stages.
+// holds for the draft's window floor after a program switch, which takes two stages. The switch's
+// catch-up takes its tokens from the history window read ahead while the switch is pending.
 
 `include "fn_assert.svh"
 
@@ -15,21 +16,24 @@ module fn_spec_plan
     input logic clk_i,
     input logic rst_ni,
 
-    input spec_mode_e                   mode_i,
-    input logic            [      31:0] prompt_len_i,
-    input logic            [NumCtx-1:0] bank_valid_i,
-    input logic            [       3:0] draft_cap_log2_i,
-    input run_state_t                   run_i,
-    input draft_state_t                 draft_i,
-    input logic                         commit_idle_i,
-    input logic                         commit_landing_i,
-    input ctx_step_state_t [NumCtx-1:0] status_i,
+    input spec_mode_e                       mode_i,
+    input logic            [          31:0] prompt_len_i,
+    input logic            [    NumCtx-1:0] bank_valid_i,
+    input logic            [           3:0] draft_cap_log2_i,
+    input run_state_t                       run_i,
+    input draft_state_t                     draft_i,
+    input logic                             commit_idle_i,
+    input logic                             commit_landing_i,
+    input ctx_step_state_t [    NumCtx-1:0] status_i,
+    input logic                             window_covered_i,
+    input token_t          [DraftSlots-1:0] window_tokens_i,
 
     output plan_req_t [NumCtx-1:0] plan_o,
     output pos_t                   draft_limit_o,
     output logic      [AheadW-1:0] ahead_o,
     output pos_t                   floor_o,
-    output logic                   floor_valid_o
+    output logic                   floor_valid_o,
+    output pos_t                   switch_end_o
 );
 
   // Distance from a start to a limit, in steps of up to eight tokens
@@ -115,6 +119,7 @@ module fn_spec_plan
   pos_t switch_full_end_q, switch_from_q, switch_prompt_len_q;
   logic [3:0] switch_cap_q;
   logic floor_valid;
+  pos_t switch_end;
 
   assign window = (pos_t'(1) << cap_log2_q) - pos_t'(KvSpareSlots);
   assign floor_difference = {1'b0, run_i.committed} - {1'b0, window};
@@ -136,6 +141,7 @@ module fn_spec_plan
       && switch_from_q == run_i.committed && switch_cap_q == draft_cap_log2_i
       && switch_prompt_len_q == prompt_len_i;
   assign switch_gap = run_i.prompt_done ? switch_to_committed_q : switch_to_prompt_end_q;
+  assign switch_end = switch_gap.last ? draft_limit : switch_full_end_q;
 
   assign target_free = run_i.active && !run_i.stopping && status_i[Target].plan == PlanIdle
       && !status_i[Target].busy && !status_i[Target].aborted && !status_i[Target].parked
@@ -209,9 +215,14 @@ module fn_spec_plan
       draft_step.tokens = switch_gap.count;
       draft_step.position = floor_q;
       draft_step.floor = floor_q;
+      for (int lane = 0; lane < TokenLanes; lane++) begin
+        if (4'(lane) < switch_gap.count) begin
+          draft_step.token_ids[lane] = window_tokens_i[floor_q[DraftSlotW-1:0]+DraftSlotW'(lane)];
+        end
+      end
       draft_info.kind = StepCatchUp;
       draft_info.switch_bank = 1'b1;
-      draft_info.finish = switch_gap.last ? draft_limit : switch_full_end_q;
+      draft_info.finish = switch_end;
     end else if (draft_gap.ahead) begin
       draft_step.tokens = draft_gap.count;
       draft_step.position = draft_i.length;
@@ -236,12 +247,13 @@ module fn_spec_plan
   assign plan_o[Target].step = target_step;
 
   // A sequential round waits for the target to go idle, so it drafts from a settled commit. A
-  // pending program switch comes first and reads its catch-up from the history.
+  // pending program switch comes first and launches its catch-up once the history window holds
+  // the step's entries.
   always_comb begin
     plan_o[Draft].read   = 1'b0;
     plan_o[Draft].launch = 1'b0;
     if (draft_i.switch_pending) begin
-      plan_o[Draft].read = draft_free && floor_valid && switch_gap.ahead;
+      plan_o[Draft].launch = draft_free && floor_valid && switch_gap.ahead && window_covered_i;
     end else if (draft_gap.ahead) begin
       plan_o[Draft].read = draft_free && gaps_valid;
     end else begin
@@ -259,6 +271,7 @@ module fn_spec_plan
   assign ahead_o = ahead_q;
   assign floor_o = floor_q;
   assign floor_valid_o = floor_valid;
+  assign switch_end_o = switch_end;
 
   // Checks
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_check

@@ -1,0 +1,214 @@
+// History window of a pending program switch. While a switch of the draft's program is pending,
+// we read the committed entries from the window floor F onwards into sixteen slots, one per entry
+// modulo 16, ahead of the switch's catch-up step. That step then launches from the slots, so a
+// restart after a squash never waits for the token history. The slots hold entries lo to hi - 1,
+// and each read extends hi by up to eight entries towards min(F + 16, limit), so one commit can
+// move F without leaving the window.
+
+`include "fn_assert.svh"
+
+module fn_spec_window
+  import fn_pkg::*;
+  import fn_spec_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic start_i,
+    input logic active_i,
+    input logic switch_pending_i,
+    input pos_t floor_i,
+    input logic floor_valid_i,
+    input pos_t limit_i,
+    input pos_t switch_end_i,
+
+    // History reads
+    output logic                    read_request_o,
+    output pos_t                    read_index_o,
+    output logic   [           3:0] read_count_o,
+    input  logic                    read_issued_i,
+    input  logic                    read_done_i,
+    input  logic                    read_error_i,
+    input  token_t [TokenLanes-1:0] read_tokens_i,
+
+    output logic                    busy_o,
+    output logic                    covered_o,
+    output token_t [DraftSlots-1:0] tokens_o
+);
+
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+
+  pos_t low_d, low_q;
+  pos_t high_d, high_q;
+  token_t [DraftSlots-1:0] slots_d, slots_q;
+  logic request_d, request_q;
+  logic busy_d, busy_q;
+  logic cancel_d, cancel_q;
+  pos_t read_index_d, read_index_q;
+  logic [3:0] read_count_d, read_count_q;
+  pos_t read_end_d, read_end_q;
+  logic [SettleW-1:0] settle_d, settle_q;
+
+  // Next read, three stages from the floor and the limit. A decision formed from a floor or limit
+  // that has moved since still reads committed entries only, because the limit never falls
+  // during a run, so it is taken as it is and corrected by the next one. The window itself must
+  // not move under a decision, which the settle count makes sure of.
+  logic wanted_a, outside_a;
+  pos_t floor_a, limit_a, window_end_a;
+  logic wanted_b, reset_b;
+  pos_t from_b, end_b;
+  logic wanted_c, reset_c, ahead_c;
+  pos_t from_c, floor_c;
+  logic [3:0] count_c;
+  logic [32:0] gap_b;
+  pos_t floor_b;
+
+  assign gap_b = {1'b0, end_b} - {1'b0, from_b};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wanted_a <= 1'b0;
+      wanted_b <= 1'b0;
+      wanted_c <= 1'b0;
+    end else begin
+      wanted_a <= active_i && switch_pending_i && floor_valid_i;
+      wanted_b <= wanted_a;
+      wanted_c <= wanted_b;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    outside_a <= floor_i < low_q || floor_i > high_q;
+    floor_a <= floor_i;
+    limit_a <= limit_i;
+    window_end_a <= floor_i + pos_t'(DraftSlots);
+
+    reset_b <= outside_a;
+    from_b <= outside_a ? floor_a : high_q;
+    end_b <= window_end_a < limit_a ? window_end_a : limit_a;
+    floor_b <= floor_a;
+
+    reset_c <= reset_b;
+    ahead_c <= !gap_b[32] && gap_b[31:0] != '0;
+    count_c <= gap_b > 33'(TokenLanes) ? 4'(TokenLanes) : gap_b[3:0];
+    from_c <= from_b;
+    floor_c <= floor_b;
+  end
+
+  // Reads and the window
+  logic issue;
+
+  assign issue = wanted_c && ahead_c && active_i && switch_pending_i && !busy_q && settle_q == '0;
+
+  always_comb begin
+    low_d = low_q;
+    high_d = high_q;
+    slots_d = slots_q;
+    request_d = request_q;
+    busy_d = busy_q;
+    cancel_d = cancel_q;
+    read_index_d = read_index_q;
+    read_count_d = read_count_q;
+    read_end_d = read_end_q;
+    settle_d = settle_q == '0 ? '0 : settle_q - 1'b1;
+
+    // The entries below the decision's floor are given up at once, because the read overwrites
+    // the slots of the entries sixteen below its own
+    if (issue) begin
+      request_d = 1'b1;
+      busy_d = 1'b1;
+      cancel_d = 1'b0;
+      read_index_d = from_c;
+      read_count_d = count_c;
+      read_end_d = from_c + pos_t'(count_c);
+      low_d = floor_c;
+      if (reset_c) begin
+        high_d = from_c;
+      end
+      settle_d = SettleW'(SettleCycles);
+    end
+
+    if (read_issued_i) begin
+      request_d = 1'b0;
+    end
+
+    // A failed read is left out, and the next decision asks for the same entries again
+    if (read_done_i) begin
+      busy_d = 1'b0;
+      if (!read_error_i && !cancel_q) begin
+        for (int lane = 0; lane < TokenLanes; lane++) begin
+          if (4'(lane) < read_count_q) begin
+            slots_d[read_index_q[DraftSlotW-1:0]+DraftSlotW'(lane)] = read_tokens_i[lane];
+          end
+        end
+        high_d = read_end_q;
+      end
+      settle_d = SettleW'(SettleCycles);
+    end
+
+    // A new run starts empty, and a read still out belongs to the last one
+    if (start_i) begin
+      low_d = '0;
+      high_d = '0;
+      cancel_d = busy_d;
+      settle_d = SettleW'(SettleCycles);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q <= '0;
+      high_q <= '0;
+      request_q <= 1'b0;
+      busy_q <= 1'b0;
+      cancel_q <= 1'b0;
+      settle_q <= '0;
+    end else begin
+      low_q <= low_d;
+      high_q <= high_d;
+      request_q <= request_d;
+      busy_q <= busy_d;
+      cancel_q <= cancel_d;
+      settle_q <= settle_d;
+    end
+  end
+
+  // Slots and read parameters are used only between low and high, or while busy
+  always_ff @(posedge clk_i) begin
+    slots_q <= slots_d;
+    read_index_q <= read_index_d;
+    read_count_q <= read_count_d;
+    read_end_q <= read_end_d;
+  end
+
+  // Coverage of the switch's catch-up, registered. It holds only while the floor stages and the
+  // window are the same as in the cycle it was formed.
+  logic covered_q, floor_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      covered_q <= 1'b0;
+      floor_valid_q <= 1'b0;
+    end else begin
+      covered_q <= low_q <= floor_i && switch_end_i <= high_q;
+      floor_valid_q <= floor_valid_i;
+    end
+  end
+
+  assign covered_o = covered_q && floor_valid_q && floor_valid_i && settle_q == '0;
+  assign busy_o = busy_q;
+  assign tokens_o = slots_q;
+  assign read_request_o = request_q;
+  assign read_index_o = read_index_q;
+  assign read_count_o = read_count_q;
+
+  // Checks
+  `FN_ASSERT(window_ordered_a, settle_q == '0 |-> low_q <= high_q)
+  `FN_ASSERT(window_fits_a, settle_q == '0 |-> high_q - low_q <= pos_t'(DraftSlots))
+  `FN_ASSERT(issued_only_requested_a, read_issued_i |-> request_q)
+  `FN_ASSERT(done_only_busy_a, read_done_i |-> busy_q && !request_q)
+  `FN_ASSERT(read_count_range_a,
+             request_q |-> read_count_q >= 4'd1 && read_count_q <= 4'(TokenLanes))
+
+endmodule
