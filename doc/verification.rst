@@ -687,6 +687,18 @@ Tests
        model switch at the ports, and the appends of every draft step fed
        from the history against the model.
      - yes
+   * - ``tb_fn_npu_switch_verify``
+     - adaptive parallel decoding at depth 3 on a one-layer model (hidden
+       64, FFN 448), eight tokens after a five-token prompt, with the exact
+       VQ copy and the random draft as the two draft models, seeds 1 and 2.
+       The other draft model is armed while the target verifies, once in each
+       of the first three verifies and then in every verify until a squash
+       has met a pending switch. At least one squash must meet a pending
+       switch, so its restart is the switch's catch-up from the window floor,
+       and LAST_RESTART of every squash is at most 100. The token stream
+       against target-only decoding, the window floor of every switch and the
+       appends of every draft step fed from the history against the model.
+     - yes
    * - ``tb_fn_npu_reg_write_layer``
      - LSIZE0, KV_BASE and ROT_N of the target armed after the third layer of
        a step has stored: the size changes at one layer marker of that step or
@@ -3347,7 +3359,11 @@ follow these readings:
   another model's gamma table. The decoding cases give every draft model its
   own tables and KV rings, so the monitor can tell the models apart.
 * The restart budget of 100 cycles holds also when the restarted step needs
-  a token-history read.
+  a token-history read. The only such restart is the catch-up of a pending
+  draft model switch, which takes its tokens from the history window read
+  ahead from the load's completion (speculation controller, Program switch).
+  A load that completes less than one LPDDR read latency before the restart
+  still leaves it waiting for that read, and no test places a load there.
 * Whether a host abort uses a retry is not stated. The tests give budgets
   that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
   accepts a park after its 256th abort with RETRY_BUDGET 255.

@@ -1702,6 +1702,46 @@ module tb_fn_npu_spec;
     registers_draft();
   endtask
 
+  // Draft model switches during verifies
+  // The other draft model is armed while the target verifies, once in each of the first few
+  // verifies, and in every later verify until a squash has met the pending switch. The restart
+  // of such a squash is the switch's catch-up from the window floor, and it must still issue
+  // within the budget (follow_restarts).
+  localparam int unsigned VerifySwitches = 3;
+  int switch_verify_step = 0;
+  int unsigned arms_in_verify = 0;
+  int unsigned switches_in_verify = 0;
+  int unsigned switches_before = 0;
+  int unsigned switch_squashes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && scenario == "switch_verify" && u_monitor.switches != switches_before) begin
+      switches_before = u_monitor.switches;
+      if (target_verifying()) switches_in_verify++;
+    end
+    if (rst_n && scenario == "switch_verify" && u_dut.squash_event &&
+        u_dut.u_spec.draft_state.switch_pending) begin
+      switch_squashes++;
+      $display("%0d: squash with a draft model switch pending", cycle);
+    end
+  end
+
+  task automatic switch_verify_scenario();
+    int t;
+    bit armed;
+    if (!target_verifying()) return;
+    if (arms_in_verify >= VerifySwitches && switch_squashes != 0) return;
+    t = u_monitor.step_of(0);
+    if (t == switch_verify_step) return;
+    switch_verify_step = t;
+    arm_draft(3 - armed_draft, armed);
+    if (!armed) return;
+    armed_draft = 3 - armed_draft;
+    if (u_monitor.step_of(0) == t) arms_in_verify++;
+    $display("%0d: draft model %0d armed during the verify at %0d (%0d tokens)", cycle,
+             armed_draft, u_monitor.step_position(t), u_monitor.step_tokens(t));
+  endtask
+
   // Progress lines
   // A long run prints where it stands every +progress=N cycles, so a slow run can be told from a
   // hung one while it is still going.
@@ -1798,6 +1838,7 @@ module tb_fn_npu_spec;
         "random": random_scenario();
         "reject0_inflight": reject0_scenario();
         "depth_zero": depth_zero_scenario();
+        "switch_verify": switch_verify_scenario();
         "switch_first_launch": ;
         default: begin
           fail({"unknown scenario ", scenario});
@@ -1909,6 +1950,17 @@ module tb_fn_npu_spec;
       if (zero_writes < 3) fail("fewer than three refused RUN_CFG writes during the run");
       if (zero_verifies < 2) fail("fewer than two verifies checked against the run's depth");
       host.read_expect(RegRunCfg, run_cfg_value, 32'hF3, RespOkay, "RUN_CFG at done");
+    end
+    if (scenario == "switch_verify") begin
+      $display(
+          "MEASURE switch_verify %0d arms during verifies, %0d model switches at the ports, %0d of them during a verify",
+          arms_in_verify, u_monitor.switches, switches_in_verify);
+      $display("MEASURE switch_squashes %0d squashes met a pending draft model switch",
+               switch_squashes);
+      if (arms_in_verify == 0) fail("no draft model armed during a verify");
+      if (u_monitor.switches == 0) fail("no draft model switch reached the ports");
+      if (switch_squashes == 0) fail("no squash met a pending draft model switch");
+      if (restarts_read == 0) fail("no restart measured after a squash");
     end
     if (scenario == "switch_first_launch") begin
       $display("MEASURE switch %0d runs with the ARM at its distance from the first launch",
