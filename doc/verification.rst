@@ -690,14 +690,18 @@ Tests
    * - ``tb_fn_npu_switch_verify``
      - adaptive parallel decoding at depth 3 on a one-layer model (hidden
        64, FFN 448), eight tokens after a five-token prompt, with the exact
-       VQ copy and the random draft as the two draft models, seeds 1 and 2.
+       VQ copy and the random draft as the two draft models, seeds 1 to 3.
        The other draft model is armed while the target verifies, once in each
        of the first three verifies and then in every verify until a squash
-       has met a pending switch. At least one squash must meet a pending
-       switch, so its restart is the switch's catch-up from the window floor,
-       and LAST_RESTART of every squash is at most 100. The token stream
-       against target-only decoding, the window floor of every switch and the
-       appends of every draft step fed from the history against the model.
+       has met a pending switch. From each arm the write responses of the
+       running model's first value ring are held until the squash, or 5,000
+       cycles past the verify's commit, so the running draft step is still
+       waiting for its append when the commit lands. At least one squash must
+       meet a pending switch, so its restart is the switch's catch-up from the
+       window floor, and LAST_RESTART of every squash is at most 100. The
+       token stream against target-only decoding, the window floor of every
+       switch and the appends of every draft step fed from the history
+       against the model.
      - yes
    * - ``tb_fn_npu_reg_write_layer``
      - LSIZE0, KV_BASE and ROT_N of the target armed after the third layer of
@@ -1292,6 +1296,14 @@ accepted and the random draft none, as the model predicts. The restart after a
 squash, with a held value append outstanding, took 11 cycles by LAST_RESTART
 in every squash of every run, and the restarted draft asked for its first data
 20 cycles after the last write response at the ports.
+
+``tb_fn_npu_switch_verify`` (about 146,000 cycles a seed) had two squashes
+meet a pending switch on each of seeds 1 to 3, the first of them restarted.
+Its restart, the catch-up of the new model from the window floor, issued 14
+to 16 cycles after the released write response. Before the controller read
+the history window ahead, seed 1 gave 141 cycles, because the catch-up read
+its tokens from the history only after the squash done, which took 134 cycles
+in a traced run.
 
 The result column gives the first runs. The specification has since been
 restated so that a K window stream reads whole tile rows, as the DMA does, and
@@ -3303,7 +3315,10 @@ the bank read. ``make mutants UNITS=spad`` kills all three. M053 and M087 were
 moved to the lines that replaced theirs (a DMA beat counts as landed on the
 write report, and a decompressor tracker takes its stale bit from the abort of
 the cycle it is written in), and ``tb_fn_dma`` and ``tb_fn_vqdec`` kill them
-(``IDS=M053`` and ``IDS=M087``).
+(``IDS=M053`` and ``IDS=M087``). M026 and M045 moved down with the lines of
+the controller's history window, whose file the proof of M026 now reads too.
+``make mutants UNITS=spec IDS=M045,M026`` proves M026 equivalent again and
+``tb_fn_spec_parallel`` kills M045.
 
 The faults that matter most for the new lane protocol were also planted by
 hand in the clients, once each, and every one was caught by its unit test: a

@@ -1706,19 +1706,47 @@ module tb_fn_npu_spec;
   // The other draft model is armed while the target verifies, once in each of the first few
   // verifies, and in every later verify until a squash has met the pending switch. The restart
   // of such a squash is the switch's catch-up from the window floor, and it must still issue
-  // within the budget (follow_restarts).
+  // within the budget (follow_restarts). From each arm the write responses of the running draft
+  // model's first value ring are held until the squash, or until a while after the verify's
+  // commit, so that a draft step of that model waits for its append and is still running when
+  // the commit lands, whatever the memory timing. The restart is then measured from the released
+  // response.
   localparam int unsigned VerifySwitches = 3;
+  localparam int unsigned SwitchHoldAfterCommit = 5_000;
   int switch_verify_step = 0;
   int unsigned arms_in_verify = 0;
   int unsigned switches_in_verify = 0;
   int unsigned switches_before = 0;
   int unsigned switch_squashes = 0;
+  int unsigned squash_events = 0;
+  int switch_hold_model = -1;
+  int unsigned switch_hold_squashes = 0;
+  longint unsigned switch_hold_start = 0;
+  longint unsigned switch_hold_commit = 0;
+  logic [31:0] switch_hold_generated = '0;
+
+  function automatic addr_t first_value_ring(int model);
+    for (int r = 0; r < int'(u_monitor.m_rings[model]); r++) begin
+      if (u_monitor.m_ring_kind[model][r]) begin
+        return u_monitor.m_kv_lo[model] + r * u_monitor.m_ring_bytes[model];
+      end
+    end
+    return u_monitor.m_kv_lo[model];
+  endfunction
+
+  task automatic hold_value_ring(int model, bit hold);
+    addr_t lo = first_value_ring(model);
+    addr_t hi = lo + u_monitor.m_ring_bytes[model];
+    if (hold) u_lpddr.add_hold_range(lo, hi, 1'b0, 1'b1);
+    else u_lpddr.release_hold_range(lo, hi);
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && scenario == "switch_verify" && u_monitor.switches != switches_before) begin
       switches_before = u_monitor.switches;
       if (target_verifying()) switches_in_verify++;
     end
+    if (rst_n && scenario == "switch_verify" && u_dut.squash_event) squash_events++;
     if (rst_n && scenario == "switch_verify" && u_dut.squash_event &&
         u_dut.u_spec.draft_state.switch_pending) begin
       switch_squashes++;
@@ -1728,18 +1756,48 @@ module tb_fn_npu_spec;
 
   task automatic switch_verify_scenario();
     int t;
+    int model;
     bit armed;
+    logic [31:0] generated;
+
+    // Hold of the running model's appends
+    if (switch_hold_model >= 0) begin
+      if (switch_hold_commit == 0) begin
+        host.read_value(RegGenerated, generated);
+        if (generated != switch_hold_generated) switch_hold_commit = cycle;
+      end
+      if (squash_events == switch_hold_squashes && cycle - switch_hold_start < HoldLimit &&
+          (switch_hold_commit == 0 || cycle - switch_hold_commit < SwitchHoldAfterCommit)) begin
+        return;
+      end
+      hold_value_ring(switch_hold_model, 1'b0);
+      $display("%0d: appends of draft model %0d released, %s", cycle, switch_hold_model,
+               squash_events != switch_hold_squashes ? "squash seen" : "no squash");
+      switch_hold_model = -1;
+    end
+
     if (!target_verifying()) return;
     if (arms_in_verify >= VerifySwitches && switch_squashes != 0) return;
     t = u_monitor.step_of(0);
     if (t == switch_verify_step) return;
     switch_verify_step = t;
+    model = draft_model();
+    host.read_value(RegGenerated, switch_hold_generated);
+    hold_value_ring(model, 1'b1);
     arm_draft(3 - armed_draft, armed);
-    if (!armed) return;
+    if (!armed) begin
+      hold_value_ring(model, 1'b0);
+      return;
+    end
+    switch_hold_model = model;
+    switch_hold_squashes = squash_events;
+    switch_hold_start = cycle;
+    switch_hold_commit = 0;
     armed_draft = 3 - armed_draft;
     if (u_monitor.step_of(0) == t) arms_in_verify++;
-    $display("%0d: draft model %0d armed during the verify at %0d (%0d tokens)", cycle,
-             armed_draft, u_monitor.step_position(t), u_monitor.step_tokens(t));
+    $display(
+        "%0d: draft model %0d armed during the verify at %0d (%0d tokens), appends of model %0d held",
+        cycle, armed_draft, u_monitor.step_position(t), u_monitor.step_tokens(t), model);
   endtask
 
   // Progress lines
@@ -1952,6 +2010,7 @@ module tb_fn_npu_spec;
       host.read_expect(RegRunCfg, run_cfg_value, 32'hF3, RespOkay, "RUN_CFG at done");
     end
     if (scenario == "switch_verify") begin
+      if (switch_hold_model >= 0) hold_value_ring(switch_hold_model, 1'b0);
       $display(
           "MEASURE switch_verify %0d arms during verifies, %0d model switches at the ports, %0d of them during a verify",
           arms_in_verify, u_monitor.switches, switches_in_verify);
