@@ -1,7 +1,7 @@
 // History window of a pending program switch. While a switch of the draft's program is pending,
 // we read the committed entries from the window floor F onwards into sixteen slots, one per entry
 // modulo 16, ahead of the switch's catch-up step. That step then launches from the slots, so a
-// restart after a squash never waits for the token history. The slots hold entries lo to hi - 1,
+// restart after a squash need not wait for the token history. The slots hold entries lo to hi - 1,
 // and each read extends hi by up to eight entries towards min(F + 16, limit), so one commit can
 // move F without leaving the window.
 
