@@ -465,6 +465,9 @@ Test                                Scenario
 ``tb_fn_npu_reg_write_layer``       LSIZE0, KV_BASE and ROT_N armed during a step and taken at
                                     the next layer marker or step start
 ``tb_fn_npu_depth_zero``            RUN_CFG writes of depth 0 during the run get SLVERR
+``tb_fn_npu_switch_verify``         the other draft model armed during verifies, with the
+                                    running model's value appends held, so a squash meets the
+                                    pending switch and restarts as its catch-up (below)
 ==================================  ===========================================================
 
 ``tb_fn_npu_reject0_inflight`` (seeds 1 to 3) holds, at each verify, the
@@ -474,6 +477,15 @@ draft outstanding. The verify must keep no draft token, the restarted step
 must start at its position + 1 with the model's appends, no write of the
 squashed step may follow its first issue, and the step must ask for data
 within 100 cycles of the last write response.
+
+``tb_fn_npu_switch_verify`` (seeds 1 to 3, depth 3, hidden 64, one layer)
+arms the other draft model in every verify until a squash has met a pending
+switch, and holds the write responses of the running model's first value ring
+from each arm until the squash, or 5,000 cycles past the verify's commit. At
+least one squash must meet the pending switch, so its restart is the switch's
+catch-up from the window floor, fed from the history window read ahead, and
+LAST_RESTART of every squash must be at most 100. Each seed sees two such
+squashes, restarted 14 to 16 cycles after the released write response.
 
 Limit sizes
 ~~~~~~~~~~~
@@ -989,7 +1001,12 @@ follow these readings:
 * A draft model switch shows at the ports as a draft step that reads another
   model's gamma table, so every draft model of a case has its own tables.
 * The restart budget of 100 cycles holds also when the restarted step needs a
-  token-history read.
+  token-history read. The only such restart is the catch-up of a pending
+  draft model switch, which takes its tokens from the history window read
+  ahead from the load's completion ("Program switch" in the speculation
+  controller's page). A load that completes less than one LPDDR read latency
+  before the restart still leaves the restart waiting for that read, and no
+  test places a load there.
 * Whether a host abort uses a retry is not stated. The tests give budgets
   that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
   accepts a park after its 256th abort with RETRY_BUDGET 255.
