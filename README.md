@@ -124,6 +124,7 @@ reads.
 | Layout power is not that of a test | the figures use the flow's default switching activity |
 | `make coverage` not run to its end | an instrumented decoding run takes over 35 minutes at `-O0`, so CI measures a subset without the top-level decoding, rotation, speculative and rate runs and their two cover points ("Coverage in CI" in Verification) |
 | Code no test reaches | `fn_tensor_drain` line 185, `fn_tensor_issue` lines 258 and 259, and the depth zero case of `fn_spec_draft`, which the register port never passes on |
+| Restart just after a draft program load | a squash that meets a pending draft model switch restarts as the switch's catch-up, fed from a history window read ahead from the load's completion (14 to 16 cycles in `tb_fn_npu_switch_verify`). A load that completes less than one LPDDR read latency before the restart still leaves it waiting for that read, over the 100-cycle budget, and no test places a load there |
 | Faults that meet a squash are invisible to the host | they carry the squashed epoch and are dropped like every old-epoch error, and the fault unit counts them but no register shows the count (`tb_fn_sched_squash_fault`) |
 | Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25 ("Rate" in Rotation unit) |
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in Draft decompressor) |
