@@ -60,12 +60,28 @@ module fn_vec_lane
   assign swiglu = cfg_q.tap == TapMulE;
   assign mul_first_b = cfg_q.tap inside {TapAdd, TapExp};
 
+  // Operand selects of the multipliers, decoded as the settings are registered. Each select
+  // drives 32 operand bits straight into the first partial products, so every operand mux gets
+  // its own flop to keep the decode and the fan-out tree out of that stage.
+  (* keep *)logic [2:0] swiglu_select_q;
+  (* keep *)logic [1:0] first_b_select_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swiglu_select_q  <= '0;
+      first_b_select_q <= '0;
+    end else begin
+      swiglu_select_q  <= {3{cfg_i.tap == TapMulE}};
+      first_b_select_q <= {2{cfg_i.tap inside {TapAdd, TapExp}}};
+    end
+  end
+
   // First multiplier: x times a factor, or the reciprocal times g in SWIGLU
   logic mul_a_valid;
   fp32_t mul_a, mul_a_in_a, mul_a_in_b;
 
-  assign mul_a_in_a = swiglu ? rcp_o : a1_i;
-  assign mul_a_in_b = swiglu ? late_g_i : b1_i;
+  assign mul_a_in_a = swiglu_select_q[0] ? rcp_o : a1_i;
+  assign mul_a_in_b = swiglu_select_q[1] ? late_g_i : b1_i;
 
   fn_fp32_mul u_mul_a (
       .clk_i(clk_i),
@@ -100,15 +116,8 @@ module fn_vec_lane
       .data_o(u_delayed)
   );
 
-  always_comb begin
-    if (mul_first_b) begin
-      mul_b_in_a = a2_i;
-      mul_b_in_b = b2_i;
-    end else begin
-      mul_b_in_a = mul_a;
-      mul_b_in_b = swiglu ? u_delayed : side_delayed;
-    end
-  end
+  assign mul_b_in_a = first_b_select_q[0] ? a2_i : mul_a;
+  assign mul_b_in_b = first_b_select_q[1] ? b2_i : (swiglu_select_q[2] ? u_delayed : side_delayed);
 
   fn_fp32_mul u_mul_b (
       .clk_i(clk_i),
@@ -241,6 +250,8 @@ module fn_vec_lane
 
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
   `FN_ASSERT(settings_settled_a, (valid_i || token_rcp_valid_i) |-> cfg_i == cfg_q)
+  `FN_ASSERT(select_copies_a,
+             swiglu_select_q == {3{swiglu}} && first_b_select_q == {2{mul_first_b}})
   `FN_ASSERT(token_rcp_idle_a, token_rcp_valid_i |-> !(add_valid && swiglu))
   `FN_ASSERT(mul_pair_a, mul_first_b && mul_b_valid |-> mul_a_valid)
 
