@@ -3,8 +3,8 @@
 # The four register files of the partial sum RAM stand in one column near the
 # left edge of the core, all mirrored (MY), so their pin edge faces the logic
 # on the right. Each is put where its M4 pins lie on M4 tracks and the pin
-# edge on an M5 track, because the macro placer's positions left pins between
-# tracks and the router then drew shorts at three of the four pin edges.
+# edge on an M5 track, so the router reaches every pin on a track. With the
+# macro placer's positions the router left shorts at most of the pin edges.
 
 set ram_inset 30.0
 set ram_gap 12.0
