@@ -473,7 +473,8 @@ The RAM macros are the PDK's ``fakeram7_256x256`` (program banks of
 ``fn_sched``) and ``fakeregfile_128x64`` (lane RAMs of ``fn_vqdec``, staging
 RAMs of ``fn_dma``, the block buffer of ``fn_rot``, the delay and writer
 buffers of ``fn_vec`` and the drain RAMs of ``fn_tensor``). They are placed by
-the flow with a halo of 2 um and have no layout in the GDS. ``fn_regs`` and
+the flow with a halo of 2 um, except those of ``fn_tensor`` (see below), and
+have no layout in the GDS. ``fn_regs`` and
 ``fn_dma`` need 5,739 and 9,527 port pins, which set the die size, so their
 utilization is 30% and 25%, against 40% to 50% elsewhere.
 
@@ -605,6 +606,18 @@ wherever the worst slack is positive, so it is left out.
      - 15.3
      - 0
      - 223.00
+   * - ``fn_tensor``
+     - WC
+     - 47.0
+     - 55.8
+     - 0
+     - 99.90
+   * - ``fn_tensor``
+     - BC
+     - 908.2
+     - 14.6
+     - 0
+     - 157.00
 
 .. list-table:: ``make pnr-UNIT``, size and routing
    :header-rows: 1
@@ -681,6 +694,14 @@ wherever the worst slack is positive, so it is left out.
      - 0
      - 34 min
      - 1 to 58
+   * - ``fn_tensor``
+     - 668,476
+     - 4
+     - 90,276
+     - 56.8%
+     - 0
+     - 81 min
+     - 23 to 106
 
 Every unit in the table meets the clock at both corners with no failing
 endpoint, reset recovery and removal included. All but ``fn_vqdec`` did so on
@@ -730,60 +751,18 @@ setup path at WC ends on the performance counter snapshot
 ``u_perf.snapshot_q`` (17.5 ps). ``fn_fault`` has not changed since its
 layout.
 
-The tensor engine was laid out a second time once the machine had 17 GB
-free (``make pnr-fn_tensor NPROC=2 PNR_CORES=4``). Synthesis of the unit
-alone, which the target runs first, gave 522,520 cells, 79,465 um² and
-237 ps of slack with no failing endpoint. The flow passed floorplan,
-placement, clock tree synthesis and global routing, and the timing before
-detailed routing is in the table below. Detailed routing then stopped with
-847 DRC faults, 181 of them shorts, once their count no longer fell over its
-rounds. Every fault lies at the pin edge of one of the four drain RAMs,
-which the flow placed side by side near the top of the die: 342 at column
-0, 175 at column 1 and 330 at column 2, all three in R0 orientation. Column
-3, placed mirrored, has none. Parasitic extraction refuses a layout with
-shorts, so the final report and the GDS were not written, and
-``scripts/layout_report.py`` fails for want of the sign-off reports. The
-flow took 66 minutes and synthesis 6 more, at a load of 13 to 34. The peak
-memory was 7.5 GB, in detailed routing, and the machine never had less than
-9.8 GB free during the run.
-
-.. list-table:: ``make pnr-fn_tensor`` before detailed routing, WC
-   :header-rows: 1
-
-   * - Stage
-     - Setup worst slack (ps)
-     - Hold worst slack (ps)
-     - Cells
-     - Area (um²)
-     - Utilization
-   * - Clock tree synthesis
-     - 36.9
-     - 6.1
-     - 638,947
-     - 88,394
-     - 55.6%
-   * - Global routing
-     - 121.8
-     - 0.003
-     - 642,262
-     - 88,709
-     - 55.8%
-
-The cell counts include tap cells, buffers and the clock tree, and the
-area includes the four macros (1,124 um²). The hold repair after global
-routing added 3,224 buffers. WC has no failing endpoint at either stage.
-BC figures come only from the final report, which did not run.
-
-To see whether the 2 um halo of ``syn/layout.mk`` was the cause, the same
-netlist was run once more with the platform's halo of 10 um on every side,
-from a copy of the settings outside the repository. The RAMs were placed
-elsewhere, and detailed routing again stopped with 637 faults. All but one
-lie at the pin edges of two RAMs (319 at column 0 in R0 and 317 at column 3
-mirrored), while the other two RAMs, one in each orientation, were clean.
-So neither the halo nor the orientation decides it, and the cause has not
-been found. After global routing this run met setup at WC with 68.9 ps and
-hold with 0.02 ps. It stopped after the fill cells, 37 minutes into the
-flow, when the shared disk ran full, and its settings were not kept.
+The tensor engine's four drain RAMs are placed by a script of the unit's
+own (``MACRO_PLACEMENT_TCL``), in one column near the left edge of the core.
+All four are mirrored (MY) with their pins towards the logic, each is put
+where its M4 pins lie on M4 tracks and its pin edge on an M5 track, and rows
+stop 10 um short of the RAM edges, so the pin edge has a channel free of cells
+and rail vias. Hold is repaired with 20 ps in hand. With the flow's own macro
+placement the router had left hundreds of faults at the RAM pin edges, and
+with this floorplan detailed routing ended with none. Its tightest setup path
+ends in the weight fetch (``u_wfetch.outstanding_q``, 47.0 ps at WC) and its
+tightest hold path in the hold bank (``u_array``, 14.6 ps at BC). The flow
+took 7.7 GB at its peak, in detailed routing, and synthesis of the unit took
+about 2 minutes more.
 
 The other units did not reach GDS:
 
@@ -797,15 +776,10 @@ The other units did not reach GDS:
        and it comes last. Its first synthesis for the layout stopped when the
        shared disk ran full, and the second started after ``fn_rot`` ended,
        too late for these figures
-   * - ``fn_tensor`` (522,520 cells)
-     - routed with 847 DRC faults at the drain RAM pins, so no final report
-       and no GDS (see above). The first run was stopped by the kernel for
-       lack of memory in floorplan after 12 minutes (peak 2.4 GB), when the
-       machine had only 7 to 9 GB free
    * - ``fn_npu``
      - not run. Its netlist from ``make synth`` has 1,567,250 cells, three
-       times the tensor engine's, whose layout alone took 66 minutes of flow
-       and 7.5 GB without closing its routing. The whole block would hold
+       times the tensor engine's, whose layout alone took 81 minutes of flow
+       and 7.7 GB. The whole block would hold
        every unit and all of the scratchpad's macros in one run on a machine
        that six jobs share, so it was not started, and no variant with a
        smaller scratchpad was made

@@ -33,7 +33,9 @@ order.
    * - ``fn_tensor_issue.sv``
      - stream walk, operand unpacking, release pointers
    * - ``fn_tensor_array.sv``
-     - multipliers, accumulators and the hold bank
+     - MAC cells, hold bank scales and the array control register
+   * - ``fn_tensor_mac.sv``
+     - one MAC cell: product, accumulator and hold word
    * - ``fn_tensor_drain.sv``
      - FP32 drain, partial sum RAM, output queue, argmax port
    * - ``fn_tensor_pkg.sv``
@@ -119,8 +121,12 @@ Issue and array
 For each input channel the issue stage unpacks 128 weights (INT4 nibbles
 sign-extended, or INT8 bytes, with lanes past 32 per word zero for V rows of
 fewer than 128 channels) and the activation row of channel k, and registers
-them. The array multiplies in the next stage and adds the product into the
-accumulator in the stage after, starting from zero at a group's first channel.
+them. The array is built from 1,024 copies of one MAC cell (``fn_tensor_mac``),
+one per weight lane and token. A cell multiplies its weight and activation into
+a 16-bit product register and, in the next stage, adds the product into its
+INT32 accumulator, which a group's first channel starts from zero. The array
+itself holds only the control register, the hold bank's scales and the wiring
+that chains each cell's hold word to the cell of the same token one lane up.
 ``mac_busy_o`` is high in exactly the cycles in which that add takes a valid
 channel. A group's last channel also writes the finished sums into the hold
 bank, two cycles after it issues. The two scale-word cycles of each WB group
@@ -228,6 +234,21 @@ Ports
    * - ``mac_busy_o``
      - array adds a valid input channel in this cycle
 
+Floorplan
+---------
+
+The partial sum RAM is four ``fakeregfile_128x64`` register files side by side
+in the word, 64 bits each. They are placed by ``syn/fn_tensor/macros.tcl``,
+which the flow runs as ``MACRO_PLACEMENT_TCL``, and the macro placer is then
+left with nothing to do. The four stand in one column, 12 um apart and centred
+in height, with their backs 30 um from the left edge of the core. Every one is
+mirrored (MY), so its pin edge faces the logic on the right.
+
+The script puts each RAM where its M4 pins lie on M4 tracks and its pin edge on
+an M5 track. Rows stop 10 um short of every RAM edge (``MACRO_ROWS_HALO_X``),
+which leaves a channel on the pin side with no cells and no rail vias, and
+hold is repaired with 20 ps in hand, as in the other units with RAMs.
+
 Results
 -------
 
@@ -236,19 +257,44 @@ Results
 
    * - Item
      - Result
-   * - MAC busy, 512 x 4,096 INT4 WB matrix, no stalls
-     - 0.9753, from command acceptance to completion, with the scratchpad's
-       three-cycle reads and the retirement behind the last write's report
-       (0.9756 before)
+     - Measured by
+   * - MAC busy, 512 x 4,096 INT4 WB matrix, no stalls, from command
+       acceptance to completion
+     - 0.9753
+     - ``make test-one T=tb_fn_tensor_long``
+   * - MAC busy over the verify layer of the whole NPU (0.85 at least)
+     - 0.8554
+     - ``make test-one T=tb_fn_npu_perf_verify_layer``
    * - Synthesis at the slow corner, 2,604 ps clock
-     - 512,801 cells, 113,135 of them registers, area 78,718 um\ :sup:`2`
-   * - Timing, by the synthesis estimate of the layout
-     - met with 5 ps to spare
-   * - Timing before repair, ideal clock
-     - worst slack -342 ps, every failing endpoint inside the drain's FP32
-       multipliers (the common multiplier misses by 89 ps on its own)
-   * - Testbench, three random seeds and the long run
-     - pass, also from a random start state
+     - 522,520 cells, 113,286 of them registers, area 79,465 um\ :sup:`2`,
+       worst slack 237 ps by the layout estimate
+     - ``make synth-fn_tensor``
+   * - Layout at 2,604 ps, WC (slow cells, 0.63 V, 100 °C)
+     - setup worst slack 47.0 ps, hold 55.8 ps, no failing endpoint,
+       99.9 mW
+     - ``make pnr-fn_tensor``
+   * - Layout at 2,604 ps, BC (fast cells, 0.77 V, 25 °C)
+     - setup worst slack 908.2 ps, hold 14.6 ps, no failing endpoint,
+       157.0 mW
+     - ``make pnr-fn_tensor``
+   * - Layout size and routing
+     - 668,476 cells with the four RAMs, 90,276 um\ :sup:`2`, 56.8%
+       utilization, no DRC fault
+     - ``make pnr-fn_tensor``
+   * - Equivalence part by part, 600 s a part
+     - 48 of the 49 modules of the kept-hierarchy netlist proved, the MAC
+       cell, the array with the cells as boxes and the top among them. The
+       weight fetch gave no answer within the budget, with the hints of its
+       own synthesis, so the unit is not proved.
+     - ``make eq-parts-fn_tensor EQ_BUDGET=600``
+   * - Testbench, three random seeds, the limits suite and the long run
+     - pass
+     - ``make test-one T=tb_fn_tensor``, ``T=tb_fn_tensor_limits`` and
+       ``T=tb_fn_tensor_long``
+
+The layout figures are of the netlist synthesized before the MAC cell became a
+module of its own. The cell changes no behaviour, and the layout netlist is
+flat either way, but it has not been laid out again since.
 
 Testbench
 ---------
