@@ -287,6 +287,9 @@ Results
        weight fetch gave no answer within the budget, with the hints of its
        own synthesis, so the unit is not proved.
      - ``make eq-parts-fn_tensor EQ_BUDGET=600``
+   * - Equivalence of the routed netlist with the RTL, 1,800 s
+     - no answer within the budget, so not proved
+     - ``make eq-routed-fn_tensor EQ_BUDGET=1800``
    * - Testbench, three random seeds, the limits suite and the long run
      - pass
      - ``make test-one T=tb_fn_tensor``, ``T=tb_fn_tensor_limits`` and
