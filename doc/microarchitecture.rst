@@ -440,19 +440,25 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 346,793
      - 62,838
      - 45.7%
+   * - ``fn_tensor``
+     - 47.0, 908.2
+     - 55.8, 14.6
+     - 99.90, 157.00
+     - 668,476
+     - 90,276
+     - 56.8%
 
 Every unit in the table meets the clock at both corners with no failing
 endpoint, reset recovery and removal included, and no DRC fault. The
 ``fn_vec`` layout predates the kept lane settings copies.
 
-``fn_tensor`` does not reach GDS. Detailed routing stops with 847 DRC faults,
-181 of them shorts, all at the pin edges of three of its four drain RAMs (the
-three placed in R0 orientation), so parasitic extraction refuses the layout
-and no sign-off report is written. After global routing WC met setup with
-121.8 ps and hold with 0.003 ps, in 642,262 cells, 88,709 um² and 55.8%
-utilization. With a halo of 10 um the faults stayed, at the pin edges of two
-RAMs of both orientations, so neither the halo nor the orientation decides it,
-and the cause is not known. ``fn_spad`` has not been laid out.
+The four drain RAMs of ``fn_tensor`` are placed by a script
+(``syn/fn_tensor/macros.tcl``, run as ``MACRO_PLACEMENT_TCL``) instead of the
+macro placer. All four are mirrored with their pins facing the logic, in one
+column near the core's left edge, each where its M4 pins fall on M4 tracks,
+and ``MACRO_ROWS_HALO_X`` keeps a cell-free channel on the pin side. Placed by
+the macro placer, three of them had landed in R0 and detailed routing left
+hundreds of shorts at their pin edges.
 
 Unit pages
 ----------
