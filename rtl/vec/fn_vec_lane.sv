@@ -1,9 +1,6 @@
-// One of the sixteen FP32 lanes of the vector unit.
-// A lane has two FP32 multipliers, one FP32 adder, the fixed-point exp and reciprocal, and the
-// FP16 and INT8 output conversions. The settings of a pass route the units into one chain and
-// tap it at one point, so every result of a pass has the same latency and results stay in order.
-// SWIGLU runs exp, the adder (1 + e), the reciprocal and then both multipliers, and the other
-// functions start with the multipliers.
+// One FP32 lane of the vector unit, with two multipliers, an adder, exp, the reciprocal and the
+// output conversions. The settings of a pass chain these units in the order its function needs
+// and tap the chain at one point, so every result of a pass has the same latency.
 
 `include "fn_assert.svh"
 
@@ -51,9 +48,8 @@ module fn_vec_lane
     end
   end
 
-  // A lane has two multipliers, one adder, exp and reciprocal, and each pass routes them in the
-  // order its function needs. SWIGLU runs exp, the adder, the reciprocal and then both
-  // multipliers, every other lane pass starts with the multipliers.
+  // SWIGLU runs exp, the adder (1 + e), the reciprocal and then both multipliers. Every other
+  // pass starts with the multipliers.
   logic swiglu, mul_first_b;
 
   assign swiglu = cfg_q.tap == TapMulE;

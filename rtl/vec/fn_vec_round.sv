@@ -1,8 +1,4 @@
-// Final normalization and rounding of the fixed-point table functions, finish(Y, YF, k, s) of the
-// vector numerics. Y stands for Y x 2^(k - YF) and lies in [2^(YF-1), 2^(YF+1)). The module
-// rounds Y to 24 significant bits with halves up, adds the exponent and flushes a field of 0 or
-// less to a signed zero and one of 255 or more to an infinity. A special input replaces the
-// result. Combinational; the caller registers the result.
+// Final rounding of the table functions, finish(Y, YF, k, s) of the vector numerics
 
 module fn_vec_round
   import fn_fp_pkg::*;
@@ -25,6 +21,8 @@ module fn_vec_round
   logic carry;
   logic signed [10:0] field;
 
+  // Y stands for Y x 2^(k - YF) and lies in [2^(YF-1), 2^(YF+1)). The caller registers the
+  // result.
   always_comb begin
     top = y_i[YF];
     // Y >= 2^YF keeps bits YF down to YF - 23 and rounds at bit YF - 24, otherwise bits YF - 1

@@ -1,11 +1,7 @@
-// Per-token reductions and the scalar work between passes of the vector unit.
-// Sixteen accumulators add lane results into 16 partial sums per token lane and sixteen
-// running maxima follow the max reductions. Between passes a small sequencer combines the
-// partials in the fixed tree order and derives the per-token factor of the next pass
-// (1/rms, the softmax maximum or 1/sum, or the quantization scale and its reciprocal). The
-// reciprocals of the count and the sum borrow the reciprocals of lanes 0 to 7, the quantization
-// scale runs through the pipeline the rotation unit uses too, and one fixed-point reciprocal
-// square root serves the eight tokens.
+// Per-token reductions of the vector unit and the scalar work between its passes. Lane results
+// are added into 16 partial sums per token lane, and running maxima follow the max reductions.
+// Between passes a small sequencer combines the partials in the fixed tree order and derives the
+// factor of the next pass (1/rms, the softmax maximum or 1/sum, or the quantization scale).
 
 `include "fn_assert.svh"
 
