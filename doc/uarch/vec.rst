@@ -56,7 +56,10 @@ side therefore counts rows instead of carrying addresses through the
 pipeline. SWIGLU runs exp on -g straight from the operand, then the adder for
 1 + e, the reciprocal and both multipliers ((g s) u). Every other function
 starts with the multipliers, and softmax's exp pass feeds the adder's output
-(z - m) to exp.
+(z - m) to exp. Each lane registers its own copy of the pass settings, with
+the operand selects already decoded, so the decode and its fan-out stay off
+the paths into the multipliers. The copies are marked to be kept, because
+synthesis would otherwise merge the equal registers of the sixteen lanes.
 
 .. list-table:: Result taps
    :header-rows: 1

@@ -35,37 +35,38 @@ module fn_vec_lane
   localparam int unsigned M = FP32_MUL_LATENCY;
   localparam int unsigned A = FP32_ADD_LATENCY;
 
-  // Each lane registers its own copy of the settings, which keeps the function decode and its
-  // fan-out off the operand muxes. The settings change only while the lanes are empty. The
-  // copies hold equal values, so they are kept to stop synthesis merging them into one.
+  // Each lane registers its own copy of the settings, with the two operand selects already
+  // decoded, which keeps the function decode and its fan-out off the operand muxes. The settings
+  // change only while the lanes are empty. The copies hold equal values, so they are kept to stop
+  // synthesis merging them into one.
   (* keep *) lane_cfg_t cfg_q;
+  (* keep *) logic swiglu_q, mul_first_b_q;
 
+  // SWIGLU runs exp, the adder (1 + e), the reciprocal and then both multipliers, and every
+  // other pass starts with the multipliers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
+      swiglu_q <= 1'b0;
+      mul_first_b_q <= 1'b0;
     end else begin
       cfg_q <= cfg_i;
+      swiglu_q <= cfg_i.tap == TapMulE;
+      mul_first_b_q <= cfg_i.tap inside {TapAdd, TapExp};
     end
   end
-
-  // SWIGLU runs exp, the adder (1 + e), the reciprocal and then both multipliers. Every other
-  // pass starts with the multipliers.
-  logic swiglu, mul_first_b;
-
-  assign swiglu = cfg_q.tap == TapMulE;
-  assign mul_first_b = cfg_q.tap inside {TapAdd, TapExp};
 
   // First multiplier: x times a factor, or the reciprocal times g in SWIGLU
   logic mul_a_valid;
   fp32_t mul_a, mul_a_in_a, mul_a_in_b;
 
-  assign mul_a_in_a = swiglu ? rcp_o : a1_i;
-  assign mul_a_in_b = swiglu ? late_g_i : b1_i;
+  assign mul_a_in_a = swiglu_q ? rcp_o : a1_i;
+  assign mul_a_in_b = swiglu_q ? late_g_i : b1_i;
 
   fn_fp32_mul u_mul_a (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(swiglu ? rcp_valid_o : valid_i),
+      .valid_i(swiglu_q ? rcp_valid_o : valid_i),
       .a_i(mul_a_in_a),
       .b_i(mul_a_in_b),
       .valid_o(mul_a_valid),
@@ -95,19 +96,19 @@ module fn_vec_lane
   );
 
   always_comb begin
-    if (mul_first_b) begin
+    if (mul_first_b_q) begin
       mul_b_in_a = a2_i;
       mul_b_in_b = b2_i;
     end else begin
       mul_b_in_a = mul_a;
-      mul_b_in_b = swiglu ? u_delayed : side_delayed;
+      mul_b_in_b = swiglu_q ? u_delayed : side_delayed;
     end
   end
 
   fn_fp32_mul u_mul_b (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(mul_first_b ? valid_i && cfg_q.add_uses_mul_b :
+      .valid_i(mul_first_b_q ? valid_i && cfg_q.add_uses_mul_b :
                              mul_a_valid && cfg_q.tap inside {TapMulD, TapMulE}),
       .a_i(mul_b_in_a),
       .b_i(mul_b_in_b),
@@ -119,16 +120,16 @@ module fn_vec_lane
   logic add_valid, exp_valid;
   fp32_t add, add_a, add_b, exp_out;
 
-  assign add_a = swiglu ? FpOne : mul_a;
-  assign add_b = swiglu ? exp_out : (cfg_q.add_uses_mul_b ? mul_b : FpNegZero);
+  assign add_a = swiglu_q ? FpOne : mul_a;
+  assign add_b = swiglu_q ? exp_out : (cfg_q.add_uses_mul_b ? mul_b : FpNegZero);
 
   fn_fp32_add u_add (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(swiglu ? exp_valid : mul_a_valid && mul_first_b),
+      .valid_i(swiglu_q ? exp_valid : mul_a_valid && mul_first_b_q),
       .a_i(add_a),
       .b_i(add_b),
-      .subtract_i(cfg_q.add_subtract && !swiglu),
+      .subtract_i(cfg_q.add_subtract && !swiglu_q),
       .valid_o(add_valid),
       .result_o(add)
   );
@@ -147,7 +148,7 @@ module fn_vec_lane
   );
 
   always_comb begin
-    if (swiglu) begin
+    if (swiglu_q) begin
       exp_in = {!a1_i.sign, a1_i[30:0]};
     end else begin
       exp_in = mask_at_exp ? FpNegInf : add;
@@ -157,7 +158,7 @@ module fn_vec_lane
   fn_vec_exp u_exp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(swiglu ? valid_i : add_valid && cfg_q.tap == TapExp),
+      .valid_i(swiglu_q ? valid_i : add_valid && cfg_q.tap == TapExp),
       .value_i(exp_in),
       .valid_o(exp_valid),
       .result_o(exp_out)
@@ -171,7 +172,7 @@ module fn_vec_lane
   fn_vec_rcp u_rcp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i((add_valid && swiglu) || token_rcp_valid_i),
+      .valid_i((add_valid && swiglu_q) || token_rcp_valid_i),
       .value_i(rcp_in),
       .valid_o(rcp_valid_o),
       .result_o(rcp_o)
@@ -231,7 +232,7 @@ module fn_vec_lane
 
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
   `FN_ASSERT(settings_settled_a, (valid_i || token_rcp_valid_i) |-> cfg_i == cfg_q)
-  `FN_ASSERT(token_rcp_idle_a, token_rcp_valid_i |-> !(add_valid && swiglu))
-  `FN_ASSERT(mul_pair_a, mul_first_b && mul_b_valid |-> mul_a_valid)
+  `FN_ASSERT(token_rcp_idle_a, token_rcp_valid_i |-> !(add_valid && swiglu_q))
+  `FN_ASSERT(mul_pair_a, mul_first_b_q && mul_b_valid |-> mul_a_valid)
 
 endmodule
