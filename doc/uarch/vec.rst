@@ -139,7 +139,7 @@ table rules and commit both files.
 SWIGLU needs g and u again 22 cycles after the lane entry, when the
 reciprocal is done. We write them into a 128 x 1,024-bit RAM every cycle and
 read them back at a fixed address offset, so the delay costs 16 register file
-macros (4,400 um²) instead of about 1,400 flops per lane.
+macros (8.36 x 33.6 um each) instead of about 1,400 flops per lane.
 
 Masked softmax rows are forced to -inf at the exp input, which gives the +0 of
 the numerics without a separate path. The maximum pass drops masked rows with
@@ -206,6 +206,41 @@ results still in the lanes, and lets requests already presented to the
 scratchpad finish. The unit reports idle once every outstanding read has
 returned and every word taken on the write lanes has been reported written,
 and it posts no completion. An abort in the cycle of the completion wins.
+
+Synthesis and layout
+--------------------
+
+Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
+334,584 cells, 58,627 of them registers, and 54,705 um². It meets the clock
+with 83 ps to spare and no failing endpoint. The latest endpoints are the
+reciprocal's Y in the lanes, then the reciprocals and the reciprocal square
+root of the token unit and exp's (Tj >> 9) P.
+
+.. list-table:: ``make pnr-fn_vec``, routed, 2.6 ns
+   :header-rows: 1
+
+   * - Corner
+     - Setup worst slack (ps)
+     - Hold worst slack (ps)
+     - Failing endpoints
+     - Power (mW)
+   * - WC
+     - 454.4
+     - 47.7
+     - 0
+     - 219.0
+   * - BC
+     - 780.3
+     - 11.8
+     - 0
+     - 329.0
+
+The routed unit has 416,466 cells and 25 macros in 60,896 um² (55.8%
+utilization), and the router reports no DRC fault. The final DEF has wires on
+every net of two or more pins. Power is at the flow's default switching
+activity, not that of a test. The worst setup endpoint at WC is the reciprocal's sum
+(``delta_q``) in lane 15, and the worst hold endpoint at BC is an FP16 result
+of the output conversion.
 
 Verification
 ------------
