@@ -207,8 +207,8 @@ scratchpad finish. The unit reports idle once every outstanding read has
 returned and every word taken on the write lanes has been reported written,
 and it posts no completion. An abort in the cycle of the completion wins.
 
-Synthesis and layout
---------------------
+Implementation
+--------------
 
 Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
 334,584 cells, 58,627 of them registers, and 54,705 um². It meets the clock
@@ -241,6 +241,19 @@ every net of two or more pins. Power is at the flow's default switching
 activity, not that of a test. The worst setup endpoint at WC is the reciprocal's sum
 (``delta_q``) in lane 15, and the worst hold endpoint at BC is an FP16 result
 of the output conversion.
+
+The equivalence of the synthesized netlist is proved part by part
+(``make eq-parts-fn_vec EQ_BUDGET=600``). All 53 modules of the netlist with
+the parts kept are proved: every copy of the FP32 operators and conversions,
+both copies of the reciprocal, the other parts and the top with its parts as
+boxes. The proofs took 376 s in all, the longest being exp (4,640 cells) with
+145 s, and the target took 602 s with its synthesis.
+
+The routed netlist is not proved. ``make eq-routed-fn_vec EQ_BUDGET=1500``
+ended without an answer when its budget ran out, which fails the target. The
+checker could read none of the synthesis stages that guide it ("Notes" in
+"Team tools"), so it searched without them. For that reason ``fn_vec``
+stays out of ``EQ_ROUTED_UNITS``.
 
 Verification
 ------------
