@@ -56,7 +56,10 @@ side therefore counts rows instead of carrying addresses through the
 pipeline. SWIGLU runs exp on -g straight from the operand, then the adder for
 1 + e, the reciprocal and both multipliers ((g s) u). Every other function
 starts with the multipliers, and softmax's exp pass feeds the adder's output
-(z - m) to exp.
+(z - m) to exp. Each lane registers its own copy of the pass settings, with
+the operand selects already decoded, so the decode and its fan-out stay off
+the paths into the multipliers. The copies are marked to be kept, because
+synthesis would otherwise merge the equal registers of the sixteen lanes.
 
 .. list-table:: Result taps
    :header-rows: 1
@@ -136,7 +139,7 @@ table rules and commit both files.
 SWIGLU needs g and u again 22 cycles after the lane entry, when the
 reciprocal is done. We write them into a 128 x 1,024-bit RAM every cycle and
 read them back at a fixed address offset, so the delay costs 16 register file
-macros (4,400 um²) instead of about 1,400 flops per lane.
+macros (8.36 x 33.6 um each) instead of about 1,400 flops per lane.
 
 Masked softmax rows are forced to -inf at the exp input, which gives the +0 of
 the numerics without a separate path. The maximum pass drops masked rows with
@@ -203,6 +206,54 @@ results still in the lanes, and lets requests already presented to the
 scratchpad finish. The unit reports idle once every outstanding read has
 returned and every word taken on the write lanes has been reported written,
 and it posts no completion. An abort in the cycle of the completion wins.
+
+Implementation
+--------------
+
+Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
+334,584 cells, 58,627 of them registers, and 54,705 um². It meets the clock
+with 83 ps to spare and no failing endpoint. The latest endpoints are the
+reciprocal's Y in the lanes, then the reciprocals and the reciprocal square
+root of the token unit and exp's (Tj >> 9) P.
+
+.. list-table:: ``make pnr-fn_vec``, routed, 2.6 ns
+   :header-rows: 1
+
+   * - Corner
+     - Setup worst slack (ps)
+     - Hold worst slack (ps)
+     - Failing endpoints
+     - Power (mW)
+   * - WC
+     - 454.4
+     - 47.7
+     - 0
+     - 219.0
+   * - BC
+     - 780.3
+     - 11.8
+     - 0
+     - 329.0
+
+The routed unit has 416,466 cells and 25 macros in 60,896 um² (55.8%
+utilization), and the router reports no DRC fault. The final DEF has wires on
+every net of two or more pins. Power is at the flow's default switching
+activity, not that of a test. The worst setup endpoint at WC is the reciprocal's sum
+(``delta_q``) in lane 15, and the worst hold endpoint at BC is an FP16 result
+of the output conversion.
+
+The equivalence of the synthesized netlist is proved part by part
+(``make eq-parts-fn_vec EQ_BUDGET=600``). All 53 modules of the netlist with
+the parts kept are proved: every copy of the FP32 operators and conversions,
+both copies of the reciprocal, the other parts and the top with its parts as
+boxes. The proofs took 376 s in all, the longest being exp (4,640 cells) with
+145 s, and the target took 602 s with its synthesis.
+
+The routed netlist is not proved. ``make eq-routed-fn_vec EQ_BUDGET=1500``
+ended without an answer when its budget ran out, which fails the target. The
+checker could read none of the synthesis stages that guide it ("Notes" in
+"Team tools"), so it searched without them. For that reason ``fn_vec``
+stays out of ``EQ_ROUTED_UNITS``.
 
 Verification
 ------------
