@@ -410,7 +410,13 @@ new groups:
   endpoint is in bits 448 to 479 of context 0's shadow registers, and every
   path starts at the AXI-Lite access address (``access_addr_q[3]``). The path
   is 21 cells deep, and four unbuffered nets of the write enable with fan-outs
-  of 32 to 76 take about 975 ps of it.
+  of 32 to 76 take about 975 ps of it. After this run the register port
+  decodes the bank and the shadow register of an access from the request as
+  it is taken and registers them with it, so the shadow word enables start
+  from flops. In the layout estimate of ``make synth-fn_regs`` a shadow word
+  path had been the worst, with 127 ps to spare, and now none is among the
+  16 paths it lists, the worst of which has 220 ps. The whole design was not
+  synthesized again after that change.
 
 In all three groups the logic alone fits the period and the nets of high
 fan-out, which layout buffers, make up the rest. Whether layout repair closes

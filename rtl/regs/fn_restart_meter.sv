@@ -1,7 +1,4 @@
-// Restart latency of a context after a squash or abort, for LAST_RESTART.
-// The count starts at the abort and starts again at each write response of the context until
-// squash done, so it runs from the later of the abort and the last write response of the squashed
-// step. The first issue of the next step reports it.
+// Restart latency of a context after a squash or abort, for LAST_RESTART
 
 `include "fn_assert.svh"
 
@@ -28,7 +25,9 @@ module fn_restart_meter
   logic restart_valid_d, restart_valid_q;
   logic [15:0] restart_cycles_d, restart_cycles_q;
 
-  // Count from the abort or the last write response to the first issue
+  // Count from the abort or the last write response to the first issue. The count starts again
+  // at each write response of the context until squash done, so it runs from the later of the
+  // abort and the last write response of the squashed step.
   always_comb begin
     armed_d = armed_q;
     draining_d = draining_q;

@@ -1,10 +1,8 @@
 // Banked scratchpad: TB, WB and KVB behind one crossbar of client lanes.
-// Words are interleaved across banks on their low address bits. Every lane first enters a
-// request stage of two entries, and each bank arbitrates among the stage heads, so the
-// arbitration starts from flops and req_ready_o comes from a flop. A bank grants one lane a
-// cycle, the DMA write lanes first in the WB and KVB and round robin elsewhere. A read returns
-// two cycles after its grant and a write pulses wr_done_o one cycle after it, so each lane sees
-// its responses and write completions in request order.
+// Words are interleaved across banks on their low address bits. Every lane enters a request stage
+// of two entries, and each bank grants one stage head a cycle, the DMA write lanes first in the
+// WB and KVB and round robin elsewhere. A read returns two cycles after its grant and a write
+// pulses wr_done_o one cycle after it, in request order on each lane.
 
 `include "fn_assert.svh"
 

@@ -1,7 +1,7 @@
-// Arbiter of one scratchpad bank: the lowest FIXED lanes win in that order, and the other lanes
-// share what is left in round-robin order. The grant is the same as that of fn_arb_rr over those
-// lanes, but the search is built from prefix ORs of logarithmic depth instead of a subtraction,
-// because the bank grant sits between the request stage and the macro pins of every bank.
+// Arbiter of one scratchpad bank: the lowest FIXED lanes win in that order, and the others
+// share what is left round robin. It grants as fn_arb_rr does, but finds the next request with
+// prefix ORs of logarithmic depth instead of a subtraction, because the grant sits between the
+// request stage and the macro pins of every bank.
 
 `include "fn_assert.svh"
 
