@@ -241,12 +241,14 @@ synth:
 	cat $(SYN_OUT)/results.rpt
 	$(call syn_check,$(SYN_OUT))
 
-# Each unit synthesized on its own, for layout, equivalence and gate-level simulation
+# Each unit synthesized on its own, for layout, equivalence and gate-level simulation.
+# A layout-only top in syn/UNIT brings its own file list there.
 UNIT_SYN_OUT := $(BUILD)/synth
+unit_list = $(firstword $(wildcard syn/$(1)/files.f) rtl/$(1).f)
 synth-%: SYN_UNITS :=
 synth-%:
 	@mkdir -p $(UNIT_SYN_OUT)/$*
-	$(FLIST) $(PREFIX_ARGS) rtl/$*.f -o $(UNIT_SYN_OUT)/$*/files.f
+	$(FLIST) $(PREFIX_ARGS) $(call unit_list,$*) -o $(UNIT_SYN_OUT)/$*/files.f
 	$(call syn_run,$*,$(UNIT_SYN_OUT)/$*/files.f,syn/fn_npu.sdc,$(UNIT_SYN_OUT)/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
 	  > $(UNIT_SYN_OUT)/$*/synth.log 2>&1
 	cat $(UNIT_SYN_OUT)/$*/results.rpt

@@ -8,7 +8,11 @@
 
 module fn_spad
   import fn_pkg::*;
-(
+#(
+    // Words per bank at most. A smaller value is for layout trials only: it keeps every bank,
+    // lane and arbiter, and the rows above it alias.
+    parameter int unsigned BANK_DEPTH_MAX = TbWords / TbBanks
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic      [NumSpadLanes-1:0] req_valid_i,
@@ -155,8 +159,9 @@ module fn_spad
   word_t [NumBanks-1:0] bank_read_data;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    localparam int unsigned Depth = bank < FirstWbBank ? TbBankWords :
+    localparam int unsigned RegionDepth = bank < FirstWbBank ? TbBankWords :
         (bank < FirstKvbBank ? WbBankWords : KvbBankWords);
+    localparam int unsigned Depth = RegionDepth < BANK_DEPTH_MAX ? RegionDepth : BANK_DEPTH_MAX;
     localparam int unsigned DepthW = $clog2(Depth);
 
     localparam logic [NumSpadLanes-1:0] Reach = bank < FirstWbBank ? TbLanes : RingLanes;
