@@ -223,6 +223,25 @@ do different work (14 and 16 steps), and its cycles are compared per step.
      - 79,443
      - -0.1%
 
+Layout
+------
+
+The full scratchpad (``make pnr-fn_spad``) has not been laid out. Its first
+run placed the 224 macros on a die of 1,141 um square (50% utilization) in
+12 minutes and was stopped 25 minutes into global placement, at 5.4 GB, with
+the shared machine at a load of 45 to 56 and 2 GB of memory left. At that
+rate it could not have been routed within the time we had.
+
+We lay out a reduced scratchpad instead (``make pnr-fn_spad_reduced``). Its
+top in ``syn/fn_spad_reduced`` sets the ``BANK_DEPTH_MAX`` parameter of
+``fn_spad`` to 256, so every bank holds 256 words in one ``fakeram7_256x256``
+macro, 80 macros instead of 224. A TB bank keeps a quarter of its 1,024 words
+and a WB or KVB bank half of its 512, and the rows above 256 alias. Every
+bank, lane, request stage and arbiter, and the write data and answer selects,
+are those of the product. Only the row bits above the eighth and the select
+between the macros of a bank are gone. The product's default keeps the full
+depth, and nothing outside layout sets the parameter.
+
 Checks
 ------
 
