@@ -161,10 +161,10 @@ made with the target in its first column.
      - Area (um²)
      - Worst slack (ps)
      - Failing endpoints
-   * - ``make synth MAIN_BUILD=fn_regs SYN_UNITS=``
-     - 42,167
-     - 7,237
-     - 245
+   * - ``make synth-fn_regs``
+     - 41,865
+     - 7,189
+     - 274
      - 0
    * - ``make synth MAIN_BUILD=fn_sched SYN_UNITS=``
      - 79,821
@@ -541,16 +541,16 @@ wherever the worst slack is positive, so it is left out.
      - 5.94
    * - ``fn_regs``
      - WC
-     - 442.3
-     - 61.4
+     - 391.1
+     - 61.0
      - 0
-     - 7.59
+     - 7.31
    * - ``fn_regs``
      - BC
-     - 760.5
-     - 17.5
+     - 804.6
+     - 17.3
      - 0
-     - 12.30
+     - 11.80
    * - ``fn_fault``
      - WC
      - 700.4
@@ -640,13 +640,13 @@ wherever the worst slack is positive, so it is left out.
      - 9 min
      - 25 to 35
    * - ``fn_regs``
-     - 57,416
+     - 57,261
      - 0
-     - 8,300
-     - 34.4%
+     - 8,256
+     - 34.5%
      - 0
-     - 6 min
-     - 6 to 16
+     - 4 min
+     - 11 to 17
    * - ``fn_fault``
      - 1,817
      - 0
@@ -729,11 +729,10 @@ tightest paths in ``fn_sched`` are the fetch base registers at WC
 macros for hold (3.8 ps). After clock tree synthesis the scheduler's
 ``cmp_cmd_o`` outputs still missed by 18 ps, and the later repair closed them.
 
-``fn_regs`` was laid out again after ``CTX_STATUS`` gained its drained and
-queue-empty bits, which widened the unit's ``ctx_status_t`` port. Its worst
-setup path at WC ends on the performance counter snapshot
-(``u_perf.narrow_q``, 442.3 ps) and its worst hold path at BC on
-``u_perf.snapshot_q`` (17.5 ps). ``fn_fault`` has not changed since its
+``fn_regs`` was laid out again after the shadow decode moved to the cycle
+in which the port takes an access. Its worst setup path at WC ends on a
+performance counter (``u_perf.low_q``, 391.1 ps) and its worst hold path at
+BC on the counter snapshot (``u_perf.snapshot_q``, 17.3 ps). ``fn_fault`` has not changed since its
 layout.
 
 The tensor engine was laid out a second time once the machine had 17 GB

@@ -2432,10 +2432,8 @@ part by part, and ``fn_spad``, ``fn_rot``, ``fn_vec`` and ``fn_tensor`` are
 not in ``EQ_ROUTED_UNITS`` (see below). A layout made in another tree is
 checked with ``make eq-routed-UNIT PNR_OUT=DIR``.
 
-Every result below is for the RTL of this tree, with two exceptions. The
-``fn_regs`` rows were run before its ARM loading bit changed, and after that
-change ``make eq-fn_regs`` and ``make eq-routed-fn_regs`` (on a new
-``make pnr-fn_regs``) proved again. The ``fn_vec`` rows were run before its
+Every result below is for the RTL of this tree, with one exception. The
+``fn_vec`` rows were run before its
 lane settings registers were marked to be kept apart in synthesis, an
 attribute that changes no function, and they were not run again. The checks
 ran with one checker thread each, two at a time, on the shared 8-core machine
@@ -2461,10 +2459,10 @@ comes on top.
      - proved
      - 24
    * - ``fn_regs``
-     - 42,116
+     - 41,865
      - 0
      - proved
-     - 97
+     - 162
    * - ``fn_vqdec``
      - 54,915
      - 56
@@ -2507,9 +2505,9 @@ time.
      - proved
      - 117
    * - ``fn_regs``
-     - from this RTL, with the CTX_STATUS drain bits
+     - from this RTL, with the shadow decode registered at the port
      - proved
-     - 258
+     - 57
    * - ``fn_vqdec``
      - from this RTL, second run, with hold repaired to a 20 ps margin
      - proved

@@ -136,14 +136,14 @@ of the requirements.
 | Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn (11 in the squash, epoch, rollback and window-floor logic, 7 in the fixed-point table functions, 3 in the scratchpad's request stage): 73 killed, 13 proved equivalent, 2 waived, none open. Every unit runs in CI: 1,827 s on two jobs for the whole list, of which tensor and spec take 198 s, on the shared machine at a load of about 22 | `make mutants-ci NPROC=2`, `make mutants UNITS="tensor spec" NPROC=2` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 190.0 ps (WC) and 726.6 ps (BC), worst hold slack 13.7 ps (WC) and 7.2 ps (BC), no failing endpoint, 0 DRC faults. 119,338 cells, 37,378 um², 43.5% utilization, 24.40 mW (WC) and 33.80 mW (BC) at the flow's default activity, 414 s with its synthesis on the otherwise quiet machine. Laid out again after the epoch hold input was removed, and its routed netlist proved equal to the RTL in 100 s (`make eq-routed-fn_sched`) | `make pnr-fn_sched` |
 | Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 537.0 ps (WC) and 1,245.0 ps (BC), worst hold slack 37.7 ps (WC) and 8.8 ps (BC), no failing endpoint, 0 DRC faults. 26,739 cells, 3,554 um², 49.6% utilization, 3.66 mW (WC) and 5.94 mW (BC), 9 minutes | `make pnr-fn_spec` |
-| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 439.9 ps (WC) and 818.7 ps (BC), worst hold slack 62.1 ps (WC) and 17.8 ps (BC), no failing endpoint, 0 DRC faults. 57,109 cells, 8,276 um², 34.3% utilization, 7.38 mW (WC) and 12.00 mW (BC) at the flow's default activity, 284 s with its synthesis. Laid out with the CTX_STATUS drain bits and the ARM loading bit; its synthesized and routed netlists proved equal to this RTL (`make eq-fn_regs`, `make eq-routed-fn_regs`) | `make pnr-fn_regs` |
+| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 391.1 ps (WC) and 804.6 ps (BC), worst hold slack 61.0 ps (WC) and 17.3 ps (BC), no failing endpoint, 0 DRC faults. 57,261 cells, 8,256 um², 34.5% utilization, 7.31 mW (WC) and 11.80 mW (BC) at the flow's default activity, 4 minutes of flow after its synthesis. Laid out with the shadow decode registered at the port; its synthesized and routed netlists proved equal to this RTL (`make eq-fn_regs`, `make eq-routed-fn_regs`) | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 700.4 ps (WC) and 848.1 ps (BC), worst hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults. 1,817 cells, 220 um², 56.1% utilization, 0.23 mW (WC) and 0.38 mW (BC) | `make pnr-fn_fault` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met: detailed routing left 847 DRC faults (181 shorts), all at the pin edges of three of the drain RAMs, so the final report and GDS were not written. After global routing it met setup at WC with 121.8 ps and hold with 0.003 ps, with no failing endpoint, in 642,262 cells, 88,709 um² and 55.8% utilization. 66 minutes of flow after 6 of synthesis, peak memory 7.5 GB | `make pnr-fn_tensor` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 788.1 ps (WC) and 1,323.7 ps (BC), worst hold slack 57.9 ps (WC) and 3.1 ps (BC), no failing endpoint, 0 DRC faults. 84,999 cells, 26,210 um², 43.5% utilization, 134.00 mW (WC) and 140.00 mW (BC) at the flow's default activity, 21 minutes at a load of 14 to 21. Second run, with a hold margin of 20 ps: the first missed hold at BC by 5.3 ps on 3 RAM write data pins | `make pnr-fn_vqdec` |
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 257.3 ps (WC) and 691.5 ps (BC), worst hold slack 38.7 ps (WC) and 8.6 ps (BC), no failing endpoint, 0 DRC faults. 141,607 cells, 22,607 um², 29.6% utilization, 59.60 mW (WC) and 74.80 mW (BC) at the flow's default activity, 28 minutes at a load of 16 to 21 | `make pnr-fn_dma` |
 | Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 417.0 ps (WC) and 764.6 ps (BC), worst hold slack 21.0 ps (WC) and 13.9 ps (BC), no failing endpoint, 0 DRC faults. 412,204 cells, 60,084 um², 55.3% utilization, 98.80 mW (WC) and 126.00 mW (BC) at the flow's default activity, 33 minutes at a load of 9 to 63. Laid out before the lane settings registers were marked to be kept apart in synthesis and not run again | `make pnr-fn_vec` |
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: worst setup slack 394.3 ps (WC) and 720.9 ps (BC), worst hold slack 42.7 ps (WC) and 15.3 ps (BC), no failing endpoint, 0 DRC faults. 346,793 cells, 62,838 um², 45.7% utilization, 194.00 mW (WC) and 223.00 mW (BC) at the flow's default activity, 34 minutes at a load of 1 to 58 | `make pnr-fn_rot` |
-| Equivalence of the units' netlists with the RTL | every unit's synthesized netlist proved, and the routed netlists of at least the control units | synthesized netlists, whole: `fn_fault` (2 s), `fn_spec` (24 s), `fn_regs` (97 s), `fn_sched` (154 s), `fn_vqdec` (189 s), `fn_dma` (290 s) and `fn_spad` (774 s) proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4, the write side guided by its own synthesis run), `fn_rot` (75) and `fn_vec` (49) proved in every part. `fn_tensor` proved 46 of its 48 parts, and `fn_tensor_wfetch` and `fn_tensor_array` (the MAC array) had no answer within 600 s. Routed netlists: `fn_fault` (12 s), `fn_spec` (117 s), `fn_regs` (258 s, and proved again with its synthesized netlist after the ARM loading bit changed), `fn_vqdec` (94 s) and `fn_dma` (525 s) proved. The routed `fn_vec` had no answer within 1,500 s. The routed `fn_sched`, laid out again on this RTL, proved in 100 s. Check times only, with synthesis on top | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`), `make eq-routed-UNIT` |
+| Equivalence of the units' netlists with the RTL | every unit's synthesized netlist proved, and the routed netlists of at least the control units | synthesized netlists, whole: `fn_fault` (2 s), `fn_spec` (24 s), `fn_regs` (162 s), `fn_sched` (154 s), `fn_vqdec` (189 s), `fn_dma` (290 s) and `fn_spad` (774 s) proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4, the write side guided by its own synthesis run), `fn_rot` (75) and `fn_vec` (49) proved in every part. `fn_tensor` proved 46 of its 48 parts, and `fn_tensor_wfetch` and `fn_tensor_array` (the MAC array) had no answer within 600 s. Routed netlists: `fn_fault` (12 s), `fn_spec` (117 s), `fn_regs` (57 s, laid out again with the shadow decode registered at the port), `fn_vqdec` (94 s) and `fn_dma` (525 s) proved. The routed `fn_vec` had no answer within 1,500 s. The routed `fn_sched`, laid out again on this RTL, proved in 100 s. Check times only, with synthesis on top | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`), `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass with the shared output checker (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 837 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles, 970 s (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns, after the table functions moved to fixed point | no negative slack, area at most the tensor engine's | +84 ps, 0 failing endpoints. 337,140 cells and 54,548 um² (891,561 cells and 136,024 um² before), 69% of the tensor engine's 79,503 um² | `make synth MAIN_BUILD=fn_vec SYN_UNITS=` |
