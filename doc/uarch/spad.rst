@@ -242,6 +242,38 @@ are those of the product. Only the row bits above the eighth and the select
 between the macros of a bank are gone. The product's default keeps the full
 depth, and nothing outside layout sets the parameter.
 
+The reduced scratchpad has not reached GDS either. Its run was stopped in
+global routing, 60 minutes in, and the table gives how far it got.
+
+.. list-table:: ``make pnr-fn_spad_reduced``, first run
+   :header-rows: 1
+
+   * - Step
+     - Result
+   * - Synthesis, slow corner
+     - 137,317 cells, 9,186 registers, 239,455 um² with the macros, 405 ps
+       to spare, no failing endpoint
+   * - Floorplan
+     - die of 699 um square, 53% utilization after clock tree synthesis
+   * - Clock tree synthesis, WC
+     - setup met with 2.5 ps to spare. Hold is not met: repair stopped at its
+       buffer limit after 54,380 hold buffers, with 5,550 endpoints still
+       short and the worst at -306 ps
+   * - Global routing
+     - the first routes are 2,795,056 tracks short on 1,162,776 gcell edges.
+       After 14 rounds of rerouting and 30 minutes they are still 1,435,310
+       tracks short on 969,712 edges, and the run was stopped
+
+The hold faults are on the lane inputs. The clock reaches the request stage
+flops 470 to 790 ps after the clock port, while the constraints give the
+inputs a hold delay of 0.05 of the period against an ideal clock, so every
+input bit needs about 650 ps of buffers. The congestion comes from the
+crossbar. Every TB bank takes the write data of nine lanes and every WB or
+KVB bank that of the two DMA lanes, and every read lane selects a 256-bit
+answer among 32 or 48 banks, all between macros that block M1 to M4. No
+routed netlist was written, so there is no DRC count, sign-off timing or
+proof of the routed netlist (``make eq-routed-fn_spad_reduced``).
+
 Checks
 ------
 

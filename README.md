@@ -163,7 +163,7 @@ table: the first passes on seeds 1 to 3 in `make test` (seeds 4 to 13 run in
 |---|---|
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault, starts anew and runs far slower, so the run passes its time-out (the message is in `tools/README.rst`). Seen on the loaded machine in the KV and store parts of `tb_fn_dma`, clean and mutated; the same seeds passed when run again |
 | Synthesis timing | the whole-design `make synth` misses 2.6 ns by 174 ps on 78 endpoints before layout repair. 36 are the first multiplier's carry-save registers in the vector lanes, all driven from lane 0's settings register, because synthesis merged the sixteen equal per-lane copies into one. The copies are now kept apart, and the vector unit synthesized alone keeps all 80 settings flops and meets the clock with 25.6 ps (`make synth-fn_vec`), but the whole design was not synthesized again after that change. 17 are in the exp polynomial of the lanes (-26 ps worst) and 25 in one shadow register word of `fn_regs` (-20 ps). The DMA, scratchpad and decompressor paths of the run before are gone. The synthesis estimate of the layout meets the clock with 191 ps, but the whole design has not been laid out, so layout repair of these paths is not shown ("Timing and area" in `doc/microarchitecture.rst`) |
-| Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs`, `fn_fault`, `fn_dma`, `fn_vqdec`, `fn_vec` and `fn_rot` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out again after the CTX_STATUS drain bits widened its status port, and `fn_sched` after its epoch hold input was removed. `fn_rot` met on its first run against the corrected register-file abstract, where the earlier run against the PDK's abstract was stopped in detailed routing for lack of time. The first run of `fn_vqdec`, against the PDK's register-file abstract, was stopped in detailed routing with 4,152 violations at the RAM pin edges, and the layouts now use a copy of that abstract that blocks M4 over the whole macro. `fn_spad` was not laid out for lack of time, because the layouts run one at a time and it comes last (its first synthesis for the layout stopped when the shared disk ran full, and the second started too late for these figures). Every run shared the 8-core machine with other jobs, at loads of 6 to 120, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
+| Layout of the other units | `fn_sched`, `fn_spec`, `fn_regs`, `fn_fault`, `fn_dma`, `fn_vqdec`, `fn_vec` and `fn_rot` reached GDS and meet the clock at WC and BC. `fn_regs` was laid out again after the CTX_STATUS drain bits widened its status port, and `fn_sched` after its epoch hold input was removed. `fn_rot` met on its first run against the corrected register-file abstract, where the earlier run against the PDK's abstract was stopped in detailed routing for lack of time. The first run of `fn_vqdec`, against the PDK's register-file abstract, was stopped in detailed routing with 4,152 violations at the RAM pin edges, and the layouts now use a copy of that abstract that blocks M4 over the whole macro. `fn_spad` has not reached GDS. Its full-size run (`make pnr-fn_spad`, 224 macros) was stopped in global placement for lack of time and memory on the shared machine, and a layout-only version with one 256-word macro per bank (`make pnr-fn_spad_reduced`, 80 macros) stopped in global routing on congestion, after hold repair at the lane inputs had reached its buffer limit ("Layout" in the scratchpad chapter). Every run shared the 8-core machine with other jobs, at loads of 6 to 120, so the run times mostly measure the load ("Layout" in `doc/microarchitecture.rst`) |
 | Tensor engine layout | `make pnr-fn_tensor` fails. Detailed routing leaves 847 DRC faults, 181 of them shorts, and every one lies at the pin edge of a drain RAM placed in R0 orientation (342, 175 and 330 at columns 0 to 2). The mirrored RAM of column 3 has none. A run with a 10 um halo round each RAM, whose settings were not kept, still left 637 faults, all but one at the pin edges of two RAMs, one of them mirrored, so the cause is not yet known. Parasitic extraction refuses a layout with shorts, so there is no final report, no sign-off figure at either corner and no GDS. Before detailed routing WC met setup and hold with no failing endpoint. The run needed 7.5 GB at most, where the first run had been stopped by the kernel in floorplan when the machine had only 7 to 9 GB free ("Layout" in `doc/microarchitecture.rst`) |
 | Whole-block layout | `fn_npu` was not run. Its netlist has 1,567,250 cells, three times the tensor engine's, whose layout alone took 66 minutes of flow and 7.5 GB without closing its routing, and the whole block would hold every unit and all of the scratchpad's macros at once on a machine that six jobs share. No variant with a smaller scratchpad was made |
 | Equivalence | `make eq` fails on `fn_tensor`, which fails part by part, because two of its 48 parts had no answer within 600 s: the weight fetch stage, where no relation between the registers was found, and the MAC array of 1,024 multipliers and accumulators (396,979 cells), with 48,039 of its 168,309 compare points still open. The array also had no answer when given 2,700 s alone. The routed netlists of `fn_spad`, `fn_rot` and `fn_tensor` are not in `make eq`, because their layouts had not finished when the checks were made, and neither is that of `fn_vec`, which had no answer within 1,500 s. `fn_rot`, `fn_vec` and `fn_tensor` are proved part by part only, which covers the netlist with the submodules kept, not the flat one that layout takes ("Equivalence" in `doc/verification.rst`) |
