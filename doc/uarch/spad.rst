@@ -272,7 +272,9 @@ crossbar. Every TB bank takes the write data of nine lanes and every WB or
 KVB bank that of the two DMA lanes, and every read lane selects a 256-bit
 answer among 32 or 48 banks, all between macros that block M1 to M4. No
 routed netlist was written, so there is no DRC count, sign-off timing or
-proof of the routed netlist (``make eq-routed-fn_spad_reduced``).
+proof of the routed netlist (``make eq-routed-fn_spad_reduced``). The
+synthesized netlist of the reduced top was proved equal to its RTL in 950 s
+(``make eq-fn_spad_reduced``).
 
 Checks
 ------
