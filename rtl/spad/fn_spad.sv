@@ -1,16 +1,18 @@
 // Banked scratchpad: TB, WB and KVB behind one crossbar of client lanes.
-// Words are interleaved across banks on their low address bits. Every lane first enters a
-// request stage of two entries, and each bank arbitrates among the stage heads, so the
-// arbitration starts from flops and req_ready_o comes from a flop. A bank grants one lane a
-// cycle, the DMA write lanes first in the WB and KVB and round robin elsewhere. A read returns
-// two cycles after its grant and a write pulses wr_done_o one cycle after it, so each lane sees
-// its responses and write completions in request order.
+// Words are interleaved across banks on their low address bits. Every lane enters a request stage
+// of two entries, and each bank grants one stage head a cycle, the DMA write lanes first in the
+// WB and KVB and round robin elsewhere. A read returns two cycles after its grant and a write
+// pulses wr_done_o one cycle after it, in request order on each lane.
 
 `include "fn_assert.svh"
 
 module fn_spad
   import fn_pkg::*;
-(
+#(
+    // Words per bank at most. A smaller value is for layout trials only: it keeps every bank,
+    // lane and arbiter, and the rows above it alias.
+    parameter int unsigned BANK_DEPTH_MAX = TbWords / TbBanks
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic      [NumSpadLanes-1:0] req_valid_i,
@@ -157,8 +159,9 @@ module fn_spad
   word_t [NumBanks-1:0] bank_read_data;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    localparam int unsigned Depth = bank < FirstWbBank ? TbBankWords :
+    localparam int unsigned RegionDepth = bank < FirstWbBank ? TbBankWords :
         (bank < FirstKvbBank ? WbBankWords : KvbBankWords);
+    localparam int unsigned Depth = RegionDepth < BANK_DEPTH_MAX ? RegionDepth : BANK_DEPTH_MAX;
     localparam int unsigned DepthW = $clog2(Depth);
 
     localparam logic [NumSpadLanes-1:0] Reach = bank < FirstWbBank ? TbLanes : RingLanes;
