@@ -392,19 +392,19 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 37,378
      - 43.5%
    * - ``fn_spec``
-     - 537.0, 1,245.0
-     - 37.7, 8.8
-     - 3.66, 5.94
-     - 26,739
-     - 3,554
-     - 49.6%
+     - 549.1, 1,245.3
+     - 34.5, 4.6
+     - 4.11, 6.69
+     - 30,939
+     - 4,116
+     - 49.4%
    * - ``fn_regs``
-     - 439.9, 818.7
-     - 62.1, 17.8
-     - 7.38, 12.00
-     - 57,109
-     - 8,276
-     - 34.3%
+     - 391.1, 804.6
+     - 61.0, 17.3
+     - 7.31, 11.80
+     - 57,261
+     - 8,256
+     - 34.5%
    * - ``fn_fault``
      - 700.4, 848.1
      - 60.0, 17.2
@@ -449,8 +449,17 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 56.8%
 
 Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault. The
-``fn_vec`` layout predates the kept lane settings copies.
+endpoint, reset recovery and removal included, and no DRC fault. ``fn_tensor``
+was laid out from the RTL before its MAC cell became a module of its own, a
+change of hierarchy only.
+
+``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
+1,141 um, was stopped in global placement for lack of time and memory. A
+layout-only top with one macro per bank (``make pnr-fn_spad_reduced``, 80
+macros) keeps every bank, lane, request stage and arbiter, but its hold repair
+at the lane inputs stopped at the buffer limit and its global routing was
+stopped with 1.4 million tracks of overflow, so no routed netlist exists
+("Layout" in the scratchpad's page).
 
 The four drain RAMs of ``fn_tensor`` are placed by a script
 (``syn/fn_tensor/macros.tcl``, run as ``MACRO_PLACEMENT_TCL``) instead of the

@@ -813,13 +813,15 @@ Unit           Whole (``eq-UNIT``)   Parts (``eq-parts-UNIT``)   Routed (``eq-ro
 ``fn_dma``     proved                4 of 4 proved               proved
 ``fn_spad``    proved                not listed                  not listed, no layout
 ``fn_rot``     not listed            75 of 75 proved             not listed
-``fn_vec``     not listed            49 of 49 proved             not listed, no answer
-``fn_tensor``  not listed            46 of 48 proved             not listed, no layout
+``fn_vec``     not listed            53 of 53 proved             not listed, no answer
+``fn_tensor``  not listed            48 of 49 proved             not listed, no answer
 =============  ====================  ==========================  ============================
 
 The rotation, vector and tensor units (250,000 to 540,000 cells) are proved
 part by part only, with ``EQ_BUDGET=600``. The routed ``fn_vec`` had no answer
-within 1,500 s.
+within 1,500 s and the routed ``fn_tensor`` none within 1,800 s. For both the
+checker could read none of the synthesis stages as hints, because the stages
+of these units are written compressed (``tools/README.rst``).
 
 Part by part
 ~~~~~~~~~~~~
@@ -832,18 +834,17 @@ synthesis writes of a kept module (``fn_vqdec_gen$1``, say) is proved against
 the one RTL module. Only modules without parameters are kept apart, so the
 FIFOs, skid buffers, arbiters and RAM wrappers stay inside their parts. The
 kept run writes its stages flat, so these proofs have no hints, except that a
-part named in ``EQ_HINTS_UNIT`` (only ``fn_dma_wr``) is also synthesized alone
+part named in ``EQ_HINTS_UNIT`` (``fn_dma_wr`` and ``fn_tensor_wfetch``) is also synthesized alone
 and its stages guide the proof of its copies. Note that this proves the
 netlist with the hierarchy kept, not the flat one that layout takes. Both come
 from the same RTL and script and differ only in the boundaries that synthesis
 may optimize across.
 
-Two parts of ``fn_tensor`` have no answer within 600 s, so ``make eq`` fails.
-``fn_tensor_wfetch`` ends with "no relation between the registers was found",
-also with the stages of its own synthesis as hints. ``fn_tensor_array`` holds
-the 1,024 multipliers and accumulators of the MAC array in one module of
-396,979 cells, and 48,039 of its 168,309 compare points are open at 600 s.
-It has no answer with 2,700 s either.
+The MAC array of ``fn_tensor`` is proved as one MAC cell (``fn_tensor_mac``,
+5 s) and the array's wiring with the 1,024 cells as boxes (23 s). One part
+has no answer within 600 s, so ``make eq`` fails: ``fn_tensor_wfetch`` ends
+without finding a relation between the registers of the two sides, also with
+the stages of its own synthesis as hints (``EQ_HINTS_fn_tensor``).
 
 Gate-level simulation
 ---------------------

@@ -89,16 +89,17 @@ of the requirements.
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn: 73 killed, 13 proved equivalent, 2 waived, none open | `make mutants-ci` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 190.0 ps (WC) and 726.6 ps (BC), hold slack 13.7 ps (WC) and 7.2 ps (BC), 0 DRC faults, 119,338 cells, 37,378 um² | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 537.0 ps (WC) and 1,245.0 ps (BC), hold slack 37.7 ps (WC) and 8.8 ps (BC), 0 DRC faults, 26,739 cells, 3,554 um² | `make pnr-fn_spec` |
-| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 439.9 ps (WC) and 818.7 ps (BC), hold slack 62.1 ps (WC) and 17.8 ps (BC), 0 DRC faults, 57,109 cells, 8,276 um² | `make pnr-fn_regs` |
+| Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 549.1 ps (WC) and 1,245.3 ps (BC), hold slack 34.5 ps (WC) and 4.6 ps (BC), 0 DRC faults, 30,939 cells, 4,116 um² | `make pnr-fn_spec` |
+| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 391.1 ps (WC) and 804.6 ps (BC), hold slack 61.0 ps (WC) and 17.3 ps (BC), 0 DRC faults, 57,261 cells, 8,256 um² | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 700.4 ps (WC) and 848.1 ps (BC), hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults, 1,817 cells, 220 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 788.1 ps (WC) and 1,323.7 ps (BC), hold slack 57.9 ps (WC) and 3.1 ps (BC), 0 DRC faults, 84,999 cells, 26,210 um² | `make pnr-fn_vqdec` |
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 257.3 ps (WC) and 691.5 ps (BC), hold slack 38.7 ps (WC) and 8.6 ps (BC), 0 DRC faults, 141,607 cells, 22,607 um² | `make pnr-fn_dma` |
 | Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 417.0 ps (WC) and 764.6 ps (BC), hold slack 21.0 ps (WC) and 13.9 ps (BC), 0 DRC faults, 412,204 cells, 60,084 um² | `make pnr-fn_vec` |
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 394.3 ps (WC) and 720.9 ps (BC), hold slack 42.7 ps (WC) and 15.3 ps (BC), 0 DRC faults, 346,793 cells, 62,838 um² | `make pnr-fn_rot` |
-| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met: detailed routing leaves 847 DRC faults (181 shorts) at the pin edges of three drain RAMs, so there is no sign-off report. After global routing WC met setup with 121.8 ps and hold with 0.003 ps | `make pnr-fn_tensor` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (49) proved in every part, `fn_tensor` in 46 of its 48 parts | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_vec` no answer within 1,500 s | `make eq-routed-UNIT` |
+| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 47.0 ps (WC) and 908.2 ps (BC), hold slack 55.8 ps (WC) and 14.6 ps (BC), 0 DRC faults, 668,476 cells, 90,276 um², with the drain RAMs placed by script. Laid out from the RTL before the MAC cell became a module of its own, which changes no logic | `make pnr-fn_tensor` |
+| Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in two attempts: the full-size run was stopped in global placement for lack of time and memory, and a layout-only top with one macro per bank (80 macros) stopped in global routing with 1.4 million tracks of overflow after hold repair reached its buffer limit (5,550 endpoints short, -306 ps worst). Its synthesized netlist is proved equal to its RTL | `make pnr-fn_spad`, `make pnr-fn_spad_reduced` |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (49) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_spec`, `fn_regs` (57 s), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_vec` no answer within 1,500 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 837 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
@@ -114,11 +115,9 @@ reads.
 | Item | Reason |
 |---|---|
 | Whole-design synthesis misses 2.6 ns by 174 ps | the vector lanes' settings copies were merged by synthesis (now kept apart, and the unit alone meets the clock, but the whole design has not been synthesized again), and high fan-out in the exp polynomial and one `fn_regs` shadow word, which layout buffers but no whole-design layout shows ("Timing and area" in Microarchitecture) |
-| `fn_tensor` layout fails | 847 DRC faults at the pin edges of three drain RAMs, not cured by a 10 um halo, and their cause is not known, so there is no sign-off figure or GDS ("Layout" in Microarchitecture) |
-| `fn_spad` not laid out | the unit layouts run one at a time and `fn_spad` comes last, so it has not been run yet, and its routed netlist is not proved |
-| `fn_vec` layout older than the RTL | laid out before the lane settings copies were kept apart, and not run again |
-| `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` and the MAC array `fn_tensor_array` (396,979 cells) have no answer within 600 s ("Equivalence" in Verification) |
-| Routed netlists not proved for `fn_rot`, `fn_vec`, `fn_tensor`, `fn_spad` | `fn_vec` has no answer within 1,500 s, `fn_tensor` and `fn_spad` have no routed netlist, and `fn_rot`'s layout finished after the checks were made and has not been checked since |
+| `fn_spad` not laid out | two attempts failed. The full-size run (224 macros) was stopped in global placement for lack of time and memory on the shared machine. A layout-only top with one macro per bank (`syn/fn_spad_reduced`, 80 macros, every bank, lane, request stage and arbiter kept) met setup after clock tree synthesis, but hold repair at the lane inputs stopped at its buffer limit, because the clock reaches the request stage 470 to 790 ps late against inputs timed to an ideal clock, and global routing of the crossbar between the macros was stopped with 1.4 million tracks of overflow ("Layout" in Scratchpad) |
+| `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers ("Equivalence" in Verification) |
+| Routed netlists not proved for `fn_rot`, `fn_vec`, `fn_tensor`, `fn_spad` | `fn_vec` has no answer within 1,500 s and `fn_tensor` none within 1,800 s, the checker reading neither unit's synthesis stages as hints, `fn_spad` has no routed netlist, and `fn_rot`'s routed netlist was not checked |
 | `fn_rot`, `fn_vec` and `fn_tensor` proved part by part only | too large to prove whole, and the parts prove the netlist with the hierarchy kept, not the flat one that layout takes |
 | Gate-level simulation covers little of the whole design | only one short decode (two tokens, one layer of hidden 64) runs on the whole netlist, and the routed netlists are not simulated |
 | Layout power is not that of a test | the figures use the flow's default switching activity |
