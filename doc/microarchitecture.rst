@@ -163,9 +163,9 @@ placement and routing have to repair.
      - Worst slack (ps)
      - Failing endpoints
    * - ``make synth MAIN_BUILD=fn_regs SYN_UNITS=``
-     - 42,167
-     - 7,237
-     - 245
+     - 41,865
+     - 7,189
+     - 273.9
      - 0
    * - ``make synth MAIN_BUILD=fn_sched SYN_UNITS=``
      - 79,821
@@ -192,10 +192,10 @@ placement and routing have to repair.
      - 79,503
      - 135
      - 0
-   * - ``make synth-fn_vec``
-     - 330,863
-     - 53,749
-     - 25.6
+   * - ``make synth-fn_vec`` (one select flop per multiplier)
+     - 334,584
+     - 54,705
+     - 83.1
      - 0
 
 A few structures exist only to meet the clock:
@@ -225,10 +225,10 @@ A few structures exist only to meet the clock:
 
 The whole design is synthesized with every unit in it and each unit kept apart
 (``make synth``, slow corner, 2.6 ns, built for 90% of the period). It has
-1,567,250 cells, of them 312,921 registers, and 915,351 um² with the RAM
-macros. The worst slack is -174 ps over 78 failing endpoints (-2,714 ps in
-total), and the layout estimate of synthesis meets the clock with 191 ps to
-spare. This run was made before the lane settings copies were kept apart.
+1,573,336 cells, of them 315,576 registers, and 916,763 um² with the RAM
+macros, and the run peaks at 11.2 GB. The worst slack is -208.6 ps over 145
+failing endpoints (-7,293 ps in total), and the layout estimate of synthesis
+meets the clock with 250 ps to spare.
 
 .. list-table:: Whole design, ``make synth``, instances kept apart
    :header-rows: 1
@@ -238,54 +238,63 @@ spare. This run was made before the lane settings copies were kept apart.
      - Failing endpoints
      - Worst slack (ps)
    * - ``u_vec``
-     - 333,324
-     - 53
-     - -174
-   * - ``u_regs``
-     - 41,930
-     - 25
-     - -20
-   * - ``u_tensor``
-     - 519,483
-     - 0
-     - 90
+     - 337,909
+     - 103
+     - -89.8
    * - ``u_rot``
-     - 244,409
-     - 0
-     - 89
-   * - ``u_spad``
-     - 171,282
-     - 0
-     - 469
+     - 241,890
+     - 26
+     - -134.2
+   * - ``u_spec``
+     - 25,965
+     - 12
+     - -208.6
    * - ``u_dma``
-     - 99,101
+     - 99,535
+     - 4
+     - -31.6
+   * - ``u_tensor``
+     - 516,521
      - 0
-     - 82
+     - 179.5
+   * - ``u_regs``
+     - 42,131
+     - 0
+     - 264.9
+   * - ``u_spad``
+     - 174,005
+     - 0
+     - 443.0
    * - ``u_vqdec``
-     - 54,678
+     - 54,765
      - 0
-     - 265
-   * - ``u_sched``, ``u_spec``, ``u_fault``
-     - 79,062, 22,523, 1,204
+     - 348.9
+   * - ``u_sched``, ``u_fault``
+     - 79,157, 1,204
      - 0
-     - 236, 107, 910
+     - 128.7, 960.1
 
-The failing endpoints form three groups, and in each the logic alone fits the
-period while nets of high fan-out, which layout buffers, make up the rest:
+The failing endpoints form three groups. In each the logic alone fits the
+period, and nets of high fan-out that layout buffers make up the rest:
 
-* Lane settings in the vector unit (36 endpoints, -174 ps worst), from bit 2
-  of lane 0's settings register to the carry-save registers of the first
-  multiplier in 13 lanes. Synthesis had merged the sixteen per-lane copies, so
-  lane 0's flops drove every lane through about 510 ps of buffering. The copies
-  are now kept apart, and the unit alone keeps all 80 settings flops and meets
-  the clock (``make synth-fn_vec`` above). The whole design has not been
-  synthesized again since.
-* The exp polynomial of the vector lanes (17 endpoints in 9 lanes, -26 ps
-  worst), from the cube register ``uc_q`` to the polynomial sum ``p_q`` and
-  on to its product with the table entry, about 42 cells deep.
-* A shadow register word in ``fn_regs`` (25 endpoints, -20 ps), bits 448 to
-  479 of context 0's shadow registers, from the AXI-Lite access address
-  through four unbuffered write enable nets with fan-outs of 32 to 76.
+* Operand selects of the lane multipliers in the vector unit (lane settings
+  and their decoded select flops) and in the rotation unit's output lanes
+  (``source_q``), each driving 32 operand bits into the partial products of
+  the first multiplier stage, -134 ps worst.
+* The reciprocal and exp stages of the vector lanes and token unit, up to
+  -87 ps.
+* The switch gap of the controller's planner, a 32-bit subtraction from the
+  window floor that synthesis built as a ripple chain behind a net of 173
+  loads (-208.6 ps), and two gather address adders of the DMA (-31.6 ps).
+
+Two changes closed the paths of the run before: the exp polynomial of the
+lanes is split over more stages, and the register port decodes the bank and
+shadow word of an access as it takes the request. A run with those two
+changes gave -88.5 ps over 9 endpoints, all lane operand selects, and each
+operand mux of a lane then got its own select flop. The later run above
+includes that change and the merges that followed it. The DMA, whose RTL did
+not change between the two runs, went from no failing endpoint to four, so
+the slack before repair moves by a few tens of picoseconds from run to run.
 
 The vector unit's table functions work in fixed point ("Table functions" in
 the vector unit's numerics). Their multipliers are only as wide as the error
@@ -293,7 +302,7 @@ budget needs (the widest is 24 x 25, the reduced argument times ln 2 / 64 in
 exp), and each result is rounded once. A lane keeps two FP32 multipliers and
 one adder beside exp and the reciprocal, which is what SWIGLU needs at one
 element per cycle, and the settings of a pass route them. The FP32 multipliers
-are now the largest single part of the unit. Its area of 53,749 um² is below
+are now the largest single part of the unit. Its area of 54,705 um² is below
 the tensor engine's 79,503 um², as required, but above the aim of half.
 
 Layout
