@@ -35,6 +35,27 @@ in the Felting-NPU interface specification, Numerics, Microarchitecture (with
 a page per unit) and Verification, all under `doc/`, and the review of the
 plan in Design review.
 
+## Release 1.0
+
+This tree is release 1.0 (tag `v1.0`). `.ci/run` passes on it from a clean
+clone. `fn_npu` holds no logic of its own beyond a few gates between unit
+ports, so the release is laid out unit by unit from one set of shared layout
+settings, and `make synth` times the paths between units at full size. Nine of
+the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`, `fn_vqdec`,
+`fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`) reached GDS and meet 2.6 ns at WC
+and BC with no DRC fault. The scratchpad `fn_spad` was not laid out, at full
+size or reduced, and no whole-block layout was made. Every unit's synthesized
+netlist is proved equal to its RTL, whole or part by part, except one part of
+the tensor engine (`fn_tensor_wfetch`) and the controller `fn_spec`, whose
+proof predates its history window. The proofs of the units whose logic did not
+change since (`fn_fault`, `fn_sched`, `fn_dma`, `fn_vqdec`, `fn_spad`,
+`fn_rot`) were made before the known-value checks gained their lane inputs,
+which only assertions read. The routed netlists of `fn_fault`, `fn_regs`,
+`fn_sched`, `fn_vqdec` and `fn_dma` are proved, and those of `fn_spec`,
+`fn_vec`, `fn_rot` and `fn_tensor` are not. The whole-design
+synthesis misses the clock before layout repair. The known issues below give
+each miss with its reason.
+
 ## Features
 
 - Two hardware contexts (target and draft), each with two 1,024-instruction
@@ -98,7 +119,7 @@ of the requirements.
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 394.3 ps (WC) and 720.9 ps (BC), hold slack 42.7 ps (WC) and 15.3 ps (BC), 0 DRC faults, 346,793 cells, 62,838 um² | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 47.0 ps (WC) and 908.2 ps (BC), hold slack 55.8 ps (WC) and 14.6 ps (BC), 0 DRC faults, 668,476 cells, 90,276 um², with the drain RAMs placed by script. Laid out from the RTL before the MAC cell became a module of its own, which changes no logic | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in two attempts: the full-size run was stopped in global placement for lack of time and memory, and a layout-only top with one macro per bank (80 macros) stopped in global routing with 1.4 million tracks of overflow after hold repair reached its buffer limit (5,550 endpoints short, -306 ps worst). Its synthesized netlist is proved equal to its RTL | `make pnr-fn_spad`, `make pnr-fn_spad_reduced` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, on the RTL of its layout) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec` (before its history window), `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, on the RTL of its layout) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
 | Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (57 s), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` proved on its layout before the history window (the new layout is not checked yet), `fn_vec` no answer within 1,500 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 837 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
