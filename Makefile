@@ -57,7 +57,7 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
-.PHONY: all ci lint model-test test test-one test-long coverage coverage-ci formal elab elab-all synth pnr eq gatesim gatesim-top model \
+.PHONY: all ci lint model-test sample-scan test test-one test-long coverage coverage-ci formal elab elab-all synth pnr eq gatesim gatesim-top model \
   format-check mutants mutants-ci clean help
 
 all: lint test elab
@@ -105,6 +105,13 @@ lint-%:
 # Reference model checks
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
+
+# Error of the sampling noise against float64 over every 32-bit word (about seven minutes)
+CC ?= gcc
+sample-scan:
+	@mkdir -p $(BUILD)/sample
+	$(CC) -O2 -DSAMPLE_REF_SCAN -o $(BUILD)/sample/scan dv/spec/sample_ref.c -lm
+	$(BUILD)/sample/scan
 
 # Simulation
 test:

@@ -235,6 +235,20 @@ Global registers
      - ACCEPTED, REJECTED, SQUASHES, STEPS
      - RO
      - 32-bit counters
+   * - 0x0A0
+     - SAMPLE_CTRL
+     - RW, stopped only
+     - [0] stochastic enable (see `Sampling`_). Bits 31:1 are ignored on
+       write and read as zero.
+   * - 0x0A4, 0x0A8
+     - SAMPLE_SEED_LO, SAMPLE_SEED_HI
+     - RW, stopped only
+     - bits 31:0 and 63:32 of the 64-bit sampling seed
+   * - 0x0AC
+     - SAMPLE_INV_TEMP
+     - RW, stopped only
+     - 1/T as FP32. Only a positive normal number (bit 31 clear, exponent
+       field 1 to 254) is taken, others are refused. Reset 0x3F800000 (1.0).
 
 The performance counters count while the run is active and not frozen:
 CYCLES every cycle, MAC_BUSY every cycle in which the tensor engine adds
@@ -903,7 +917,8 @@ ROTATE
 
 HANDOFF
   Passes the eight argmax results of the context to the speculation
-  controller and clears the argmax state.
+  controller and clears the argmax state. In stochastic mode the results are
+  those of the race (see `Sampling`_).
 
 Argmax
   Each context has eight running maxima, one per token lane, each with its
@@ -911,7 +926,9 @@ Argmax
   greater (a NaN is never greater, and +0 and -0 are equal). On a tie the
   lower channel index is kept. The state is cleared to -inf with index 0 at
   step start and by HANDOFF. One MATMUL covers a whole LM head, so channel
-  indices are token ids.
+  indices are token ids. In stochastic mode each logit is first turned into
+  the key of the race (see `Sampling`_), and the keys compete in the same
+  way.
 
 Steps and speculation
 ---------------------
@@ -984,6 +1001,30 @@ before START is the run's own program: the draft starts with F = 0 and its
 KV_SEED_LEN whatever bank its first launch switches to. C in W = C - 16 is
 the draft's KV capacity that the switch launch runs with, so a KV_CAP_LOG2
 armed together with the program counts.
+
+Sampling
+~~~~~~~~
+
+The run settings SAMPLE_CTRL, SAMPLE_SEED and SAMPLE_INV_TEMP select how
+tokens are chosen. With the enable clear every token is the argmax of its
+logits, as described above. With it set every argmax of both contexts, the
+target's and the draft's, samples its token from softmax(x / T) by a Gumbel
+race whose noise depends only on the seed, the history entry of the sampled
+token and the channel. :doc:`numerics` defines the race bit for bit under
+"Sampling".
+
+Nothing else changes. Verification, the bonus token, squashes, rollback, the
+keep rule of adaptive parallel mode and restarts work on the sampled tokens
+exactly as on greedy ones. Because the draft that proposes an entry and the
+target that verifies it use the same noise, a draft token is accepted exactly
+when it equals the target's sample, and the committed stream is the stream of
+target-only sampling with the same settings in every mode. The stream depends
+on the seed, so a run repeated with the same settings, prompt and program
+commits the same tokens.
+
+The settings are written only while no run is active (SLVERR otherwise), so
+they hold for a whole run. Reads are answered OKAY at any time and return the
+value last written, or the reset value: enable clear, seed 0 and 1/T = 1.0.
 
 Squash and abort
 ~~~~~~~~~~~~~~~~

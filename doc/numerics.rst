@@ -5,9 +5,10 @@ Every integer and floating-point result of the block is defined here bit for
 bit, so the reference model can reproduce it exactly. Integer paths are exact.
 FP32 operations follow the rules of the basic operations below, and a chain of
 them is evaluated in exactly the order written. The table functions of the vector
-unit (exp, reciprocal and reciprocal square root) are the one exception: they
-reduce the argument and evaluate their table and polynomial in integers, and
-round once at the end ("Table functions" in the vector unit's numerics).
+unit (exp, reciprocal and reciprocal square root) and the noise of stochastic
+sampling are the exceptions: they evaluate their tables and polynomials in
+integers and round once at the end ("Table functions" in the vector unit's
+numerics and "Noise" under "Sampling").
 
 Number formats and basic operations
 -----------------------------------
@@ -99,3 +100,5 @@ With an immediate scale, ``wscale[g][j]`` is the immediate for every g and j.
 .. include:: numerics_rotation.rst
 
 .. include:: numerics_vector.rst
+
+.. include:: numerics_sampling.rst

@@ -33,6 +33,12 @@ for _index, _name in enumerate(("CYCLES", "MAC_BUSY", "WEIGHTS", "CB_READS")):
                (f"{_name}_HI", 0x054 + 8 * _index, True, 0)]
 for _index, _name in enumerate(("ACCEPTED", "REJECTED", "SQUASHES", "STEPS")):
     GLOBAL.append((_name, 0x070 + 4 * _index, True, 0))
+GLOBAL += [
+    ("SAMPLE_CTRL", 0x0A0, True, 0),
+    ("SAMPLE_SEED_LO", 0x0A4, True, 0),
+    ("SAMPLE_SEED_HI", 0x0A8, True, 0),
+    ("SAMPLE_INV_TEMP", 0x0AC, True, 0x3F800000),
+]
 
 # CTX_STATUS fields: first bit and width
 CTX_STATUS_FIELDS = {

@@ -41,6 +41,12 @@ package fn_regs_pkg;
   localparam reg_addr_t RegSquashes = 12'h078;
   localparam reg_addr_t RegSteps = 12'h07C;
 
+  // Run settings of stochastic sampling, written only while no run is active
+  localparam reg_addr_t RegSampleCtrl = 12'h0A0;
+  localparam reg_addr_t RegSampleSeedLo = 12'h0A4;
+  localparam reg_addr_t RegSampleSeedHi = 12'h0A8;
+  localparam reg_addr_t RegSampleInvTemp = 12'h0AC;
+
   // Per-context banks
   localparam reg_addr_t CtxBankBase0 = 12'h200;
   localparam reg_addr_t CtxBankBase1 = 12'h400;
@@ -99,6 +105,10 @@ package fn_regs_pkg;
   localparam int unsigned ArmLoading = 1;
   localparam int unsigned ArmBankValid = 2;
   localparam int unsigned ArmActiveBank = 3;
+
+  // SAMPLE_CTRL bits
+  localparam int unsigned SampleCtrlEnable = 0;
+  localparam logic [31:0] SampleInvTempReset = 32'h3F80_0000;
 
   // PERF_CTRL bits
   localparam int unsigned PerfClear = 0;
@@ -162,6 +172,13 @@ package fn_regs_pkg;
     logic [ProgAddrW:0] length;
   } prog_load_t;
 
+  // Stochastic sampling: enable, seed and 1/T as FP32
+  typedef struct packed {
+    logic enable;
+    logic [63:0] seed;
+    logic [31:0] inv_temp;
+  } sample_cfg_t;
+
   // Run configuration
   typedef struct packed {
     spec_mode_e mode;
@@ -172,6 +189,7 @@ package fn_regs_pkg;
     ext_addr_t hist_base;
     logic [4:0] hist_size_log2;
     logic [31:0] prompt_len;
+    sample_cfg_t sample;
   } run_cfg_t;
 
   // Per-context status reported to the register port. drained and queue_empty come from the
