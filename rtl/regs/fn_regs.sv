@@ -132,6 +132,7 @@ module fn_regs
   ext_addr_t hist_base_q;
   logic [4:0] hist_size_log2_q;
   logic [31:0] prompt_len_q;
+  sample_cfg_t sample_q;
   logic [NumIrqs-1:0] irq_status_q, irq_status_d;
   logic run_done_q, run_done_d;
   logic [NumIrqs-1:0] irq_enable_q;
@@ -157,6 +158,10 @@ module fn_regs
   assign write_mode = spec_mode_e'(wdata[1:0]);
   assign write_depth = wdata[6:4];
   assign write_eos_enable = wdata[7];
+
+  // 1/T must be a positive normal number
+  logic inv_temp_ok;
+  assign inv_temp_ok = !wdata[31] && wdata[30:23] != '0 && wdata[30:23] != '1;
 
   always_comb begin
     global_error = 1'b0;
@@ -185,6 +190,14 @@ module fn_regs
           global_error = run_active_i || wdata == '0;
           global_write = !global_error;
         end
+        RegSampleCtrl, RegSampleSeedLo, RegSampleSeedHi: begin
+          global_error = run_active_i;
+          global_write = !global_error;
+        end
+        RegSampleInvTemp: begin
+          global_error = run_active_i || !inv_temp_ok;
+          global_write = !global_error;
+        end
         default: global_error = 1'b1;
       endcase
     end
@@ -203,6 +216,10 @@ module fn_regs
       RegHistBaseHi: global_rdata = 32'(hist_base_q[ExtAddrW-1:32]);
       RegHistSizeLog2: global_rdata = 32'(hist_size_log2_q);
       RegPromptLen: global_rdata = prompt_len_q;
+      RegSampleCtrl: global_rdata = 32'(sample_q.enable);
+      RegSampleSeedLo: global_rdata = sample_q.seed[31:0];
+      RegSampleSeedHi: global_rdata = sample_q.seed[63:32];
+      RegSampleInvTemp: global_rdata = sample_q.inv_temp;
       RegCommitted: global_rdata = committed_i;
       RegGenerated: global_rdata = generated_i;
       RegStatus: begin
@@ -237,7 +254,8 @@ module fn_regs
     case (addr)
       RegId, RegVersion, RegRunCfg, RegMaxTokens, RegEosId, RegHistBaseLo, RegHistBaseHi,
           RegHistSizeLog2, RegPromptLen, RegCommitted, RegGenerated, RegStatus, RegIrqStatus,
-          RegIrqEnable, RegPerfCtrl, RegRunCtrl, RegCtxAbort:
+          RegIrqEnable, RegPerfCtrl, RegRunCtrl, RegCtxAbort, RegSampleCtrl, RegSampleSeedLo,
+          RegSampleSeedHi, RegSampleInvTemp:
       global_read_ok = 1'b1;
       default: global_read_ok = perf_hit;
     endcase
@@ -271,6 +289,8 @@ module fn_regs
       hist_base_q <= '0;
       hist_size_log2_q <= 5'(HistSizeLog2Min);
       prompt_len_q <= 32'd1;
+      sample_q <= '0;
+      sample_q.inv_temp <= SampleInvTempReset;
       irq_status_q <= '0;
       irq_enable_q <= '0;
       perf_freeze_q <= 1'b0;
@@ -292,6 +312,10 @@ module fn_regs
           RegHistBaseHi: hist_base_q[ExtAddrW-1:32] <= wdata[ExtAddrW-33:0];
           RegHistSizeLog2: hist_size_log2_q <= wdata[4:0];
           RegPromptLen: prompt_len_q <= wdata;
+          RegSampleCtrl: sample_q.enable <= wdata[SampleCtrlEnable];
+          RegSampleSeedLo: sample_q.seed[31:0] <= wdata;
+          RegSampleSeedHi: sample_q.seed[63:32] <= wdata;
+          RegSampleInvTemp: sample_q.inv_temp <= wdata;
           RegIrqEnable: irq_enable_q <= wdata[NumIrqs-1:0];
           RegPerfCtrl: perf_freeze_q <= wdata[PerfFreeze];
           default: ;
@@ -316,6 +340,7 @@ module fn_regs
     run_cfg_o.hist_base = hist_base_q;
     run_cfg_o.hist_size_log2 = hist_size_log2_q;
     run_cfg_o.prompt_len = prompt_len_q;
+    run_cfg_o.sample = sample_q;
   end
 
   // Context banks
@@ -421,5 +446,6 @@ module fn_regs
   `FN_ASSERT(a_b_hold, b_valid_q && !s_axil_req_i.b_ready |=> b_valid_q && $stable(b_resp_q))
   `FN_ASSERT(a_r_hold, r_valid_q && !s_axil_req_i.r_ready |=> r_valid_q && $stable(r_q))
   `FN_ASSERT_KNOWN(a_irq_known, irq_o)
+  `FN_ASSERT(a_sample_stopped, run_active_i |=> $stable(sample_q))
 
 endmodule
