@@ -1,5 +1,9 @@
 +incdir+rtl/common
 rtl/spec/fn_spec_pkg.sv
+rtl/spec/fn_spec_noise_table_pkg.sv
+rtl/spec/fn_spec_threefry.sv
+rtl/spec/fn_spec_noise.sv
+rtl/spec/fn_spec_race.sv
 rtl/spec/fn_spec_argmax.sv
 rtl/spec/fn_spec_hist.sv
 rtl/spec/fn_spec_commit.sv

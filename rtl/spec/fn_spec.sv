@@ -115,21 +115,34 @@ module fn_spec
   ctx_t result_ctx;
   token_t [TokenLanes-1:0] result_tokens;
 
+  // The sampling settings change only while no run is active, like the ring settings below
+  sample_cfg_t sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+    end else begin
+      sample_q <= run_cfg_i.sample;
+    end
+  end
+
   fn_spec_argmax u_argmax (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .epoch_i        (epoch_i),
-      .clear_i        (launch_taken),
-      .argmax_valid_i (argmax_valid_i),
-      .argmax_i       (argmax_i),
-      .cmd_valid_i    (cmd_valid_i),
-      .cmd_ready_o    (cmd_ready_o),
-      .cmd_i          (cmd_i),
-      .cpl_valid_o    (cpl_valid_o),
-      .cpl_o          (cpl_o),
-      .result_valid_o (result_valid),
-      .result_ctx_o   (result_ctx),
-      .result_tokens_o(result_tokens)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .epoch_i          (epoch_i),
+      .clear_i          (launch_taken),
+      .sample_i         (sample_q),
+      .launch_position_i(launch_o.step.position),
+      .argmax_valid_i   (argmax_valid_i),
+      .argmax_i         (argmax_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_i            (cmd_i),
+      .cpl_valid_o      (cpl_valid_o),
+      .cpl_o            (cpl_o),
+      .result_valid_o   (result_valid),
+      .result_ctx_o     (result_ctx),
+      .result_tokens_o  (result_tokens)
   );
 
   // The ring's base and size and the prompt length may change only while no run is active, so

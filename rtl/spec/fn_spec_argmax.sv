@@ -1,19 +1,26 @@
 // Streaming argmax of the LM-head logits, one state per context, and the HANDOFF engine.
 // Logits become unsigned order keys one stage ahead of the running maxima, so the update stage
-// holds only a key compare, an index compare beside it and a select per lane. A HANDOFF waits
-// until no beat of its context is left in the two stages in front, then hands the eight channel
-// indices over, clears the state and posts its completion.
+// holds only a key compare, an index compare beside it and a select per lane. In stochastic mode
+// the beats take a detour through the race pipeline, which replaces the logits with the keys of
+// the Gumbel race before the key stage. A HANDOFF waits until no beat of its context is left in
+// front of the state, then hands the eight channel indices over, clears the state and posts its
+// completion.
 
 `include "fn_assert.svh"
 
 module fn_spec_argmax
   import fn_pkg::*;
+  import fn_regs_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
     input epoch_t [NumCtx-1:0] epoch_i,
     input logic   [NumCtx-1:0] clear_i,
+
+    // The defaults leave a greedy argmax, as the unit's own testbench instantiates it
+    input sample_cfg_t sample_i = '0,
+    input pos_t launch_position_i = '0,
 
     input logic        argmax_valid_i,
     input argmax_upd_t argmax_i,
@@ -63,9 +70,23 @@ module fn_spec_argmax
     end
   end
 
+  // Entry sampled by lane 0 of the running step of each context
+  pos_t [NumCtx-1:0] first_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_entry_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        if (clear_i[ctx]) first_entry_q[ctx] <= launch_position_i + pos_t'(1);
+      end
+    end
+  end
+
   // Input stage
   logic beat_valid_q;
   argmax_upd_t beat_q;
+  pos_t entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,20 +98,43 @@ module fn_spec_argmax
 
   always_ff @(posedge clk_i) begin
     if (argmax_valid_i) begin
-      beat_q <= argmax_i;
+      beat_q  <= argmax_i;
+      entry_q <= first_entry_q[argmax_i.ctx];
     end
   end
 
+  // Race
+  logic race_valid;
+  argmax_upd_t race_beat;
+  logic [NumCtx-1:0] race_busy;
+
+  fn_spec_race u_race (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sample_i    (sample_i),
+      .beat_valid_i(beat_valid_q && sample_i.enable),
+      .beat_i      (beat_q),
+      .entry_i     (entry_q),
+      .key_valid_o (race_valid),
+      .key_o       (race_beat),
+      .busy_o      (race_busy)
+  );
+
   // Key stage
+  logic greedy_valid;
+  argmax_upd_t keyed_beat;
   logic keyed_valid_q;
   keyed_t keyed_d, keyed_q;
 
+  assign greedy_valid = beat_valid_q && !sample_i.enable;
+  assign keyed_beat   = race_valid ? race_beat : beat_q;
+
   always_comb begin
-    keyed_d.ctx = beat_q.ctx;
-    keyed_d.channel = beat_q.channel;
+    keyed_d.ctx = keyed_beat.ctx;
+    keyed_d.channel = keyed_beat.channel;
     for (int lane = 0; lane < TokenLanes; lane++) begin
-      keyed_d.nan[lane]  = is_nan(beat_q.logits[lane][30:0]);
-      keyed_d.keys[lane] = order_key(beat_q.logits[lane]);
+      keyed_d.nan[lane]  = is_nan(keyed_beat.logits[lane][30:0]);
+      keyed_d.keys[lane] = order_key(keyed_beat.logits[lane]);
     end
   end
 
@@ -98,12 +142,12 @@ module fn_spec_argmax
     if (!rst_ni) begin
       keyed_valid_q <= 1'b0;
     end else begin
-      keyed_valid_q <= beat_valid_q && beat_q.epoch == epoch_i[beat_q.ctx];
+      keyed_valid_q <= (greedy_valid || race_valid) && keyed_beat.epoch == epoch_i[keyed_beat.ctx];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_valid_q) begin
+    if (greedy_valid || race_valid) begin
       keyed_q <= keyed_d;
     end
   end
@@ -117,7 +161,7 @@ module fn_spec_argmax
   assign cmd_ready_o = active_q && !pending_q;
 
   assign drained = !(beat_valid_q && beat_q.ctx == handoff_ctx_q)
-      && !(keyed_valid_q && keyed_q.ctx == handoff_ctx_q);
+      && !race_busy[handoff_ctx_q] && !(keyed_valid_q && keyed_q.ctx == handoff_ctx_q);
   assign take = pending_q && drained;
   assign take_current = take && handoff_epoch_q == epoch_i[handoff_ctx_q];
 
@@ -226,5 +270,7 @@ module fn_spec_argmax
   `FN_ASSERT(channel_range_a, argmax_valid_i |-> argmax_i.channel < (1 << TokenW))
   `FN_ASSERT(no_beat_into_clear_a, keyed_valid_q |-> !clear_i[keyed_q.ctx])
   `FN_ASSERT(ready_low_in_reset_a, !active_q |-> !cmd_ready_o)
+  `FN_ASSERT(sample_known_a, beat_valid_q |-> !$isunknown(sample_i.enable))
+  `FN_ASSERT(one_path_a, !(greedy_valid && race_valid))
 
 endmodule

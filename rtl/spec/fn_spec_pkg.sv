@@ -106,6 +106,25 @@ package fn_spec_pkg;
     step_t step;
   } plan_req_t;
 
+  // Stochastic race: five Threefry evaluations serve the eight entries of a beat, whose first
+  // entry may be odd, and each noise lane turns one output word into FP32 Gumbel noise
+  localparam int unsigned RaceEvals = TokenLanes / 2 + 1;
+  localparam int unsigned ThreefryStages = 10;
+  localparam int unsigned NoiseStages = 13;
+  localparam int unsigned RaceCountStages = 1;
+  localparam int unsigned RaceNoiseDone = RaceCountStages + ThreefryStages + NoiseStages;
+  localparam int unsigned RaceLatency = RaceNoiseDone + fn_fp_pkg::FP32_ADD_LATENCY;
+  localparam int unsigned RaceLogitDelay = RaceNoiseDone - fn_fp_pkg::FP32_MUL_LATENCY;
+
+  typedef logic [31:0] draw_t;
+
+  typedef struct packed {
+    draw_t x1;
+    draw_t x0;
+  } draw_pair_t;
+
+  typedef draw_t [2:0] threefry_key_t;
+
   function automatic client_e read_client(int unsigned ctx);
     return ctx == Target ? ClientTarget : ClientDraft;
   endfunction
