@@ -1,9 +1,4 @@
 +incdir+rtl/common
-rtl/spec/fn_spec_pkg.sv
-rtl/spec/fn_spec_noise_table_pkg.sv
-rtl/spec/fn_spec_threefry.sv
-rtl/spec/fn_spec_noise.sv
-rtl/spec/fn_spec_race.sv
 rtl/spec/fn_spec_argmax.sv
 dv/spec/spec_tb_pkg.sv
 dv/spec/tb_fn_spec_argmax.sv

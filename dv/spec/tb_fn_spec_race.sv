@@ -46,13 +46,36 @@ module tb_fn_spec_race;
   ctx_t result_ctx;
   token_t [TokenLanes-1:0] result_tokens;
 
+  logic race_in_valid, race_key_valid;
+  argmax_upd_t race_in, race_key;
+  pos_t race_entry;
+  logic [NumCtx-1:0] race_busy;
+
+  fn_spec_race u_race (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .sample_i    (sample),
+      .beat_valid_i(race_in_valid),
+      .beat_i      (race_in),
+      .entry_i     (race_entry),
+      .key_valid_o (race_key_valid),
+      .key_o       (race_key),
+      .busy_o      (race_busy)
+  );
+
   fn_spec_argmax dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .epoch_i          (epoch),
       .clear_i          (clear),
-      .sample_i         (sample),
+      .sample_enable_i  (sample.enable),
       .launch_position_i(launch_position),
+      .race_valid_o     (race_in_valid),
+      .race_beat_o      (race_in),
+      .race_entry_o     (race_entry),
+      .race_valid_i     (race_key_valid),
+      .race_key_i       (race_key),
+      .race_busy_i      (race_busy),
       .argmax_valid_i   (argmax_valid),
       .argmax_i         (argmax),
       .cmd_valid_i      (cmd_valid),

@@ -126,13 +126,37 @@ module fn_spec
     end
   end
 
+  // Keys of the stochastic race, between the argmax's input and key stages
+  logic race_in_valid, race_key_valid;
+  argmax_upd_t race_in, race_key;
+  pos_t race_entry;
+  logic [NumCtx-1:0] race_busy;
+
+  fn_spec_race u_race (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sample_i    (sample_q),
+      .beat_valid_i(race_in_valid),
+      .beat_i      (race_in),
+      .entry_i     (race_entry),
+      .key_valid_o (race_key_valid),
+      .key_o       (race_key),
+      .busy_o      (race_busy)
+  );
+
   fn_spec_argmax u_argmax (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .epoch_i          (epoch_i),
       .clear_i          (launch_taken),
-      .sample_i         (sample_q),
+      .sample_enable_i  (sample_q.enable),
       .launch_position_i(launch_o.step.position),
+      .race_valid_o     (race_in_valid),
+      .race_beat_o      (race_in),
+      .race_entry_o     (race_entry),
+      .race_valid_i     (race_key_valid),
+      .race_key_i       (race_key),
+      .race_busy_i      (race_busy),
       .argmax_valid_i   (argmax_valid_i),
       .argmax_i         (argmax_i),
       .cmd_valid_i      (cmd_valid_i),

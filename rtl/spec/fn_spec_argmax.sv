@@ -1,8 +1,8 @@
 // Streaming argmax of the LM-head logits, one state per context, and the HANDOFF engine.
 // Logits become unsigned order keys one stage ahead of the running maxima, so the update stage
 // holds only a key compare, an index compare beside it and a select per lane. In stochastic mode
-// the beats take a detour through the race pipeline, which replaces the logits with the keys of
-// the Gumbel race before the key stage. A HANDOFF waits until no beat of its context is left in
+// the beats leave the input stage for the race pipeline outside, which brings them back with the
+// logits replaced by the keys of the Gumbel race. A HANDOFF waits until no beat of its context is left in
 // front of the state, then hands the eight channel indices over, clears the state and posts its
 // completion.
 
@@ -10,7 +10,6 @@
 
 module fn_spec_argmax
   import fn_pkg::*;
-  import fn_regs_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -18,9 +17,15 @@ module fn_spec_argmax
     input epoch_t [NumCtx-1:0] epoch_i,
     input logic   [NumCtx-1:0] clear_i,
 
-    // The defaults leave a greedy argmax, as the unit's own testbench instantiates it
-    input sample_cfg_t sample_i = '0,
-    input pos_t launch_position_i = '0,
+    // Stochastic race. The defaults leave a greedy argmax, as the unit's own testbench has it.
+    input  logic                     sample_enable_i = 1'b0,
+    input  pos_t                     launch_position_i = '0,
+    output logic                     race_valid_o,
+    output argmax_upd_t              race_beat_o,
+    output pos_t                     race_entry_o,
+    input  logic                     race_valid_i = 1'b0,
+    input  argmax_upd_t              race_key_i = '0,
+    input  logic        [NumCtx-1:0] race_busy_i = '0,
 
     input logic        argmax_valid_i,
     input argmax_upd_t argmax_i,
@@ -108,17 +113,12 @@ module fn_spec_argmax
   argmax_upd_t race_beat;
   logic [NumCtx-1:0] race_busy;
 
-  fn_spec_race u_race (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .sample_i    (sample_i),
-      .beat_valid_i(beat_valid_q && sample_i.enable),
-      .beat_i      (beat_q),
-      .entry_i     (entry_q),
-      .key_valid_o (race_valid),
-      .key_o       (race_beat),
-      .busy_o      (race_busy)
-  );
+  assign race_valid_o = beat_valid_q && sample_enable_i;
+  assign race_beat_o = beat_q;
+  assign race_entry_o = entry_q;
+  assign race_valid = race_valid_i;
+  assign race_beat = race_key_i;
+  assign race_busy = race_busy_i;
 
   // Key stage
   logic greedy_valid;
@@ -126,7 +126,7 @@ module fn_spec_argmax
   logic keyed_valid_q;
   keyed_t keyed_d, keyed_q;
 
-  assign greedy_valid = beat_valid_q && !sample_i.enable;
+  assign greedy_valid = beat_valid_q && !sample_enable_i;
   assign keyed_beat   = race_valid ? race_beat : beat_q;
 
   always_comb begin
@@ -270,7 +270,7 @@ module fn_spec_argmax
   `FN_ASSERT(channel_range_a, argmax_valid_i |-> argmax_i.channel < (1 << TokenW))
   `FN_ASSERT(no_beat_into_clear_a, keyed_valid_q |-> !clear_i[keyed_q.ctx])
   `FN_ASSERT(ready_low_in_reset_a, !active_q |-> !cmd_ready_o)
-  `FN_ASSERT(sample_known_a, beat_valid_q |-> !$isunknown(sample_i.enable))
+  `FN_ASSERT(sample_known_a, beat_valid_q |-> !$isunknown(sample_enable_i))
   `FN_ASSERT(one_path_a, !(greedy_valid && race_valid))
 
 endmodule
