@@ -74,11 +74,12 @@ module tb_fn_spec_noise;
   task automatic send_counter(draw_t c0, draw_t c1, draw_t k0, draw_t k1, draw_t y0, draw_t y1,
                               bit known);
     draw_pair_t want;
-    counter.x0 = c0;
-    counter.x1 = c1;
-    key[0] = k0;
-    key[1] = k1;
-    key[2] = 32'h1BD1_1BDA ^ k0 ^ k1;
+    counter.x0   = c0;
+    counter.x1   = c1;
+    key.words[0] = k0;
+    key.words[1] = k1;
+    key.words[2] = 32'h1BD1_1BDA ^ k0 ^ k1;
+    for (int s = 1; s <= ThreefryInjections; s++) key.tweak[s] = key.words[(s+1)%3] + draw_t'(s);
     if (!known) sample_threefry(c0, c1, k0, k1, y0, y1);
     want.x0 = y0;
     want.x1 = y1;

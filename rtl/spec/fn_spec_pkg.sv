@@ -123,7 +123,14 @@ package fn_spec_pkg;
     draw_t x0;
   } draw_pair_t;
 
-  typedef draw_t [2:0] threefry_key_t;
+  // Key words k0 to k2, and the sums k[(s + 1) mod 3] + s that injection s = 1 to 5 adds to x1,
+  // formed once per run so that no stage of the generator adds three terms
+  localparam int unsigned ThreefryInjections = 5;
+
+  typedef struct packed {
+    draw_t [ThreefryInjections:1] tweak;
+    draw_t [2:0] words;
+  } threefry_key_t;
 
   function automatic client_e read_client(int unsigned ctx);
     return ctx == Target ? ClientTarget : ClientDraft;

@@ -38,17 +38,24 @@ module fn_spec_race
   typedef logic [TokenLanes-1:0][31:0] lanes_t;
 
   // Key schedule, static during a run
-  threefry_key_t key_q;
+  threefry_key_t key_d, key_q;
   fp32_t inv_temp_q;
+
+  always_comb begin
+    key_d.words[0] = sample_i.seed[31:0];
+    key_d.words[1] = sample_i.seed[63:32];
+    key_d.words[2] = KeyParity ^ sample_i.seed[31:0] ^ sample_i.seed[63:32];
+    for (int injection = 1; injection <= ThreefryInjections; injection++) begin
+      key_d.tweak[injection] = key_d.words[(injection+1)%3] + draw_t'(injection);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       key_q <= '0;
       inv_temp_q <= '0;
     end else begin
-      key_q[0]   <= sample_i.seed[31:0];
-      key_q[1]   <= sample_i.seed[63:32];
-      key_q[2]   <= KeyParity ^ sample_i.seed[31:0] ^ sample_i.seed[63:32];
+      key_q <= key_d;
       inv_temp_q <= sample_i.inv_temp;
     end
   end

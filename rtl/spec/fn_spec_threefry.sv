@@ -1,7 +1,7 @@
 // One Threefry-2x32 evaluation with 20 rounds, two rounds a stage over ten stages. The first
 // stage also adds the key to the counter, and the stages that end on a round of four inject the
 // key schedule, so no stage chains more than three 32-bit adds. The key is static during a run
-// and is not carried along the stages.
+// and is not carried along the stages, and its injection sums come precomputed.
 
 `include "fn_assert.svh"
 
@@ -34,13 +34,13 @@ module fn_spec_threefry
   for (genvar stage = 0; stage < ThreefryStages; stage++) begin : g_stage
     localparam int unsigned FirstRound = 2 * stage;
     localparam logic Inject = (FirstRound + 1) % 4 == 3;
-    localparam int unsigned Schedule = (FirstRound + 2) / 4;
+    localparam int unsigned Schedule = Inject ? (FirstRound + 2) / 4 : 1;
 
     draw_pair_t state_in, state_d;
 
     if (stage == 0) begin : g_first
-      assign state_in.x0 = counter_i.x0 + key_i[0];
-      assign state_in.x1 = counter_i.x1 + key_i[1];
+      assign state_in.x0 = counter_i.x0 + key_i.words[0];
+      assign state_in.x1 = counter_i.x1 + key_i.words[1];
     end else begin : g_next
       assign state_in = stage_q[stage-1];
     end
@@ -50,8 +50,8 @@ module fn_spec_threefry
       state_d = mix(state_d, Rotations[FirstRound%8]);
       state_d = mix(state_d, Rotations[(FirstRound+1)%8]);
       if (Inject) begin
-        state_d.x0 = state_d.x0 + key_i[Schedule%3];
-        state_d.x1 = state_d.x1 + key_i[(Schedule+1)%3] + draw_t'(Schedule);
+        state_d.x0 = state_d.x0 + key_i.words[Schedule%3];
+        state_d.x1 = state_d.x1 + key_i.tweak[Schedule];
       end
     end
 
