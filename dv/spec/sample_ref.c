@@ -6,6 +6,10 @@
 #include <stdlib.h>
 #include <string.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define NOISE_ROWS 384
 #define C0_FRACTION 30
 #define C1_FRACTION 20
@@ -97,6 +101,10 @@ double sample_noise_exact(uint32_t w) {
   double y = (w >> 31) ? -log1p(-(1.0 - u)) : -log(u);
   return -log(y);
 }
+
+#ifdef __cplusplus
+}
+#endif
 
 #ifdef SAMPLE_REF_SCAN
 /* Largest error of the fixed-point G and of its FP32 value over every word */

@@ -20,7 +20,7 @@ module tb_fn_spec_noise;
   import "DPI-C" function real sample_noise_exact(input int unsigned w);
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int errors = 0;
   int checked_words = 0;
   int checked_counters = 0;
@@ -55,8 +55,10 @@ module tb_fn_spec_noise;
       .noise_o(noise)
   );
 
+  // Every noise value is a normal number or zero, and widens exactly to float64
   function automatic real fp32_real(draw_t bits);
-    return $bitstoshortreal(bits);
+    if (bits[30:23] == 0) return 0.0;
+    return $bitstoreal({bits[31], 11'(bits[30:23]) + 11'd896, bits[22:0], 29'd0});
   endfunction
 
   function automatic void report(string text);
@@ -157,6 +159,7 @@ module tb_fn_spec_noise;
     counter = '0;
     key = '0;
     word = '0;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
