@@ -330,6 +330,8 @@ EQ_PARTS_fn_vec := fn_vec_ctrl fn_vec_feed fn_vec_lane fn_vec_token fn_vec_outpu
   fn_vec_rcp fn_vec_rsqrt fn_vec_qscale fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_fp32_to_fp16 fn_fp32_to_int8
 EQ_PARTS_fn_tensor := fn_tensor_wfetch fn_tensor_afetch fn_tensor_scales fn_tensor_issue fn_tensor_array \
   fn_tensor_drain fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_int32_to_fp32
+EQ_PARTS_fn_spec := fn_spec_noise fn_spec_threefry fn_fp32_mul fn_fp32_add
+EQ_HINTS_fn_spec := fn_spec_noise
 eq-parts-%: SYN_UNITS = $(EQ_PARTS_$*)
 eq-parts-%:
 	@test -n "$(EQ_PARTS_$*)" || { echo "eq: no parts listed for $*"; exit 1; }
