@@ -1,0 +1,2 @@
+-f rtl/fn_regs.f
+dv/regs/tb_fn_regs_sample.sv

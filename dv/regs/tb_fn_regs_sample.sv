@@ -1,0 +1,273 @@
+// Register port testbench of the sampling run settings: reset values, read-back, the 1/T range,
+// partial strobes and the refusal of every write while a run is active
+
+`timescale 1ns / 1ps
+
+module tb_fn_regs_sample;
+  import fn_pkg::*;
+  import fn_regs_pkg::*;
+  import fn_axi_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned Rounds = 60;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  always #1 clk_i = ~clk_i;
+
+  lite_req_t req;
+  lite_rsp_t rsp;
+  logic irq;
+  ctx_cfg_t [NumCtx-1:0] ctx_cfg;
+  logic [NumCtx-1:0] layer_marker;
+  logic [NumCtx-1:0] step_start;
+  logic [NumCtx-1:0] bank_switch;
+  logic [NumCtx-1:0] prog_load_valid;
+  logic [NumCtx-1:0] prog_load_ready;
+  prog_load_t [NumCtx-1:0] prog_load;
+  logic [NumCtx-1:0] prog_load_done;
+  logic [NumCtx-1:0] prog_load_error;
+  logic [NumCtx-1:0] ctx_idle;
+  run_cfg_t run_cfg;
+  logic run_start;
+  logic run_stop;
+  logic [NumCtx-1:0] ctx_abort;
+  logic [NumCtx-1:0][31:0] kv_seed_len;
+  logic [NumCtx-1:0][31:0] wdog_limit;
+  logic [NumCtx-1:0][7:0] retry_budget;
+  logic [NumCtx-1:0][3:0] kv_cap_next;
+  logic run_active;
+  logic run_done;
+  ctx_status_t [NumCtx-1:0] ctx_status;
+  logic token_commit;
+  logic [NumCtx-1:0] parked;
+  logic fault_valid;
+  fault_t fault;
+  perf_events_t perf;
+
+  fn_regs dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .run_i            (rst_ni),
+      .s_axil_req_i     (req),
+      .s_axil_rsp_o     (rsp),
+      .irq_o            (irq),
+      .ctx_cfg_o        (ctx_cfg),
+      .layer_marker_i   (layer_marker),
+      .step_start_i     (step_start),
+      .bank_switch_i    (bank_switch),
+      .prog_load_valid_o(prog_load_valid),
+      .prog_load_ready_i(prog_load_ready),
+      .prog_load_o      (prog_load),
+      .prog_load_done_i (prog_load_done),
+      .prog_load_error_i(prog_load_error),
+      .bank_valid_i     (2'b01),
+      .active_bank_i    (2'b10),
+      .ctx_idle_i       (ctx_idle),
+      .run_cfg_o        (run_cfg),
+      .run_start_o      (run_start),
+      .run_stop_o       (run_stop),
+      .ctx_abort_o      (ctx_abort),
+      .kv_seed_len_o    (kv_seed_len),
+      .wdog_limit_o     (wdog_limit),
+      .retry_budget_o   (retry_budget),
+      .kv_cap_next_o    (kv_cap_next),
+      .run_active_i     (run_active),
+      .run_done_i       (run_done),
+      .committed_i      (32'd1234),
+      .generated_i      (32'd56),
+      .ctx_status_i     (ctx_status),
+      .token_commit_i   (token_commit),
+      .parked_i         (parked),
+      .fault_valid_i    (fault_valid),
+      .fault_i          (fault),
+      .perf_i           (perf)
+  );
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned refused = 0;
+
+  task automatic check(input string what, input logic [63:0] seen, input logic [63:0] expected);
+    checks++;
+    if (seen !== expected) begin
+      errors++;
+      $error("%s: expected %h, seen %h", what, expected, seen);
+    end
+  endtask
+
+  // Host accesses with random valid delays and ready stalls
+  task automatic write(input reg_addr_t addr, input logic [31:0] data, input resp_e expected,
+                       input logic [3:0] strobe = 4'hF);
+    repeat ($urandom_range(0, 2)) @(negedge clk_i);
+    @(negedge clk_i);
+    req.aw_valid = 1'b1;
+    req.aw.addr  = addr;
+    req.w_valid  = 1'b1;
+    req.w.data   = data;
+    req.w.strb   = strobe;
+    req.b_ready  = 1'b0;
+    do @(posedge clk_i); while (!rsp.aw_ready);
+    @(negedge clk_i);
+    req.aw_valid = 1'b0;
+    req.w_valid  = 1'b0;
+    repeat ($urandom_range(0, 3)) @(negedge clk_i);
+    req.b_ready = 1'b1;
+    do @(posedge clk_i); while (!rsp.b_valid);
+    check($sformatf("write %h response", addr), 64'(rsp.b_resp), 64'(expected));
+    @(negedge clk_i);
+    req.b_ready = 1'b0;
+  endtask
+
+  task automatic read(input reg_addr_t addr, output logic [31:0] data, input resp_e expected);
+    repeat ($urandom_range(0, 2)) @(negedge clk_i);
+    @(negedge clk_i);
+    req.ar_valid = 1'b1;
+    req.ar.addr  = addr;
+    req.r_ready  = 1'b0;
+    do @(posedge clk_i); while (!rsp.ar_ready);
+    @(negedge clk_i);
+    req.ar_valid = 1'b0;
+    repeat ($urandom_range(0, 3)) @(negedge clk_i);
+    req.r_ready = 1'b1;
+    do @(posedge clk_i); while (!rsp.r_valid);
+    data = rsp.r.data;
+    check($sformatf("read %h response", addr), 64'(rsp.r.resp), 64'(expected));
+    @(negedge clk_i);
+    req.r_ready = 1'b0;
+  endtask
+
+  task automatic read_check(input reg_addr_t addr, input logic [31:0] expected);
+    logic [31:0] data;
+    read(addr, data, RespOkay);
+    check($sformatf("read %h", addr), 64'(data), 64'(expected));
+  endtask
+
+  // Model of the group
+  logic model_enable;
+  logic [63:0] model_seed;
+  logic [31:0] model_inv_temp;
+
+  function automatic bit inv_temp_ok(logic [31:0] value);
+    return !value[31] && value[30:23] != 8'h00 && value[30:23] != 8'hFF;
+  endfunction
+
+  function automatic logic [31:0] random_inv_temp();
+    case ($urandom_range(
+        7, 0
+    ))
+      0: return 32'h0000_0000;
+      1: return 32'h8000_0000 | $urandom;
+      2: return 32'h7F80_0000;
+      3: return 32'h7FC0_0000 | $urandom_range(32'h3F_FFFF, 0);
+      4: return $urandom_range(32'h007F_FFFF, 1);
+      5: return {1'b0, 8'hFE, 23'($urandom)};
+      6: return {1'b0, 8'h01, 23'($urandom)};
+      default: return {1'b0, 8'($urandom_range(254, 1)), 23'($urandom)};
+    endcase
+  endfunction
+
+  task automatic check_group(input string when);
+    read_check(RegSampleCtrl, 32'(model_enable));
+    read_check(RegSampleSeedLo, model_seed[31:0]);
+    read_check(RegSampleSeedHi, model_seed[63:32]);
+    read_check(RegSampleInvTemp, model_inv_temp);
+    check({"run_cfg_o enable ", when}, 64'(run_cfg.sample.enable), 64'(model_enable));
+    check({"run_cfg_o seed ", when}, run_cfg.sample.seed, model_seed);
+    check({"run_cfg_o 1/T ", when}, 64'(run_cfg.sample.inv_temp), 64'(model_inv_temp));
+  endtask
+
+  // One random write to the group, refused while the run is active
+  task automatic random_write();
+    logic [31:0] value;
+    logic [3:0] strobe;
+    bit ok;
+    reg_addr_t addr;
+    strobe = $urandom_range(9, 0) == 0 ? 4'($urandom_range(14, 0)) : 4'hF;
+    value  = $urandom;
+    case ($urandom_range(
+        3, 0
+    ))
+      0: addr = RegSampleCtrl;
+      1: addr = RegSampleSeedLo;
+      2: addr = RegSampleSeedHi;
+      default: begin
+        addr  = RegSampleInvTemp;
+        value = random_inv_temp();
+      end
+    endcase
+    ok = !run_active && strobe == 4'hF && (addr != RegSampleInvTemp || inv_temp_ok(value));
+    write(addr, value, ok ? RespOkay : RespSlverr, strobe);
+    if (!ok) refused++;
+    if (ok) begin
+      case (addr)
+        RegSampleCtrl: model_enable = value[SampleCtrlEnable];
+        RegSampleSeedLo: model_seed[31:0] = value;
+        RegSampleSeedHi: model_seed[63:32] = value;
+        default: model_inv_temp = value;
+      endcase
+    end
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk_i);
+    $fatal(1, "FAIL tb_fn_regs_sample: watchdog");
+  end
+
+  initial begin
+    req = '0;
+    layer_marker = '0;
+    step_start = '0;
+    bank_switch = '0;
+    ctx_idle = '1;
+    run_active = 1'b0;
+    run_done = 1'b0;
+    ctx_status = '0;
+    token_commit = 1'b0;
+    parked = '0;
+    fault_valid = 1'b0;
+    fault = '0;
+    perf = '0;
+    prog_load_ready = '0;
+    prog_load_done = '0;
+    prog_load_error = '0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    // Reset values
+    model_enable = 1'b0;
+    model_seed = '0;
+    model_inv_temp = SampleInvTempReset;
+    check_group("after reset");
+
+    // Stopped and running by turns
+    for (int round = 0; round < Rounds; round++) begin
+      @(negedge clk_i);
+      run_active = round % 3 == 2;
+      repeat (8) random_write();
+      check_group(run_active ? "while running" : "while stopped");
+    end
+
+    // Every write refused once more while running, whatever its value
+    @(negedge clk_i);
+    run_active = 1'b1;
+    write(RegSampleCtrl, ~32'(model_enable), RespSlverr);
+    write(RegSampleSeedLo, ~model_seed[31:0], RespSlverr);
+    write(RegSampleSeedHi, ~model_seed[63:32], RespSlverr);
+    write(RegSampleInvTemp, 32'h4000_0000 ^ {9'd0, model_inv_temp[22:0]}, RespSlverr);
+    check_group("after refused writes");
+    @(negedge clk_i);
+    run_active = 1'b0;
+
+    $display("tb_fn_regs_sample: %0d checks, %0d writes refused", checks, refused);
+    if (refused == 0) begin
+      errors++;
+      $error("no write was refused");
+    end
+    if (errors == 0) $display("PASS tb_fn_regs_sample");
+    else $display("FAIL tb_fn_regs_sample: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
