@@ -18,14 +18,16 @@ module fn_spec_argmax
     input logic   [NumCtx-1:0] clear_i,
 
     // Stochastic race. The defaults leave a greedy argmax, as the unit's own testbench has it.
-    input  logic                     sample_enable_i = 1'b0,
-    input  pos_t                     launch_position_i = '0,
-    output logic                     race_valid_o,
-    output argmax_upd_t              race_beat_o,
-    output pos_t                     race_entry_o,
-    input  logic                     race_valid_i = 1'b0,
-    input  argmax_upd_t              race_key_i = '0,
-    input  logic        [NumCtx-1:0] race_busy_i = '0,
+    input  logic                         sample_enable_i = 1'b0,
+    input  pos_t                         launch_position_i = '0,
+    input  logic        [           3:0] launch_tokens_i = 4'(TokenLanes),
+    output logic                         race_valid_o,
+    output argmax_upd_t                  race_beat_o,
+    output pos_t                         race_entry_o,
+    output logic        [TokenLanes-1:0] race_lanes_o,
+    input  logic                         race_valid_i = 1'b0,
+    input  argmax_upd_t                  race_key_i = '0,
+    input  logic        [    NumCtx-1:0] race_busy_i = '0,
 
     input logic        argmax_valid_i,
     input argmax_upd_t argmax_i,
@@ -75,15 +77,22 @@ module fn_spec_argmax
     end
   end
 
-  // Entry sampled by lane 0 of the running step of each context
+  // Entry sampled by lane 0 of the running step of each context, and the step's token lanes
   pos_t [NumCtx-1:0] first_entry_q;
+  logic [NumCtx-1:0][TokenLanes-1:0] lanes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_entry_q <= '0;
+      lanes_q <= '0;
     end else begin
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        if (clear_i[ctx]) first_entry_q[ctx] <= launch_position_i + pos_t'(1);
+        if (clear_i[ctx]) begin
+          first_entry_q[ctx] <= launch_position_i + pos_t'(1);
+          for (int lane = 0; lane < TokenLanes; lane++) begin
+            lanes_q[ctx][lane] <= 4'(lane) < launch_tokens_i;
+          end
+        end
       end
     end
   end
@@ -92,6 +101,7 @@ module fn_spec_argmax
   logic beat_valid_q;
   argmax_upd_t beat_q;
   pos_t entry_q;
+  logic [TokenLanes-1:0] beat_lanes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,8 +113,9 @@ module fn_spec_argmax
 
   always_ff @(posedge clk_i) begin
     if (argmax_valid_i) begin
-      beat_q  <= argmax_i;
+      beat_q <= argmax_i;
       entry_q <= first_entry_q[argmax_i.ctx];
+      beat_lanes_q <= lanes_q[argmax_i.ctx];
     end
   end
 
@@ -116,6 +127,7 @@ module fn_spec_argmax
   assign race_valid_o = beat_valid_q && sample_enable_i;
   assign race_beat_o = beat_q;
   assign race_entry_o = entry_q;
+  assign race_lanes_o = beat_lanes_q;
   assign race_valid = race_valid_i;
   assign race_beat = race_key_i;
   assign race_busy = race_busy_i;

@@ -18,9 +18,10 @@ module fn_spec_race
 
     input sample_cfg_t sample_i,
 
-    input logic        beat_valid_i,
-    input argmax_upd_t beat_i,
-    input pos_t        entry_i,
+    input logic                         beat_valid_i,
+    input argmax_upd_t                  beat_i,
+    input pos_t                         entry_i,
+    input logic        [TokenLanes-1:0] lanes_i,
 
     output logic                     key_valid_o,
     output argmax_upd_t              key_o,
@@ -30,9 +31,10 @@ module fn_spec_race
   localparam draw_t KeyParity = 32'h1BD1_1BDA;
 
   typedef struct packed {
-    ctx_t   ctx;
+    ctx_t ctx;
     epoch_t epoch;
-    size_t  channel;
+    size_t channel;
+    logic [TokenLanes-1:0] lanes;
   } meta_t;
 
   typedef logic [TokenLanes-1:0][31:0] lanes_t;
@@ -65,7 +67,12 @@ module fn_spec_race
   meta_t meta_q[RaceLatency];
   meta_t meta_in;
 
-  assign meta_in = '{ctx: beat_i.ctx, epoch: beat_i.epoch, channel: beat_i.channel};
+  assign meta_in = '{
+          ctx: beat_i.ctx,
+          epoch: beat_i.epoch,
+          channel: beat_i.channel,
+          lanes: lanes_i
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,6 +161,7 @@ module fn_spec_race
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
         .valid_i (valid_q[RaceLogitDelay-1]),
+        .used_i  (meta_q[RaceLogitDelay-1].lanes[lane]),
         .a_i     (logits_q[RaceLogitDelay-1][lane]),
         .b_i     (inv_temp_q),
         .valid_o (scaled_valid[lane]),
@@ -164,6 +172,7 @@ module fn_spec_race
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .valid_i   (noise_valid[lane]),
+        .used_i    (meta_q[RaceNoiseDone-1].lanes[lane]),
         .a_i       (scaled[lane]),
         .b_i       (noise[lane]),
         .subtract_i(1'b0),
@@ -188,7 +197,12 @@ module fn_spec_race
 
   // Checks
   `FN_ASSERT_KNOWN(beat_valid_known_a, beat_valid_i)
-  `FN_ASSERT(beat_known_a, beat_valid_i |-> !$isunknown({beat_i, entry_i}))
+  `FN_ASSERT(beat_known_a, beat_valid_i |-> !$isunknown({beat_i.ctx, beat_i.epoch, beat_i.channel,
+                                                         entry_i, lanes_i}))
+
+  for (genvar lane = 0; lane < TokenLanes; lane++) begin : g_logit_check
+    `FN_ASSERT(logit_known_a, beat_valid_i && lanes_i[lane] |-> !$isunknown(beat_i.logits[lane]))
+  end
   `FN_ASSERT(noise_in_step_a, noise_valid == {TokenLanes{valid_q[RaceNoiseDone-1]}})
   `FN_ASSERT(scale_in_step_a, scaled_valid == {TokenLanes{valid_q[RaceNoiseDone-1]}})
   `FN_ASSERT(key_in_step_a, key_valid == {TokenLanes{key_valid_o}})
