@@ -193,8 +193,12 @@ the fetches skip the command and the issue stage flushes it at its next cycle.
 The flush waits until the fetches have left the slot and their answers are
 home, drops the slot's words from the lane and row FIFOs, clears the scale
 queue and then issues a marker into the hold bank, which retires the slot
-through the drain without a completion. Drain output of an aborted command is
-dropped, except a TB write already shown on the write lane, which stays until
+through the drain without a completion. A tile of an aborted command that is
+already in the hold bank is dropped in one cycle, all but its last lane, which
+goes down the drain pipeline because it may carry the retire mark. Emptying
+the bank lane by lane would keep the context busy for up to 128 cycles after
+the abort, which is a large share of the restart budget of a squash. Drain
+output of an aborted command is dropped, except a TB write already shown on the write lane, which stays until
 it is taken and is written; the slot retires only after its report, so
 ``busy_o`` covers it. The engine does not reset the aborted context's ring pointers
 itself, because the owner's ring reset follows the abort. ``busy_o[c]`` is high

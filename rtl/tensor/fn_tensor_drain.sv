@@ -56,16 +56,25 @@ module fn_tensor_drain
   logic [HoldCountW-1:0] remaining_d, remaining_q;
   logic [LaneW-1:0] lane_d, lane_q;
   capture_t hold_meta_q;
-  logic needs_credit, fire;
+  logic needs_credit, skip, fire;
   logic [CreditW-1:0] credits_d, credits_q;
 
+  // A tile of an aborted command is dropped from the hold bank in one cycle, all but its last
+  // lane, which still goes down the pipeline because it may carry the slot's retire. Without the
+  // skip an abort just after a capture kept the context busy for a whole tile, 128 cycles.
+  assign skip = remaining_q > HoldCountW'(1) && !hold_meta_q.marker &&
+      slot_aborted_i[hold_meta_q.slot];
   assign needs_credit = hold_meta_q.last_group || hold_meta_q.marker;
-  assign fire = remaining_q != '0 && (!needs_credit || credits_q != '0);
+  assign fire = remaining_q != '0 && !skip && (!needs_credit || credits_q != '0);
   assign shift_o = fire;
 
   always_comb begin
     remaining_d = remaining_q;
     lane_d = lane_q;
+    if (skip) begin
+      remaining_d = HoldCountW'(1);
+      lane_d = LaneW'(LastLane);
+    end
     if (fire) begin
       remaining_d = remaining_q - 1'b1;
       lane_d = lane_q + 1'b1;
@@ -395,6 +404,8 @@ module fn_tensor_drain
   `FN_ASSERT_HANDSHAKE(out_a, spad_valid_o, spad_ready_i, spad_o)
   `FN_ASSERT(done_expected_a, spad_done_i |-> outstanding_q != '0)
   `FN_ASSERT(outstanding_bound_a, outstanding_q != 2'd3 || !taken)
+  `FN_ASSERT(no_capture_into_skip_a, skip |-> !capture_i)
+  `FN_COVER(aborted_tile_skipped_c, skip)
   `FN_COVER(retire_waits_c, retire_wait_q && left_q != '0)
   `FN_COVER(credit_stall_c, remaining_q != '0 && needs_credit && credits_q == '0)
 
