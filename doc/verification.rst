@@ -575,6 +575,11 @@ keep to these rules so that a testbench checks the same thing in both:
   bounded loops instead.
 * A check that compares a ready shortly after a valid flips counts only while
   reset stays high.
+* An input written with a blocking assignment at the rising edge may reach the
+  DUT at that edge or the next, depending on the order of processes. Where a
+  model must read such an input at once, the DUT gets a copy taken at the
+  falling edge, as the speculation controller's harness does for the run
+  settings.
 
 Coverage
 --------

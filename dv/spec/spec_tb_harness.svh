@@ -14,6 +14,14 @@ logic [NumCtx-1:0][31:0] kv_seed_len;
 logic [NumCtx-1:0] bank_valid;
 logic load_start, load_done, load_error;
 logic [3:0] cap_log2;
+
+// The run settings, seed lengths, bank flags and capacity are set with blocking writes, also at
+// the rising edge, because the model reads them at once. The controller gets copies taken at the
+// falling edge, so it sees every write from the next rising edge on in every simulator.
+run_cfg_t run_cfg_in;
+logic [NumCtx-1:0][31:0] kv_seed_len_in;
+logic [NumCtx-1:0] bank_valid_in;
+logic [3:0] cap_log2_in;
 logic launch_valid, launch_ready;
 launch_t launch;
 logic end_valid;
@@ -43,15 +51,15 @@ logic squash_event;
 fn_spec dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
-    .run_cfg_i         (run_cfg),
+    .run_cfg_i         (run_cfg_in),
     .run_start_i       (run_start),
     .run_stop_i        (run_stop),
-    .kv_seed_len_i     (kv_seed_len),
-    .bank_valid_i      (bank_valid),
+    .kv_seed_len_i     (kv_seed_len_in),
+    .bank_valid_i      (bank_valid_in),
     .draft_load_start_i(load_start),
     .draft_load_done_i (load_done),
     .draft_load_error_i(load_error),
-    .draft_cap_log2_i  (cap_log2),
+    .draft_cap_log2_i  (cap_log2_in),
     .launch_valid_o    (launch_valid),
     .launch_ready_i    (launch_ready),
     .launch_o          (launch),
@@ -118,6 +126,10 @@ always @(negedge clk) begin
     run_cfg.depth = cfg_depth;
     cfg_pending   = 1'b0;
   end
+  run_cfg_in <= run_cfg;
+  kv_seed_len_in <= kv_seed_len;
+  bank_valid_in <= bank_valid;
+  cap_log2_in <= cap_log2;
 end
 
 // Token oracle hash and the target-only token stream

@@ -104,6 +104,13 @@ module tb_fn_spec;
   bit m_parked[NumCtx];
   bit m_draft_faulted;
 
+  // The model takes a draft abort in the cycle before the controller sees it. A target launch
+  // accepted in the abort's cycle was offered before it, so it is judged against the round as it
+  // stood before the abort.
+  bit a_round;
+  int a_j;
+  int a_k;
+
   // Draft KV cache: the input token each position was last written with, or -1 when an aborted
   // step may have left it half written
   int m_draft_kv[int];
@@ -113,6 +120,7 @@ module tb_fn_spec;
 
   // Statistics
   int stat_runs, stat_launches, stat_verifies, stat_accepted, stat_commits, stat_faults;
+  int stat_verifies_at_draft_abort = 0;
   int stat_parks, stat_hist_errors, stat_wraps, stat_eos_stops, stat_limit_stops, stat_user_stops;
   int stat_catch_up, stat_ignored_starts, stat_read_faults;
 
@@ -208,10 +216,18 @@ module tb_fn_spec;
           if (sequential_now() && draft_usable() && !m_draft_faulted)
             fail("target-only step in sequential mode with a healthy draft");
         end else begin
+          bit round;
+          int drafted;
+          int depth;
           stat_verifies++;
+          round   = fault_abort[Draft] ? a_round : m_round;
+          drafted = fault_abort[Draft] ? a_j : m_j;
+          depth   = fault_abort[Draft] ? a_k : m_k;
+          if (fault_abort[Draft]) stat_verifies_at_draft_abort++;
           if (!sequential_now()) fail("verify step outside sequential mode");
-          if (!m_round || m_j != m_k || int'(step.tokens) != m_k + 1)
-            fail($sformatf("verify of %0d tokens with %0d of %0d drafts", step.tokens, m_j, m_k));
+          if (!round || drafted != depth || int'(step.tokens) != depth + 1)
+            fail($sformatf(
+                 "verify of %0d tokens with %0d of %0d drafts", step.tokens, drafted, depth));
           for (int lane = 1; lane < int'(step.tokens) && lane <= MaxDraftDepth; lane++) begin
             if (step.token_ids[lane] != m_d[lane-1])
               fail($sformatf(
@@ -334,6 +350,9 @@ module tb_fn_spec;
     m_abort[ctx] = 1'b1;
     m_step_active[ctx] = 1'b0;
     if (ctx == Draft) begin
+      a_round = m_round;
+      a_j = m_j;
+      a_k = m_k;
       m_j = 0;
       m_round = 1'b0;
       if (m_v > limit_now()) m_v = limit_now();
@@ -1031,6 +1050,8 @@ module tb_fn_spec;
                 stat_catch_up);
             $display("tb_fn_spec: stops by EOS %0d, by limit %0d, by STOP %0d, %0d ignored starts",
                      stat_eos_stops, stat_limit_stops, stat_user_stops, stat_ignored_starts);
+            $display("tb_fn_spec: %0d verifies launched in the cycle of a draft abort",
+                     stat_verifies_at_draft_abort);
             // A pulse driven at one edge is seen by the controller in the next cycle, and its
             // launch is seen here one edge after it rises, so one edge is taken off
             $display("tb_fn_spec: fastest relaunch offered %0d cycles after squash done",
