@@ -89,7 +89,7 @@ of the requirements.
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn: 73 killed, 13 proved equivalent, 2 waived, none open | `make mutants-ci` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 190.0 ps (WC) and 726.6 ps (BC), hold slack 13.7 ps (WC) and 7.2 ps (BC), 0 DRC faults, 119,338 cells, 37,378 um² | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 537.0 ps (WC) and 1,245.0 ps (BC), hold slack 37.7 ps (WC) and 8.8 ps (BC), 0 DRC faults, 26,739 cells, 3,554 um² | `make pnr-fn_spec` |
+| Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 415.3 ps (WC) and 1,230.6 ps (BC), hold slack 29.9 ps (WC) and 4.4 ps (BC), 0 DRC faults, 169,091 cells, 22,275 um² | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 439.9 ps (WC) and 818.7 ps (BC), hold slack 62.1 ps (WC) and 17.8 ps (BC), 0 DRC faults, 57,109 cells, 8,276 um² | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 700.4 ps (WC) and 848.1 ps (BC), hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults, 1,817 cells, 220 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 788.1 ps (WC) and 1,323.7 ps (BC), hold slack 57.9 ps (WC) and 3.1 ps (BC), 0 DRC faults, 84,999 cells, 26,210 um² | `make pnr-fn_vqdec` |
