@@ -204,6 +204,7 @@ module tb_fn_spec_parallel;
   bit w_race;
   int w_verifies;
   int stat_switches, stat_races;
+  int stat_dropped_switches = 0;
 
   // Statistics
   int stat_runs, stat_verifies, stat_squashes, stat_squash_merged, stat_squash_dropped;
@@ -557,6 +558,26 @@ module tb_fn_spec_parallel;
     m_sum_rejected += e_rejected;
   endfunction
 
+  // A switch's catch-up taken in the cycle of a draft abort is dropped with the abort, but the
+  // bank has switched, so the floor moves all the same and the valid length follows it
+  function automatic void model_dropped_switch(step_t step);
+    int floor_now, floor_before;
+    if (!w_pending || step.floor != step.position) return;
+    floor_now = m_lt > window_of() ? m_lt - window_of() : 0;
+    floor_before = m_previous_lt > window_of() ? m_previous_lt - window_of() : 0;
+    if (int'(step.floor) != floor_now && int'(step.floor) != floor_before) return;
+    if (trace) $display("%0d switch to floor %0d dropped by the abort", cycle, step.floor);
+    if (w_race) stat_races++;
+    w_pending = 1'b0;
+    w_race = 1'b0;
+    m_kv.delete();
+    m_previous_floor = m_floor;
+    m_floor = int'(step.floor);
+    m_v = m_floor;
+    stat_switches++;
+    stat_dropped_switches++;
+  endfunction
+
   function automatic void draft_abort_clamp();
     int limit;
     limit = m_prompt_done ? m_lt : prompt_len;
@@ -755,6 +776,8 @@ module tb_fn_spec_parallel;
       end
       if (launch_valid && launch_ready && !fault_abort[launch.ctx])
         model_launch(int'(launch.ctx), launch.step);
+      if (launch_valid && launch_ready && fault_abort[launch.ctx] && int'(launch.ctx) == Draft)
+        model_dropped_switch(launch.step);
 
       take_handshakes();
 
@@ -931,9 +954,9 @@ module tb_fn_spec_parallel;
                 "tb_fn_spec_parallel: %0d squashes (%0d after rejecting d1, %0d dropped at END, %0d met a fault)",
                 stat_squashes, stat_reject_first, stat_squash_dropped, stat_squash_merged);
             $display(
-                "tb_fn_spec_parallel: %0d faults, %0d parks, %0d switches (%0d raced), draft over 7 ahead %0d, behind %0d",
-                stat_faults, stat_parks, stat_switches, stat_races, stat_draft_ahead,
-                stat_draft_behind);
+                "tb_fn_spec_parallel: %0d faults, %0d parks, %0d switches (%0d raced, %0d dropped by an abort), draft over 7 ahead %0d, behind %0d",
+                stat_faults, stat_parks, stat_switches, stat_races, stat_dropped_switches,
+                stat_draft_ahead, stat_draft_behind);
             $display("tb_fn_spec_parallel: relaunch after a squash offered in %0d to %0d cycles",
                      restart_best - 1, restart_worst - 1);
             if (stat_squashes != 0 && restart_best - 1 > 2)
