@@ -87,11 +87,9 @@ module fn_spec_argmax
       lanes_q <= '0;
     end else begin
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
-        if (clear_i[ctx]) begin
-          first_entry_q[ctx] <= launch_position_i + pos_t'(1);
-          for (int lane = 0; lane < TokenLanes; lane++) begin
-            lanes_q[ctx][lane] <= 4'(lane) < launch_tokens_i;
-          end
+        if (clear_i[ctx]) first_entry_q[ctx] <= launch_position_i + pos_t'(1);
+        for (int lane = 0; lane < TokenLanes; lane++) begin
+          if (clear_i[ctx]) lanes_q[ctx][lane] <= 4'(lane) < launch_tokens_i;
         end
       end
     end
