@@ -57,7 +57,7 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   $(addprefix --prefix ,$(COMMON_LIST)) $(addprefix --lib ,$(MACRO_LIST)) \
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
-.PHONY: all ci lint model-test test test-one test-long coverage coverage-ci formal elab elab-all synth pnr eq gatesim gatesim-top model \
+.PHONY: all ci lint model-test sample-scan test test-one test-long coverage coverage-ci formal elab elab-all synth pnr eq gatesim gatesim-top model \
   format-check mutants mutants-ci clean help
 
 all: lint test elab
@@ -105,6 +105,13 @@ lint-%:
 # Reference model checks
 model-test:
 	$(PYTHON) -m pytest -q dv/model/tests
+
+# Error of the sampling noise against float64 over every 32-bit word (about seven minutes)
+CC ?= gcc
+sample-scan:
+	@mkdir -p $(BUILD)/sample
+	$(CC) -O2 -DSAMPLE_REF_SCAN -o $(BUILD)/sample/scan dv/spec/sample_ref.c -lm
+	$(BUILD)/sample/scan
 
 # Simulation
 test:
@@ -325,6 +332,8 @@ EQ_PARTS_fn_vec := fn_vec_ctrl fn_vec_feed fn_vec_lane fn_vec_token fn_vec_outpu
 EQ_PARTS_fn_tensor := fn_tensor_wfetch fn_tensor_afetch fn_tensor_scales fn_tensor_issue fn_tensor_array \
   fn_tensor_mac fn_tensor_drain fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_int32_to_fp32
 EQ_HINTS_fn_tensor := fn_tensor_wfetch
+EQ_PARTS_fn_spec := fn_spec_noise fn_spec_threefry fn_fp32_mul fn_fp32_add
+EQ_HINTS_fn_spec := fn_spec_noise
 eq-parts-%: SYN_UNITS = $(EQ_PARTS_$*)
 eq-parts-%:
 	@test -n "$(EQ_PARTS_$*)" || { echo "eq: no parts listed for $*"; exit 1; }

@@ -115,21 +115,62 @@ module fn_spec
   ctx_t result_ctx;
   token_t [TokenLanes-1:0] result_tokens;
 
+  // The sampling settings change only while no run is active, like the ring settings below
+  sample_cfg_t sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_q <= '0;
+    end else begin
+      sample_q <= run_cfg_i.sample;
+    end
+  end
+
+  // Keys of the stochastic race, between the argmax's input and key stages
+  logic race_in_valid, race_key_valid;
+  argmax_upd_t race_in, race_key;
+  pos_t race_entry;
+  logic [TokenLanes-1:0] race_lanes;
+  logic [NumCtx-1:0] race_busy;
+
+  fn_spec_race u_race (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sample_i    (sample_q),
+      .beat_valid_i(race_in_valid),
+      .beat_i      (race_in),
+      .entry_i     (race_entry),
+      .lanes_i     (race_lanes),
+      .key_valid_o (race_key_valid),
+      .key_o       (race_key),
+      .busy_o      (race_busy)
+  );
+
   fn_spec_argmax u_argmax (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .epoch_i        (epoch_i),
-      .clear_i        (launch_taken),
-      .argmax_valid_i (argmax_valid_i),
-      .argmax_i       (argmax_i),
-      .cmd_valid_i    (cmd_valid_i),
-      .cmd_ready_o    (cmd_ready_o),
-      .cmd_i          (cmd_i),
-      .cpl_valid_o    (cpl_valid_o),
-      .cpl_o          (cpl_o),
-      .result_valid_o (result_valid),
-      .result_ctx_o   (result_ctx),
-      .result_tokens_o(result_tokens)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .epoch_i          (epoch_i),
+      .clear_i          (launch_taken),
+      .sample_enable_i  (sample_q.enable),
+      .launch_position_i(launch_o.step.position),
+      .launch_tokens_i  (launch_o.step.tokens),
+      .race_valid_o     (race_in_valid),
+      .race_beat_o      (race_in),
+      .race_entry_o     (race_entry),
+      .race_lanes_o     (race_lanes),
+      .race_valid_i     (race_key_valid),
+      .race_key_i       (race_key),
+      .race_busy_i      (race_busy),
+      .argmax_valid_i   (argmax_valid_i),
+      .argmax_i         (argmax_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_i            (cmd_i),
+      .cpl_valid_o      (cpl_valid_o),
+      .cpl_o            (cpl_o),
+      .result_valid_o   (result_valid),
+      .result_ctx_o     (result_ctx),
+      .result_tokens_o  (result_tokens)
   );
 
   // The ring's base and size and the prompt length may change only while no run is active, so

@@ -107,6 +107,32 @@ package fn_spec_pkg;
     step_t step;
   } plan_req_t;
 
+  // Stochastic race: five Threefry evaluations serve the eight entries of a beat, whose first
+  // entry may be odd, and each noise lane turns one output word into FP32 Gumbel noise
+  localparam int unsigned RaceEvals = TokenLanes / 2 + 1;
+  localparam int unsigned ThreefryStages = 10;
+  localparam int unsigned NoiseStages = 13;
+  localparam int unsigned RaceCountStages = 1;
+  localparam int unsigned RaceNoiseDone = RaceCountStages + ThreefryStages + NoiseStages;
+  localparam int unsigned RaceLatency = RaceNoiseDone + fn_fp_pkg::FP32_ADD_LATENCY;
+  localparam int unsigned RaceLogitDelay = RaceNoiseDone - fn_fp_pkg::FP32_MUL_LATENCY;
+
+  typedef logic [31:0] draw_t;
+
+  typedef struct packed {
+    draw_t x1;
+    draw_t x0;
+  } draw_pair_t;
+
+  // Key words k0 to k2, and the sums k[(s + 1) mod 3] + s that injection s = 1 to 5 adds to x1,
+  // formed once per run so that no stage of the generator adds three terms
+  localparam int unsigned ThreefryInjections = 5;
+
+  typedef struct packed {
+    draw_t [ThreefryInjections:1] tweak;
+    draw_t [2:0] words;
+  } threefry_key_t;
+
   function automatic client_e read_client(int unsigned ctx);
     return ctx == Target ? ClientTarget : ClientDraft;
   endfunction
