@@ -84,26 +84,36 @@ struct scan {
   uint64_t odd_results;
 };
 
+// Blocks of words keep the logarithms of the reference in loops that the compiler can vectorize.
+// u is exact in double, so -ln u from log(u) is as accurate as -log1p(-t) near u = 1.
+#define BLOCK 256
+
 static void *scan_part(void *argument) {
   struct scan *part = argument;
-  for (uint64_t word = part->first; word <= part->last; word++) {
-    uint32_t w = (uint32_t)word;
-    int64_t g = noise_fixed(w);
-    float value = noise_float(g);
-    double exact = reference(w);
-    double float_error = fabs((double)value - exact);
-    double fixed_error = fabs((double)g * 0x1p-30 - exact);
-    uint32_t raw;
-    memcpy(&raw, &value, 4);
-    if (!(raw == 0 && g == 0) && (((raw >> 23) & 0xFF) == 0 || ((raw >> 23) & 0xFF) == 0xFF))
-      part->odd_results++;
-    if (float_error > part->float_error) {
-      part->float_error = float_error;
-      part->float_word = w;
-    }
-    if (fixed_error > part->fixed_error) {
-      part->fixed_error = fixed_error;
-      part->fixed_word = w;
+  int64_t fixed[BLOCK];
+  double exact[BLOCK];
+  for (uint64_t start = part->first; start <= part->last; start += BLOCK) {
+    int count = part->last - start + 1 < BLOCK ? (int)(part->last - start + 1) : BLOCK;
+    for (int i = 0; i < count; i++) fixed[i] = noise_fixed((uint32_t)(start + i));
+    for (int i = 0; i < count; i++) exact[i] = ((double)(start + i) + 0.5) * 0x1p-32;
+    for (int i = 0; i < count; i++) exact[i] = -log(-log(exact[i]));
+    for (int i = 0; i < count; i++) {
+      float value = noise_float(fixed[i]);
+      double float_error = fabs((double)value - exact[i]);
+      double fixed_error = fabs((double)fixed[i] * 0x1p-30 - exact[i]);
+      uint32_t raw;
+      memcpy(&raw, &value, 4);
+      if (!(raw == 0 && fixed[i] == 0) &&
+          (((raw >> 23) & 0xFF) == 0 || ((raw >> 23) & 0xFF) == 0xFF))
+        part->odd_results++;
+      if (float_error > part->float_error) {
+        part->float_error = float_error;
+        part->float_word = (uint32_t)(start + i);
+      }
+      if (fixed_error > part->fixed_error) {
+        part->fixed_error = fixed_error;
+        part->fixed_word = (uint32_t)(start + i);
+      }
     }
   }
   return NULL;
