@@ -209,6 +209,18 @@ def test_noise_every_word_within_bound(cscan):
         pytest.approx(fixed_error)
 
 
+def test_noise_table_of_the_rtl():
+    """The generated table of the RTL package against the model's, row by row."""
+    assert os.path.isfile(NOISE_PACKAGE), "no noise table package"
+    with open(NOISE_PACKAGE) as handle:
+        rows = re.findall(r"c0:\s*30'h([0-9A-Fa-f_]+),\s*c1:\s*20'h([0-9A-Fa-f_]+),\s*"
+                          r"c2:\s*13'h([0-9A-Fa-f_]+)", handle.read())
+    assert len(rows) == fs.NOISE_ROWS
+    table = np.array([[int(field.replace("_", ""), 16) for field in row] for row in rows])
+    table[:, 2] = np.where(table[:, 2] >= 1 << 12, table[:, 2] - (1 << 13), table[:, 2])
+    assert np.array_equal(table, fs.NOISE_TABLE)
+
+
 # Race
 
 def bits_of(values):
