@@ -58,18 +58,18 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
 .PHONY: all ci lint model-test sample-scan test test-one test-long coverage coverage-ci formal elab elab-all synth pnr eq gatesim gatesim-top model \
-  format-check mutants mutants-ci clean help
+  format-check mutants mutants-ci noise-bias clean help
 
 all: lint test elab
 
 help:
 	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | coverage | coverage-ci | formal | elab"
 	@echo "make synth | synth-UNIT | pnr | pnr-UNIT | eq | eq-UNIT | eq-routed-UNIT | eq-parts-UNIT | gatesim | gatesim-top | model"
-	@echo "make format-check | mutants UNITS=\"unit ...\" [IDS=M036-M085] | ci | clean"
+	@echo "make format-check | mutants UNITS=\"unit ...\" [IDS=M036-M085] | noise-bias | ci | clean"
 	@echo "builds: $(BUILDS)"
 
 # Continuous integration: every step runs, also after a failure
-CI_STEPS := lint model-test test elab formal mutants-ci coverage-ci
+CI_STEPS := lint model-test test elab formal mutants-ci noise-bias coverage-ci
 ci:
 	@rm -f $(BUILD)/test/summary.txt; \
 	status=0; report=""; \
@@ -425,6 +425,12 @@ mutants-ci:
 	@units=$$(sed 's/#.*//' dv/mutants_units.list | xargs); \
 	if [ -z "$$units" ]; then echo "mutants: no units listed in dv/mutants_units.list, 0 mutants run"; \
 	else $(MUTANTS_RUN) $$units; fi
+
+# Deliberate test bug: the sampling noise biased in a copy of the tree, which every chi-square
+# test must catch
+noise-bias:
+	TEST_BUILD='$(TEST_BUILD)' TEST_RUN='$(TEST_RUN) $(MUTANT_STOP)' \
+	  $(PYTHON) scripts/noise_bias_check --out $(BUILD)/noise_bias --timeout $(TEST_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)

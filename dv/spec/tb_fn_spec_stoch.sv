@@ -373,6 +373,7 @@ module tb_fn_spec_stoch;
     position = longint'(step.position);
     tokens   = int'(step.tokens);
     stat_launches++;
+    if (ctx == Target && tokens > 1 && position + tokens > r.prompt_len) stat_verifies++;
     if (!exact()) begin
       s_expected_accept[ctx] = -1;
       return;
@@ -441,7 +442,6 @@ module tb_fn_spec_stoch;
       if (agreed == lane - 1 && step.token_ids[lane] == stream_at(position + lane)) agreed++;
     end
     s_expected_accept[ctx] = agreed;
-    if (tokens > 1) stat_verifies++;
   endfunction
 
   // Input of the draft's chain step at an entry, from c at Lt upwards
