@@ -211,8 +211,8 @@ def known_runs(rng):
 
 
 def exact_runs(rng):
-    runs = [random_run(rng) for _ in range(7)]
-    runs.insert(int(rng.integers(1, 7)), random_run(rng, park=True))
+    runs = [random_run(rng) for _ in range(15)]
+    runs.insert(int(rng.integers(1, 15)), random_run(rng, park=True))
     return runs
 
 

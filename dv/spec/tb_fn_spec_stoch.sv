@@ -353,6 +353,17 @@ module tb_fn_spec_stoch;
     return beat;
   endfunction
 
+  int stat_handoff_with_beat = 0;
+
+  function automatic void issue_handoff(int ctx);
+    cmd_valid <= 1'b1;
+    cmd <= '0;
+    cmd.ctx <= ctx_t'(ctx);
+    cmd.epoch <= epoch[ctx];
+    cmd.opcode <= OpHandoff;
+    s_cmd_owner = ctx;
+  endfunction
+
   // Checks of every launch against the model
   longint m_lt;
   int m_expected_accept[$];
@@ -826,19 +837,20 @@ module tb_fn_spec_stoch;
               if (s_tile_index[ctx] == s_tiles[ctx].size()) begin
                 s_phase[ctx] = SchedHandoff;
                 s_delay[ctx] = fast ? 0 : $urandom_range(3, 0);
+                // Now and then the HANDOFF comes with the last beat
+                if (!fast && !handoff_sent && $urandom_range(3, 0) == 0) begin
+                  issue_handoff(ctx);
+                  handoff_sent = 1'b1;
+                  stat_handoff_with_beat++;
+                end
               end
             end
           end
           SchedHandoff: begin
             if (s_delay[ctx] > 0) begin
               s_delay[ctx]--;
-            end else if (!handoff_sent) begin
-              cmd_valid <= 1'b1;
-              cmd <= '0;
-              cmd.ctx <= ctx_t'(ctx);
-              cmd.epoch <= epoch[ctx];
-              cmd.opcode <= OpHandoff;
-              s_cmd_owner  = ctx;
+            end else if (!handoff_sent && !(cmd_valid && s_cmd_owner == ctx)) begin
+              issue_handoff(ctx);
               handoff_sent = 1'b1;
             end
           end
@@ -904,7 +916,8 @@ module tb_fn_spec_stoch;
             finished = 1'b1;
             $display("tb_fn_spec_stoch: %0d runs, %0d launches, %0d verifies, %0d tokens",
                      runs.size(), stat_launches, stat_verifies, stat_tokens);
-            $display("tb_fn_spec_stoch: %0d drafts accepted", stat_accepted);
+            $display("tb_fn_spec_stoch: %0d drafts accepted, %0d HANDOFFs with the last beat",
+                     stat_accepted, stat_handoff_with_beat);
             $display("tb_fn_spec_stoch: %0d aborts in mid-drain, %0d stale beats, %0d parks",
                      stat_mid_drain, stat_stale_beats, stat_parks);
             if (scenario == "exact" && (stat_verifies == 0 || stat_mid_drain == 0 ||
