@@ -1361,6 +1361,145 @@ whole and then LSIZE0 rows of the source over it, and stores the result at
 ``br1`` (KV_BASE) plus 2 KB per layer. The testbench reads every stored word
 at the write port, so each layer shows the size and base it ran with.
 
+Stochastic sampling
+~~~~~~~~~~~~~~~~~~~
+
+The model's ``fn_sampling.py`` follows "Sampling" of :doc:`numerics` bit for
+bit: Threefry-2x32-20, the counter of entry q and channel v, the integer noise
+with its own copy of table NOISE built from the formulas, the rounding to FP32,
+and the race with the FP32 multiply and add of ``fn_fp.py``. On top of that it
+gives target-only sampling over a logit matrix (``sample_stream``), the results
+of a step's lanes (``sample_step``) and the exact acceptance of two races that
+share their noise, which for target and draft distributions p and q is the sum
+over v of 1 / (sum over u of max(p(u) / p(v), q(u) / q(v))).
+
+``test_sampling.py`` checks the generator against the three known answers of
+Random123 and the worked example of the counter layout, the table against the
+check values and against the generated RTL package row by row, and the four
+noise examples of the numerics. The race rules are checked on small cases (ties
+to the lower channel, both zeros equal, NaN keys skipped, subnormal products
+flushed, infinite logits), and so is the mapping of lane j of a step at P to
+entry P + j + 1. The model's own race must pass a chi-square test at 0.001
+against softmax(x / T) at 1/T = 0.5, 1 and 2 with 200,000 draws each, and two
+races of different logits on shared noise must agree as often as the formula
+says, within four standard deviations. The formula itself is held to a
+float64 Monte Carlo of the coupling (400,000 draws, four standard deviations)
+on four small vocabularies, one of them with zero probabilities, and to the
+closed forms of equal, disjoint and two-token distributions. The chi-square
+critical values come from bisection of the regularized upper incomplete gamma
+function and agree with printed tables to three decimals.
+
+The noise is checked over all 2^32 words. The C file ``dv/model/noise_scan.c``
+is a second implementation of the noise with its own table in double. The test
+compiles it and requires it to give the model's integer and FP32 noise bit for
+bit on 2,097,152 random words and on every edge word (both ends of each half,
+every power of two and its neighbours, and the ends of every segment of the
+first table evaluation at every exponent). The C code then scans every word in
+as many threads as the machine offers, against -ln(-ln u) in float64. The
+worst FP32 error is 9.442 x 10^-7 at 0xFFFFFF87 and the worst error of the
+integer noise 3.339 x 10^-8 at 0xAF0038C0, both where the numerics place them
+and within its 2^-20 and 3.34 x 10^-8, and every result is a normal number or
++0. The test fails above 2^-20 and 3.35 x 10^-8. The scan is most of the
+time of ``test_sampling.py``. On the shared 8-core machine at a load of about
+50, the file took 187 seconds of CPU time and 4.8 minutes, against about 9
+seconds of CPU time without the scan, so ``make model-test`` stays near a
+minute only on a machine with its cores free.
+
+One sentence of the numerics does not hold. Coefficient C2 of row 196 lies
+2.99 x 10^-5 from a rounding tie, and the text says that no scaled value lies
+within 3 x 10^-5 of one. The integers are not affected, so the check of the
+sentence is an expected failure until the text is changed.
+
+``dv/spec/tb_fn_spec_stoch.sv`` drives the speculation controller alone in
+stochastic mode, with its own models of the scheduler (beats, HANDOFF and END
+of each launched step) and of the history ring. ``dv/model/gen_stoch_case.py``
+writes the runs of each seed and, for the checked runs, the model's sample of
+each context for every input token at every position of the run, so the
+testbench predicts every token without running the model. A lane's logits are
+a hash of its context, position and input token and of the channel, computed
+the same way in the testbench and in the model. Most are normal, and the hash
+also gives shared values that tie, -inf, +inf, NaNs, subnormals and zeros.
+In the checked runs every launch is checked: prompt and catch-up steps carry
+the history, a draft step above Lt carries the draft's own sample of the entry
+below, and a verify carries c and the draft's chain of samples from it. Every
+history write must hold the target-only stream, every commit the accepted
+count and the number of tokens that the model gives, and the ring is read back
+at the end of each run.
+
+.. list-table:: Stochastic sampling tests
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - What it does
+   * - ``tb_fn_spec_stoch_known``
+     - 1
+     - Known answers of the generator through the first token of one-token
+       runs. Each run races one channel of a chosen word against one other
+       channel, whose logit is one FP32 step below or above the point where
+       the two keys meet, so a word other than the model's flips one of the
+       pair. The words are Random123's all-zero answer (entry 1 of channel 0
+       under seed 0), the numerics' example (entries 101 and 102 of channel 7)
+       and, under the all-ones seed and Random123's third key, even and odd
+       entries up to 2^32 - 1 and channels up to 2^17 - 1. Four whole checked
+       runs under the same seeds follow.
+   * - ``tb_fn_spec_stoch_exact``
+     - 1, 2, 3
+     - 16 checked runs per seed in all three modes, depths 1 to 7,
+       vocabularies of 2 to 199 tokens (across a tile boundary, in shuffled
+       tile order), positions up to 2^32 - 2^16, random seeds and 1/T from
+       the smallest to the largest normal number. Beats of both contexts
+       interleave. Steps are aborted in mid-drain, followed by stale beats of
+       +inf logits in the old epoch and a relaunch, and one run per seed parks
+       the target in mid-drain and stops, after which the next run must be
+       exact again. Some HANDOFFs come with the last beat.
+   * - ``tb_fn_spec_stoch_chi_half``, ``_chi_one``, ``_chi_two``
+     - 1
+     - 200,000 target-only tokens of eight fixed logits (-1.5, 0, 0.75, 1.25,
+       -0.25, 2, 0.5, -2.5) at 1/T = 0.5, 1 and 2, against softmax(x / T) by
+       chi-square at 0.001 (critical value 24.322 for seven degrees of
+       freedom, written in the testbench).
+   * - ``tb_fn_spec_stoch_accept``
+     - 1
+     - A sequential run of 40,000 tokens at depth 3 with different fixed
+       target and draft logits at 1/T = 1. The measured acceptance, accepted
+       drafts over accepted drafts and first rejections, must lie within
+       three standard deviations of the coupling's exact acceptance from the
+       model.
+
+``make noise-bias`` (``scripts/noise_bias_check``, a CI step) is a deliberate
+test bug. It adds 2^28 to C0 of every H row of the noise table in a copy of
+the tree, which lowers G by 0.25 for every word with u above 1/2, and passes
+only if each chi-square test passes on a clean copy and fails on the biased
+one.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``tb_fn_spec_stoch_known``
+     - pass, 18 probe runs and 4 checked runs
+   * - ``tb_fn_spec_stoch_exact``
+     - pass, also in Verilator. 541, 541 and 498 tokens, 2,136, 2,403 and
+       1,643 launches, 277, 356 and 162 verifies, and 264, 241 and 158
+       aborts in mid-drain
+   * - ``tb_fn_spec_stoch_chi_half``
+     - pass, chi-square 11.738
+   * - ``tb_fn_spec_stoch_chi_one``
+     - pass, chi-square 10.113
+   * - ``tb_fn_spec_stoch_chi_two``
+     - pass, chi-square 6.277
+   * - ``tb_fn_spec_stoch_accept``
+     - pass, 0.71539 over 34,349 trials against 0.71685 (sigma 0.00243)
+   * - ``make noise-bias``
+     - the biased copy fails all three, with chi-square 217.0, 788.8 and
+       1,220.6
+
+Each chi-square run takes 20 to 35 seconds on one core, the acceptance run 14
+and the exact runs about 15 per seed. The register port's refusal of writes
+to the settings during a run is outside the controller and is not tested here.
+
 Limit sizes
 ~~~~~~~~~~~
 

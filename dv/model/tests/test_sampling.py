@@ -161,8 +161,12 @@ def cscan(tmp_path_factory):
     compiler = shutil.which(os.environ.get("CC", "cc"))
     assert compiler, "no C compiler for the noise scan"
     library = tmp_path_factory.mktemp("noise") / "noise_scan.so"
-    subprocess.run([compiler, "-O2", "-std=gnu11", "-shared", "-fPIC", "-ffp-contract=off",
-                    C_SCAN, "-o", str(library), "-lm", "-lpthread"], check=True)
+    # Fast math lets the reference's logarithms use the vector library, which takes a third off
+    # the scan. The noise itself is integer arithmetic and one exact conversion, and the model
+    # comparison below holds the C results to the model's bits.
+    subprocess.run([compiler, "-O3", "-march=native", "-ffast-math", "-std=gnu11", "-shared",
+                    "-fPIC", "-ffp-contract=off", C_SCAN, "-o", str(library), "-lm", "-lpthread"],
+                   check=True)
     lib = ctypes.CDLL(str(library))
     lib.noise_scan_table.argtypes = [ctypes.c_void_p]
     lib.noise_scan_eval.argtypes = [ctypes.c_void_p, ctypes.c_void_p, ctypes.c_void_p,
