@@ -1441,8 +1441,10 @@ at the end of each run.
        pair. The words are Random123's all-zero answer (entry 1 of channel 0
        under seed 0), the numerics' example (entries 101 and 102 of channel 7)
        and, under the all-ones seed and Random123's third key, even and odd
-       entries up to 2^32 - 1 and channels up to 2^17 - 1. Four whole checked
-       runs under the same seeds follow.
+       entries up to 2^32 - 1 and channels up to 2^17 - 1. Five runs have no
+       finite winner: only NaNs (channel 0), a NaN against -inf, only -inf,
+       and equal +inf keys, one of them from products that overflow at the
+       largest 1/T. Four whole checked runs under the same seeds follow.
    * - ``tb_fn_spec_stoch_exact``
      - 1, 2, 3
      - 16 checked runs per seed in all three modes, depths 1 to 7,
@@ -1479,7 +1481,7 @@ one.
    * - Test
      - Result
    * - ``tb_fn_spec_stoch_known``
-     - pass, 18 probe runs and 4 checked runs
+     - pass, 23 one-token runs and 4 checked runs
    * - ``tb_fn_spec_stoch_exact``
      - pass, also in Verilator. 541, 541 and 498 tokens, 2,136, 2,403 and
        1,643 launches, 277, 356 and 162 verifies, and 264, 241 and 158

@@ -46,7 +46,7 @@ class Run:
         self.park = 0
         self.fixed = None
         self.checked = True
-        self.expect = -1
+        self.first = -1
         self.alpha = 0.0
         self.prompt = []
         self.__dict__.update(settings)
@@ -61,7 +61,7 @@ class Run:
                 f"{self.max_tokens} {self.seed >> 32:08x} {self.seed & 0xFFFFFFFF:08x} "
                 f"{int(self.inv_temp):08x} {self.salt:08x} {self.span} {self.fault_rate} "
                 f"{self.park} {0 if self.fixed is None else 1} {int(self.checked)} "
-                f"{self.expect} {self.alpha:.9f}")
+                f"{self.first} {self.alpha:.9f}")
 
 
 def f32_bits(value):
@@ -178,7 +178,7 @@ def probe_runs(seed, entry, channel, other):
         assert expected == winner
         runs.append(Run(mode=MODE_TARGET_ONLY, depth=1, vocabulary=vocabulary, base=entry - 1,
                         prompt_len=entry, max_tokens=1, seed=seed, inv_temp=ONE,
-                        fixed=(logits, logits), checked=False, expect=expected, prompt=[0]))
+                        fixed=(logits, logits), checked=False, first=expected, prompt=[0]))
     return runs
 
 
@@ -202,6 +202,19 @@ def known_runs(rng):
             if other == channel:
                 other += 1
             runs += probe_runs(seed, entry, channel, other)
+    # Lanes without a finite winner: only NaNs hand over channel 0, a NaN loses to -inf, and equal
+    # infinite keys go to the lower channel
+    for values in ((0x7FC00000, 0xFFC00001), (0x7FC00000, NEGATIVE_INF),
+                   (NEGATIVE_INF, NEGATIVE_INF, NEGATIVE_INF), (0x3F800000, 0x7F800000, 0x7F800000),
+                   (0x3F000000, 0x7F000000, 0x7F7FFFFF)):
+        logits = dict(enumerate(values))
+        entry = int(rng.integers(1, 2 ** 32))
+        # The largest 1/T overflows the last two products to +inf
+        inv_temp = MAX_NORMAL if values[1] == 0x7F000000 else ONE
+        expected = int(fs.race_samples(np.array(values, dtype=np.uint32), inv_temp, SEED_PI, entry))
+        runs.append(Run(mode=MODE_TARGET_ONLY, depth=1, vocabulary=len(values), base=entry - 1,
+                        prompt_len=entry, max_tokens=1, seed=SEED_PI, inv_temp=inv_temp,
+                        fixed=(logits, logits), checked=False, first=expected, prompt=[0]))
     # Whole runs under the known seeds, checked token by token
     for seed in (SEED_ZERO, SEED_ONES, SEED_PI, SEED_EXAMPLE):
         run = random_run(rng)
