@@ -1454,7 +1454,9 @@ at the end of each run.
        interleave. Steps are aborted in mid-drain, followed by stale beats of
        +inf logits in the old epoch and a relaunch, and one run per seed parks
        the target in mid-drain and stops, after which the next run must be
-       exact again. Some HANDOFFs come with the last beat.
+       exact again. Two runs per seed are greedy, with the enable clear
+       between stochastic runs, and must give the argmax of the logits
+       whatever the seed and 1/T. Some HANDOFFs come with the last beat.
    * - ``tb_fn_spec_stoch_chi_half``, ``_chi_one``, ``_chi_two``
      - 1
      - 200,000 target-only tokens of eight fixed logits (-1.5, 0, 0.75, 1.25,
@@ -1483,8 +1485,8 @@ one.
    * - ``tb_fn_spec_stoch_known``
      - pass, 23 one-token runs and 4 checked runs
    * - ``tb_fn_spec_stoch_exact``
-     - pass, also in Verilator. 541, 541 and 498 tokens, 2,136, 2,403 and
-       1,643 launches, 277, 356 and 162 verifies, and 264, 241 and 158
+     - pass, also in Verilator. 540, 548 and 498 tokens, 2,155, 2,420 and
+       1,823 launches, 280, 350 and 176 verifies, and 279, 238 and 178
        aborts in mid-drain
    * - ``tb_fn_spec_stoch_chi_half``
      - pass, chi-square 11.738

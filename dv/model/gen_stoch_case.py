@@ -46,6 +46,7 @@ class Run:
         self.park = 0
         self.fixed = None
         self.checked = True
+        self.enable = True
         self.first = -1
         self.alpha = 0.0
         self.prompt = []
@@ -61,7 +62,7 @@ class Run:
                 f"{self.max_tokens} {self.seed >> 32:08x} {self.seed & 0xFFFFFFFF:08x} "
                 f"{int(self.inv_temp):08x} {self.salt:08x} {self.span} {self.fault_rate} "
                 f"{self.park} {0 if self.fixed is None else 1} {int(self.checked)} "
-                f"{self.first} {self.alpha:.9f}")
+                f"{int(self.enable)} {self.first} {self.alpha:.9f}")
 
 
 def f32_bits(value):
@@ -122,7 +123,10 @@ def sample_tables(run):
             for channel, value in run.fixed[ctx].items():
                 row[channel] = value
             logits = np.broadcast_to(row, (run.span, run.vocabulary, run.vocabulary))
-        tables.append(fs.race_samples(logits, run.inv_temp, run.seed, positions[:, None] + 1))
+        if run.enable:
+            tables.append(fs.race_samples(logits, run.inv_temp, run.seed, positions[:, None] + 1))
+        else:
+            tables.append(fs.race_winner(fs.as_fp32(logits)))
     return tables
 
 
@@ -226,6 +230,9 @@ def known_runs(rng):
 def exact_runs(rng):
     runs = [random_run(rng) for _ in range(15)]
     runs.insert(int(rng.integers(1, 15)), random_run(rng, park=True))
+    # Two greedy runs between stochastic ones, whose seed and 1/T must not matter
+    for index in rng.choice(range(1, len(runs)), 2, replace=False):
+        runs[index].enable = False
     return runs
 
 

@@ -124,6 +124,7 @@ module tb_fn_spec_stoch;
     int park;
     int fixed;
     int checked;
+    int enable;
     int first_token;
     real alpha;
   } run_t;
@@ -166,7 +167,7 @@ module tb_fn_spec_stoch;
       int fields;
       fields = $fscanf(
           fd,
-          "%d %d %d %d %d %d %h %h %h %h %d %d %d %d %d %d %f",
+          "%d %d %d %d %d %d %h %h %h %h %d %d %d %d %d %d %d %f",
           entry.mode,
           entry.depth,
           entry.vocabulary,
@@ -182,10 +183,11 @@ module tb_fn_spec_stoch;
           entry.park,
           entry.fixed,
           entry.checked,
+          entry.enable,
           entry.first_token,
           entry.alpha
       );
-      if (fields != 17) $fatal(1, "runs.txt line %0d has %0d fields", index + 2, fields);
+      if (fields != 18) $fatal(1, "runs.txt line %0d has %0d fields", index + 2, fields);
       entry.seed = {seed_high, seed_low};
       if ((!entry.fixed && entry.vocabulary > MaxVocabulary) ||
           (entry.checked && entry.span * entry.vocabulary > TableEntries))
@@ -585,7 +587,7 @@ module tb_fn_spec_stoch;
     kv_seed_len[Target] = 32'(r.base);
     kv_seed_len[Draft] = 32'(r.base);
     bank_valid = 2'b11;
-    run_cfg.sample.enable = 1'b1;
+    run_cfg.sample.enable = r.enable != 0;
     run_cfg.sample.seed = r.seed;
     run_cfg.sample.inv_temp = r.inv_temp;
     for (int channel = 0; channel < MaxVocabulary; channel++) token_count[channel] = 0;
