@@ -1444,7 +1444,11 @@ at the end of each run.
        entries up to 2^32 - 1 and channels up to 2^17 - 1. Five runs have no
        finite winner: only NaNs (channel 0), a NaN against -inf, only -inf,
        and equal +inf keys, one of them from products that overflow at the
-       largest 1/T. Four whole checked runs under the same seeds follow.
+       largest 1/T. Four whole checked runs under the same seeds follow, and
+       two target-only runs of 1,500 tokens in which every token is such a
+       pair of channels at a 1/T from 0.5 to 2, with the logit set per
+       position, so each token checks the design's noise of two words to one
+       FP32 step of the key.
    * - ``tb_fn_spec_stoch_exact``
      - 1, 2, 3
      - 16 checked runs per seed in all three modes, depths 1 to 7,
@@ -1483,7 +1487,7 @@ one.
    * - Test
      - Result
    * - ``tb_fn_spec_stoch_known``
-     - pass, 23 one-token runs and 4 checked runs
+     - pass, 23 one-token runs, 4 checked runs and 3,000 probe tokens
    * - ``tb_fn_spec_stoch_exact``
      - pass, also in Verilator. 540, 548 and 498 tokens, 2,155, 2,420 and
        1,823 launches, 280, 350 and 176 verifies, and 279, 238 and 178

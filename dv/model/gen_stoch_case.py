@@ -45,6 +45,7 @@ class Run:
         self.fault_rate = 0
         self.park = 0
         self.fixed = None
+        self.per_position = None
         self.checked = True
         self.enable = True
         self.first = -1
@@ -57,11 +58,15 @@ class Run:
         # Positions up to the last token's, and the draft's reach of 15 entries above Lt
         return self.prompt_len - self.base + self.max_tokens + 24 if self.checked else 0
 
+    @property
+    def logit_kind(self):
+        return 0 if self.fixed is None else 2 if self.per_position is not None else 1
+
     def line(self):
         return (f"{self.mode} {self.depth} {self.vocabulary} {self.base} {self.prompt_len} "
                 f"{self.max_tokens} {self.seed >> 32:08x} {self.seed & 0xFFFFFFFF:08x} "
                 f"{int(self.inv_temp):08x} {self.salt:08x} {self.span} {self.fault_rate} "
-                f"{self.park} {0 if self.fixed is None else 1} {int(self.checked)} "
+                f"{self.park} {self.logit_kind} {int(self.checked)} "
                 f"{int(self.enable)} {self.first} {self.alpha:.9f}")
 
 
@@ -118,6 +123,11 @@ def sample_tables(run):
         if run.fixed is None:
             logits = fs.hashed_logits(run.salt, ctx, positions[:, None, None],
                                       tokens[None, :, None], channels[None, None, :])
+        elif run.per_position is not None:
+            rows = np.full((run.span, run.vocabulary), NEGATIVE_INF, dtype=np.uint32)
+            for index, channel in enumerate(sorted(run.fixed[TARGET])):
+                rows[:, channel] = run.per_position[:, index]
+            logits = np.broadcast_to(rows[:, None, :], (run.span, run.vocabulary, run.vocabulary))
         else:
             row = np.full(run.vocabulary, NEGATIVE_INF, dtype=np.uint32)
             for channel, value in run.fixed[ctx].items():
@@ -145,6 +155,9 @@ def write_case(folder, runs):
                     handle.write(f"{len(run.fixed[ctx])}\n")
                     handle.write("".join(f"{channel} {value:08x}\n"
                                          for channel, value in sorted(run.fixed[ctx].items())))
+        if run.per_position is not None:
+            with open(os.path.join(folder, f"position{index}.hex"), "w") as handle:
+                handle.write("".join(f"{int(value):08x}\n" for value in run.per_position.reshape(-1)))
         if run.checked:
             for name, table in zip(("target", "draft"), sample_tables(run)):
                 with open(os.path.join(folder, f"{name}{index}.hex"), "w") as handle:
@@ -186,6 +199,62 @@ def probe_runs(seed, entry, channel, other):
     return runs
 
 
+def _ordered(bits):
+    bits = np.asarray(bits, dtype=np.int64)
+    return np.where(bits & 0x80000000, -(bits & 0x7FFFFFFF), bits)
+
+
+def _unordered(order):
+    return np.where(order < 0, (-order) | 0x80000000, order).astype(np.uint32)
+
+
+def probe_rows(seed, inv_temp, entries, channel, other, rng):
+    """Logits of the other channel, one FP32 step below or above (at random) the point where its
+    key meets the first channel's, whose logit is 0, for each entry. The key grows with the
+    logit, so bisection over the FP32 order finds both sides."""
+    words = fs.noise_words(seed, np.asarray(entries, dtype=np.uint64)[:, None],
+                           np.array([channel, other], dtype=np.uint64))
+    noise = fs.noise(words)
+    first, second = noise[:, 0], noise[:, 1]
+
+    def side(beats):
+        # Smallest logit in [-64, 64] whose key beats the first channel's, or the largest whose
+        # key is beaten by it
+        low = np.full(len(first), _ordered(f32_bits(-64.0)), dtype=np.int64)
+        high = np.full(len(first), _ordered(f32_bits(64.0)), dtype=np.int64)
+        while np.any(high - low > 1):
+            middle = (low + high) // 2
+            keys = fs.race_keys(_unordered(middle), inv_temp, second)
+            above = fp.greater(keys, first) if beats else ~fp.greater(first, keys)
+            high = np.where(above, middle, high)
+            low = np.where(above, low, middle)
+        return high if beats else low
+
+    chosen = np.where(rng.integers(0, 2, len(first)) == 1, side(True), side(False))
+    return _unordered(chosen)
+
+
+def noise_probe_runs(rng):
+    """Target-only runs whose every token is such a pair of channels, so each token checks the
+    noise of two words of the design to one FP32 step of the key."""
+    runs = []
+    for tokens in (1500, 1500):
+        base = int(rng.integers(0, POSITION_TOP - 4000))
+        channel, other = (int(value) for value in rng.choice(16, 2, replace=False))
+        inv_temp = f32_bits(2.0 ** rng.uniform(-1, 1))
+        seed = int(rng.integers(0, 2 ** 64, dtype=np.uint64))
+        run = Run(mode=MODE_TARGET_ONLY, depth=1, vocabulary=16, base=base, prompt_len=base + 1,
+                  max_tokens=tokens, seed=seed, inv_temp=inv_temp, prompt=[0])
+        low, high = sorted((channel, other))
+        run.fixed = ({low: 0, high: 0}, {low: 0, high: 0})
+        entries = np.arange(base + 1, base + 1 + run.span, dtype=np.uint64)
+        rows = probe_rows(seed, inv_temp, entries, channel, other, rng)
+        zero = np.zeros_like(rows)
+        run.per_position = np.stack([zero, rows] if channel == low else [rows, zero], axis=1)
+        runs.append(run)
+    return runs
+
+
 def known_runs(rng):
     # Random123's all-zero answer is the word of entry 1 of channel 0 under seed 0, and the
     # numerics' example takes entries 102 and 101 of channel 7 under its seed
@@ -224,7 +293,7 @@ def known_runs(rng):
         run = random_run(rng)
         run.seed = seed
         runs.append(run)
-    return runs
+    return runs + noise_probe_runs(rng)
 
 
 def exact_runs(rng):

@@ -138,6 +138,11 @@ module tb_fn_spec_stoch;
   logic [31:0] draft_table[TableEntries];
   fp32_bits_t fixed_logits[NumCtx][int];
   int fixed_channels[NumCtx][$];
+  int fixed_index[NumCtx][int];
+
+  // Logits that change with the position, for the listed channels in their order
+  localparam int FixedPerPosition = 2;
+  fp32_bits_t position_logits[TableEntries];
 
   // Token stream of the run, by history entry, and the ring
   logic [31:0] stream[longint];
@@ -220,16 +225,27 @@ module tb_fn_spec_stoch;
         int count;
         fixed_logits[ctx].delete();
         fixed_channels[ctx].delete();
+        fixed_index[ctx].delete();
         void'($fscanf(fd, "%d", count));
         for (int item = 0; item < count; item++) begin
           int channel;
           fp32_bits_t value;
           void'($fscanf(fd, "%d %h", channel, value));
           fixed_logits[ctx][channel] = value;
+          fixed_index[ctx][channel]  = fixed_channels[ctx].size();
           fixed_channels[ctx].push_back(channel);
         end
       end
       $fclose(fd);
+      if (r.fixed == FixedPerPosition)
+        $readmemh(
+            $sformatf(
+                "%s/position%0d.hex", case_dir, index
+            ),
+            position_logits,
+            0,
+            r.span * fixed_channels[Target].size() - 1
+        );
     end
     if (r.checked) begin
       $readmemh($sformatf("%s/target%0d.hex", case_dir, index), target_table, 0,
@@ -268,6 +284,12 @@ module tb_fn_spec_stoch;
   endfunction
 
   function automatic fp32_bits_t logit_of(int ctx, longint position, token_t token, int channel);
+    if (r.fixed == FixedPerPosition) begin
+      longint row;
+      row = position - r.base;
+      if (row < 0 || row >= r.span) return NegativeInf;
+      return position_logits[int'(row)*fixed_channels[Target].size()+fixed_index[Target][channel]];
+    end
     if (r.fixed) return fixed_logits[ctx][channel];
     return hashed_logit(ctx, 32'(position), 32'(token), 32'(channel));
   endfunction
