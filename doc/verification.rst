@@ -1487,7 +1487,8 @@ one.
    * - Test
      - Result
    * - ``tb_fn_spec_stoch_known``
-     - pass, 23 one-token runs, 4 checked runs and 3,000 probe tokens
+     - pass, also in Verilator. 23 one-token runs, 4 checked runs and 3,000
+       probe tokens
    * - ``tb_fn_spec_stoch_exact``
      - pass, also in Verilator. 540, 548 and 498 tokens, 2,155, 2,420 and
        1,823 launches, 280, 350 and 176 verifies, and 279, 238 and 178
@@ -1503,6 +1504,12 @@ one.
    * - ``make noise-bias``
      - the biased copy fails all three, with chi-square 217.0, 788.8 and
        1,220.6
+
+The sampling rows of the mutant table (M105 to M113) were also run against
+these tests in place of their own: ``tb_fn_spec_stoch_exact`` killed eight,
+and the noise probes of ``tb_fn_spec_stoch_known`` the ninth (M108, a shift
+of the second product of a segment evaluation, which moves G too little to
+change a free race often).
 
 Each chi-square run takes 20 to 35 seconds on one core, the acceptance run 14
 and the exact runs about 15 per seed. The register port's refusal of writes
