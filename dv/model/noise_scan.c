@@ -92,26 +92,39 @@ static void *scan_part(void *argument) {
   struct scan *part = argument;
   int64_t fixed[BLOCK];
   double exact[BLOCK];
+  double float_error[BLOCK];
+  double fixed_error[BLOCK];
+  uint32_t raw[BLOCK];
   for (uint64_t start = part->first; start <= part->last; start += BLOCK) {
     int count = part->last - start + 1 < BLOCK ? (int)(part->last - start + 1) : BLOCK;
+    double float_worst = -1, fixed_worst = -1;
+    uint64_t odd = 0;
     for (int i = 0; i < count; i++) fixed[i] = noise_fixed((uint32_t)(start + i));
     for (int i = 0; i < count; i++) exact[i] = ((double)(start + i) + 0.5) * 0x1p-32;
     for (int i = 0; i < count; i++) exact[i] = -log(-log(exact[i]));
     for (int i = 0; i < count; i++) {
       float value = noise_float(fixed[i]);
-      double float_error = fabs((double)value - exact[i]);
-      double fixed_error = fabs((double)fixed[i] * 0x1p-30 - exact[i]);
-      uint32_t raw;
-      memcpy(&raw, &value, 4);
-      if (!(raw == 0 && fixed[i] == 0) &&
-          (((raw >> 23) & 0xFF) == 0 || ((raw >> 23) & 0xFF) == 0xFF))
-        part->odd_results++;
-      if (float_error > part->float_error) {
-        part->float_error = float_error;
+      memcpy(&raw[i], &value, 4);
+      float_error[i] = fabs((double)value - exact[i]);
+      fixed_error[i] = fabs((double)fixed[i] * 0x1p-30 - exact[i]);
+    }
+    for (int i = 0; i < count; i++) {
+      uint32_t field = (raw[i] >> 23) & 0xFF;
+      odd += (field == 0 || field == 0xFF) && !(raw[i] == 0 && fixed[i] == 0);
+      float_worst = float_error[i] > float_worst ? float_error[i] : float_worst;
+      fixed_worst = fixed_error[i] > fixed_worst ? fixed_error[i] : fixed_worst;
+    }
+    part->odd_results += odd;
+    // The words of a new worst error are looked up only in the block that holds it
+    for (int i = 0; i < count && float_worst > part->float_error; i++) {
+      if (float_error[i] == float_worst) {
+        part->float_error = float_worst;
         part->float_word = (uint32_t)(start + i);
       }
-      if (fixed_error > part->fixed_error) {
-        part->fixed_error = fixed_error;
+    }
+    for (int i = 0; i < count && fixed_worst > part->fixed_error; i++) {
+      if (fixed_error[i] == fixed_worst) {
+        part->fixed_error = fixed_worst;
         part->fixed_word = (uint32_t)(start + i);
       }
     }
