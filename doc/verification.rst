@@ -1399,11 +1399,12 @@ as many threads as the machine offers, against -ln(-ln u) in float64. The
 worst FP32 error is 9.442 x 10^-7 at 0xFFFFFF87 and the worst error of the
 integer noise 3.339 x 10^-8 at 0xAF0038C0, both where the numerics place them
 and within its 2^-20 and 3.34 x 10^-8, and every result is a normal number or
-+0. The test fails above 2^-20 and 3.35 x 10^-8. The scan is most of the
-time of ``test_sampling.py``. On the shared 8-core machine at a load of about
-50, the file took 187 seconds of CPU time and 4.8 minutes, against about 9
-seconds of CPU time without the scan, so ``make model-test`` stays near a
-minute only on a machine with its cores free.
++0. The test fails above 2^-20 and 3.35 x 10^-8. The scan costs about 125
+instructions a word, a fifth of them in the vectorized logarithms, and it is
+most of the time of ``test_sampling.py``. On the shared 8-core machine at a
+load of about 30 the file took 150 seconds of CPU time and 93 seconds, against
+about 9 seconds of CPU time without the scan, so ``make model-test`` stays
+near a minute only on a machine with its cores free.
 
 One sentence of the numerics does not hold. Coefficient C2 of row 196 lies
 2.99 x 10^-5 from a rounding tie, and the text says that no scaled value lies
@@ -1479,7 +1480,8 @@ at the end of each run.
 test bug. It adds 2^28 to C0 of every H row of the noise table in a copy of
 the tree, which lowers G by 0.25 for every word with u above 1/2, and passes
 only if each chi-square test passes on a clean copy and fails on the biased
-one.
+one. It runs the three tests side by side, in 78 seconds and 215 seconds of
+CPU time.
 
 .. list-table:: Results
    :header-rows: 1
