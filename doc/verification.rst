@@ -1513,9 +1513,11 @@ and the noise probes of ``tb_fn_spec_stoch_known`` the ninth (M108, a shift
 of the second product of a segment evaluation, which moves G too little to
 change a free race often).
 
-Each chi-square run takes 20 to 35 seconds on one core, the acceptance run 14
-and the exact runs about 15 per seed. The register port's refusal of writes
-to the settings during a run is outside the controller and is not tested here.
+On one core of the shared machine each chi-square run takes 20 to 60
+seconds, the acceptance run 14 to 34, and the known and exact runs 11 to 22
+per seed. The register port's refusal of writes to the settings during a run
+is outside the controller and is not tested here, and no run crosses entry
+2^32, where Lt itself would wrap.
 
 Limit sizes
 ~~~~~~~~~~~
