@@ -394,9 +394,7 @@ module tb_fn_spec_stoch;
   int stat_launches = 0;
   int stat_verifies = 0;
   int stat_accepted = 0;
-  int stat_trials = 0;
   int stat_tokens = 0;
-  int stat_faults = 0;
   int stat_mid_drain = 0;
   int stat_stale_beats = 0;
   int stat_parks = 0;
@@ -729,7 +727,6 @@ module tb_fn_spec_stoch;
     abort_timer[ctx] = $urandom_range(30, 4);
     abort_retry[ctx] = !(park_armed && ctx == Target && m_lt > r.prompt_len + 4);
     if (!abort_retry[ctx]) park_armed = 1'b0;
-    stat_faults++;
     stat_mid_drain++;
   endfunction
 
