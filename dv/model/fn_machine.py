@@ -108,13 +108,19 @@ class Machine:
         self.tb = np.zeros(TB_WORDS * WORD, dtype=np.uint8)
         self.config = [ContextConfig(), ContextConfig()]
         self.argmax = [self._argmax_clear(), self._argmax_clear()]
+        # Race of stochastic mode, shared by both contexts: race(logits, position) gives the keys
+        # of an OUT_ARGMAX matmul whose lane 0 is at position. None is greedy decoding.
+        self.race = None
+        # Logits of each context's last OUT_ARGMAX matmul, rows by lane
+        self.logits = [None, None]
         self.trace = None
         # Counter matrix of each context as its last step left it, cnt[parent][child]
         self.counters = [[[0] * 4 for _ in range(4)] for _ in range(2)]
 
     @staticmethod
     def _argmax_clear():
-        return {"value": np.full(8, -np.inf, dtype=np.float32), "index": np.zeros(8, np.int64)}
+        return {"value": np.full(8, -np.inf, dtype=np.float32), "key": np.full(8, -np.inf),
+                "index": np.zeros(8, np.int64)}
 
     # TB access
 
@@ -419,7 +425,7 @@ class Machine:
         if ins["out_mode"] == isa.OUT_TB:
             self.write_rows(ins["dest_addr"], out, isa.ELEM_FP32)
         else:
-            self.fold_argmax(ctx, out)
+            self.fold_argmax(ctx, out, step.position)
 
     def scale_table(self, addr, n_size, groups):
         """Assumed layout: the stream's scale words, tile by tile and group by group."""
@@ -431,14 +437,21 @@ class Machine:
                 table[group, tile * 128:(tile + 1) * 128] = self.words(start, 8).view(np.uint16)
         return table[:, :n_size]
 
-    def fold_argmax(self, ctx, logits):
+    def fold_argmax(self, ctx, logits, position=0):
+        """Running maximum of each lane over the rows, the lower index on a tie. In stochastic
+        mode the rows race with their noise instead of by their logits."""
         state = self.argmax[ctx]
-        keys = fp.daz(logits).astype(np.float64)
-        keys = np.where(np.isnan(keys), -np.inf, keys)
+        self.logits[ctx] = logits
+        if self.race is None:
+            keys = fp.daz(logits).astype(np.float64)
+            keys = np.where(np.isnan(keys), -np.inf, keys)
+        else:
+            keys = np.asarray(self.race(logits, position), dtype=np.float64)
         for lane in range(8):
             column = keys[:, lane]
             best = int(np.argmax(column))
-            if column[best] > float(fp.daz(state["value"][lane])):
+            if column[best] > state["key"][lane]:
+                state["key"][lane] = column[best]
                 state["value"][lane] = logits[best, lane]
                 state["index"][lane] = best
 

@@ -164,6 +164,18 @@ module fn_npu_monitor
     history.delete();
   endtask
 
+  // Drops the models and the expected stream, ahead of another case in the same simulation
+  task automatic forget_case();
+    expected_tokens.delete();
+    n_models = 0;
+    foreach (m_rings[m]) m_rings[m] = 0;
+    seeds = '{0, 0};
+    cur_model = '{-1, -1};
+    token_at.delete();
+    floor_of.delete();
+    reject_from.delete();
+  endtask
+
   task automatic expect_token(int token);
     expected_tokens.push_back(token);
   endtask

@@ -588,6 +588,13 @@ module tb_fn_npu;
   int fault_cause = -1;
   int fault_index = -1;
 
+  // Stochastic cases: the chance that draft and target sample alike, a token and over the run
+  real coupling_mean = -1.0;
+  int unsigned coupling_positions = 0;
+  real coupling_expected = -1.0;
+  real coupling_spread = 0.0;
+  int unsigned coupling_drafted = 0;
+
   // Value rings watched for reads of rejected entries: ctx, base, capacity, head_dim
   typedef struct {
     int ctx;
@@ -626,6 +633,10 @@ module tb_fn_npu;
         "steps": void'($fscanf(fd, "%d", expected_steps));
         "depth": void'($fscanf(fd, "%d", spec_depth));
         "fault": void'($fscanf(fd, "%d %d %d", fault_ctx, fault_cause, fault_index));
+        "sampling": void'($fgets(path, fd));
+        "coupling": void'($fscanf(fd, "%f %d", coupling_mean, coupling_positions));
+        "coupling_run":
+        void'($fscanf(fd, "%f %f %d", coupling_expected, coupling_spread, coupling_drafted));
         "hist": void'($fscanf(fd, "%h %d", hist_base, hist_size_log2));
         "token": begin
           void'($fscanf(fd, "%d", a));
@@ -985,6 +996,33 @@ module tb_fn_npu;
     end
     if (expected_steps >= 0 && steps != expected_steps) begin
       fail($sformatf("STEPS %0d, the run model gives %0d", steps, expected_steps));
+    end
+    if (coupling_mean >= 0.0) check_coupling(accepted, rejected);
+  endtask
+
+  // The accepted drafts of a stochastic run beside the coupling of the two models' samples. A
+  // count more than four standard deviations and one draft from the coupling's expectation
+  // means that the race does not sample the model's distributions.
+  task automatic check_coupling(int unsigned accepted, int unsigned rejected);
+    $display("MEASURE coupling %0.4f a token over %0d positions (model)", coupling_mean,
+             coupling_positions);
+    if (coupling_expected < 0.0) return;
+    $display(
+        "MEASURE acceptance %0.3f measured, %0.3f expected from the coupling (%0.2f of %0d drafts, standard deviation %0.2f)",
+        accepted + rejected == 0 ? 0.0 : real'(accepted) / real'(accepted + rejected),
+        coupling_expected / real'(coupling_drafted), coupling_expected, coupling_drafted,
+        coupling_spread);
+    if (accepted + rejected != coupling_drafted) begin
+      fail($sformatf(
+           "%0d drafts verified, the coupling counts %0d", accepted + rejected, coupling_drafted));
+    end
+    if ((real'(accepted) - coupling_expected) ** 2 > (4.0 * coupling_spread + 1.0) ** 2) begin
+      fail($sformatf(
+           "%0d drafts accepted, the coupling expects %0.2f with standard deviation %0.2f",
+           accepted,
+           coupling_expected,
+           coupling_spread
+           ));
     end
   endtask
 

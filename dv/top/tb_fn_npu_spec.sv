@@ -63,6 +63,10 @@ module tb_fn_npu_spec;
   addr_t nms_wo_lo[4][4];
   addr_t nms_wo_hi[4][4];
   int unsigned models = 0;
+  int unsigned layers = 4;
+  int unsigned heads = 8;
+  addr_t lm_lo;
+  addr_t lm_hi;
 
   task automatic load_case();
     int fd;
@@ -85,6 +89,8 @@ module tb_fn_npu_spec;
     ) == 1) begin
       case (key)
         "streams": void'($fscanf(fd, "%h %h", target_streams_lo, target_streams_hi));
+        "lm": void'($fscanf(fd, "%h %h", lm_lo, lm_hi));
+        "shape": void'($fscanf(fd, "%d %d", layers, heads));
         "kv": begin
           void'($fscanf(fd, "%d %h %h", a, b, c));
           kv_lo[a] = b;
@@ -102,12 +108,14 @@ module tb_fn_npu_spec;
           nms_wo_lo[a][layer] = b;
           nms_wo_hi[a][layer] = c;
         end
-        default:   fail({"unknown key in regions.txt: ", key});
+        default: fail({"unknown key in regions.txt: ", key});
       endcase
     end
     $fclose(fd);
     u_monitor.load_case(case_dir);
     load_draft_expect();
+    load_settings();
+    load_coupling();
   endtask
 
   // Arms the registers of a draft model written by the case generator (draft1.txt, draft2.txt)
@@ -304,16 +312,14 @@ module tb_fn_npu_spec;
   // append of a verify until the draft is seen squashing, then measures the restart at the
   // ports. Only one ring per layer is held, because held bursts take write IDs that the target
   // needs too.
-  localparam int unsigned Layers = 4;
-  localparam int unsigned Heads = 8;
   localparam int unsigned HoldLimit = 400_000;
 
   function automatic addr_t held_ring(int model, int layer);
-    return u_monitor.m_kv_lo[model] + (layer * Heads * 2 + 1) * u_monitor.m_ring_bytes[model];
+    return u_monitor.m_kv_lo[model] + (layer * heads * 2 + 1) * u_monitor.m_ring_bytes[model];
   endfunction
 
   task automatic hold_appends(int model, bit hold);
-    for (int l = 0; l < int'(Layers); l++) begin
+    for (int l = 0; l < int'(layers); l++) begin
       addr_t lo = held_ring(model, l);
       addr_t hi = lo + u_monitor.m_ring_bytes[model];
       if (hold) u_lpddr.add_hold_range(lo, hi, 1'b0, 1'b1);
@@ -323,7 +329,7 @@ module tb_fn_npu_spec;
 
   // The layer whose appends the draft has made is past its prefetch, so it is left alone
   task automatic hold_prefetch(int model, int skip, bit hold);
-    for (int l = 0; l < int'(Layers); l++) begin
+    for (int l = 0; l < int'(layers); l++) begin
       if (l == skip) continue;
       if (hold) u_nms.add_hold_range(nms_wo_lo[model][l], nms_wo_hi[model][l]);
       else u_nms.release_hold_range(nms_wo_lo[model][l], nms_wo_hi[model][l]);
@@ -341,7 +347,7 @@ module tb_fn_npu_spec;
       if (lpw_req.aw.addr >= u_monitor.m_kv_lo[model] &&
           lpw_req.aw.addr < u_monitor.m_kv_hi[model]) begin
         draft_append_layer = int'((lpw_req.aw.addr - u_monitor.m_kv_lo[model]) /
-                                  u_monitor.m_ring_bytes[model] / (Heads * 2));
+                                  u_monitor.m_ring_bytes[model] / (heads * 2));
         draft_append_step = u_monitor.step_of(1);
       end
     end
@@ -667,7 +673,6 @@ module tb_fn_npu_spec;
   // for open draft reads and writes at its cycle. The append is let go a few cycles later, and
   // the held NMS data of the squashed step returns while the restarted step loads its own
   // codebooks.
-  localparam int unsigned LastHead = Heads - 1;
   localparam int unsigned Reject0NmsLimit = 350_000;
   localparam int unsigned Reject0NmsReturn = 2000;
 
@@ -695,11 +700,11 @@ module tb_fn_npu_spec;
 
   function automatic addr_t last_head_ring(int model, int layer);
     return u_monitor.m_kv_lo[model] +
-        ((layer * Heads + LastHead) * 2 + 1) * u_monitor.m_ring_bytes[model];
+        ((layer * heads + heads - 1) * 2 + 1) * u_monitor.m_ring_bytes[model];
   endfunction
 
   task automatic hold_last_appends(int model, bit hold);
-    for (int l = 0; l < int'(Layers); l++) begin
+    for (int l = 0; l < int'(layers); l++) begin
       addr_t lo = last_head_ring(model, l);
       addr_t hi = lo + u_monitor.m_ring_bytes[model];
       if (hold) u_lpddr.add_hold_range(lo, hi, 1'b0, 1'b1);
@@ -1702,6 +1707,229 @@ module tb_fn_npu_spec;
     registers_draft();
   endtask
 
+  // Stochastic mode
+
+  // Run settings of the case (settings.txt): offset, value written before START, field bits and
+  // another legal value
+  string setting_name[$];
+  logic [11:0] setting_addr[$];
+  logic [31:0] setting_value[$];
+  logic [31:0] setting_mask[$];
+  logic [31:0] setting_other[$];
+  real coupling_mean = -1.0;
+  int unsigned coupling_positions = 0;
+
+  task automatic load_settings();
+    int fd;
+    string name;
+    logic [11:0] addr;
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] other;
+    fd = $fopen({case_dir, "/settings.txt"}, "r");
+    if (fd == 0) return;
+    while ($fscanf(
+        fd, "%s %h %h %h %h", name, addr, value, mask, other
+    ) == 5) begin
+      setting_name.push_back(name);
+      setting_addr.push_back(addr);
+      setting_value.push_back(value);
+      setting_mask.push_back(mask);
+      setting_other.push_back(other);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic load_coupling();
+    int fd;
+    string key;
+    string line;
+    fd = $fopen({case_dir, "/expect.txt"}, "r");
+    while (fd != 0 && $fscanf(
+        fd, "%s", key
+    ) == 1) begin
+      if (key == "coupling") void'($fscanf(fd, "%f %d", coupling_mean, coupling_positions));
+      else void'($fgets(line, fd));
+    end
+    if (fd != 0) $fclose(fd);
+  endtask
+
+  // Writes of the run settings while the run is active, every other one during a verify: each
+  // must get SLVERR and leave the register as it was. A write is made only while at least two
+  // tokens are still to come, so the run cannot end under it.
+  localparam int unsigned SettingPeriod = 6_000;
+  longint unsigned next_setting_write = 0;
+  int unsigned setting_writes = 0;
+  int unsigned setting_writes_in_verify = 0;
+  int unsigned setting_turn = 0;
+
+  task automatic settings_scenario();
+    logic [31:0] value;
+    logic [31:0] generated;
+    int t;
+    int i;
+    bit verifying;
+    string what;
+    if (setting_name.size() == 0) begin
+      fail("no run settings in the case");
+      done = 1'b1;
+      abandoned = 1'b1;
+      return;
+    end
+    if (cycle < next_setting_write) return;
+    verifying = target_verifying();
+    if (setting_turn % 2 == 1 && !verifying && cycle < next_setting_write + 100_000) return;
+    host.read_value(RegGenerated, generated);
+    if (generated + 2 > expected_generated) return;
+    t = u_monitor.step_of(0);
+    i = int'(setting_turn % setting_name.size());
+    what = {setting_name[i], " while the run is active"};
+    host.write_expect(setting_addr[i], setting_other[i], RespSlverr, 4'hF, what);
+    what = {setting_name[i], " after a refused write"};
+    host.read_expect(setting_addr[i], setting_value[i], setting_mask[i], RespOkay, what);
+    setting_writes++;
+    if (verifying && u_monitor.step_of(0) == t) setting_writes_in_verify++;
+    setting_turn++;
+    next_setting_write = cycle + SettingPeriod;
+  endtask
+
+  // Once the run has stopped every setting takes a write, and then its own value again
+  task automatic settings_when_stopped();
+    foreach (setting_name[i]) begin
+      string what = {setting_name[i], " while stopped"};
+      host.write_expect(setting_addr[i], setting_other[i], RespOkay, 4'hF, what);
+      host.read_expect(setting_addr[i], setting_other[i], setting_mask[i], RespOkay, what);
+      what = {setting_name[i], " restored while stopped"};
+      host.write_expect(setting_addr[i], setting_value[i], RespOkay, 4'hF, what);
+      host.read_expect(setting_addr[i], setting_value[i], setting_mask[i], RespOkay, what);
+    end
+  endtask
+
+  // The other draft model armed while the target verifies, once in each of a few verifies
+  localparam int unsigned VerifySwitches = 3;
+  int switch_verify_step = 0;
+  int unsigned arms_in_verify = 0;
+  int unsigned switches_in_verify = 0;
+  int unsigned switches_before = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && scenario == "switch_verify" && u_monitor.switches != switches_before) begin
+      switches_before = u_monitor.switches;
+      if (target_verifying()) switches_in_verify++;
+    end
+  end
+
+  task automatic switch_verify_scenario();
+    int t;
+    bit armed;
+    if (arms_in_verify >= VerifySwitches || !target_verifying()) return;
+    t = u_monitor.step_of(0);
+    if (t == switch_verify_step) return;
+    switch_verify_step = t;
+    arm_draft(3 - armed_draft, armed);
+    if (!armed) return;
+    armed_draft = 3 - armed_draft;
+    if (u_monitor.step_of(0) == t) arms_in_verify++;
+    $display("%0d: draft model %0d armed during the verify at %0d (%0d tokens)", cycle,
+             armed_draft, u_monitor.step_position(t), u_monitor.step_tokens(t));
+  endtask
+
+  // LM head of the target at the ports: from the first request of its weight stream in a step
+  // to that step's token-history write. The same case runs greedy and then stochastic from
+  // reset, target-only and with fixed memory timing, so the runs differ only in the race.
+  localparam real LmHeadBudget = 1.01;
+  bit lm_watch = 1'b0;
+  longint lm_first = -1;
+  longint unsigned lm_windows[$];
+
+  function automatic bit lm_request(lp_rd_req_t req, lp_rd_rsp_t rsp);
+    return req.ar_valid && rsp.ar_ready && req.ar.id.ctx == 1'b0 &&
+        req.ar.id.client == ClientData && req.ar.addr >= lm_lo && req.ar.addr < lm_hi;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && lm_watch) begin
+      bit request;
+      request = lm_request(lpr_req[0], lpr_rsp[0]) || lm_request(lpr_req[1], lpr_rsp[1]);
+      if (lm_first < 0 && request) lm_first = longint'(cycle);
+      if (lm_first >= 0 && lpw_req.aw_valid && lpw_rsp.aw_ready &&
+          lpw_req.aw.id.client == ClientHistory) begin
+        lm_windows.push_back(cycle - longint'(lm_first));
+        lm_first = -1;
+      end
+    end
+  end
+
+  // One run of the case in case_dir from its host writes to done, checked as every run
+  task automatic lm_head_run(string label, output longint unsigned total, output int steps);
+    load_case();
+    if (errors != 0) return;
+    apply_host_writes("host.txt");
+    host.write_ok(RegIrqEnable, 32'h1F);
+    steady_timing(1'b1);
+    lm_windows.delete();
+    lm_first = -1;
+    lm_watch = 1'b1;
+    host.write_ok(RegRunCtrl, 32'h1);
+    wait_done(int'(watchdog_limit), label);
+    lm_watch = 1'b0;
+    check_stream(label);
+    total = 0;
+    foreach (lm_windows[i]) total += lm_windows[i];
+    steps = lm_windows.size();
+    $display("MEASURE lm_head_%s %0d cycles over %0d target steps", label, total, steps);
+    foreach (lm_windows[i]) $display("lm_head %s step %0d: %0d cycles", label, i, lm_windows[i]);
+  endtask
+
+  task automatic lm_head_scenario();
+    string base = case_dir;
+    string case_args = "";
+    longint unsigned total[2];
+    int steps[2];
+    real ratio;
+    void'($value$plusargs("case_args=%s", case_args));
+    for (int run = 0; run < 2; run++) begin
+      case_dir = {base, run == 0 ? "/greedy" : "/stochastic"};
+      make_case(run == 0 ? case_args : {case_args, ",--stochastic"});
+      if (errors != 0) return;
+      if (run != 0) begin
+        reset_dut();
+        u_monitor.forget_case();
+      end
+      lm_head_run(run == 0 ? "greedy" : "stochastic", total[run], steps[run]);
+      if (errors != 0) return;
+    end
+    if (steps[0] < 2 || steps[0] != steps[1]) begin
+      fail($sformatf("LM head measured in %0d greedy and %0d stochastic steps", steps[0], steps[1]
+           ));
+      return;
+    end
+    ratio = real'(total[1]) / real'(total[0]);
+    $display("MEASURE lm_head_ratio %0.4f (stochastic %0d, greedy %0d cycles, at most %0.2f)",
+             ratio, total[1], total[0], LmHeadBudget);
+    if (ratio > LmHeadBudget) begin
+      fail($sformatf("LM head takes %0.4f times its greedy cycles in stochastic mode", ratio));
+    end
+  endtask
+
+  // Token stream and counts at done against the case
+  task automatic check_stream(string what);
+    host.read_expect(RegCommitted, expected_committed, '1, RespOkay, {"COMMITTED at done, ", what});
+    host.read_expect(RegGenerated, expected_generated, '1, RespOkay, {"GENERATED at done, ", what});
+    host.read_expect(RegStatus, 32'h2, 32'h3, RespOkay, {"STATUS at done, ", what});
+    if (u_lpddr.compare_image({case_dir, "/history.img"}) != 0) begin
+      fail({"token history differs from target-only decoding, ", what});
+    end
+    if (u_monitor.tokens_checked != expected_generated) begin
+      fail($sformatf(
+           "monitor checked %0d tokens of %0d, %s",
+           u_monitor.tokens_checked,
+           expected_generated,
+           what
+           ));
+    end
+  endtask
+
   // Progress lines
   // A long run prints where it stands every +progress=N cycles, so a slow run can be told from a
   // hung one while it is still going.
@@ -1767,6 +1995,10 @@ module tb_fn_npu_spec;
       fail("no +case=DIR");
       return;
     end
+    if (scenario == "lm_head") begin
+      lm_head_scenario();
+      return;
+    end
     if ($value$plusargs("case_args=%s", case_args)) make_case(case_args);
     if (errors != 0) return;
     load_case();
@@ -1798,6 +2030,8 @@ module tb_fn_npu_spec;
         "random": random_scenario();
         "reject0_inflight": reject0_scenario();
         "depth_zero": depth_zero_scenario();
+        "settings": settings_scenario();
+        "switch_verify": switch_verify_scenario();
         "switch_first_launch": ;
         default: begin
           fail({"unknown scenario ", scenario});
@@ -1840,6 +2074,10 @@ module tb_fn_npu_spec;
     $display("MEASURE rejected %0d", rejected);
     $display("MEASURE acceptance %0.3f",
              accepted + rejected == 0 ? 0.0 : real'(accepted) / real'(accepted + rejected));
+    if (coupling_mean >= 0.0) begin
+      $display("MEASURE coupling %0.4f a token over %0d positions (model)", coupling_mean,
+               coupling_positions);
+    end
     $display("MEASURE squashes %0d", value);
     $display("MEASURE steps %0d", steps);
     $display("MEASURE cycles %0d", cycle - start);
@@ -1909,6 +2147,22 @@ module tb_fn_npu_spec;
       if (zero_writes < 3) fail("fewer than three refused RUN_CFG writes during the run");
       if (zero_verifies < 2) fail("fewer than two verifies checked against the run's depth");
       host.read_expect(RegRunCfg, run_cfg_value, 32'hF3, RespOkay, "RUN_CFG at done");
+    end
+    if (scenario == "settings") begin
+      $display("MEASURE settings %0d refused writes while running, %0d of them during a verify",
+               setting_writes, setting_writes_in_verify);
+      if (setting_writes < 2 * setting_name.size()) begin
+        fail($sformatf("%0d refused setting writes, fewer than two a setting", setting_writes));
+      end
+      if (setting_writes_in_verify == 0) fail("no setting write during a verify");
+      settings_when_stopped();
+    end
+    if (scenario == "switch_verify") begin
+      $display(
+          "MEASURE switch_verify %0d arms during verifies, %0d model switches at the ports, %0d of them during a verify",
+          arms_in_verify, u_monitor.switches, switches_in_verify);
+      if (arms_in_verify == 0) fail("no draft model armed during a verify");
+      if (u_monitor.switches == 0) fail("no draft model switch reached the ports");
     end
     if (scenario == "switch_first_launch") begin
       $display("MEASURE switch %0d runs with the ARM at its distance from the first launch",
