@@ -11,12 +11,18 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import fn_decoder as fd  # noqa: E402
 import fn_isa as isa  # noqa: E402
+import fn_regs  # noqa: E402
+import fn_sampling  # noqa: E402
 import fn_spec  # noqa: E402
 
 HIST_BASE = 0x0800_0000
 HIST_SIZE_LOG2 = 10
 SECOND_DRAFT_LPDDR = 0x5000_0000
 SECOND_DRAFT_NMS = 0x0200_0000
+
+# Run settings of stochastic mode: register and field mask
+SAMPLING_REGISTERS = [("SAMPLE_CTRL", 0x1), ("SAMPLE_SEED_LO", 0xFFFF_FFFF),
+                      ("SAMPLE_SEED_HI", 0xFFFF_FFFF), ("SAMPLE_INV_TEMP", 0xFFFF_FFFF)]
 
 # A step streams about 10 MB of weights in some 200,000 cycles, and the run limit allows twice that
 CYCLES_PER_STEP = 400_000
@@ -56,8 +62,9 @@ def context_config(layout):
     return config
 
 
-def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0, hist_log2=HIST_SIZE_LOG2):
-    writes = []
+def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0, hist_log2=HIST_SIZE_LOG2,
+                settings=()):
+    writes = [("W", address, value) for _, address, value, _, _ in settings]
     for layout in layouts:
         bank = 0x200 if layout.ctx == 0 else 0x400
         config = context_config(layout)
@@ -247,6 +254,81 @@ class SeededRun(fn_spec.Run):
         return last
 
 
+def inv_temp_bits(value):
+    return int(np.float32(value).view(np.uint32))
+
+
+def sampling_settings(args):
+    """Run settings of stochastic mode as (name, offset, value, field mask, another legal value)
+    in write order. The other value is for the testbench's writes while the run is active."""
+    offsets = {name: offset for name, offset, _, _ in fn_regs.GLOBAL}
+    values = {"SAMPLE_CTRL": 1, "SAMPLE_SEED_LO": args.sample_seed & 0xFFFF_FFFF,
+              "SAMPLE_SEED_HI": args.sample_seed >> 32,
+              "SAMPLE_INV_TEMP": inv_temp_bits(args.inv_temp)}
+    others = {"SAMPLE_CTRL": 0, "SAMPLE_SEED_LO": ~values["SAMPLE_SEED_LO"],
+              "SAMPLE_SEED_HI": ~values["SAMPLE_SEED_HI"],
+              "SAMPLE_INV_TEMP": inv_temp_bits(args.inv_temp / 2)}
+    return [(name, offsets[name], values[name] & mask, mask, others[name] & mask)
+            for name, mask in SAMPLING_REGISTERS]
+
+
+def race_function(seed, inv_temp):
+    def race(logits, position):
+        return fn_sampling.race_keys(logits, position, seed, inv_temp)
+    return race
+
+
+def coupling_figures(machine, target_only, draft_layout, prompt, seed, args, run):
+    """Chance that the draft's sample equals the target's at each position of the target-only
+    stream, from both models' logits, and for a sequential run the expected count of accepted
+    drafts and its standard deviation. The stream runs a depth past MAX_TOKENS so that every
+    verified position has its logits."""
+    logits = {}
+    inv_temp = np.float32(args.inv_temp)
+
+    def target(tokens, position, floor):
+        out = target_only(tokens, position, floor)
+        for lane in range(len(tokens)):
+            logits[position + lane] = machine.logits[0][:, lane].copy()
+        return out
+    stream = SeededRun(target, None, prompt, mode=0, max_tokens=args.tokens + args.depth,
+                       seed=seed).run()
+    saved = copy.deepcopy(machine.config[1])
+    fd.configure(machine, draft_layout)
+    draft = fd.step_function(machine, draft_layout)
+    chance = {}
+    for start in range(0, len(stream) - 1, 8):
+        chunk = stream[start:min(start + 8, len(stream) - 1)]
+        draft(chunk, start, 0)
+        for lane in range(len(chunk)):
+            position = start + lane
+            if position >= len(prompt) - 1:
+                chance[position] = fn_sampling.coupling_acceptance(
+                    fn_sampling.softmax(logits[position], inv_temp),
+                    fn_sampling.softmax(machine.logits[1][:, lane], inv_temp))
+    machine.config[1] = saved
+    generated = range(len(prompt) - 1, len(prompt) - 1 + args.tokens)
+    figures = {"mean": float(np.mean([chance[p] for p in generated])),
+               "positions": len(generated)}
+    if run is not None:
+        expected = variance = 0.0
+        drafted = 0
+        for position, count, _ in run.steps[0]:
+            if position < len(prompt) or count < 2:
+                continue
+            survive = 1.0
+            mean = square = 0.0
+            for index in range(1, count):
+                survive *= chance[position + index - 1]
+                mean += survive
+                square += (2 * index - 1) * survive
+            expected += mean
+            variance += square - mean * mean
+            drafted += count - 1
+        figures.update(expected=expected, spread=math.sqrt(max(variance, 0.0)), drafted=drafted)
+    return figures
+
+
 def shape_sizes(args):
     rot_k = (args.ffn // 28).bit_length() - 1
     if args.hidden % 64 or (28 << rot_k) != args.ffn:
@@ -297,6 +379,12 @@ def main():
                         "the target-only stream")
     parser.add_argument("--tensor-steps", type=int, default=-1,
                         help="target steps whose TB tensors are checked, all by default")
+    parser.add_argument("--stochastic", action="store_true",
+                        help="sample every token by the keyed Gumbel race instead of the argmax")
+    parser.add_argument("--sample-seed", type=lambda text: int(text, 0),
+                        default=0x5EED_0000_0000_0001, help="64-bit seed of the noise")
+    parser.add_argument("--inv-temp", type=float, default=1.0,
+                        help="1/T, rounded to FP32, of the stochastic race")
     parser.add_argument("--bad-vector", action="store_true",
                         help="put a VECTOR into the draft program whose dest starts inside the "
                         "draft's TB window and runs past it, so decode faults the draft")
@@ -313,6 +401,9 @@ def main():
         perturb=args.perturb, capacity_log2=args.kv_cap_log2, rotated=not args.no_rotate,
         rope_rows=args.prompt + args.tokens + 8, sizes=shape_sizes(args), tb_split=args.tb_split)
     bad_vector = insert_bad_vector(machine, draft_layout) if args.bad_vector else None
+    settings = sampling_settings(args) if args.stochastic else []
+    if args.stochastic:
+        machine.race = race_function(args.sample_seed, np.float32(args.inv_temp))
     target_only = fd.step_function(machine, target_layout)
     checks = []
 
@@ -368,6 +459,10 @@ def main():
         streamed = speculative.run()
     recording = False
     kv = kv_lines(machine, target_layout, len(streamed) - 1) if args.mode != 2 else []
+    coupling = None
+    if args.stochastic and draft is not None and not args.bad_vector:
+        coupling = coupling_figures(machine, target_only, draft_layout, prompt, seed, args,
+                                    speculative if args.mode == 1 else None)
 
     cache = {}
     float_tokens = list(prompt)
@@ -392,10 +487,16 @@ def main():
     drafted = speculative.accepted + speculative.rejected
     if drafted:
         print(f"acceptance rate {speculative.accepted / drafted:.3f}")
+    if coupling:
+        print(f"coupling of target and draft samples: {coupling['mean']:.4f} a token over "
+              f"{coupling['positions']} positions")
+        if "expected" in coupling:
+            print(f"expected acceptance of this run {coupling['expected']:.3f} of "
+                  f"{coupling['drafted']} drafts, standard deviation {coupling['spread']:.3f}")
 
     with open(os.path.join(args.out, "host.txt"), "w") as handle:
         for write in host_writes(layouts[:2], args.mode, args.depth,
-                                 args.tokens, len(prompt), seed, args.hist_log2):
+                                 args.tokens, len(prompt), seed, args.hist_log2, settings):
             handle.write(" ".join(write[:1] + tuple(f"{v:x}" for v in write[1:])) + "\n")
     with open(os.path.join(args.out, "monitor.txt"), "w") as handle:
         handle.write(f"hist {HIST_BASE:x} {args.hist_log2}\nprompt {len(prompt)}\n")
@@ -405,6 +506,10 @@ def main():
         s = target_layout.model.shape
         first = min(target_layout.streams.values())
         handle.write(f"streams {first:x} {target_layout.kv_base:x}\n")
+        lm_words = fd.Layout._stream_words(target_layout.model.lm)
+        handle.write(f"lm {target_layout.streams['lm']:x} "
+                     f"{target_layout.streams['lm'] + 32 * lm_words:x}\n")
+        handle.write(f"shape {s.layers} {s.heads}\n")
         for number, layout in enumerate(layouts):
             handle.write(f"kv {number} {layout.kv_base:x} {layout.end:x}\n")
             if layout.draft is not None:
@@ -413,6 +518,9 @@ def main():
                 for layer in range(s.layers):
                     handle.write(f"nms_wo {number} {layer} {layout.nms[(layer, 'wo')]:x} "
                                  f"{layout.nms[layout.gu_keys(layer)[0]]:x}\n")
+    with open(os.path.join(args.out, "settings.txt"), "w") as handle:
+        handle.writelines(f"{name} {address:x} {value:x} {mask:x} {other:x}\n"
+                          for name, address, value, mask, other in settings)
     for number, layout in enumerate(layouts[1:], 1):
         with open(os.path.join(args.out, f"draft{number}.txt"), "w") as handle:
             handle.writelines(f"{0x400 + offset:x} {value:x}\n"
@@ -423,6 +531,13 @@ def main():
         steps = len(speculative.steps[0]) + len(speculative.steps[1])
         handle.write(f"cycles {CYCLES_PER_STEP * (steps + 1)}\n")
         handle.write(f"mode {args.mode}\n")
+        if args.stochastic:
+            handle.write(f"sampling {args.sample_seed:x} {inv_temp_bits(args.inv_temp):x}\n")
+        if coupling:
+            handle.write(f"coupling {coupling['mean']:.6f} {coupling['positions']}\n")
+            if "expected" in coupling:
+                handle.write(f"coupling_run {coupling['expected']:.6f} {coupling['spread']:.6f} "
+                             f"{coupling['drafted']}\n")
         # Counts of adaptive parallel runs depend on timing
         if args.mode != 2:
             handle.write(f"accepted {speculative.accepted}\nrejected {speculative.rejected}\n"

@@ -456,6 +456,9 @@ module tb_fn_npu_spec;
 
   // Random mode, depth and draft model between steps, and SLVERR on either context
   localparam int unsigned ErrorsPerContext = 2;
+  // Cycles between changes, set smaller for cases of small models
+  int unsigned change_min = 40_000;
+  int unsigned change_max = 150_000;
   longint unsigned next_change = 0;
   int armed_draft = 1;
 
@@ -464,7 +467,7 @@ module tb_fn_npu_spec;
     bit armed;
     int model;
     if (cycle < next_change) return;
-    next_change = cycle + $urandom_range(150_000, 40_000);
+    next_change = cycle + $urandom_range(change_max, change_min);
     pick = $urandom_range(9);
 
     // Every fault reruns a step, so each context gets a few errors and then configuration changes
@@ -2186,6 +2189,8 @@ module tb_fn_npu_spec;
     void'($value$plusargs("scenario=%s", scenario));
     if ($value$plusargs("cycles=%d", value)) watchdog_limit = value;
     if ($value$plusargs("progress=%d", value)) progress_period = value;
+    if ($value$plusargs("change_min=%d", value)) change_min = value;
+    if ($value$plusargs("change_max=%d", value)) change_max = value;
     start_host();
     if (scenario == "registers") test_registers();
     else run_case();
