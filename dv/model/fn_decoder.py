@@ -6,6 +6,7 @@ import numpy as np
 import fn_fp as fp
 import fn_isa as isa
 import fn_machine as fm
+import fn_sampling as fs
 import fn_vector as fv
 
 LOG2_TILE = 7
@@ -545,6 +546,19 @@ def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacit
         layout.code = step_program(layout)
         machine.lpddr.write_block(layout.program, isa.program_bytes(layout.code))
     return machine, target_layout, draft_layout
+
+
+def sampling_race(seed, inv_temp):
+    """Race of stochastic mode for Machine.race: the keys of an OUT_ARGMAX matmul in the compare
+    unit's order, where lane j of a step at position P samples history entry P + j + 1.
+    inv_temp is SAMPLE_INV_TEMP as FP32 bits."""
+    def race(logits, position):
+        channels = np.arange(logits.shape[0], dtype=np.uint64)[:, None]
+        entries = np.uint64(position + 1) + np.arange(logits.shape[1], dtype=np.uint64)[None, :]
+        words = fs.noise_words(seed, entries, channels)
+        keys = fs.race_keys(logits, inv_temp, fs.noise(words))
+        return fs.compare_key(keys).astype(np.float64)
+    return race
 
 
 def step_function(machine, layout):

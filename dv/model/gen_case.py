@@ -272,12 +272,6 @@ def sampling_settings(args):
             for name, mask in SAMPLING_REGISTERS]
 
 
-def race_function(seed, inv_temp):
-    def race(logits, position):
-        return fn_sampling.race_keys(logits, position, seed, inv_temp)
-    return race
-
-
 def coupling_figures(machine, target_only, draft_layout, prompt, seed, args, run):
     """Chance that the draft's sample equals the target's at each position of the target-only
     stream, from both models' logits, and for a sequential run the expected count of accepted
@@ -391,6 +385,8 @@ def main():
     args = parser.parse_args()
     if args.draft == "none" and (args.mode != 0 or args.second_draft or args.bad_vector):
         raise SystemExit("--draft=none needs --mode=0 and no other draft")
+    if not 0 < inv_temp_bits(args.inv_temp) >> 23 < 255:
+        raise SystemExit("--inv-temp must be a positive normal FP32 number")
     while (1 << args.hist_log2) < args.prompt + args.tokens + 8:
         args.hist_log2 += 1
 
@@ -403,7 +399,7 @@ def main():
     bad_vector = insert_bad_vector(machine, draft_layout) if args.bad_vector else None
     settings = sampling_settings(args) if args.stochastic else []
     if args.stochastic:
-        machine.race = race_function(args.sample_seed, np.float32(args.inv_temp))
+        machine.race = fd.sampling_race(args.sample_seed, inv_temp_bits(args.inv_temp))
     target_only = fd.step_function(machine, target_layout)
     checks = []
 
