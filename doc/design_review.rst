@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and saw only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
-plan added cases S1 to S5. Every case below changed the design, and each row
-names the test or run that covers it. "Not yet covered" means no test in the
+plan added cases S1 to S5, and cases V1 to V4 concern stochastic mode. Every
+case below changed the design, and each row names the test or run that covers
+it. "Not yet covered" means no test in the
 suite exercises the case yet.
 
 .. list-table::
@@ -230,3 +231,49 @@ suite exercises the case yet.
        load returned OKAY.
      - ``tb_fn_npu_sq04_prog_load``, ``tb_fn_npu_random_changes`` (draft
        program loads across squashes)
+   * - V1
+     - A residual pass after a rejection evaluates the draft's distribution
+       at the 1/T of the verify rather than that of the draft step. The same
+       happens when the stochastic enable or the seed changes between a draft
+       step and its verify, or between a faulted step and its retry, so the
+       committed token is a sample of neither setting.
+     - high
+     - Coupled sampling: target and draft race with the same keyed noise, and
+       a draft is accepted only when it equals the target's sample, so there
+       is no residual. Seed, 1/T and the enable are run settings, written only
+       while the run is stopped (SLVERR otherwise).
+     - ``tb_fn_npu_stoch_settings`` (writes of each setting during the run,
+       some during a verify, get SLVERR and read back unchanged, and the same
+       writes are taken once stopped), ``tb_fn_npu_stoch_retry`` (SLVERR on
+       a target weight read during a verify, the step retried, the stream
+       equal to target-only sampling)
+   * - V2
+     - A catch-up step after a draft model switch overwrites a draft spill
+       row, the draft's distribution kept for the residual, that a pending
+       verify still needs.
+     - high
+     - No spill. With coupled sampling a verify needs only the draft tokens.
+     - ``tb_fn_npu_stoch_switch_verify`` (the other draft model armed during
+       verifies in adaptive parallel mode, the stream equal to target-only
+       sampling)
+   * - V3
+     - A residual pass must finish before the restarted draft step can start,
+       so the restart misses its 100 cycles. Skipping it makes the bonus
+       token a sample of the wrong distribution and breaks the stream
+       invariant.
+     - high
+     - Coupled sampling with shared keyed noise. The bonus token is the
+       target's own sample, and the restart path is that of greedy mode.
+     - ``tb_fn_npu_stoch_restart`` (held draft appends at a rejection, the
+       restarted step against the last write response), and every stochastic
+       top-level run compared bit for bit with target-only sampling of the
+       model
+   * - V4
+     - An error on a draft spill store, written during the target's verify,
+       faults the wrong context.
+     - high
+     - No spill stores. An AXI error still faults the context that owns the
+       burst.
+     - ``tb_fn_npu_stoch_axi_error_draft_write`` (SLVERR on a draft KV
+       append while the target verifies in stochastic mode: only the draft
+       faults, and the stream equals target-only sampling)

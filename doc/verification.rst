@@ -727,6 +727,11 @@ Tests
      - the same with DECERR and a park, after which the run is target-only and
        ACCEPTED and REJECTED stay zero
      - yes
+   * - ``tb_fn_npu_stoch_*``
+     - stochastic mode in target-only, sequential and adaptive parallel
+       decoding, with run setting writes, faults, retries, draft model
+       switches and the LM head's timing (see `Stochastic runs`_)
+     - yes
 
 Their inputs are generated at test time from fixed seeds by ``gen_case.py``
 into the build folder. The testbench calls it at the start of the run with the
@@ -1360,6 +1365,200 @@ Each layer loads a background block and a source block, copies the background
 whole and then LSIZE0 rows of the source over it, and stores the result at
 ``br1`` (KV_BASE) plus 2 KB per layer. The testbench reads every stored word
 at the write port, so each layer shows the size and base it ran with.
+
+Stochastic runs
+~~~~~~~~~~~~~~~
+
+In stochastic mode the expected stream is target-only sampling of the case,
+with its seed and 1/T. ``gen_case.py --stochastic`` sets the model's race
+(``sampling_race`` in ``fn_decoder.py``, built on the noise and keys of
+``fn_sampling.py``), so that every OUT_ARGMAX matmul of either context races
+its logits as "Sampling" in :doc:`numerics` defines. The run model is
+unchanged, because a draft is accepted when it equals the target's sample.
+``--sample-seed`` gives the 64-bit seed (0x5EED000000000001 by default) and
+``--inv-temp`` 1/T, rounded to FP32 (1.0 by default). The case's
+``host.txt`` writes SAMPLE_CTRL, SAMPLE_SEED_LO, SAMPLE_SEED_HI and
+SAMPLE_INV_TEMP before START, and ``settings.txt`` lists them with a second
+legal value each, which the testbench writes while the run is active.
+
+Where the case has a draft, the generator also runs the target-only stream
+on past MAX_TOKENS by the depth and runs the draft over it. At each position p
+it takes c(p), the chance that the two races pick the same token, from
+softmax(x / T) of both models' logits there (the coupling's exact value,
+``coupling_acceptance``). Draft i of a verify at Lt is accepted when drafts 1
+to i all are, which has the chance c(Lt) c(Lt + 1) ... c(Lt + i - 1), so a
+sequential run has an expected count of accepted drafts and a variance, summed
+over its verifies. ``expect.txt`` carries the mean of c over the generated
+positions (``coupling``) and, for sequential runs, the expected count, its
+standard deviation and the number of drafts (``coupling_run``).
+``tb_fn_npu`` prints the measured acceptance beside them and fails when the
+accepted count lies more than four standard deviations and one draft from the
+expectation. The count must also equal the run model's, as in every
+sequential run.
+
+``dv/model/tests/test_stochastic_decode.py`` runs a decoder of one layer
+(hidden size 64, one head, vocabulary 512) through the run model. Sequential
+runs at depths 1 and 3 and adaptive parallel runs at depths 2 and 3, with the
+VQ copy and with the random draft, give the stream of target-only sampling,
+and the VQ copy has no rejection. Every lane of every step of a sequential
+run equals ``sample_step`` of ``fn_sampling.py`` over that lane's logits, a
+target-only run equals ``sample_stream`` over its logit rows, and another
+seed or 1/T gives another stream.
+
+The top-level runs use a target of hidden size 64, one layer and an FFN of
+448, so each takes one to three minutes. The memory models and the invariant
+monitors run as in every decoding test, and every stream is compared with the
+model's target-only sampling as each history entry is written and at done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``tb_fn_npu_stoch_target``
+     - target-only sampling, 8 tokens, with the tensors of every step and the
+       KV rings against the model
+   * - ``tb_fn_npu_stoch_seq_vq``
+     - sequential mode at depth 3 with the exact VQ copy at T = 1, ACCEPTED,
+       REJECTED, SQUASHES and STEPS against the run model, and the acceptance
+       against the coupling
+   * - ``tb_fn_npu_stoch_seq_random``
+     - the same with the random draft at depth 2 and 12 tokens
+   * - ``tb_fn_npu_stoch_parallel_vq``
+     - adaptive parallel mode with the VQ copy, every draft accepted
+   * - ``tb_fn_npu_stoch_parallel_random``
+     - adaptive parallel mode with the random draft, squashes and rejections
+   * - ``tb_fn_npu_stoch_random_changes``
+     - the random scenario of the speculative runs at 1/T = 2, with mode,
+       depth and draft model changed every 4,000 to 15,000 cycles and two
+       SLVERR faults of each context
+   * - ``tb_fn_npu_stoch_switch_verify``
+     - at 1/T = 0.5, the other draft model armed during each of three
+       verifies in adaptive parallel mode, and the switch seen at the ports
+   * - ``tb_fn_npu_stoch_axi_error_draft_write``
+     - SLVERR on a draft KV append while the target verifies, a fault of the
+       draft alone with cause 10
+   * - ``tb_fn_npu_stoch_retry``
+     - SLVERR on a target weight read while the draft runs, the target's
+       step retried
+   * - ``tb_fn_npu_stoch_settings``
+     - a write of one run setting every 6,000 cycles of the run, mostly
+       during verifies, each with SLVERR and the register read back
+       unchanged, and once the run has stopped every setting written,
+       read back and restored with OKAY
+   * - ``tb_fn_npu_stoch_restart``
+     - the held value appends of ``tb_fn_npu_restart_target`` in stochastic
+       mode, with the restart at the ports and by LAST_RESTART
+   * - ``tb_fn_npu_stoch_lm_head``
+     - one case run greedy and then stochastic from reset, target-only with
+       fixed memory timing, and the target's LM head timed at the ports in
+       each
+
+The LM head is timed from the first request of its weight stream in a step to
+that step's token-history write. With the vocabulary of 4,096 and hidden size
+512 of the test target (one layer, to keep the run short), the two runs
+differ only in the race, because the memory timing is fixed.
+
+The runs below were made with the simulator on seed 1 (seed 2 for the restart
+test) while the machine was loaded far beyond its eight cores, so their run
+times vary. Every stream equalled target-only sampling.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Run time
+     - Accepted, rejected
+     - Result
+   * - ``tb_fn_npu_stoch_target``
+     - 73,730
+     - 63 s
+     - 
+     - pass
+   * - ``tb_fn_npu_stoch_seq_vq``
+     - 139,570
+     - 92 s
+     - 9, 0
+     - pass
+   * - ``tb_fn_npu_stoch_seq_random``
+     - 203,027
+     - 93 s
+     - 4, 10
+     - pass
+   * - ``tb_fn_npu_stoch_parallel_vq``
+     - 108,199
+     - 80 s
+     - 9, 0
+     - pass
+   * - ``tb_fn_npu_stoch_parallel_random``
+     - 137,565
+     - 78 s
+     - 2, 8
+     - LAST_RESTART 158
+   * - ``tb_fn_npu_stoch_random_changes``
+     - 298,418 and 289,112 (seeds 1 and 2)
+     - 164 s and 160 s
+     - 3, 0 and 0, 4
+     - pass
+   * - ``tb_fn_npu_stoch_switch_verify``
+     - 146,030
+     - 113 s
+     - 9, 0
+     - pass
+   * - ``tb_fn_npu_stoch_axi_error_draft_write``
+     - 138,125
+     - 79 s
+     - 2, 8
+     - LAST_RESTART 146
+   * - ``tb_fn_npu_stoch_retry``
+     - 136,968
+     - 91 s
+     - 2, 8
+     - LAST_RESTART 152
+   * - ``tb_fn_npu_stoch_settings``
+     - 188,011
+     - 82 s
+     - 2, 12
+     - LAST_RESTART 158
+   * - ``tb_fn_npu_stoch_restart``
+     - 151,449
+     - 84 s
+     - 2, 8
+     - LAST_RESTART 156
+   * - ``tb_fn_npu_stoch_lm_head``
+     - two runs
+     - 166 s
+     - 
+     - pass
+
+The three figures of stochastic mode:
+
+* The restart after a rejection. In ``tb_fn_npu_stoch_restart`` both held
+  squashes restarted 20 cycles after the last write response of the squashed
+  draft at the ports, against 100. LAST_RESTART, however, read 144 to 158
+  after squashes that no test had held, in every run with the random draft,
+  where the greedy run of the same case reads at most 67. The testbench's own
+  count from the abort or last write response to the first issue agreed with
+  the register each time, so the restart misses its 100 cycles there, and the
+  five runs fail on it (``dv/known_issues.list``). Their other checks passed.
+* The LM head took 74,768 cycles over three target steps in stochastic mode
+  and 74,687 in greedy mode, 1.0011 times as many against at most 1.01. The
+  difference of 27 cycles a step is about the 29 cycles of the race pipeline
+  before each HANDOFF.
+* The acceptance at T = 1. The VQ copy had 9 of 9 drafts accepted, and its
+  coupling is 1.0000. The random draft had 4 of 14 accepted (0.286) in
+  sequential mode, where the coupling expects 3.90 with a standard deviation
+  of 1.98 (0.278), and c is 0.396 a token on average. In adaptive parallel
+  mode it had 2 of 10 accepted beside a coupling of 0.405 a token, a count
+  that depends on timing.
+
+``tb_fn_npu_stoch_switch_verify`` armed the other draft model during the
+verifies at positions 5, 9 and 13, and each switch reached the ports while
+the target verified. A greedy run of the same scenario, made while the test
+was written, read a LAST_RESTART of 244 after the one squash of its run,
+which followed a switch to the random draft, so the restart after a switch
+misses its 100 cycles in greedy mode too.
 
 Limit sizes
 ~~~~~~~~~~~
