@@ -242,6 +242,9 @@ module tb_fn_npu_spec;
   bit draft_draining = 1'b0;
   bit draft_restarting = 1'b0;
   int expected_restart = -1;
+  longint unsigned abort_edge = 0;
+  longint unsigned squash_done_edge = 0;
+  bit origin_response = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -251,16 +254,29 @@ module tb_fn_npu_spec;
       if (draft_draining && lpw_rsp.b_valid && lpw_req.b_ready && lpw_rsp.b.id.ctx == 1'b1 &&
           lpw_rsp.b.id.client == ClientData) begin
         origin_edge = edges;
+        origin_response = 1'b1;
       end
-      if (u_dut.squash_done[1]) draft_draining = 1'b0;
+      if (u_dut.squash_done[1]) begin
+        draft_draining   = 1'b0;
+        squash_done_edge = edges;
+      end
       if (u_dut.abort[1]) begin
         origin_edge = edges;
+        abort_edge = edges;
+        origin_response = 1'b0;
         draft_draining = 1'b1;
         draft_restarting = 1'b1;
       end
       if (draft_restarting && u_dut.first_issue[1]) begin
         expected_restart = int'(edges - origin_edge);
         draft_restarting = 1'b0;
+        // Where the restart's cycles went, for a restart over budget
+        if (expected_restart > int'(RestartBudget)) begin
+          $display(
+              "%0d: draft restart of %0d cycles counted from the %s: squash done %0d and first issue %0d cycles after the abort",
+              cycle, expected_restart, origin_response ? "last write response" : "abort",
+              squash_done_edge - abort_edge, edges - abort_edge);
+        end
       end
     end
     edges++;
