@@ -1542,6 +1542,9 @@ The three figures of stochastic mode:
   count from the abort or last write response to the first issue agreed with
   the register each time, so the restart misses its 100 cycles there, and the
   five runs fail on it (``dv/known_issues.list``). Their other checks passed.
+  At the 158-cycle squash of ``tb_fn_npu_stoch_parallel_random`` no write
+  was outstanding, squash done came 146 cycles after the abort and the first
+  issue 12 cycles later, so it is the drain from the abort that grows.
 * The LM head took 74,768 cycles over three target steps in stochastic mode
   and 74,687 in greedy mode, 1.0011 times as many against at most 1.01. The
   difference of 27 cycles a step is about the 29 cycles of the race pipeline
