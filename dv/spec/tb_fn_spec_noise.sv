@@ -20,7 +20,7 @@ module tb_fn_spec_noise;
   import "DPI-C" function real sample_noise_exact(input int unsigned w);
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int errors = 0;
   int checked_words = 0;
   int checked_counters = 0;
@@ -55,8 +55,10 @@ module tb_fn_spec_noise;
       .noise_o(noise)
   );
 
+  // Every noise value is a normal number or zero, and widens exactly to float64
   function automatic real fp32_real(draw_t bits);
-    return $bitstoshortreal(bits);
+    if (bits[30:23] == 0) return 0.0;
+    return $bitstoreal({bits[31], 11'(bits[30:23]) + 11'd896, bits[22:0], 29'd0});
   endfunction
 
   function automatic void report(string text);
@@ -74,11 +76,12 @@ module tb_fn_spec_noise;
   task automatic send_counter(draw_t c0, draw_t c1, draw_t k0, draw_t k1, draw_t y0, draw_t y1,
                               bit known);
     draw_pair_t want;
-    counter.x0 = c0;
-    counter.x1 = c1;
-    key[0] = k0;
-    key[1] = k1;
-    key[2] = 32'h1BD1_1BDA ^ k0 ^ k1;
+    counter.x0   = c0;
+    counter.x1   = c1;
+    key.words[0] = k0;
+    key.words[1] = k1;
+    key.words[2] = 32'h1BD1_1BDA ^ k0 ^ k1;
+    for (int s = 1; s <= ThreefryInjections; s++) key.tweak[s] = key.words[(s+1)%3] + draw_t'(s);
     if (!known) sample_threefry(c0, c1, k0, k1, y0, y1);
     want.x0 = y0;
     want.x1 = y1;
@@ -156,6 +159,7 @@ module tb_fn_spec_noise;
     counter = '0;
     key = '0;
     word = '0;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
