@@ -1556,6 +1556,25 @@ The three figures of stochastic mode:
   mode it had 2 of 10 accepted beside a coupling of 0.405 a token, a count
   that depends on timing.
 
+Three longer runs are in ``dv/tests_long.list``, and each passed on the same
+loaded machine:
+
+* ``tb_fn_npu_stoch_random_changes_more``, seeds 3 to 8, in 207,193 to 414,130
+  cycles (130 to 164 s) each, with 2 to 11 draft model switches at the ports
+  and SLVERR faults of both contexts in every run.
+* ``tb_fn_npu_stoch_parallel_random_full``, the random draft in adaptive
+  parallel mode with the full test target (hidden size 512, 4 layers), in
+  4,973,590 cycles and 1,341 s. It accepted 2 of 15 drafts, and its 4
+  squashes restarted within 35 cycles by LAST_RESTART, so the long drains
+  above are seen only with the small target, whose LM head of 1,024 channels
+  is a large share of a step.
+* ``tb_fn_npu_stoch_seq_random_long``, 40 tokens in sequential mode at depth
+  1 with the random draft at T = 1, where each verify checks one draft and
+  the expected acceptance is the coupling's mean over the verified
+  positions. It accepted 11 of 28 drafts (0.393), against 11.21 with a
+  standard deviation of 2.59 (0.400) from the coupling, in 626,005 cycles
+  and 292 s.
+
 ``tb_fn_npu_stoch_switch_verify`` armed the other draft model during the
 verifies at positions 5, 9 and 13, and each switch reached the ports while
 the target verified. A greedy run of the same scenario, made while the test
