@@ -47,8 +47,9 @@ rotation paths.
        sequential and adaptive parallel verification, commits cut by
        MAX_TOKENS and EOS, and the draft's valid length
    * - ``fn_decoder.py``
-     - the test decoders, their memory images and step programs, and a
-       float64 NumPy decoder used as an independent check
+     - the test decoders, their memory images and step programs, a float64
+       NumPy decoder used as an independent check, and the race that takes
+       the argmax's place in stochastic mode
    * - ``gen_case.py``
      - writes a decoding case for the testbench into a build folder
 
