@@ -124,6 +124,7 @@ module tb_fn_spec_stoch;
     int park;
     int fixed;
     int checked;
+    int enable;
     int first_token;
     real alpha;
   } run_t;
@@ -137,6 +138,11 @@ module tb_fn_spec_stoch;
   logic [31:0] draft_table[TableEntries];
   fp32_bits_t fixed_logits[NumCtx][int];
   int fixed_channels[NumCtx][$];
+  int fixed_index[NumCtx][int];
+
+  // Logits that change with the position, for the listed channels in their order
+  localparam int FixedPerPosition = 2;
+  fp32_bits_t position_logits[TableEntries];
 
   // Token stream of the run, by history entry, and the ring
   logic [31:0] stream[longint];
@@ -166,7 +172,7 @@ module tb_fn_spec_stoch;
       int fields;
       fields = $fscanf(
           fd,
-          "%d %d %d %d %d %d %h %h %h %h %d %d %d %d %d %d %f",
+          "%d %d %d %d %d %d %h %h %h %h %d %d %d %d %d %d %d %f",
           entry.mode,
           entry.depth,
           entry.vocabulary,
@@ -182,10 +188,11 @@ module tb_fn_spec_stoch;
           entry.park,
           entry.fixed,
           entry.checked,
+          entry.enable,
           entry.first_token,
           entry.alpha
       );
-      if (fields != 17) $fatal(1, "runs.txt line %0d has %0d fields", index + 2, fields);
+      if (fields != 18) $fatal(1, "runs.txt line %0d has %0d fields", index + 2, fields);
       entry.seed = {seed_high, seed_low};
       if ((!entry.fixed && entry.vocabulary > MaxVocabulary) ||
           (entry.checked && entry.span * entry.vocabulary > TableEntries))
@@ -218,16 +225,27 @@ module tb_fn_spec_stoch;
         int count;
         fixed_logits[ctx].delete();
         fixed_channels[ctx].delete();
+        fixed_index[ctx].delete();
         void'($fscanf(fd, "%d", count));
         for (int item = 0; item < count; item++) begin
           int channel;
           fp32_bits_t value;
           void'($fscanf(fd, "%d %h", channel, value));
           fixed_logits[ctx][channel] = value;
+          fixed_index[ctx][channel]  = fixed_channels[ctx].size();
           fixed_channels[ctx].push_back(channel);
         end
       end
       $fclose(fd);
+      if (r.fixed == FixedPerPosition)
+        $readmemh(
+            $sformatf(
+                "%s/position%0d.hex", case_dir, index
+            ),
+            position_logits,
+            0,
+            r.span * fixed_channels[Target].size() - 1
+        );
     end
     if (r.checked) begin
       $readmemh($sformatf("%s/target%0d.hex", case_dir, index), target_table, 0,
@@ -266,6 +284,12 @@ module tb_fn_spec_stoch;
   endfunction
 
   function automatic fp32_bits_t logit_of(int ctx, longint position, token_t token, int channel);
+    if (r.fixed == FixedPerPosition) begin
+      longint row;
+      row = position - r.base;
+      if (row < 0 || row >= r.span) return NegativeInf;
+      return position_logits[int'(row)*fixed_channels[Target].size()+fixed_index[Target][channel]];
+    end
     if (r.fixed) return fixed_logits[ctx][channel];
     return hashed_logit(ctx, 32'(position), 32'(token), 32'(channel));
   endfunction
@@ -353,15 +377,24 @@ module tb_fn_spec_stoch;
     return beat;
   endfunction
 
+  int stat_handoff_with_beat = 0;
+
+  function automatic void issue_handoff(int ctx);
+    cmd_valid <= 1'b1;
+    cmd <= '0;
+    cmd.ctx <= ctx_t'(ctx);
+    cmd.epoch <= epoch[ctx];
+    cmd.opcode <= OpHandoff;
+    s_cmd_owner = ctx;
+  endfunction
+
   // Checks of every launch against the model
   longint m_lt;
   int m_expected_accept[$];
   int stat_launches = 0;
   int stat_verifies = 0;
   int stat_accepted = 0;
-  int stat_trials = 0;
   int stat_tokens = 0;
-  int stat_faults = 0;
   int stat_mid_drain = 0;
   int stat_stale_beats = 0;
   int stat_parks = 0;
@@ -373,6 +406,7 @@ module tb_fn_spec_stoch;
     position = longint'(step.position);
     tokens   = int'(step.tokens);
     stat_launches++;
+    if (ctx == Target && tokens > 1 && position + tokens > r.prompt_len) stat_verifies++;
     if (!exact()) begin
       s_expected_accept[ctx] = -1;
       return;
@@ -441,7 +475,6 @@ module tb_fn_spec_stoch;
       if (agreed == lane - 1 && step.token_ids[lane] == stream_at(position + lane)) agreed++;
     end
     s_expected_accept[ctx] = agreed;
-    if (tokens > 1) stat_verifies++;
   endfunction
 
   // Input of the draft's chain step at an entry, from c at Lt upwards
@@ -574,7 +607,7 @@ module tb_fn_spec_stoch;
     kv_seed_len[Target] = 32'(r.base);
     kv_seed_len[Draft] = 32'(r.base);
     bank_valid = 2'b11;
-    run_cfg.sample.enable = 1'b1;
+    run_cfg.sample.enable = r.enable != 0;
     run_cfg.sample.seed = r.seed;
     run_cfg.sample.inv_temp = r.inv_temp;
     for (int channel = 0; channel < MaxVocabulary; channel++) token_count[channel] = 0;
@@ -694,7 +727,6 @@ module tb_fn_spec_stoch;
     abort_timer[ctx] = $urandom_range(30, 4);
     abort_retry[ctx] = !(park_armed && ctx == Target && m_lt > r.prompt_len + 4);
     if (!abort_retry[ctx]) park_armed = 1'b0;
-    stat_faults++;
     stat_mid_drain++;
   endfunction
 
@@ -826,19 +858,20 @@ module tb_fn_spec_stoch;
               if (s_tile_index[ctx] == s_tiles[ctx].size()) begin
                 s_phase[ctx] = SchedHandoff;
                 s_delay[ctx] = fast ? 0 : $urandom_range(3, 0);
+                // Now and then the HANDOFF comes with the last beat
+                if (!fast && !handoff_sent && $urandom_range(3, 0) == 0) begin
+                  issue_handoff(ctx);
+                  handoff_sent = 1'b1;
+                  stat_handoff_with_beat++;
+                end
               end
             end
           end
           SchedHandoff: begin
             if (s_delay[ctx] > 0) begin
               s_delay[ctx]--;
-            end else if (!handoff_sent) begin
-              cmd_valid <= 1'b1;
-              cmd <= '0;
-              cmd.ctx <= ctx_t'(ctx);
-              cmd.epoch <= epoch[ctx];
-              cmd.opcode <= OpHandoff;
-              s_cmd_owner  = ctx;
+            end else if (!handoff_sent && !(cmd_valid && s_cmd_owner == ctx)) begin
+              issue_handoff(ctx);
               handoff_sent = 1'b1;
             end
           end
@@ -904,7 +937,8 @@ module tb_fn_spec_stoch;
             finished = 1'b1;
             $display("tb_fn_spec_stoch: %0d runs, %0d launches, %0d verifies, %0d tokens",
                      runs.size(), stat_launches, stat_verifies, stat_tokens);
-            $display("tb_fn_spec_stoch: %0d drafts accepted", stat_accepted);
+            $display("tb_fn_spec_stoch: %0d drafts accepted, %0d HANDOFFs with the last beat",
+                     stat_accepted, stat_handoff_with_beat);
             $display("tb_fn_spec_stoch: %0d aborts in mid-drain, %0d stale beats, %0d parks",
                      stat_mid_drain, stat_stale_beats, stat_parks);
             if (scenario == "exact" && (stat_verifies == 0 || stat_mid_drain == 0 ||
