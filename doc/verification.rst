@@ -1592,8 +1592,9 @@ model's target-only sampling as each history entry is written and at done.
        depth and draft model changed every 4,000 to 15,000 cycles and two
        SLVERR faults of each context
    * - ``tb_fn_npu_stoch_switch_verify``
-     - at 1/T = 0.5, the other draft model armed during each of three
-       verifies in adaptive parallel mode, and the switch seen at the ports
+     - at 1/T = 0.5 and depth 2, the other draft model armed during every
+       third verify in adaptive parallel mode, three times, so that the new
+       model's drafts reach verifies, and the switches seen at the ports
    * - ``tb_fn_npu_stoch_axi_error_draft_write``
      - SLVERR on a draft KV append while the target verifies, a fault of the
        draft alone with cause 10
@@ -1661,10 +1662,10 @@ times vary. Every stream equalled target-only sampling.
      - 3, 0 and 0, 4
      - pass
    * - ``tb_fn_npu_stoch_switch_verify``
-     - 146,030
-     - 113 s
-     - 9, 0
-     - pass
+     - 216,567
+     - 66 s
+     - 13, 1
+     - LAST_RESTART 150
    * - ``tb_fn_npu_stoch_axi_error_draft_write``
      - 138,125
      - 79 s
@@ -1700,7 +1701,7 @@ The three figures of stochastic mode:
   where the greedy run of the same case reads at most 67. The testbench's own
   count from the abort or last write response to the first issue agreed with
   the register each time, so the restart misses its 100 cycles there, and the
-  five runs fail on it (``dv/known_issues.list``). Their other checks passed.
+  six runs fail on it (``dv/known_issues.list``). Their other checks passed.
   At the 158-cycle squash of ``tb_fn_npu_stoch_parallel_random`` no write
   was outstanding, squash done came 146 cycles after the abort and the first
   issue 12 cycles later, so it is the drain from the abort that grows.
@@ -1734,9 +1735,12 @@ loaded machine:
   standard deviation of 2.59 (0.400) from the coupling, in 626,005 cycles
   and 292 s.
 
-``tb_fn_npu_stoch_switch_verify`` armed the other draft model during the
-verifies at positions 5, 9 and 13, and each switch reached the ports while
-the target verified. A greedy run of the same scenario, made while the test
+``tb_fn_npu_stoch_switch_verify`` armed the random draft during the verify at
+position 5, the VQ copy during that at 13 and the random draft again at 22.
+The first two switches reached the ports while the target verified, and the
+third came too late in the run to launch. The random draft's drafts were
+verified between the switches, one was rejected, and the squash that followed
+restarted after 150 cycles by LAST_RESTART, the fault above. A greedy run of the same scenario, made while the test
 was written, read a LAST_RESTART of 244 after the one squash of its run,
 which followed a switch to the random draft, so the restart after a switch
 misses its 100 cycles in greedy mode too.

@@ -1824,9 +1824,12 @@ module tb_fn_npu_spec;
     end
   endtask
 
-  // The other draft model armed while the target verifies, once in each of a few verifies
+  // The other draft model armed while the target verifies, in every third verify up to a few
+  // times, so that the new model's drafts reach verifies before the next switch
   localparam int unsigned VerifySwitches = 3;
+  localparam int unsigned VerifiesPerSwitch = 3;
   int switch_verify_step = 0;
+  int unsigned verifies_seen = 0;
   int unsigned arms_in_verify = 0;
   int unsigned switches_in_verify = 0;
   int unsigned switches_before = 0;
@@ -1845,6 +1848,7 @@ module tb_fn_npu_spec;
     t = u_monitor.step_of(0);
     if (t == switch_verify_step) return;
     switch_verify_step = t;
+    if (verifies_seen++ % VerifiesPerSwitch != 0) return;
     arm_draft(3 - armed_draft, armed);
     if (!armed) return;
     armed_draft = 3 - armed_draft;
