@@ -589,6 +589,7 @@ module tb_fn_npu;
   int fault_index = -1;
 
   // Stochastic cases: the chance that draft and target sample alike, a token and over the run
+  bit stochastic = 1'b0;
   real coupling_mean = -1.0;
   int unsigned coupling_positions = 0;
   real coupling_expected = -1.0;
@@ -633,7 +634,10 @@ module tb_fn_npu;
         "steps": void'($fscanf(fd, "%d", expected_steps));
         "depth": void'($fscanf(fd, "%d", spec_depth));
         "fault": void'($fscanf(fd, "%d %d %d", fault_ctx, fault_cause, fault_index));
-        "sampling": void'($fgets(path, fd));
+        "sampling": begin
+          stochastic = 1'b1;
+          void'($fgets(path, fd));
+        end
         "coupling": void'($fscanf(fd, "%f %d", coupling_mean, coupling_positions));
         "coupling_run":
         void'($fscanf(fd, "%f %f %d", coupling_expected, coupling_spread, coupling_drafted));
@@ -996,6 +1000,9 @@ module tb_fn_npu;
     end
     if (expected_steps >= 0 && steps != expected_steps) begin
       fail($sformatf("STEPS %0d, the run model gives %0d", steps, expected_steps));
+    end
+    if (stochastic && run_mode == 1 && coupling_expected < 0.0) begin
+      fail("a sequential stochastic case without the coupling's expectation");
     end
     if (coupling_mean >= 0.0) check_coupling(accepted, rejected);
   endtask
