@@ -245,6 +245,8 @@ module tb_fn_npu_spec;
   longint unsigned abort_edge = 0;
   longint unsigned squash_done_edge = 0;
   bit origin_response = 1'b0;
+  int restart_drain = -1;
+  int restart_issue = -1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -270,13 +272,8 @@ module tb_fn_npu_spec;
       if (draft_restarting && u_dut.first_issue[1]) begin
         expected_restart = int'(edges - origin_edge);
         draft_restarting = 1'b0;
-        // Where the restart's cycles went, for a restart over budget
-        if (expected_restart > int'(RestartBudget)) begin
-          $display(
-              "%0d: draft restart of %0d cycles counted from the %s: squash done %0d and first issue %0d cycles after the abort",
-              cycle, expected_restart, origin_response ? "last write response" : "abort",
-              squash_done_edge - abort_edge, edges - abort_edge);
-        end
+        restart_drain = int'(squash_done_edge - abort_edge);
+        restart_issue = int'(edges - abort_edge);
       end
     end
     edges++;
@@ -306,10 +303,13 @@ module tb_fn_npu_spec;
       end
       if (value > RestartBudget) begin
         fail($sformatf(
-             "LAST_RESTART %0d cycles after squash %0d, over %0d",
+             "LAST_RESTART %0d cycles after squash %0d, over %0d (counted from the %s, squash done %0d and first issue %0d cycles after the abort)",
              value,
              squashes_seen,
-             RestartBudget
+             RestartBudget,
+             origin_response ? "last write response" : "abort",
+             restart_drain,
+             restart_issue
              ));
       end
     end
