@@ -1620,8 +1620,9 @@ that step's token-history write. With the vocabulary of 4,096 and hidden size
 differ only in the race, because the memory timing is fixed.
 
 The runs below were made with the simulator on seed 1 (seed 2 for the restart
-test) while the machine was loaded far beyond its eight cores, so their run
-times vary. Every stream equalled target-only sampling.
+test), all thirteen at once with eight jobs, which took 177 s, while the
+machine carried a load of about 20. At loads of 50 to 80 the same runs took up
+to 690 s each. Every stream equalled target-only sampling.
 
 .. list-table::
    :header-rows: 1
@@ -1633,62 +1634,62 @@ times vary. Every stream equalled target-only sampling.
      - Result
    * - ``tb_fn_npu_stoch_target``
      - 73,730
-     - 63 s
+     - 57 s
      - 
      - pass
    * - ``tb_fn_npu_stoch_seq_vq``
      - 139,570
-     - 92 s
+     - 68 s
      - 9, 0
      - pass
    * - ``tb_fn_npu_stoch_seq_random``
      - 203,027
-     - 93 s
+     - 68 s
      - 4, 10
      - pass
    * - ``tb_fn_npu_stoch_parallel_vq``
      - 108,199
-     - 80 s
+     - 75 s
      - 9, 0
      - pass
    * - ``tb_fn_npu_stoch_parallel_random``
      - 137,565
-     - 78 s
+     - 87 s
      - 2, 8
      - LAST_RESTART 158
    * - ``tb_fn_npu_stoch_random_changes``
      - 298,418 and 289,112 (seeds 1 and 2)
-     - 164 s and 160 s
+     - 107 s and 109 s
      - 3, 0 and 0, 4
      - pass
    * - ``tb_fn_npu_stoch_switch_verify``
      - 216,567
-     - 66 s
+     - 110 s
      - 13, 1
      - LAST_RESTART 150
    * - ``tb_fn_npu_stoch_axi_error_draft_write``
      - 138,125
-     - 79 s
+     - 83 s
      - 2, 8
      - LAST_RESTART 146
    * - ``tb_fn_npu_stoch_retry``
      - 136,968
-     - 91 s
+     - 97 s
      - 2, 8
      - LAST_RESTART 152
    * - ``tb_fn_npu_stoch_settings``
      - 188,011
-     - 82 s
+     - 83 s
      - 2, 12
      - LAST_RESTART 158
    * - ``tb_fn_npu_stoch_restart``
      - 151,449
-     - 84 s
+     - 70 s
      - 2, 8
      - LAST_RESTART 156
    * - ``tb_fn_npu_stoch_lm_head``
      - two runs
-     - 166 s
+     - 94 s
      - 
      - pass
 
