@@ -144,8 +144,7 @@ COVERAGE_OPT_ARGS = $(if $(COVERAGE_OPT),OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COV
 COVERAGE_PICK ?=
 COVERAGE_OUTSIDE ?=
 COVERAGE_CI_PICK := dv/coverage_ci.list
-# Reached only by long runs of the speculative testbench, which CI leaves to make coverage, and
-# by tb_fn_npu_fault_at_abort, which the subset does not pick yet
+# Reached only by long runs of the speculative testbench, which CI leaves to make coverage
 COVERAGE_CI_OUTSIDE := cp_all_accept_ring_wrap cp_reject_pos0_inflight
 VERILATOR_COVERAGE ?= verilator_coverage
 coverage-ci:
@@ -329,7 +328,8 @@ EQ_PARTS_fn_rot := fn_rot_convert fn_rot_fwht fn_rot_mix fn_rot_post fn_rot_trac
 EQ_PARTS_fn_vec := fn_vec_ctrl fn_vec_feed fn_vec_lane fn_vec_token fn_vec_output fn_vec_transpose fn_vec_exp \
   fn_vec_rcp fn_vec_rsqrt fn_vec_qscale fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_fp32_to_fp16 fn_fp32_to_int8
 EQ_PARTS_fn_tensor := fn_tensor_wfetch fn_tensor_afetch fn_tensor_scales fn_tensor_issue fn_tensor_array \
-  fn_tensor_drain fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_int32_to_fp32
+  fn_tensor_mac fn_tensor_drain fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_int32_to_fp32
+EQ_HINTS_fn_tensor := fn_tensor_wfetch
 EQ_PARTS_fn_spec := fn_spec_noise fn_spec_threefry fn_fp32_mul fn_fp32_add
 EQ_HINTS_fn_spec := fn_spec_noise
 eq-parts-%: SYN_UNITS = $(EQ_PARTS_$*)

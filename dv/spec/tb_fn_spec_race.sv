@@ -49,6 +49,7 @@ module tb_fn_spec_race;
   logic race_in_valid, race_key_valid;
   argmax_upd_t race_in, race_key;
   pos_t race_entry;
+  logic [TokenLanes-1:0] race_lanes;
   logic [NumCtx-1:0] race_busy;
 
   fn_spec_race u_race (
@@ -58,6 +59,7 @@ module tb_fn_spec_race;
       .beat_valid_i(race_in_valid),
       .beat_i      (race_in),
       .entry_i     (race_entry),
+      .lanes_i     (race_lanes),
       .key_valid_o (race_key_valid),
       .key_o       (race_key),
       .busy_o      (race_busy)
@@ -73,6 +75,7 @@ module tb_fn_spec_race;
       .race_valid_o     (race_in_valid),
       .race_beat_o      (race_in),
       .race_entry_o     (race_entry),
+      .race_lanes_o     (race_lanes),
       .race_valid_i     (race_key_valid),
       .race_key_i       (race_key),
       .race_busy_i      (race_busy),

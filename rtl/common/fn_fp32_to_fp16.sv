@@ -1,8 +1,7 @@
-// Pipelined FP32 to FP16 conversion with round to nearest even.
-// Stage one selects the FP16 normal field or, for small values, shifts the significand into
-// the subnormal position with guard and sticky bits. Stage two adds the rounding increment to
-// the packed exponent and mantissa, so a carry moves a subnormal up to the smallest normal and
-// the largest normal up to infinity. Subnormal FP32 inputs count as zero.
+// Pipelined FP32 to FP16 conversion with round to nearest even. Stage one selects the FP16 normal
+// field or shifts a small value into the subnormal position with guard and sticky bits, and stage
+// two adds the rounding increment to the packed exponent and mantissa, so a carry can move a value
+// up to the next binade or to infinity. Subnormal FP32 inputs count as zero.
 
 `include "fn_assert.svh"
 
@@ -12,6 +11,7 @@ module fn_fp32_to_fp16
     input  logic  clk_i,
     input  logic  rst_ni,
     input  logic  valid_i,
+    input  logic  used_i,
     input  fp32_t value_i,
     output logic  valid_o,
     output fp16_t result_o
@@ -118,8 +118,23 @@ module fn_fp32_to_fp16
   assign result_o = result_q;
 
   // Checks
+  // Data is checked only where it reaches a kept result (used_i). A token lane past the step's
+  // count may carry TB words that the step never wrote, and used_q carries the flag to the result.
+`ifdef FN_ASSERTIONS_ON
+  logic [LATENCY-1:0] used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      used_q <= LATENCY'({used_q, valid_i && used_i});
+    end
+  end
+`endif
+
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
-  `FN_ASSERT_KNOWN(operand_known_a, valid_i ? value_i : '0)
-  `FN_ASSERT_KNOWN(result_known_a, valid_o ? result_o : '0)
+  `FN_ASSERT_KNOWN(used_known_a, valid_i ? used_i : '0)
+  `FN_ASSERT_KNOWN(operand_known_a, valid_i && used_i ? value_i : '0)
+  `FN_ASSERT_KNOWN(result_known_a, valid_o && used_q[LATENCY-1] ? result_o : '0)
 
 endmodule

@@ -1,8 +1,7 @@
 // Sixteen output lanes of the rotation unit, two channel rows of eight tokens a beat. A lane
-// takes an order-m sum, an FP16 value or an FP32 value, multiplies it by its token's FP32
-// factor and either scales the product by a power of two or converts it to INT8. Sums of 2^30
-// or more are shifted right by two with a sticky bit before the 32-bit conversion, which rounds
-// the same way, and the scale adds the two back. The latency is fixed and the lanes never stall.
+// multiplies an order-m sum, an FP16 value or an FP32 value by its token's FP32 factor, and then
+// scales the product by a power of two or converts it to INT8. The latency is fixed and the lanes
+// never stall.
 
 `include "fn_assert.svh"
 
@@ -18,6 +17,7 @@ module fn_rot_post
     input logic quant_i,
     input fp32_t [Tokens-1:0] factor_i,
     input logic signed [Tokens-1:0][9:0] shift_i,
+    input logic [Tokens-1:0] token_used_i,
 
     input logic                             valid_i,
     input post_tag_t                        tag_i,
@@ -87,6 +87,7 @@ module fn_rot_post
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(valid_q[1] && source_i == SourceInt),
+        .used_i(token_used_i[Token]),
         .value_i(narrow_q),
         .valid_o(converted_valid),
         .result_o(converted)
@@ -100,6 +101,7 @@ module fn_rot_post
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(valid_i && source_i == SourceFp16),
+        .used_i(token_used_i[Token]),
         .value_i(fp16_i[lane]),
         .valid_o(half_valid),
         .result_o(half_value)
@@ -141,6 +143,7 @@ module fn_rot_post
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(valid_q[PostConvertLatency-1]),
+        .used_i(token_used_i[Token]),
         .a_i(source_i == SourceInt ? converted : float_delayed),
         .b_i(factor_i[Token]),
         .valid_o(product_valid),
@@ -172,6 +175,7 @@ module fn_rot_post
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(product_valid && quant_i),
+        .used_i(token_used_i[Token]),
         .value_i(product),
         .valid_o(int8_valid),
         .result_o(int8_o[lane])
