@@ -716,7 +716,42 @@ with one layer, and times the LM head from the first request of its weight
 stream in a step to that step's token-history write. Because the memory timing
 is fixed, the two runs differ only in the race.
 
-The results of these runs follow below.
+Every run of the table passes on seed 1 (seed 2 for the restart run) and takes
+one to two minutes on a lightly loaded machine, and every stream equals
+target-only sampling. The three figures of stochastic mode are printed by
+their runs and checked against the requirements:
+
+=========================  ============================================  ==============
+Figure                     Measured                                      Requirement
+=========================  ============================================  ==============
+Restart after a rejection  20 cycles after the last write response at    at most 100
+                           the ports, in each of the 3 held squashes of
+                           ``tb_fn_npu_stoch_restart``, and at most 42
+                           by LAST_RESTART after every squash of the
+                           stochastic runs
+LM head against greedy     74,779 against 74,698 cycles over three       at most 1.01
+                           target steps, 1.0011, or 27 cycles a step
+                           beside the race pipeline's 29
+Acceptance at T = 1        VQ copy 9 of 9, coupling 1.0000. Random       the coupling's
+                           draft 4 of 14 (0.286) in sequential mode,     expectation
+                           against 3.90 with a standard deviation of
+                           1.98 (0.278), and 2 of 10 in adaptive
+                           parallel mode, beside 0.405 a token
+=========================  ============================================  ==============
+
+``tb_fn_npu_stoch_settings`` made 24 refused writes, 23 of them during a
+verify. ``tb_fn_npu_stoch_switch_verify`` armed a switch during six verifies,
+all six reached the ports during a verify, and the squash that met a pending
+switch restarted in 14 cycles. ``tb_fn_npu_stoch_random_changes`` made 25 and
+20 configuration changes with 4 and 6 draft model switches and two SLVERR
+faults of each context.
+
+Three longer runs are in ``dv/tests_long.list``:
+``tb_fn_npu_stoch_random_changes_more`` (seeds 3 to 8),
+``tb_fn_npu_stoch_parallel_random_full`` (the random draft with the full test
+target, hidden 512 and 4 layers) and ``tb_fn_npu_stoch_seq_random_long`` (40
+tokens at depth 1, where the expected acceptance is the coupling's mean over
+the verified positions). LONG_RESULTS
 
 Limit sizes
 ~~~~~~~~~~~
