@@ -751,8 +751,8 @@ Three longer runs are in ``dv/tests_long.list``:
 ``tb_fn_npu_stoch_parallel_random_full`` (the random draft with the full test
 target, hidden 512 and 4 layers) and ``tb_fn_npu_stoch_seq_random_long`` (40
 tokens at depth 1, where the expected acceptance is the coupling's mean over
-the verified positions). All three pass. The random changes run 207,000 to
-414,000 cycles a seed, the full target accepted 2 of 15 drafts in 4,974,188
+the verified positions). All three pass. The random changes run 223,000 to
+427,000 cycles a seed, the full target accepted 2 of 15 drafts in 4,974,188
 cycles (598 s) with LAST_RESTART at most 30, and the 40-token run accepted 11
 of 28 drafts (0.393) against 11.21 with a standard deviation of 2.59 (0.400)
 from the coupling.
