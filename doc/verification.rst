@@ -51,8 +51,8 @@ File                Contents
 ``fn_vector.py``    every vector function with its reductions
 ``fn_spec.py``      the run-level speculation controller in all three modes, with commits
                     cut by MAX_TOKENS and EOS and the draft's valid length
-``fn_decoder.py``   the test decoders, their memory images and step programs, and a
-                    float64 decoder used as an independent check
+``fn_decoder.py``   the test decoders, their memory images and step programs, a float64
+                    decoder used as an independent check, and the race of stochastic mode
 ``gen_*case.py``    write a decoding, rate or rotation case into a test's build folder
 ==================  ======================================================================
 
@@ -644,6 +644,118 @@ seconds, the acceptance run 14 to 34, and the known and exact runs 11 to 22
 per seed. The register port's refusal of writes to the settings during a run
 is outside the controller and is not tested here, and no run crosses entry
 2^32, where Lt itself would wrap.
+
+Stochastic runs
+~~~~~~~~~~~~~~~
+
+In stochastic mode the expected stream is target-only sampling of the case
+with its seed and 1/T. ``gen_case.py --stochastic`` gives the model's machine
+the race of ``sampling_race`` in ``fn_decoder.py``, so every OUT_ARGMAX matmul
+of either context races its logits as "Sampling" in :doc:`numerics` defines,
+and the run model needs no change, because a draft is accepted when it equals
+the target's sample. ``--sample-seed`` sets the 64-bit seed
+(0x5EED000000000001 by default) and ``--inv-temp`` 1/T (1.0 by default).
+``host.txt`` writes SAMPLE_CTRL, SAMPLE_SEED_LO, SAMPLE_SEED_HI and
+SAMPLE_INV_TEMP before START, and ``settings.txt`` lists them with a second
+legal value each for the testbench's writes during the run.
+
+Where the case has a draft, the generator runs the target-only stream on past
+MAX_TOKENS by the depth and the draft over it, and takes at each position p
+the coupling's exact value c(p) from softmax(x / T) of both models' logits.
+Draft i of a verify at Lt is accepted with the chance c(Lt) ... c(Lt + i - 1),
+so a sequential run has an expected count of accepted drafts and a variance.
+``expect.txt`` gives the mean of c over the generated positions
+(``coupling``) and, for sequential runs, the expected count, its standard
+deviation and the drafts (``coupling_run``). ``tb_fn_npu`` prints the measured
+acceptance beside them and fails when the count lies more than four standard
+deviations and one draft away. The count must also equal the run model's.
+
+``test_stochastic_decode.py`` runs a one-layer decoder (hidden 64, vocabulary
+512) through the run model: sequential runs at depths 1 and 3 and adaptive
+parallel runs at depths 2 and 3, with the VQ copy and the random draft, must
+give the stream of target-only sampling, the VQ copy no rejection, every lane
+of every step ``sample_step`` of its logits, and another seed or 1/T another
+stream.
+
+The top-level runs use hidden 64, one layer and an FFN of 448, except the LM
+head run, and every stream is checked against the model as each history entry
+is written and at done.
+
+=========================================  ====================================================
+Test                                       Checks
+=========================================  ====================================================
+``tb_fn_npu_stoch_target``                 target-only sampling, with every step's tensors and
+                                           the KV rings
+``tb_fn_npu_stoch_seq_vq``                 sequential, depth 3, the VQ copy at T = 1, the run
+                                           counters and the acceptance against the coupling
+``tb_fn_npu_stoch_seq_random``             the same with the random draft at depth 2
+``tb_fn_npu_stoch_parallel_vq``            adaptive parallel with the VQ copy, every draft
+                                           accepted
+``tb_fn_npu_stoch_parallel_random``        adaptive parallel with the random draft, squashes
+``tb_fn_npu_stoch_random_changes``         the random scenario at 1/T = 2, changes every 4,000
+                                           to 15,000 cycles
+``tb_fn_npu_stoch_switch_verify``          the switch scenario at 1/T = 0.5: the other draft
+                                           model armed during verifies until a squash meets
+                                           the pending switch
+``tb_fn_npu_stoch_axi_error_draft_write``  SLVERR on a draft KV append while the target
+                                           verifies, a fault of the draft alone
+``tb_fn_npu_stoch_retry``                  SLVERR on a target weight read during a verify, the
+                                           target's step retried
+``tb_fn_npu_stoch_settings``               a setting written every 6,000 cycles of the run,
+                                           mostly during verifies, each refused with SLVERR
+                                           and read back unchanged, then each written, read
+                                           and restored once stopped
+``tb_fn_npu_stoch_restart``                the held appends of ``tb_fn_npu_restart_target``
+``tb_fn_npu_stoch_lm_head``                one case greedy, then stochastic from reset, both
+                                           target-only with fixed memory timing, and the LM
+                                           head timed at the ports in each
+=========================================  ====================================================
+
+The LM head run uses the vocabulary of 4,096 and hidden 512 of the test target
+with one layer, and times the LM head from the first request of its weight
+stream in a step to that step's token-history write. Because the memory timing
+is fixed, the two runs differ only in the race.
+
+Every run of the table passes on seed 1 (seed 2 for the restart run) and takes
+one to two minutes on a lightly loaded machine, and every stream equals
+target-only sampling. The three figures of stochastic mode are printed by
+their runs and checked against the requirements:
+
+=========================  ============================================  ==============
+Figure                     Measured                                      Requirement
+=========================  ============================================  ==============
+Restart after a rejection  20 cycles after the last write response at    at most 100
+                           the ports, in each of the 3 held squashes of
+                           ``tb_fn_npu_stoch_restart``, and at most 42
+                           by LAST_RESTART after every squash of the
+                           stochastic runs
+LM head against greedy     74,779 against 74,698 cycles over three       at most 1.01
+                           target steps, 1.0011, or 27 cycles a step
+                           beside the race pipeline's 29
+Acceptance at T = 1        VQ copy 9 of 9, coupling 1.0000. Random       the coupling's
+                           draft 4 of 14 (0.286) in sequential mode,     expectation
+                           against 3.90 with a standard deviation of
+                           1.98 (0.278), and 2 of 10 in adaptive
+                           parallel mode, beside 0.405 a token
+=========================  ============================================  ==============
+
+``tb_fn_npu_stoch_settings`` made 24 refused writes, 23 of them during a
+verify. ``tb_fn_npu_stoch_switch_verify`` armed a switch during six verifies,
+all six reached the ports during a verify, and the squash that met a pending
+switch restarted in 14 cycles. ``tb_fn_npu_stoch_random_changes`` made 25 and
+20 configuration changes with 4 and 6 draft model switches and two SLVERR
+faults of each context.
+
+Three longer runs are in ``dv/tests_long.list``:
+``tb_fn_npu_stoch_random_changes_more`` (seeds 3 to 8),
+``tb_fn_npu_stoch_parallel_random_full`` (the random draft with the full test
+target, hidden 512 and 4 layers) and ``tb_fn_npu_stoch_seq_random_long`` (40
+tokens at depth 1, where the expected acceptance is the coupling's mean over
+the verified positions). All three pass. The random changes run 223,000 to
+427,000 cycles a seed, the full target accepted 2 of 15 drafts in 4,974,188
+cycles (598 s) with LAST_RESTART at most 30, and the 40-token run accepted 11
+of 28 drafts (0.393) against 11.21 with a standard deviation of 2.59 (0.400)
+from the coupling.
 
 Limit sizes
 ~~~~~~~~~~~
