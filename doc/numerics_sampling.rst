@@ -138,7 +138,7 @@ of 0 gives +0. Every other result is a normal number.
 
 The coefficients are the Taylor terms of degree 0, 1 and 2 at a. Each formula
 is evaluated in float64 in the order written and then rounded. None of the
-scaled values is within 3 x 10^-5 of a tie, so any correct float64 evaluation
+scaled values is within 2.9 x 10^-5 of a tie, so any correct float64 evaluation
 gives the same integers. Check values:
 
 .. list-table::

@@ -527,15 +527,10 @@ integer noise 3.339 x 10^-8 at 0xAF0038C0, both where the numerics place them
 and within its 2^-20 and 3.34 x 10^-8, and every result is a normal number or
 +0. The test fails above 2^-20 and 3.35 x 10^-8. The scan costs about 125
 instructions a word, a fifth of them in the vectorized logarithms, and it is
-most of the time of ``test_sampling.py``. On the shared 8-core machine at a
-load of about 30 the file took 150 seconds of CPU time and 93 seconds, against
-about 9 seconds of CPU time without the scan, so ``make model-test`` stays
-near a minute only on a machine with its cores free.
+most of the time of ``test_sampling.py``.
 
-One sentence of the numerics does not hold. Coefficient C2 of row 196 lies
-2.99 x 10^-5 from a rounding tie, and the text says that no scaled value lies
-within 3 x 10^-5 of one. The integers are not affected, so the check of the
-sentence is an expected failure until the text is changed.
+The margin of the table's scaled values from a rounding tie is checked against
+the 2.9 x 10^-5 that the numerics state (C2 of row 196 comes closest).
 
 ``dv/spec/tb_fn_spec_stoch.sv`` drives the speculation controller alone in
 stochastic mode, with its own models of the scheduler (beats, HANDOFF and END
