@@ -56,6 +56,12 @@ which only assertions read. The routed netlists of `fn_fault`, `fn_regs`,
 synthesis misses the clock before layout repair. The known issues below give
 each miss with its reason.
 
+After release 1.0 the tree adds stochastic sampling, the first item of the
+later work. Its figures are in the table below, and the release's figures
+hold for the units it does not touch. It changes the controller, the register
+port and the tensor engine's drain, so the layout and proofs of `fn_tensor`
+and of `fn_regs` above are those of release 1.0.
+
 ## Features
 
 - Two hardware contexts (target and draft), each with two 1,024-instruction
@@ -79,6 +85,10 @@ each miss with its reason.
 - Speculation controller with target-only, sequential and adaptive parallel
   drafting (draft depth 1 to 7), squash requests, KV rollback and the draft's
   window floor on a draft model switch.
+- Stochastic sampling as a run setting: every token is drawn from
+  softmax(x/T) by a Gumbel race with keyed noise (Threefry-2x32-20 and a
+  fixed-point -ln(-ln u)) that target and draft share, so speculative decoding
+  gives exactly the stream of target-only sampling in every mode.
 - Fault unit with a watchdog and a retry budget per context. An abort, squash
   or fault restarts one context while the other keeps running.
 - Shadow registers armed per context, with layer, step and program classes.
@@ -109,8 +119,15 @@ of the requirements.
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.2% of lines and 96.8% of branches over the CI subset (71 runs, total 99.1% and 98.5%), and every test plan cover point of the subset is hit | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 88 drawn: 73 killed, 13 proved equivalent, 2 waived, none open | `make mutants-ci` |
+| Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
+| Restart after a rejection in stochastic mode | within 100 cycles of the last write response | 20 cycles after the last write response at the ports in each held squash, at most 42 by LAST_RESTART after every squash of the stochastic runs | `make test` (`tb_fn_npu_stoch_restart`, `tb_fn_npu_stoch_*`) |
+| LM head cycles, stochastic against greedy, same layer (vocabulary 4,096, hidden 512) | at most 1% more | 74,779 against 74,698 cycles over three steps (0.11% more) | `make test` (`tb_fn_npu_stoch_lm_head`) |
+| Acceptance at T = 1 against the coupling's exact value | within the coupling's expectation | VQ copy 9 of 9 (coupling 1.0000); random draft 4 of 14 in sequential mode against 3.90 ± 1.98 expected, 11 of 28 against 11.21 ± 2.59 in the 40-token run | `make test` (`tb_fn_npu_stoch_seq_vq`, `tb_fn_npu_stoch_seq_random`), `make test-long` (`tb_fn_npu_stoch_seq_random_long`) |
+| Race against softmax(x/T) at the controller, 200,000 draws each, chi-square at 0.001 (critical 24.32, 7 degrees of freedom) | pass at three temperatures | 11.74 (1/T = 0.5), 10.11 (1/T = 1), 6.28 (1/T = 2); a deliberately biased noise table in a copy of the RTL fails all three (217, 789, 1,221) | `make test` (`tb_fn_spec_stoch_chi_*`), `make noise-bias` |
+| Acceptance at the controller against the exact coupling probability | within three standard deviations | 0.71539 over 34,349 trials against 0.71685 (0.6 standard deviations) | `make test` (`tb_fn_spec_stoch_accept`) |
+| Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 190.0 ps (WC) and 726.6 ps (BC), hold slack 13.7 ps (WC) and 7.2 ps (BC), 0 DRC faults, 119,338 cells, 37,378 um² | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 549.1 ps (WC) and 1,245.3 ps (BC), hold slack 34.5 ps (WC) and 4.6 ps (BC), 0 DRC faults, 30,939 cells, 4,116 um² | `make pnr-fn_spec` |
+| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 415.3 ps (WC) and 1,230.6 ps (BC), hold slack 29.9 ps (WC) and 4.4 ps (BC), 0 DRC faults, 169,091 cells, 22,275 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 391.1 ps (WC) and 804.6 ps (BC), hold slack 61.0 ps (WC) and 17.3 ps (BC), 0 DRC faults, 57,261 cells, 8,256 um² | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 700.4 ps (WC) and 848.1 ps (BC), hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults, 1,817 cells, 220 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 788.1 ps (WC) and 1,323.7 ps (BC), hold slack 57.9 ps (WC) and 3.1 ps (BC), 0 DRC faults, 84,999 cells, 26,210 um² | `make pnr-fn_vqdec` |
@@ -145,6 +162,7 @@ reads.
 | `make coverage` not run to its end | an instrumented decoding run takes over 35 minutes at `-O0`, so CI measures a subset without the top-level decoding, rotation, speculative and rate runs and their two cover points ("Coverage in CI" in Verification) |
 | Code no test reaches | `fn_tensor_drain` line 185, `fn_tensor_issue` lines 258 and 259, and the depth zero case of `fn_spec_draft`, which the register port never passes on |
 | Restart just after a draft program load | a squash that meets a pending draft model switch restarts as the switch's catch-up, fed from a history window read ahead from the load's completion (14 to 16 cycles in `tb_fn_npu_switch_verify`). A load that completes less than one LPDDR read latency before the restart still leaves it waiting for that read, over the 100-cycle budget, and no test places a load there |
+| Noise generator above its budget | the race runs five Threefry evaluations a beat, not four, because the eight consecutive entries of a beat fall into five counters when the first is odd and a beat carries one channel ("Sampling" in Numerics) |
 | Faults that meet a squash are invisible to the host | they carry the squashed epoch and are dropped like every old-epoch error, and the fault unit counts them but no register shows the count (`tb_fn_sched_squash_fault`) |
 | Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25 ("Rate" in Rotation unit) |
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in Draft decompressor) |
