@@ -1,3 +1,4 @@
++incdir+dv/regs
 -f rtl/fn_regs.f
 rtl/regs/fn_restart_meter.sv
 dv/regs/tb_fn_regs.sv
