@@ -296,6 +296,13 @@ includes that change and the merges that followed it. The DMA, whose RTL did
 not change between the two runs, went from no failing endpoint to four, so
 the slack before repair moves by a few tens of picoseconds from run to run.
 
+With stochastic sampling, added after release 1.0, the whole design has
+1,705,572 cells, of them 336,905 registers, and 934,338 um², and the
+controller grows to 149,532 cells. The worst slack is -78.2 ps over 2
+endpoints, both the carry-save register of the second multiplier of one
+vector lane from its operand select, and the layout estimate meets the clock
+with 308 ps to spare. The controller has no failing endpoint.
+
 The vector unit's table functions work in fixed point ("Table functions" in
 the vector unit's numerics). Their multipliers are only as wide as the error
 budget needs (the widest is 24 x 25, the reduced argument times ln 2 / 64 in
