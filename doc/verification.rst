@@ -1180,7 +1180,7 @@ Mutants are deliberate test bugs. Each is a one-line fault in the RTL that a
 named test has to catch, and each is applied only to a copy of the tree under
 the build folder, never to ``rtl/``. ``dv/mutants.tsv`` holds one row per
 mutant with its id, unit, file, line, the old and new text, the test and a
-note, 88 rows in all.
+note, 99 rows in all.
 
 ``scripts/mutants_draw UNIT COUNT TEST`` draws the lines. It takes every line
 of the unit that an operator can change (not declarations, ports, comments or
