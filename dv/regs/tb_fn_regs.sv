@@ -27,9 +27,6 @@ module tb_fn_regs;
       .restart_cycles_o(meter_cycles)
   );
 
-  int unsigned errors = 0;
-  int unsigned checks = 0;
-
   // One squash at the meter: abort in step 0, write responses of the context in the given steps,
   // squash done and the first issue. A response after squash done and responses of the other
   // context must not move the origin.
@@ -59,61 +56,6 @@ module tb_fn_regs;
     end
     @(negedge clk_i);
     meter_write_response = '0;
-  endtask
-
-  task automatic check(input string what, input logic [63:0] seen, input logic [63:0] expected);
-    checks++;
-    if (seen !== expected) begin
-      errors++;
-      $error("%s: expected %h, seen %h", what, expected, seen);
-    end
-  endtask
-
-  // Host accesses with random valid delays and ready stalls
-  task automatic write(input reg_addr_t addr, input logic [31:0] data, input resp_e expected,
-                       input logic [3:0] strobe = 4'hF);
-    repeat ($urandom_range(0, 2)) @(negedge clk_i);
-    @(negedge clk_i);
-    req.aw_valid = 1'b1;
-    req.aw.addr  = addr;
-    req.w_valid  = 1'b1;
-    req.w.data   = data;
-    req.w.strb   = strobe;
-    req.b_ready  = 1'b0;
-    do @(posedge clk_i); while (!rsp.aw_ready);
-    @(negedge clk_i);
-    req.aw_valid = 1'b0;
-    req.w_valid  = 1'b0;
-    repeat ($urandom_range(0, 3)) @(negedge clk_i);
-    req.b_ready = 1'b1;
-    do @(posedge clk_i); while (!rsp.b_valid);
-    check($sformatf("write %h response", addr), 64'(rsp.b_resp), 64'(expected));
-    @(negedge clk_i);
-    req.b_ready = 1'b0;
-  endtask
-
-  task automatic read(input reg_addr_t addr, output logic [31:0] data, input resp_e expected);
-    repeat ($urandom_range(0, 2)) @(negedge clk_i);
-    @(negedge clk_i);
-    req.ar_valid = 1'b1;
-    req.ar.addr  = addr;
-    req.r_ready  = 1'b0;
-    do @(posedge clk_i); while (!rsp.ar_ready);
-    @(negedge clk_i);
-    req.ar_valid = 1'b0;
-    repeat ($urandom_range(0, 3)) @(negedge clk_i);
-    req.r_ready = 1'b1;
-    do @(posedge clk_i); while (!rsp.r_valid);
-    data = rsp.r.data;
-    check($sformatf("read %h response", addr), 64'(rsp.r.resp), 64'(expected));
-    @(negedge clk_i);
-    req.r_ready = 1'b0;
-  endtask
-
-  task automatic read_check(input reg_addr_t addr, input logic [31:0] expected);
-    logic [31:0] data;
-    read(addr, data, RespOkay);
-    check($sformatf("read %h", addr), 64'(data), 64'(expected));
   endtask
 
   task automatic pulse(ref logic [NumCtx-1:0] signal, input int unsigned ctx);
