@@ -39,6 +39,14 @@
 `define FN_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
   name: cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
 
+// Register chain that carries a check qualifier beside a pipeline, for checks only
+`define FN_CHECK_PIPE(name, depth, sig, clk = clk_i, rst_n = rst_ni) \
+  logic [(depth)-1:0] name; \
+  always_ff @(posedge clk or negedge rst_n) begin \
+    if (!(rst_n)) name <= '0; \
+    else name <= (depth)'({name, (sig)}); \
+  end
+
 `else
 
 `define FN_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
@@ -47,6 +55,7 @@
 `define FN_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni)
 `define FN_ASSERT_I(name, expr)
 `define FN_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
+`define FN_CHECK_PIPE(name, depth, sig, clk = clk_i, rst_n = rst_ni)
 
 `endif
 

@@ -225,17 +225,7 @@ module fn_fp32_mul
   // Checks
   // Data is checked only where it reaches a kept result (used_i). A token lane past the step's
   // count may carry TB words that the step never wrote, and used_q carries the flag to the result.
-`ifdef FN_ASSERTIONS_ON
-  logic [LATENCY-1:0] used_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      used_q <= '0;
-    end else begin
-      used_q <= LATENCY'({used_q, valid_i && used_i});
-    end
-  end
-`endif
+  `FN_CHECK_PIPE(used_q, LATENCY, valid_i && used_i)
 
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
   `FN_ASSERT_KNOWN(used_known_a, valid_i ? used_i : '0)
