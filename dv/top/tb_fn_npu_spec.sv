@@ -477,6 +477,11 @@ module tb_fn_npu_spec;
   int unsigned change_max = 150_000;
   longint unsigned next_change = 0;
   int armed_draft = 1;
+  int unsigned switches_at_arm = 0;
+
+  function automatic bit switch_waiting();
+    return switch_arms != 0 && u_monitor.switches == switches_at_arm;
+  endfunction
 
   task automatic random_scenario();
     int pick;
@@ -489,7 +494,9 @@ module tb_fn_npu_spec;
     // Every fault reruns a step, so each context gets a few errors and then configuration changes
     if (pick >= 6 && injected[pick>=8?0 : 1] >= ErrorsPerContext) pick = 0;
     if (pick < 4) begin
-      int mode = $urandom_range(2);
+      // While an armed draft model has not reached the ports, only the modes that run the draft,
+      // so that the switch is taken before the run ends
+      int mode = switch_waiting() ? $urandom_range(2, 1) : $urandom_range(2);
       int depth = $urandom_range(7, 1);
       host.write_ok(RegRunCfg, mode | depth << 4);
       config_changes++;
@@ -499,6 +506,7 @@ module tb_fn_npu_spec;
       if (armed) begin
         armed_draft = 3 - armed_draft;
         switch_arms++;
+        switches_at_arm = u_monitor.switches;
         $display("%0d: draft model %0d armed", cycle, armed_draft);
       end
     end else begin
