@@ -1179,8 +1179,11 @@ Mutants
 Mutants are deliberate test bugs. Each is a one-line fault in the RTL that a
 named test has to catch, and each is applied only to a copy of the tree under
 the build folder, never to ``rtl/``. ``dv/mutants.tsv`` holds one row per
-mutant with its id, unit, file, line, the old and new text, the test and a
-note, 99 rows in all.
+mutant with its id, unit, file, line, anchor, the old and new text, the test
+and a note, 99 rows in all. The anchor (such as ``1:7413efb2``) is a hash of
+the line with the fewest non-blank lines on each side that set it apart from
+every other line of the same text. ``scripts/mutants_draw`` writes it, and
+``scripts/mutants_anchor.py FILE LINE`` prints it for a row set by hand.
 
 ``scripts/mutants_draw UNIT COUNT TEST`` draws the lines. It takes every line
 of the unit that an operator can change (not declarations, ports, comments or
@@ -1206,7 +1209,11 @@ The rules that settle a row:
 * A row leaves the table only when its mutant does not build or its line is
   gone, and its replacement is drawn with a new seed and the same kind of line
   (``--seed``, ``--kind``), so ids are never reused. The old text is kept
-  exactly, so a row whose line has moved is found by its text.
+  exactly. A row is applied only on the line whose text and anchor both
+  match, so the line number is just a hint and a twin line of the same text
+  is never taken. When no line matches, the row ends as ``line-moved``, and
+  when more than one does, as ``line-not-unique``. Either fails the run until
+  the row is set again.
 
 An ``.eqy`` proof in ``formal/mutants`` compares the clean and the mutated
 tree with eqy. An ``.sby`` proof shows with SymbiYosys that the signal the
