@@ -362,6 +362,16 @@ eq-parts-%:
 	printf '%s' "$$report" | tee $(EQ_OUT)/parts/$*/summary.txt; \
 	exit $$status
 
+# A mutant that synthesis settles: the unit of a mutated copy of the tree (MUTANT_TREE) is
+# synthesized in that copy, and its netlist is proved equal to the RTL of this tree
+eq-mutant-%:
+	@test -d "$(MUTANT_TREE)" || { echo "eq-mutant: give MUTANT_TREE=DIR"; exit 1; }
+	@rm -rf $(EQ_OUT)/mutant/$*
+	@mkdir -p $(EQ_OUT)/mutant/$*
+	$(FLIST) $(PREFIX_ARGS) rtl/$*.f -o $(EQ_OUT)/mutant/$*/files.f
+	$(MAKE) --no-print-directory -C $(MUTANT_TREE) netlist-$* BUILD=$(abspath $(EQ_OUT))/mutant/$*/gate
+	$(call eq_run,$*,$(EQ_OUT)/mutant/$*/files.f,$(EQ_OUT)/mutant/$*/gate/synth/$*/$*.v,$(EQ_OUT)/mutant/$*/gate/synth/$*/stages,$(EQ_OUT)/mutant/$*/eq,$(EQ_MACRO_MODELS))
+
 # Gate-level simulation: each control unit's own testbench on its synthesized
 # netlist with the PDK's cell models, from unknown state, one seed each
 GATESIM_UNITS ?= fn_sched fn_spec fn_fault fn_regs fn_vqdec

@@ -1180,7 +1180,7 @@ Mutants are deliberate test bugs. Each is a one-line fault in the RTL that a
 named test has to catch, and each is applied only to a copy of the tree under
 the build folder, never to ``rtl/``. ``dv/mutants.tsv`` holds one row per
 mutant with its id, unit, file, line, anchor, the old and new text, the test
-and a note, 99 rows in all. The anchor (such as ``1:7413efb2``) is a hash of
+and a note, 101 rows in all. The anchor (such as ``1:7413efb2``) is a hash of
 the line with the fewest non-blank lines on each side that set it apart from
 every other line of the same text. ``scripts/mutants_draw`` writes it, and
 ``scripts/mutants_anchor.py FILE LINE`` prints it for a row set by hand.
@@ -1208,7 +1208,7 @@ The rules that settle a row:
   reason (``waived: REASON``).
 * A row leaves the table only when its mutant does not build or its line is
   gone, and its replacement is drawn with a new seed and the same kind of line
-  (``--seed``, ``--kind``), so ids are never reused. The old text is kept
+  (``--seed``, ``--kind``) under a new id. The old text is kept
   exactly. A row is applied only on the line whose text and anchor both
   match, so the line number is just a hint and a twin line of the same text
   is never taken. When no line matches, the row ends as ``line-moved``, and
@@ -1218,7 +1218,10 @@ The rules that settle a row:
 An ``.eqy`` proof in ``formal/mutants`` compares the clean and the mutated
 tree with eqy. An ``.sby`` proof shows with SymbiYosys that the signal the
 mutant changes equals what the clean line computes in every cycle where it is
-read, which is how a register kept through reset is settled.
+read, which is how a register kept through reset is settled. The note
+``equivalent: make eq-mutant-UNIT`` synthesizes the unit in the mutated copy
+and proves that netlist equal to the clean RTL with the equivalence checker,
+for a unit too large for eqy.
 
 .. table:: Mutants per unit (``dv/mutants.tsv``)
 
@@ -1226,29 +1229,56 @@ read, which is how a register kept through reset is settled.
    Unit    Rows   Equivalent  Waived  Tests
    ======  =====  ==========  ======  ===================================================
    common  8      1           0       ``tb_fn_fifo``, ``tb_fn_fp32``, ``tb_fn_arb_rr``,
-                                      ``tb_fn_fp_cvt``, ``tb_fn_ram``
-   regs    6      0           1       ``tb_fn_regs``
+                                      ``tb_fn_ram``, ``tb_fn_fp_cvt``
+   regs    8      0           1       ``tb_fn_regs``, ``tb_fn_regs_sample``
    sched   11     3           0       ``tb_fn_sched``
    dma     13     1           1       ``tb_fn_dma``
-   spad    3      0           0       ``tb_fn_spad``
+   spad    5      2           0       ``tb_fn_spad``
    tensor  11     3           0       ``tb_fn_tensor``
    vec     10     1           0       ``tb_fn_vec``
-   spec    10     2           0       ``tb_fn_spec``, ``tb_fn_spec_parallel``,
-                                      ``tb_fn_spec_argmax``
+   spec    19     2           0       ``tb_fn_spec``, ``tb_fn_spec_parallel``,
+                                      ``tb_fn_spec_argmax``, ``tb_fn_spec_noise``,
+                                      ``tb_fn_spec_race``
    fault   3      0           0       ``tb_fn_fault``
    rot     6      1           0       ``tb_fn_rot``
    vqdec   7      1           0       ``tb_fn_vqdec``
-   Total   88     13          2
+   Total   101    15          2
    ======  =====  ==========  ======  ===================================================
 
-Every other row, 73 in all, must be killed. M002, M021 and M054 are proved
+Every other row, 84 in all, must be killed. M002, M021 and M054 are proved
 with eqy, and M018, M026, M037, M038, M046, M060, M068, M089, M092 and M096
 with SymbiYosys, most of them on the clean tree, because a mutated register
 that loads itself asynchronously reads as a logic loop to the proof flow.
+M116 and M117 are proved on the synthesized scratchpad (``make
+eq-mutant-fn_spad``, about a minute each). M116 forms a weight lane's answer
+bank as bank + 32 instead of bank - 32, cut to six bits, where the two are the
+same. M117 runs the loop over a bank's requests one lane past the last, whose
+reads of bit 21 of 21-bit vectors are x in the RTL, and synthesis builds the
+same netlist as for the clean loop. An eqy proof of the whole scratchpad did
+not serve here, because one lane's partition alone took 17 GB. As a check of
+the method, the same proof run once on M015, which does change the
+scratchpad, ended in a difference.
 M052 and M083 are waived. Each replaces ``x_d = x_q`` by ``x_d = x_d`` as the
 default of a combinational block, which keeps the value registered at the
 last edge, so no simulation can tell the two apart, and synthesis reads it as
 a logic loop.
+
+The table was not always kept by these rules, and the following rows were set
+by hand. When the request stage and the prefix arbiter replaced the
+scratchpad's bank arbitration, the faults of M015 and M030 lost their lines,
+and new faults were written on the new lines under the same ids. M015 lets
+every lane that reaches a bank steer its row, and M030 lets the arbiter take a
+shared lane only while a fixed lane requests. In the same change M104 (answer bank + 32) and M105 (loop one lane too
+far), both waived, left the table although their lines remained. Their ids
+were used again, M104 for a written fault that keeps a read answer valid and
+M105 for a drawn sampling row. The two faults came back as M116 and M117 on
+their old lines, and both are now proved. M053 and M087 were moved by hand to
+the lines that took over their jobs (a DMA beat counts as landed on its write
+report, a decompressor tracker takes its stale bit from the abort of its own
+cycle), and M033 was first drawn on a rotation line that did not build and
+then reused for a new draw. Every other row that left the table did not build
+(M006, M011, M016, M023, M028, M040, M043, M048, M049, M071, M073, M075, M077,
+M084, M085, M090) and was replaced by a new draw.
 
 ``make mutants UNITS="sched dma"`` runs the rows of the named units
 (``IDS=M036-M096`` picks rows), and ``make mutants-ci`` those of the units in
