@@ -118,7 +118,7 @@ of the requirements.
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | on release 1.0: every unit at or above 96.5% of lines and 96.8% of branches over the CI subset (71 runs, total 99.1% and 98.6%), and every test plan cover point of the subset is hit. Not measured yet with stochastic sampling | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 99 drawn: 84 killed, 13 proved equivalent, 2 waived, none open (11 of them, M105 to M115, in the sampling logic, 6 in control) | `make mutants-ci` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 101 rows: 84 killed, 15 proved equivalent, 2 waived, none open. 11 of them (M105 to M115) are in the sampling logic, 6 of those in control. M116 and M117 are two scratchpad rows that had left the table while their lines remained, now proved on the synthesized scratchpad | `make mutants-ci` |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
 | Restart after a rejection in stochastic mode | within 100 cycles of the last write response | 20 cycles after the last write response at the ports in each held squash, at most 42 by LAST_RESTART after every squash of the stochastic runs | `make test` (`tb_fn_npu_stoch_restart`, `tb_fn_npu_stoch_*`) |
 | LM head cycles, stochastic against greedy, same layer (vocabulary 4,096, hidden 512) | at most 1% more | 74,779 against 74,698 cycles over three steps (0.11% more) | `make test` (`tb_fn_npu_stoch_lm_head`) |
@@ -128,7 +128,7 @@ of the requirements.
 | Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 190.0 ps (WC) and 726.6 ps (BC), hold slack 13.7 ps (WC) and 7.2 ps (BC), 0 DRC faults, 119,338 cells, 37,378 um² | `make pnr-fn_sched` |
 | Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 415.3 ps (WC) and 1,230.6 ps (BC), hold slack 29.9 ps (WC) and 4.4 ps (BC), 0 DRC faults, 169,091 cells, 22,275 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
-| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 391.1 ps (WC) and 804.6 ps (BC), hold slack 61.0 ps (WC) and 17.3 ps (BC), 0 DRC faults, 57,261 cells, 8,256 um² | `make pnr-fn_regs` |
+| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 490.0 ps (WC) and 749.0 ps (BC), hold slack 57.3 ps (WC) and 15.3 ps (BC), 0 DRC faults, 57,793 cells, 8,322 um², with the run-settings group | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 700.4 ps (WC) and 848.1 ps (BC), hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults, 1,817 cells, 220 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 788.1 ps (WC) and 1,323.7 ps (BC), hold slack 57.9 ps (WC) and 3.1 ps (BC), 0 DRC faults, 84,999 cells, 26,210 um² | `make pnr-fn_vqdec` |
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 257.3 ps (WC) and 691.5 ps (BC), hold slack 38.7 ps (WC) and 8.6 ps (BC), 0 DRC faults, 141,607 cells, 22,607 um² | `make pnr-fn_dma` |
@@ -137,7 +137,7 @@ of the requirements.
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 47.0 ps (WC) and 908.2 ps (BC), hold slack 55.8 ps (WC) and 14.6 ps (BC), 0 DRC faults, 668,476 cells, 90,276 um², with the drain RAMs placed by script. Laid out from the RTL before the MAC cell became a module of its own, which changes no logic | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in two attempts: the full-size run was stopped in global placement for lack of time and memory, and a layout-only top with one macro per bank (80 macros) stopped in global routing with 1.4 million tracks of overflow after hold repair reached its buffer limit (5,550 endpoints short, -306 ps worst). Its synthesized netlist is proved equal to its RTL | `make pnr-fn_spad`, `make pnr-fn_spad_reduced` |
 | Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec` (before its history window), `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, on the RTL of its layout) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (57 s), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` proved on its layout before the history window (the new layout is not checked yet), `fn_vec` no answer within 1,500 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (25 s, with the run-settings group), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` proved on its layout before the history window (the new layout is not checked yet), `fn_vec` no answer within 1,500 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 837 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
