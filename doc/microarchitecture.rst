@@ -415,11 +415,11 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 4,116
      - 49.4%
    * - ``fn_regs``
-     - 391.1, 804.6
-     - 61.0, 17.3
-     - 7.31, 11.80
-     - 57,261
-     - 8,256
+     - 490.0, 749.0
+     - 57.3, 15.3
+     - 7.37, 11.90
+     - 57,793
+     - 8,322
      - 34.5%
    * - ``fn_fault``
      - 700.4, 848.1

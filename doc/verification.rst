@@ -1137,7 +1137,7 @@ Test (``make gatesim``)       Cycles checked after reset
 ``tb_fn_sched_gates``         62,863
 ``tb_fn_spec_gates``          185,254
 ``tb_fn_fault_gates``         60,000
-``tb_fn_regs_gates``          837
+``tb_fn_regs_gates``          1,644
 ``tb_fn_vqdec_gates``         110,965
 ============================  ==========================
 
