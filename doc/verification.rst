@@ -1248,37 +1248,39 @@ for a unit too large for eqy.
 Every other row, 84 in all, must be killed. M002, M021 and M054 are proved
 with eqy, and M018, M026, M037, M038, M046, M060, M068, M089, M092 and M096
 with SymbiYosys, most of them on the clean tree, because a mutated register
-that loads itself asynchronously reads as a logic loop to the proof flow.
-M116 and M117 are proved on the synthesized scratchpad (``make
-eq-mutant-fn_spad``, about a minute each). M116 forms a weight lane's answer
-bank as bank + 32 instead of bank - 32, cut to six bits, where the two are the
-same. M117 runs the loop over a bank's requests one lane past the last, whose
-reads of bit 21 of 21-bit vectors are x in the RTL, and synthesis builds the
-same netlist as for the clean loop. An eqy proof of the whole scratchpad did
-not serve here, because one lane's partition alone took 17 GB. As a check of
-the method, the same proof run once on M015, which does change the
-scratchpad, ended in a difference.
+that loads itself asynchronously reads as a logic loop to the proof flow. M116
+and M117 are proved on the synthesized scratchpad (``make eq-mutant-fn_spad``,
+about a minute each). M116 forms a weight lane's answer bank as bank + 32
+instead of bank - 32, cut to six bits, where the two are the same. M117 runs
+the loop over a bank's requests one lane past the last, whose reads of bit 21
+of 21-bit vectors are x in the RTL, and synthesis builds the same netlist as
+for the clean loop. An eqy proof of the whole scratchpad did not serve here,
+because one lane's partition alone took 17 GB. As a check of the method, the
+same proof run once on M015, which does change the scratchpad, ended in a
+difference.
+
 M052 and M083 are waived. Each replaces ``x_d = x_q`` by ``x_d = x_d`` as the
-default of a combinational block, which keeps the value registered at the
-last edge, so no simulation can tell the two apart, and synthesis reads it as
-a logic loop.
+default of a combinational block, which keeps the value registered at the last
+edge, so no simulation can tell the two apart, and synthesis reads it as a
+logic loop.
 
 The table was not always kept by these rules, and the following rows were set
 by hand. When the request stage and the prefix arbiter replaced the
 scratchpad's bank arbitration, the faults of M015 and M030 lost their lines,
 and new faults were written on the new lines under the same ids. M015 lets
 every lane that reaches a bank steer its row, and M030 lets the arbiter take a
-shared lane only while a fixed lane requests. In the same change M104 (answer bank + 32) and M105 (loop one lane too
-far), both waived, left the table although their lines remained. Their ids
-were used again, M104 for a written fault that keeps a read answer valid and
-M105 for a drawn sampling row. The two faults came back as M116 and M117 on
-their old lines, and both are now proved. M053 and M087 were moved by hand to
-the lines that took over their jobs (a DMA beat counts as landed on its write
-report, a decompressor tracker takes its stale bit from the abort of its own
-cycle), and M033 was first drawn on a rotation line that did not build and
-then reused for a new draw. Every other row that left the table did not build
-(M006, M011, M016, M023, M028, M040, M043, M048, M049, M071, M073, M075, M077,
-M084, M085, M090) and was replaced by a new draw.
+shared lane only while a fixed lane requests. In the same change M104 (answer
+bank + 32) and M105 (loop one lane too far), both waived, left the table
+although their lines remained. Their ids were used again, M104 for a fault
+written by hand that keeps a read answer valid and M105 for a drawn sampling
+row. The two faults came back as M116 and M117 on their old lines, and both
+are now proved. M053 and M087 were moved by hand to the lines that took over
+their jobs (a DMA beat counts as landed on its write report, a decompressor
+tracker takes its stale bit from the abort of its own cycle), and M033 was
+first drawn on a rotation line that did not build and then reused for a new
+draw. Every other row that left the table did not build (M006, M011, M016,
+M023, M028, M040, M043, M048, M049, M071, M073, M075, M077, M084, M085, M090)
+and was replaced by a new draw.
 
 ``make mutants UNITS="sched dma"`` runs the rows of the named units
 (``IDS=M036-M096`` picks rows), and ``make mutants-ci`` those of the units in
