@@ -704,12 +704,38 @@ Test                                       Checks
 ``tb_fn_npu_stoch_lm_head``                one case greedy, then stochastic from reset, both
                                            target-only with fixed memory timing, and the LM
                                            head timed at the ports in each
+``tb_fn_npu_stoch_new_settings``           a sequential run with the random draft at depth 2,
+                                           then a new seed and 1/T = 0.5 written once it has
+                                           stopped and a second run without reset, each with
+                                           the stream and counts of its own settings
+``tb_fn_npu_stoch_then_greedy``            a sequential stochastic run with the VQ copy at
+                                           depth 3, then only the enable cleared and a second
+                                           run, which must give greedy target-only decoding
+                                           with every draft accepted
+``tb_fn_npu_stoch_reset_run``              reset of an adaptive parallel run with the random
+                                           draft while the target verifies and the draft has a
+                                           step under way, the reset state and a read in the
+                                           first cycle after it, then the case written again
+                                           and run from the start
+``tb_fn_npu_stoch_sample_registers``       the four settings alone, with their reset values,
+                                           every seed bit both ways, SAMPLE_CTRL bits 31:1 read
+                                           as zero, 1/T taken at its limits and refused for
+                                           zero, subnormal, infinite, NaN and negative values,
+                                           then two resets from written values with a read and
+                                           a write in the first cycle after each
 =========================================  ====================================================
 
 The LM head run uses the vocabulary of 4,096 and hidden 512 of the test target
 with one layer, and times the LM head from the first request of its weight
 stream in a step to that step's token-history write. Because the memory timing
 is fixed, the two runs differ only in the race.
+
+The second run of ``tb_fn_npu_stoch_new_settings`` and
+``tb_fn_npu_stoch_then_greedy`` starts from the memory that the first run left,
+and between the runs the host writes only the settings, so a setting that the
+design takes once, or keeps from the run before, shows in the second stream.
+Their counts are taken as differences across each run, because only reset and
+PERF_CTRL clear the counters.
 
 Every run of the table passes on seed 1 (seed 2 for the restart run) and takes
 one to two minutes on a lightly loaded machine, and every stream equals

@@ -68,14 +68,15 @@ module tb_fn_npu_spec;
   addr_t lm_lo;
   addr_t lm_hi;
 
-  task automatic load_case();
+  // A later run of the same simulation may keep the memory that the runs before it left
+  task automatic load_case(bit images = 1'b1);
     int fd;
     string key;
     bit ok;
     longint unsigned a;
     longint unsigned b;
     longint unsigned c;
-    load_images();
+    if (images) load_images();
     read_expected_counts(expected_committed, expected_generated, ok);
     if (!ok) return;
     prompt_len = expected_committed + 1 - expected_generated;
@@ -2026,6 +2027,450 @@ module tb_fn_npu_spec;
     end
   endtask
 
+  // Run settings across runs and resets
+
+  localparam logic [11:0] RegSampleCtrl = 12'h0A0;
+  localparam logic [11:0] RegSampleSeedLo = 12'h0A4;
+  localparam logic [11:0] RegSampleSeedHi = 12'h0A8;
+  localparam logic [11:0] RegSampleInvTemp = 12'h0AC;
+  localparam logic [31:0] InvTempReset = 32'h3F80_0000;
+  localparam logic [31:0] CtxStatusReset = 32'h007C_0000;
+  localparam logic [11:0] SettingRegs[4] = '{
+      RegSampleCtrl,
+      RegSampleSeedLo,
+      RegSampleSeedHi,
+      RegSampleInvTemp
+  };
+  localparam logic [31:0] SettingResets[4] = '{32'h0, 32'h0, 32'h0, InvTempReset};
+  localparam logic [11:0] CounterRegs[4] = '{RegAccepted, RegRejected, RegSquashes, RegSteps};
+  localparam int unsigned ResetAfterTokens = 3;
+  localparam int unsigned ResetCycles = 6;
+
+  function automatic string setting_label(int i);
+    case (i)
+      0: return "SAMPLE_CTRL";
+      1: return "SAMPLE_SEED_LO";
+      2: return "SAMPLE_SEED_HI";
+      default: return "SAMPLE_INV_TEMP";
+    endcase
+  endfunction
+
+  function automatic string counter_label(int i);
+    case (i)
+      0: return "ACCEPTED";
+      1: return "REJECTED";
+      2: return "SQUASHES";
+      default: return "STEPS";
+    endcase
+  endfunction
+
+  task automatic check_settings(logic [31:0] expected[4], string when);
+    foreach (SettingRegs[i]) begin
+      host.read_expect(SettingRegs[i], expected[i], '1, RespOkay, {setting_label(i), " ", when});
+    end
+  endtask
+
+  // The values of the case's settings.txt, over what the registers held before
+  task automatic case_settings(inout logic [31:0] values[4]);
+    foreach (setting_addr[s]) begin
+      foreach (SettingRegs[i]) if (SettingRegs[i] == setting_addr[s]) values[i] = setting_value[s];
+    end
+  endtask
+
+  task automatic clear_settings();
+    setting_name.delete();
+    setting_addr.delete();
+    setting_value.delete();
+    setting_mask.delete();
+    setting_other.delete();
+  endtask
+
+  // Counts of the case's run model, -1 where it gives none (adaptive parallel runs)
+  task automatic read_model_counts(output int counts[4]);
+    int fd;
+    string key;
+    string line;
+    counts = '{-1, -1, -1, -1};
+    fd = $fopen({case_dir, "/expect.txt"}, "r");
+    if (fd == 0) begin
+      fail("no expect.txt");
+      return;
+    end
+    while ($fscanf(
+        fd, "%s", key
+    ) == 1) begin
+      case (key)
+        "accepted": void'($fscanf(fd, "%d", counts[0]));
+        "rejected": void'($fscanf(fd, "%d", counts[1]));
+        "squashes": void'($fscanf(fd, "%d", counts[2]));
+        "steps": void'($fscanf(fd, "%d", counts[3]));
+        default: void'($fgets(line, fd));
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // One run of the loaded case from START to done: its stream and, where the model gives them,
+  // its counts. The counts are taken across the run, because the register map clears the
+  // counters only at reset and through PERF_CTRL.
+  task automatic settings_run(string label);
+    logic [31:0] at_start[4];
+    logic [31:0] in_run[4];
+    int counts[4];
+    longint unsigned start;
+    read_model_counts(counts);
+    foreach (CounterRegs[i]) host.read_value(CounterRegs[i], at_start[i]);
+    u_monitor.new_run();
+    u_monitor.tokens_checked = 0;
+    done = 1'b0;
+    start = cycle;
+    host.write_ok(RegRunCtrl, 32'h1);
+    wait_done(int'(watchdog_limit), label);
+    if (!done || abandoned) return;
+    check_stream(label);
+    foreach (CounterRegs[i]) begin
+      host.read_value(CounterRegs[i], in_run[i]);
+      in_run[i] -= at_start[i];
+      if (counts[i] >= 0 && in_run[i] != 32'(counts[i])) begin
+        string name = counter_label(i);
+        fail($sformatf(
+             "%s %0d in the %s, the run model gives %0d", name, in_run[i], label, counts[i]));
+      end
+    end
+    $display(
+        "MEASURE %s: %0d tokens in %0d cycles, %0d accepted, %0d rejected, %0d squashes, %0d steps",
+        label, u_monitor.tokens_checked, cycle - start, in_run[0], in_run[1], in_run[2], in_run[3]);
+  endtask
+
+  // Every valid and ready output low, and the interrupt quiet, while reset_with_access holds reset
+  bit reset_watch = 1'b0;
+  int unsigned reset_edges = 0;
+
+  always @(posedge clk) begin
+    if (reset_watch && !rst_n) begin
+      reset_edges++;
+      if (lite.rsp.aw_ready !== 1'b0 || lite.rsp.w_ready !== 1'b0 || lite.rsp.b_valid !== 1'b0 ||
+          lite.rsp.ar_ready !== 1'b0 || lite.rsp.r_valid !== 1'b0 || lpr_req[0].ar_valid !== 1'b0 ||
+          lpr_req[0].r_ready !== 1'b0 || lpr_req[1].ar_valid !== 1'b0 ||
+          lpr_req[1].r_ready !== 1'b0 || lpw_req.aw_valid !== 1'b0 || lpw_req.w_valid !== 1'b0 ||
+          lpw_req.b_ready !== 1'b0 || nm_req.ar_valid !== 1'b0 || nm_req.r_ready !== 1'b0 ||
+          irq !== 1'b0) begin
+        fail("valid, ready or interrupt not low during reset");
+      end
+    end
+  end
+
+  // Reset between clock edges, released with an access already presented. The access must be
+  // taken on the third edge after the release and answered OKAY, a read with expected.
+  task automatic reset_with_access(bit write, logic [11:0] addr, logic [31:0] data,
+                                   logic [31:0] expected, string what);
+    int edges = 0;
+    bit address_taken = 1'b0;
+    bit data_taken = 1'b0;
+    int address_edge = -1;
+    int data_edge = -1;
+    host.lock();
+    @(posedge clk);
+    #0.5 rst_n = 1'b0;
+    lite.req <= '0;
+    reset_watch = 1'b1;
+    reset_edges = 0;
+    repeat (ResetCycles) @(posedge clk);
+
+    #0.4 rst_n = 1'b1;
+    if (write) begin
+      lite.req.aw.addr  <= addr;
+      lite.req.aw.prot  <= '0;
+      lite.req.aw_valid <= 1'b1;
+      lite.req.w.data   <= data;
+      lite.req.w.strb   <= 4'hF;
+      lite.req.w_valid  <= 1'b1;
+    end else begin
+      lite.req.ar.addr  <= addr;
+      lite.req.ar.prot  <= '0;
+      lite.req.ar_valid <= 1'b1;
+    end
+    while (!(address_taken && data_taken) && edges < 20) begin
+      @(posedge clk);
+      edges++;
+      if (!address_taken && (write ? lite.rsp.aw_ready : lite.rsp.ar_ready) === 1'b1) begin
+        address_taken = 1'b1;
+        address_edge  = edges;
+        lite.req.aw_valid <= 1'b0;
+        lite.req.ar_valid <= 1'b0;
+      end
+      if (!data_taken && (!write || lite.rsp.w_ready === 1'b1)) begin
+        data_taken = 1'b1;
+        data_edge  = edges;
+        lite.req.w_valid <= 1'b0;
+      end
+    end
+    reset_watch = 1'b0;
+    if (reset_edges < ResetCycles) fail($sformatf("only %0d edges checked in reset", reset_edges));
+    if (!write && address_edge != 3) begin
+      fail($sformatf("read of %s after reset taken on edge %0d, expected 3", what, address_edge));
+    end
+    if (write && (address_edge != 3 || data_edge != 3)) begin
+      fail($sformatf(
+           "write of %s after reset: address taken on edge %0d, data on edge %0d, expected 3",
+           what,
+           address_edge,
+           data_edge
+           ));
+    end
+
+    // Response
+    if (write) lite.req.b_ready <= 1'b1;
+    else lite.req.r_ready <= 1'b1;
+    edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while ((write ? lite.rsp.b_valid : lite.rsp.r_valid) !== 1'b1 && edges < 100);
+    if (write) begin
+      if (lite.rsp.b_valid !== 1'b1) fail({"no response to the first write after reset, ", what});
+      else if (lite.rsp.b_resp != RespOkay) begin
+        fail($sformatf("first write after reset, %s: %s", what, lite.rsp.b_resp.name()));
+      end
+    end else begin
+      if (lite.rsp.r_valid !== 1'b1) fail({"no response to the first read after reset, ", what});
+      else if (lite.rsp.r.resp != RespOkay || lite.rsp.r.data !== expected) begin
+        fail($sformatf(
+             "first read after reset, %s: 0x%08h %s, expected 0x%08h",
+             what,
+             lite.rsp.r.data,
+             lite.rsp.r.resp.name(),
+             expected
+             ));
+      end
+    end
+    $display("%0d: reset for %0d edges, first %s of %s taken on edge %0d", cycle, reset_edges,
+             write ? "write" : "read", what, address_edge);
+    host.idle();
+  endtask
+
+  // The four settings at the register port alone, from power-on reset and from written values
+  task automatic sample_registers_scenario();
+    logic [31:0] expected[4];
+    logic [31:0] seeds[$] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'hA5C3_0F96, 32'h0000_0001};
+    logic [31:0] taken[$] = '{32'h0080_0000, 32'h7F7F_FFFF, 32'h3F00_0000, 32'h4000_0001};
+    logic [31:0] refused[$] = '{
+        32'h0000_0000,
+        32'h007F_FFFF,
+        32'h0000_0001,
+        32'h7F80_0000,
+        32'h7FC0_0000,
+        32'h7F80_0001,
+        32'h8000_0000,
+        32'hBF80_0000,
+        32'h8080_0000,
+        32'hFF80_0000
+    };
+    expected = SettingResets;
+    check_settings(expected, "after power-on reset");
+
+    // Enable: bit 0 only, the rest ignored and read as zero
+    host.write_ok(RegSampleCtrl, 32'hFFFF_FFFF);
+    expected[0] = 32'h1;
+    check_settings(expected, "after 0xFFFFFFFF to SAMPLE_CTRL");
+    host.write_ok(RegSampleCtrl, 32'hFFFF_FFFE);
+    expected[0] = 32'h0;
+    check_settings(expected, "after 0xFFFFFFFE to SAMPLE_CTRL");
+
+    // Seed halves, each bit at both values, neither half disturbing the other
+    foreach (seeds[p]) begin
+      host.write_ok(RegSampleSeedLo, seeds[p]);
+      host.write_ok(RegSampleSeedHi, ~seeds[p]);
+      expected[1] = seeds[p];
+      expected[2] = ~seeds[p];
+      check_settings(expected, $sformatf("after seed 0x%08h_%08h", ~seeds[p], seeds[p]));
+    end
+
+    // 1/T: positive normal numbers are taken, anything else refused without a change
+    foreach (taken[v]) begin
+      host.write_expect(RegSampleInvTemp, taken[v], RespOkay, 4'hF, $sformatf(
+                        "SAMPLE_INV_TEMP 0x%08h", taken[v]));
+      expected[3] = taken[v];
+      check_settings(expected, $sformatf("after 1/T 0x%08h", taken[v]));
+    end
+    foreach (refused[v]) begin
+      host.write_expect(RegSampleInvTemp, refused[v], RespSlverr, 4'hF, $sformatf(
+                        "SAMPLE_INV_TEMP 0x%08h", refused[v]));
+      check_settings(expected, $sformatf("after refused 1/T 0x%08h", refused[v]));
+    end
+    host.write_expect(RegSampleSeedLo, 32'h1234_5678, RespSlverr, 4'b0011,
+                      "SAMPLE_SEED_LO partial strobe");
+    host.write_expect(RegSampleCtrl, 32'h1, RespSlverr, 4'b0001, "SAMPLE_CTRL partial strobe");
+    check_settings(expected, "after partial strobes");
+
+    // Resets from written values, a read and then a write in the first cycle after each
+    expected = '{32'h1, 32'hDEAD_BEEF, 32'h0BAD_F00D, 32'h4080_0000};
+    foreach (SettingRegs[i]) host.write_ok(SettingRegs[i], expected[i]);
+    check_settings(expected, "before the first reset");
+    reset_with_access(1'b0, RegSampleInvTemp, 32'h0, InvTempReset, "SAMPLE_INV_TEMP");
+    expected = SettingResets;
+    check_settings(expected, "after the first reset");
+    expected = '{32'h1, 32'h0BAD_F00D, 32'hDEAD_BEEF, 32'h3E80_0000};
+    foreach (SettingRegs[i]) host.write_ok(SettingRegs[i], expected[i]);
+    check_settings(expected, "before the second reset");
+    reset_with_access(1'b1, RegSampleSeedHi, 32'h1357_9BDF, 32'h0, "SAMPLE_SEED_HI");
+    expected = SettingResets;
+    expected[2] = 32'h1357_9BDF;
+    check_settings(expected, "after the second reset and a write in its first cycle");
+  endtask
+
+  function automatic bit same_stream(int tokens[$]);
+    if (tokens.size() != u_monitor.expected_tokens.size()) return 1'b0;
+    foreach (tokens[i]) if (tokens[i] != u_monitor.expected_tokens[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Two cases of one model without a reset between them: the first run, the second case's
+  // settings written once it has stopped, and the second run over the memory the first left.
+  // A greedy second case only clears the enable, so its run keeps the first seed and 1/T.
+  task automatic rerun_scenario();
+    string base = case_dir;
+    string case_args = "";
+    string extra[2] = '{"", ""};
+    string dirs[2];
+    int first_stream[$];
+    logic [31:0] expected[4];
+    logic [31:0] first[4];
+    void'($value$plusargs("case_args=%s", case_args));
+    void'($value$plusargs("first_args=%s", extra[0]));
+    void'($value$plusargs("second_args=%s", extra[1]));
+    foreach (dirs[run]) begin
+      dirs[run] = {base, run == 0 ? "/first" : "/second"};
+      case_dir  = dirs[run];
+      make_case(extra[run] == "" ? case_args : {case_args, ",", extra[run]});
+      if (errors != 0) return;
+    end
+
+    // First run
+    case_dir = dirs[0];
+    load_case();
+    if (errors != 0) return;
+    if (setting_name.size() == 0) begin
+      fail("the first case is not stochastic");
+      return;
+    end
+    first_stream = u_monitor.expected_tokens;
+    u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+    apply_host_writes("host.txt");
+    host.write_ok(RegIrqEnable, 32'h1F);
+    expected = SettingResets;
+    case_settings(expected);
+    first = expected;
+    check_settings(expected, "before the first run");
+    settings_run("first run");
+    if (errors != 0 || abandoned) return;
+
+    // Second case's settings while stopped
+    case_dir = dirs[1];
+    clear_settings();
+    u_monitor.forget_case();
+    load_case(1'b0);
+    if (errors != 0) return;
+    if (same_stream(first_stream)) begin
+      fail("both cases give one stream, so the second run cannot show the new settings");
+      return;
+    end
+    if (setting_name.size() == 0) begin
+      host.write_ok(RegSampleCtrl, 32'h0);
+      expected[0] = 32'h0;
+    end else begin
+      foreach (setting_addr[s]) host.write_ok(setting_addr[s], setting_value[s]);
+      case_settings(expected);
+      if (expected[1] == first[1] && expected[2] == first[2] && expected[3] == first[3]) begin
+        fail("the second case has the first case's seed and 1/T");
+        return;
+      end
+    end
+    check_settings(expected, "before the second run");
+    $display("%0d: settings 0x%0h 0x%08h_%08h 0x%08h, then 0x%0h 0x%08h_%08h 0x%08h", cycle,
+             first[0], first[2], first[1], first[3], expected[0], expected[2], expected[1],
+             expected[3]);
+    settings_run("second run");
+  endtask
+
+  // Reset in the middle of a stochastic run, while the target verifies and the draft has a step
+  // under way, then the case again from its host writes, which program both contexts and write
+  // the same settings. The memory keeps what the cut run left.
+  task automatic reset_rerun_scenario();
+    string case_args = "";
+    logic [31:0] generated = '0;
+    logic [31:0] expected[4];
+    if ($value$plusargs("case_args=%s", case_args)) make_case(case_args);
+    if (errors != 0) return;
+    load_case();
+    if (errors != 0) return;
+    if (setting_name.size() == 0) begin
+      fail("the case is not stochastic");
+      return;
+    end
+    u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+    apply_host_writes("host.txt");
+    for (int c = 0; c < 2; c++) host.write_ok(CtxBank[c] + CtxRetryBudget, RetryBudget);
+    host.write_ok(RegIrqEnable, 32'h1F);
+    u_monitor.new_run();
+    host.write_ok(RegRunCtrl, 32'h1);
+
+    // Cut
+    while (!done) begin
+      if (irq === 1'b1) service_irq();
+      host.read_value(RegGenerated, generated);
+      if (generated >= ResetAfterTokens && target_verifying() && draft_running()) break;
+      repeat (16) @(posedge clk);
+    end
+    if (done) begin
+      fail($sformatf(
+           "the run ended before a verify with a draft step beside it, %0d tokens", generated));
+      return;
+    end
+    $display(
+        "%0d: reset with %0d tokens out, the target verifying %0d tokens at %0d, the draft at %0d, %0d and %0d writes open",
+        cycle, generated, u_monitor.step_tokens(u_monitor.step_of(0)), u_monitor.step_position(
+        u_monitor.step_of(0)), u_monitor.step_position(u_monitor.step_of(1)),
+        u_monitor.outstanding_writes(0), u_monitor.outstanding_writes(1));
+    reset_with_access(1'b0, RegSampleInvTemp, 32'h0, InvTempReset, "SAMPLE_INV_TEMP");
+    squashes_seen   = '0;
+    restart_pending = 1'b0;
+    u_monitor.forget_steps();
+    u_monitor.forget_case();
+    clear_settings();
+
+    // Reset state
+    expected = SettingResets;
+    check_settings(expected, "after the reset in the run");
+    host.read_expect(RegStatus, 32'h0, '1, RespOkay, "STATUS after the reset in the run");
+    host.read_expect(RegCommitted, 32'h0, '1, RespOkay, "COMMITTED after the reset in the run");
+    host.read_expect(RegGenerated, 32'h0, '1, RespOkay, "GENERATED after the reset in the run");
+    host.read_expect(RegIrqStatus, 32'h0, '1, RespOkay, "IRQ_STATUS after the reset in the run");
+    foreach (CounterRegs[i]) begin
+      host.read_expect(CounterRegs[i], 32'h0, '1, RespOkay, {
+                       counter_label(i), " after the reset in the run"});
+    end
+    for (int c = 0; c < 2; c++) begin
+      host.read_expect(CtxBank[c] + CtxStatus, CtxStatusReset, '1, RespOkay, $sformatf(
+                       "CTX_STATUS of context %0d after the reset in the run", c));
+      host.read_expect(CtxBank[c] + CtxArm, 32'h0, 32'hF, RespOkay, $sformatf(
+                       "ARM of context %0d after the reset in the run", c));
+    end
+
+    // The case again
+    load_case(1'b0);
+    if (errors != 0) return;
+    apply_host_writes("host.txt");
+    for (int c = 0; c < 2; c++) host.write_ok(CtxBank[c] + CtxRetryBudget, RetryBudget);
+    host.write_ok(RegIrqEnable, 32'h1F);
+    case_settings(expected);
+    check_settings(expected, "written again after the reset");
+    settings_run("run after the reset");
+    if ($test$plusargs("expect_parallel") && u_monitor.steps_seen[1] == 0) begin
+      fail("the draft never ran a step");
+    end
+  endtask
+
   // Progress lines
   // A long run prints where it stands every +progress=N cycles, so a slow run can be told from a
   // hung one while it is still going.
@@ -2093,6 +2538,14 @@ module tb_fn_npu_spec;
     end
     if (scenario == "lm_head") begin
       lm_head_scenario();
+      return;
+    end
+    if (scenario == "rerun") begin
+      rerun_scenario();
+      return;
+    end
+    if (scenario == "reset_rerun") begin
+      reset_rerun_scenario();
       return;
     end
     if ($value$plusargs("case_args=%s", case_args)) make_case(case_args);
@@ -2291,6 +2744,7 @@ module tb_fn_npu_spec;
     if ($value$plusargs("change_max=%d", value)) change_max = value;
     start_host();
     if (scenario == "registers") test_registers();
+    else if (scenario == "sample_registers") sample_registers_scenario();
     else run_case();
     repeat (20) @(posedge clk);
     end_test();
