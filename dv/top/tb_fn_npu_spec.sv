@@ -2160,17 +2160,52 @@ module tb_fn_npu_spec;
     end
   end
 
+  // LPDDR read bursts in flight, both managers
+  int unsigned reads_open = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reads_open = 0;
+    else begin
+      for (int port = 0; port < 2; port++) begin
+        if (lpr_req[port].ar_valid && lpr_rsp[port].ar_ready) reads_open++;
+        if (lpr_rsp[port].r_valid && lpr_req[port].r_ready && lpr_rsp[port].r.last &&
+            reads_open != 0)
+          reads_open--;
+      end
+    end
+  end
+
+  function automatic bit reads_in_flight();
+    return reads_open != 0 && u_monitor.nms_outstanding != 0;
+  endfunction
+
   // Reset between clock edges, released with an access already presented. The access must be
-  // taken on the third edge after the release and answered OKAY, a read with expected.
+  // taken on the third edge after the release and answered OKAY, a read with expected. With
+  // in_flight the reset waits, for at most ReadWait cycles, until LPDDR and NMS reads are open.
+  localparam int unsigned ReadWait = 5_000;
+
   task automatic reset_with_access(bit write, logic [11:0] addr, logic [31:0] data,
-                                   logic [31:0] expected, string what);
+                                   logic [31:0] expected, string what, bit in_flight = 1'b0);
     int edges = 0;
     bit address_taken = 1'b0;
     bit data_taken = 1'b0;
     int address_edge = -1;
     int data_edge = -1;
+    int unsigned waited = 0;
     host.lock();
     @(posedge clk);
+    while (in_flight && !reads_in_flight() && waited < ReadWait) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (in_flight) begin
+      $display("%0d: reset with %0d LPDDR reads, %0d NMS reads and %0d and %0d writes open", cycle,
+               reads_open, u_monitor.nms_outstanding, u_monitor.outstanding_writes(0),
+               u_monitor.outstanding_writes(1));
+      if (!reads_in_flight()) begin
+        fail("no LPDDR and NMS reads open together before the reset");
+      end
+    end
     #0.5 rst_n = 1'b0;
     lite.req <= '0;
     reset_watch = 1'b1;
@@ -2427,12 +2462,10 @@ module tb_fn_npu_spec;
            "the run ended before a verify with a draft step beside it, %0d tokens", generated));
       return;
     end
-    $display(
-        "%0d: reset with %0d tokens out, the target verifying %0d tokens at %0d, the draft at %0d, %0d and %0d writes open",
-        cycle, generated, u_monitor.step_tokens(u_monitor.step_of(0)), u_monitor.step_position(
-        u_monitor.step_of(0)), u_monitor.step_position(u_monitor.step_of(1)),
-        u_monitor.outstanding_writes(0), u_monitor.outstanding_writes(1));
-    reset_with_access(1'b0, RegSampleInvTemp, 32'h0, InvTempReset, "SAMPLE_INV_TEMP");
+    $display("%0d: %0d tokens out, the target verifying %0d tokens at %0d, the draft at %0d", cycle,
+             generated, u_monitor.step_tokens(u_monitor.step_of(0)), u_monitor.step_position(
+             u_monitor.step_of(0)), u_monitor.step_position(u_monitor.step_of(1)));
+    reset_with_access(1'b0, RegSampleInvTemp, 32'h0, InvTempReset, "SAMPLE_INV_TEMP", 1'b1);
     squashes_seen   = '0;
     restart_pending = 1'b0;
     u_monitor.forget_steps();
