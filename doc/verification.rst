@@ -713,10 +713,11 @@ Test                                       Checks
                                            run, which must give greedy target-only decoding
                                            with every draft accepted
 ``tb_fn_npu_stoch_reset_run``              reset of an adaptive parallel run with the random
-                                           draft while the target verifies and the draft has a
-                                           step under way, the reset state and a read in the
-                                           first cycle after it, then the case written again
-                                           and run from the start
+                                           draft while the target verifies, the draft has a
+                                           step under way and LPDDR and NMS reads are in
+                                           flight, the reset state and a read in the first
+                                           cycle after it, then the case written again and run
+                                           from the start
 ``tb_fn_npu_stoch_sample_registers``       the four settings alone, with their reset values,
                                            every seed bit both ways, SAMPLE_CTRL bits 31:1 read
                                            as zero, 1/T taken at its limits and refused for
