@@ -257,7 +257,9 @@ decompressor, CB_READS the codebooks read from the NMS (one for each
 512-byte codebook fetched, so one per block and DLOAD), ACCEPTED and
 REJECTED the draft tokens accepted and rejected by verification, SQUASHES
 every squash request of the speculation controller (faults and host aborts
-are not counted) and STEPS every retired step.
+are not counted) and STEPS every retired step. Only reset and PERF_CTRL bit 0
+clear them, so a new run's START does not, and a run's counts are the
+difference across it.
 
 Context registers
 ~~~~~~~~~~~~~~~~~
