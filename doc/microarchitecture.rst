@@ -192,10 +192,10 @@ placement and routing have to repair.
      - 79,503
      - 135
      - 0
-   * - ``make synth-fn_vec`` (one select flop per multiplier)
-     - 334,584
-     - 54,705
-     - 83.1
+   * - ``make synth-fn_vec``
+     - 335,137
+     - 54,751
+     - 69.4
      - 0
 
 A few structures exist only to meet the clock:
@@ -408,12 +408,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 37,378
      - 43.5%
    * - ``fn_spec``
-     - 549.1, 1,245.3
-     - 34.5, 4.6
-     - 4.11, 6.69
-     - 30,939
-     - 4,116
-     - 49.4%
+     - 415.3, 1,230.6
+     - 29.9, 4.4
+     - 109.00, 182.00
+     - 169,091
+     - 22,275
+     - 48.1%
    * - ``fn_regs``
      - 490.0, 749.0
      - 57.3, 15.3
@@ -443,12 +443,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 22,607
      - 29.6%
    * - ``fn_vec``
-     - 417.0, 764.6
-     - 21.0, 13.9
-     - 98.80, 126.00
-     - 412,204
-     - 60,084
-     - 55.3%
+     - 232.8, 803.8
+     - 48.2, 14.0
+     - 206.00, 307.00
+     - 420,251
+     - 61,335
+     - 56.1%
    * - ``fn_rot``
      - 394.3, 720.9
      - 42.7, 15.3

@@ -211,8 +211,8 @@ Implementation
 --------------
 
 Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
-334,584 cells, 58,627 of them registers, and 54,705 um². It meets the clock
-with 83 ps to spare and no failing endpoint. The latest endpoints are the
+335,137 cells, 58,675 of them registers, and 54,751 um². It meets the clock
+with 69 ps to spare and no failing endpoint. The latest endpoints are the
 reciprocal's Y in the lanes, then the reciprocals and the reciprocal square
 root of the token unit and exp's (Tj >> 9) P.
 
@@ -225,29 +225,28 @@ root of the token unit and exp's (Tj >> 9) P.
      - Failing endpoints
      - Power (mW)
    * - WC
-     - 454.4
-     - 47.7
+     - 232.8
+     - 48.2
      - 0
-     - 219.0
+     - 206
    * - BC
-     - 780.3
-     - 11.8
+     - 803.8
+     - 14.0
      - 0
-     - 329.0
+     - 307
 
-The routed unit has 416,466 cells and 25 macros in 60,896 um² (55.8%
-utilization), and the router reports no DRC fault. The final DEF has wires on
-every net of two or more pins. Power is at the flow's default switching
-activity, not that of a test. The worst setup endpoint at WC is the reciprocal's sum
-(``delta_q``) in lane 15, and the worst hold endpoint at BC is an FP16 result
-of the output conversion.
+The routed unit has 420,251 cells and 25 macros in 61,335 um² (56.1%
+utilization), and the router reports no DRC fault. Power is at the flow's
+default switching activity, not that of a test. The worst setup endpoint at WC
+is the reciprocal's Y (``y_q``) in lane 11, and the worst hold endpoint at BC
+is a write data pin of the feed's delay RAM.
 
 The equivalence of the synthesized netlist is proved part by part
 (``make eq-parts-fn_vec EQ_BUDGET=600``). All 53 modules of the netlist with
 the parts kept are proved: every copy of the FP32 operators and conversions,
 both copies of the reciprocal, the other parts and the top with its parts as
-boxes. The proofs took 376 s in all, the longest being exp (4,640 cells) with
-145 s, and the target took 602 s with its synthesis.
+boxes. The proofs took 95 s in all, the longest being the transpose with 16 s,
+and the target took 156 s with its synthesis.
 
 The routed netlist is not proved. ``make eq-routed-fn_vec EQ_BUDGET=1500``
 ended without an answer when its budget ran out, which fails the target. The

@@ -132,16 +132,16 @@ of the requirements.
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 700.4 ps (WC) and 848.1 ps (BC), hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults, 1,817 cells, 220 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 788.1 ps (WC) and 1,323.7 ps (BC), hold slack 57.9 ps (WC) and 3.1 ps (BC), 0 DRC faults, 84,999 cells, 26,210 um² | `make pnr-fn_vqdec` |
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 257.3 ps (WC) and 691.5 ps (BC), hold slack 38.7 ps (WC) and 8.6 ps (BC), 0 DRC faults, 141,607 cells, 22,607 um² | `make pnr-fn_dma` |
-| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 454.4 ps (WC) and 780.3 ps (BC), hold slack 47.7 ps (WC) and 11.8 ps (BC), 0 DRC faults, 416,466 cells, 60,896 um². Laid out from the RTL with one select flop per lane multiplier, before each operand mux got its own | `make pnr-fn_vec` |
+| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 232.8 ps (WC) and 803.8 ps (BC), hold slack 48.2 ps (WC) and 14.0 ps (BC), 0 DRC faults, 420,251 cells, 61,335 um² | `make pnr-fn_vec` |
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 394.3 ps (WC) and 720.9 ps (BC), hold slack 42.7 ps (WC) and 15.3 ps (BC), 0 DRC faults, 346,793 cells, 62,838 um² | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 47.0 ps (WC) and 908.2 ps (BC), hold slack 55.8 ps (WC) and 14.6 ps (BC), 0 DRC faults, 668,476 cells, 90,276 um², with the drain RAMs placed by script. Laid out from the RTL before the MAC cell became a module of its own, which changes no logic | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in two attempts: the full-size run was stopped in global placement for lack of time and memory, and a layout-only top with one macro per bank (80 macros) stopped in global routing with 1.4 million tracks of overflow after hold repair reached its buffer limit (5,550 endpoints short, -306 ps worst). Its synthesized netlist is proved equal to its RTL | `make pnr-fn_spad`, `make pnr-fn_spad_reduced` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec` (before its history window), `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, on the RTL of its layout) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (25 s, with the run-settings group), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` proved on its layout before the history window (the new layout is not checked yet), `fn_vec` no answer within 1,500 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, 156 s) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (25 s, with the run-settings group), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` (221 s) proved, `fn_vec` no answer within 1,500 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 1,644 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
-| Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +83.1 ps, 334,584 cells and 54,705 um², against the tensor engine's 79,503 um² (RTL of its layout) | `make synth-fn_vec` |
+| Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +69.4 ps, 335,137 cells and 54,751 um², against the tensor engine's 79,503 um² (RTL of its layout) | `make synth-fn_vec` |
 | Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. With stochastic sampling, after release 1.0: -78.2 ps over 2 endpoints, both in the second multiplier of one vector lane, 1,705,572 cells, 934,338 um², layout estimate met with 308 ps | `make synth` |
 
 ## Known issues
