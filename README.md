@@ -57,10 +57,10 @@ synthesis misses the clock before layout repair. The known issues below give
 each miss with its reason.
 
 After release 1.0 the tree adds stochastic sampling, the first item of the
-later work. Its figures are in the table below, and the release's figures
-hold for the units it does not touch. It changes the controller, the register
-port and the tensor engine's drain, so the layout and proofs of `fn_tensor`
-and of `fn_regs` above are those of release 1.0.
+later work. It changes the controller, the register port and the tensor
+engine's drain. The controller, the register port and the vector unit were
+laid out and proved again on this tree, and the table below gives those
+figures. The layout of `fn_tensor` is that of release 1.0.
 
 ## Features
 
