@@ -114,16 +114,27 @@ Testbench
 ---------
 
 The top-level testbenches (``tb_fn_npu``, ``tb_fn_npu_abort``,
-``tb_fn_npu_perf``, ``tb_fn_npu_rot`` and ``tb_fn_npu_spec``) include one
-harness, ``dv/top/npu_tb_harness.svh``. It holds the clock and reset,
-``fn_npu`` with the memory models and the port monitor, the host, the
-watchdog, the set-up before the first test step (``start_host``) and the
-verdict (``end_test``). The including testbench imports ``fn_axi_pkg`` and
-``fn_host_pkg`` and defines ``TbName`` (its module name), ``DefaultWatchdog``
-(cycles) and ``run_label()`` ahead of the include, and one without the port
-monitor defines ``FN_NPU_TB_NO_MONITOR``. Their file lists start with
-``dv/top/npu_tb_harness.f``. A run picks its test with ``+test=NAME`` or
-``+scenario=NAME`` and ends with a ``PASS`` or ``FAIL`` line.
+``tb_fn_npu_gates``, ``tb_fn_npu_perf``, ``tb_fn_npu_rot`` and
+``tb_fn_npu_spec``) include one harness, ``dv/top/npu_tb_harness.svh``. It
+holds the clock and reset, ``fn_npu`` with the memory models and the port
+monitor, the host, the watchdog, the set-up before the first test step
+(``start_host``) and the verdict (``end_test``). The including testbench
+imports ``fn_axi_pkg`` and ``fn_host_pkg`` and defines ``TbName`` (its module
+name), ``DefaultWatchdog`` (cycles) and ``run_label()`` ahead of the include,
+and one without the port monitor defines ``FN_NPU_TB_NO_MONITOR``. Their file
+lists start with ``dv/top/npu_tb_harness.f``, which also puts ``dv/top`` on the
+include path. A run picks its test with ``+test=NAME`` or ``+scenario=NAME``
+and ends with a ``PASS`` or ``FAIL`` line.
+
+The register map of :doc:`interface` is written once, in
+``dv/top/npu_tb_regs.svh``, which every top-level testbench includes. It holds
+the register offsets, the fixed and reset values, the IRQ bits, context
+states, fault causes and modes, and the wait and signal mask bits of the
+queues. The testbenches that run generated cases also
+include ``npu_tb_case.svh``, which calls a case generator, loads its images and
+applies its ``host.txt``. The two that assemble their own programs
+(``tb_fn_npu_abort`` and ``tb_fn_npu_spec``) include ``npu_tb_program.svh``
+for the instruction word and the program image in LPDDR.
 
 ==============================  ===============================================================
 Component                       Role

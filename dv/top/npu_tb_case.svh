@@ -1,10 +1,10 @@
-// Decoding cases of the model's generator, included after npu_tb_harness.svh
+// Cases of the model's generators, included after npu_tb_harness.svh
 
 string case_dir;
 
 // The generator's options come comma-separated in one plusarg
-task automatic make_case(string options);
-  string command = {"python3 dv/model/gen_case.py ", case_dir};
+task automatic make_case(string options, string generator = "gen_case.py");
+  string command = {"python3 dv/model/", generator, " ", case_dir};
   int status;
   foreach (options[i]) begin
     if (options[i] == ",") options[i] = " ";

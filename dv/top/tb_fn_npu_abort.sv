@@ -6,55 +6,7 @@ module tb_fn_npu_abort;
   import fn_axi_pkg::*;
   import fn_host_pkg::*;
 
-  // Registers
-  localparam logic [11:0] RegRunCtrl = 12'h008;
-  localparam logic [11:0] RegRunCfg = 12'h00C;
-  localparam logic [11:0] RegMaxTokens = 12'h010;
-  localparam logic [11:0] RegHistBaseLo = 12'h018;
-  localparam logic [11:0] RegHistBaseHi = 12'h01C;
-  localparam logic [11:0] RegHistSizeLog2 = 12'h020;
-  localparam logic [11:0] RegPromptLen = 12'h024;
-  localparam logic [11:0] RegCommitted = 12'h028;
-  localparam logic [11:0] RegGenerated = 12'h02C;
-  localparam logic [11:0] RegStatus = 12'h030;
-  localparam logic [11:0] RegIrqStatus = 12'h034;
-  localparam logic [11:0] RegIrqEnable = 12'h038;
-  localparam logic [11:0] RegCtxAbort = 12'h03C;
-  localparam logic [11:0] RegLastRestart = 12'h044;
-  localparam logic [11:0] RegId = 12'h000;
-  localparam logic [11:0] CtxBank[2] = '{12'h200, 12'h400};
-  localparam logic [11:0] CtxProgBaseLo = 12'h000;
-  localparam logic [11:0] CtxProgBaseHi = 12'h004;
-  localparam logic [11:0] CtxProgLen = 12'h008;
-  localparam logic [11:0] CtxArm = 12'h00C;
-  localparam logic [11:0] CtxBase2Lo = 12'h040;
-  localparam logic [11:0] CtxWdogLimit = 12'h070;
-  localparam logic [11:0] CtxRetryBudget = 12'h074;
-  localparam logic [11:0] CtxFaultInfo = 12'h078;
-  localparam logic [11:0] CtxFaultAddrLo = 12'h07C;
-  localparam logic [11:0] CtxFaultAddrHi = 12'h080;
-  localparam logic [11:0] CtxStatus = 12'h084;
-  localparam logic [31:0] IdValue = 32'h464E_5055;
-
-  localparam int unsigned IrqDone = 0;
-  localparam int unsigned IrqFault0 = 1;
-  localparam int unsigned IrqParked0 = 3;
-  localparam int unsigned IrqArmTaken0 = 6;
-
-  localparam int unsigned StateIdle = 0;
-  localparam int unsigned StateRunning = 1;
-  localparam int unsigned StateSquashing = 2;
-  localparam int unsigned StateFaulted = 3;
-  localparam int unsigned StateParked = 4;
-
-  localparam int unsigned CauseIllegalOpcode = 1;
-  localparam int unsigned CauseWatchdog = 9;
-  localparam int unsigned CauseSlverr = 10;
-  localparam int unsigned CauseDecerr = 11;
-  localparam int unsigned CauseHostAbort = 13;
-
-  localparam int unsigned ModeTarget = 0;
-  localparam int unsigned ModeSeq = 1;
+  `include "npu_tb_regs.svh"
 
   // Memory map. Each context and generation of base registers has its own source, store and
   // second-store area, so a write of one generation is told apart from the next by its address.
@@ -76,7 +28,6 @@ module tb_fn_npu_abort;
   localparam int unsigned TbCtxStride = 'h800;
 
   localparam longint unsigned DefaultWatchdog = 600_000;
-  localparam int unsigned RestartBudget = 100;
 
   localparam string TbName = "tb_fn_npu_abort";
 
@@ -181,15 +132,7 @@ module tb_fn_npu_abort;
 
   // Instruction encoding as the interface specification lays it out
 
-  function automatic instr_t make_instr(opcode_e op, logic [3:0] wait_mask, logic [3:0] signal_mask,
-                                        logic [OperandW-1:0] operands);
-    instr_t ins;
-    ins.opcode = op;
-    ins.wait_mask = wait_mask;
-    ins.signal_mask = signal_mask;
-    ins.operands = operands;
-    return ins;
-  endfunction
+  `include "npu_tb_program.svh"
 
   function automatic instr_t move(opcode_e op, int base, logic [31:0] offset, int tb, int words,
                                   logic [3:0] wait_mask, logic [3:0] signal_mask);
@@ -201,7 +144,7 @@ module tb_fn_npu_abort;
     ops.rows = 12'd1;
     ops.ext_stride = '0;
     ops.tb_stride = '0;
-    return make_instr(op, wait_mask, signal_mask, ops);
+    return instr(op, wait_mask, signal_mask, ops);
   endfunction
 
   function automatic instr_t copy(int from, int to, int words, logic [3:0] wait_mask,
@@ -216,21 +159,16 @@ module tb_fn_npu_abort;
     ops.length.value = size_t'(words);
     ops.imm = '0;
     ops.elem = ElemFp32;
-    return make_instr(OpVector, wait_mask, signal_mask, ops);
+    return instr(OpVector, wait_mask, signal_mask, ops);
   endfunction
 
   function automatic instr_t handoff();
-    return make_instr(OpHandoff, 4'h0, 4'h0, '0);
+    return instr(OpHandoff, 4'h0, 4'h0, '0);
   endfunction
 
   function automatic instr_t simple(opcode_e op);
-    return make_instr(op, 4'h0, 4'h0, '0);
+    return instr(op, 4'h0, 4'h0, '0);
   endfunction
-
-  localparam logic [3:0] MaskLd = 4'b0001;
-  localparam logic [3:0] MaskCmp = 4'b0100;
-  localparam logic [3:0] MaskSt = 4'b1000;
-  localparam logic [3:0] MaskNone = 4'b0000;
 
   // LD, COPY, HANDOFF, ST to br[store_base], END, padded with NOPs ahead of END
   function automatic void program_copy(int c, int words, int store_base, int length,
@@ -294,15 +232,6 @@ module tb_fn_npu_abort;
     prog.push_back(move(OpLoad2d, 2, 0, tb_base(c), 16, MaskSt, MaskNone));
     prog.push_back(simple(OpEnd));
   endfunction
-
-  task automatic write_program(addr_t base, instr_t prog[$]);
-    for (int i = 0; i < prog.size(); i += 2) begin
-      word_t word;
-      word[127:0]   = prog[i];
-      word[255:128] = (i + 1 < prog.size()) ? prog[i+1] : '0;
-      u_lpddr.write_word(base + (i / 2) * 32, word);
-    end
-  endtask
 
   // Port monitors
 

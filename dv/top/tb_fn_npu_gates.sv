@@ -5,20 +5,7 @@ module tb_fn_npu_gates;
   import fn_axi_pkg::*;
   import fn_host_pkg::*;
 
-  // Registers
-  localparam logic [11:0] RegRunCtrl = 12'h008;
-  localparam logic [11:0] RegCommitted = 12'h028;
-  localparam logic [11:0] RegGenerated = 12'h02C;
-  localparam logic [11:0] RegStatus = 12'h030;
-  localparam logic [11:0] RegIrqStatus = 12'h034;
-  localparam logic [11:0] RegIrqEnable = 12'h038;
-  localparam logic [11:0] RegCyclesLo = 12'h050;
-  localparam logic [11:0] CtxBank[2] = '{12'h200, 12'h400};
-  localparam logic [11:0] CtxFaultInfo = 12'h078;
-
-  localparam int unsigned IrqDone = 0;
-  localparam int unsigned IrqFault0 = 1;
-  localparam int unsigned IrqParked0 = 3;
+  `include "npu_tb_regs.svh"
 
   localparam longint unsigned DefaultWatchdog = 1_000_000;
   localparam string TbName = "tb_fn_npu_gates";

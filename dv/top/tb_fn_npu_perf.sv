@@ -5,25 +5,7 @@ module tb_fn_npu_perf;
   import fn_axi_pkg::*;
   import fn_host_pkg::*;
 
-  // Registers
-  localparam logic [11:0] RegRunCtrl = 12'h008;
-  localparam logic [11:0] RegCommitted = 12'h028;
-  localparam logic [11:0] RegGenerated = 12'h02C;
-  localparam logic [11:0] RegStatus = 12'h030;
-  localparam logic [11:0] RegIrqStatus = 12'h034;
-  localparam logic [11:0] RegIrqEnable = 12'h038;
-  localparam logic [11:0] RegCyclesLo = 12'h050;
-  localparam logic [11:0] RegMacBusyLo = 12'h058;
-  localparam logic [11:0] RegWeightsLo = 12'h060;
-  localparam logic [11:0] RegCbReadsLo = 12'h068;
-  localparam logic [11:0] RegAccepted = 12'h070;
-  localparam logic [11:0] RegRejected = 12'h074;
-  localparam logic [11:0] RegSteps = 12'h07C;
-  localparam logic [11:0] CtxBank[2] = '{12'h200, 12'h400};
-  localparam logic [11:0] CtxFaultInfo = 12'h078;
-  localparam int unsigned IrqDone = 0;
-  localparam int unsigned IrqFault0 = 1;
-  localparam int unsigned IrqFault1 = 2;
+  `include "npu_tb_regs.svh"
 
   // Memory conditions of the requirement: 400 ns is 154 cycles
   localparam int unsigned ReadLatency = 154;
@@ -46,10 +28,10 @@ module tb_fn_npu_perf;
   endfunction
 
   `include "npu_tb_harness.svh"
+  `include "npu_tb_case.svh"
 
   // Case
 
-  string case_dir;
   int unsigned data_seed = 1;
   int unsigned expected_committed;
   int unsigned expected_generated;
@@ -70,10 +52,9 @@ module tb_fn_npu_perf;
   longint unsigned codebook_bytes;
   int unsigned draft_step_tokens[$];
 
-  task automatic make_case(output bit ok);
+  task automatic load_case(output bit ok);
     int fd;
-    int status;
-    string command;
+    string options;
     string key;
     ok = 1'b0;
     if (!$value$plusargs("case=%s", case_dir)) begin
@@ -81,18 +62,10 @@ module tb_fn_npu_perf;
       return;
     end
     void'($value$plusargs("data_seed=%d", data_seed));
-    command = $sformatf("python3 dv/model/gen_layer_case.py %s --seed %0d", case_dir, data_seed);
-    // Further options come comma-separated in one plusarg
-    if ($value$plusargs("case_args=%s", key)) begin
-      foreach (key[i]) if (key[i] == ",") key[i] = " ";
-      command = {command, " ", key};
-    end
-    $display("%s", command);
-    status = $system(command);
-    if (status != 0) begin
-      fail($sformatf("case generator exited with %0d", status));
-      return;
-    end
+    options = $sformatf("--seed %0d", data_seed);
+    if ($value$plusargs("case_args=%s", key)) options = {options, ",", key};
+    make_case(options, "gen_layer_case.py");
+    if (errors != 0) return;
     if (u_lpddr.load_image({case_dir, "/lpddr.img"}) <= 0) begin
       fail("no LPDDR image");
       return;
@@ -142,33 +115,6 @@ module tb_fn_npu_perf;
       ok = weight_bytes != 0 && output_bytes != 0 && expected_mac_cycles != 0;
     end
     if (!ok) fail("expect.txt lacks the stream, the output or the MAC cycles");
-  endtask
-
-  task automatic apply_host_writes();
-    int fd;
-    string kind;
-    logic [11:0] addr;
-    logic [31:0] data;
-    logic [31:0] expected;
-    bit met;
-    fd = $fopen({case_dir, "/host.txt"}, "r");
-    if (fd == 0) begin
-      fail({"cannot open ", case_dir, "/host.txt"});
-      return;
-    end
-    forever begin
-      if ($fscanf(fd, "%s %h %h", kind, addr, data) != 3) break;
-      if (kind == "W") begin
-        host.write_ok(addr, data);
-      end else if (kind == "P") begin
-        void'($fscanf(fd, "%h", expected));
-        host.poll(addr, data, expected, 200_000, met);
-        if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
-      end else begin
-        fail({"unknown host action ", kind});
-      end
-    end
-    $fclose(fd);
   endtask
 
   // Read ports while the weight stream flows
@@ -571,9 +517,9 @@ module tb_fn_npu_perf;
     real layer_busy;
     real run_busy;
 
-    make_case(ok);
+    load_case(ok);
     if (!ok) return;
-    apply_host_writes();
+    apply_host_writes("host.txt");
     host.write_ok(RegIrqStatus, 32'hFF);
     host.write_ok(RegIrqEnable, 32'hFF);
     start = cycle;

@@ -5,26 +5,7 @@ module tb_fn_npu_rot;
   import fn_axi_pkg::*;
   import fn_host_pkg::*;
 
-  // Registers
-  localparam logic [11:0] RegRunCtrl = 12'h008;
-  localparam logic [11:0] RegCommitted = 12'h028;
-  localparam logic [11:0] RegGenerated = 12'h02C;
-  localparam logic [11:0] RegStatus = 12'h030;
-  localparam logic [11:0] RegIrqStatus = 12'h034;
-  localparam logic [11:0] RegIrqEnable = 12'h038;
-  localparam logic [11:0] RegSteps = 12'h07C;
-  localparam logic [11:0] CtxBank[2] = '{12'h200, 12'h400};
-  localparam logic [11:0] CtxArm = 12'h00C;
-  localparam logic [11:0] CtxFaultInfo = 12'h078;
-  localparam logic [11:0] CtxFaultAddrLo = 12'h07C;
-  localparam logic [11:0] CtxFaultAddrHi = 12'h080;
-  localparam logic [11:0] CtxRotN = 12'h090;
-  localparam logic [11:0] CtxRotUpper = 12'h094;
-  localparam int unsigned IrqDone = 0;
-  localparam int unsigned IrqFault0 = 1;
-  localparam int unsigned IrqParked0 = 3;
-  localparam int unsigned IrqArmTaken0 = 6;
-  localparam logic [2:0] StateParked = 3'd4;
+  `include "npu_tb_regs.svh"
 
   // Token history and the output areas of the generated cases
   localparam logic [39:0] HistBase = 40'h00_0800_0000;
@@ -46,6 +27,7 @@ module tb_fn_npu_rot;
 
   `define FN_NPU_TB_NO_MONITOR
   `include "npu_tb_harness.svh"
+  `include "npu_tb_case.svh"
 
   // Rotation unit writes shown and not taken by the scratchpad, while a DMA load writes the same
   // banks in the busy test
@@ -212,7 +194,6 @@ module tb_fn_npu_rot;
 
   // Case files
 
-  string case_dir;
   int unsigned expected_committed;
   int unsigned expected_generated;
   int unsigned expected_steps;
@@ -233,18 +214,6 @@ module tb_fn_npu_rot;
     logic [31:0] data[$];
   } phase_t;
   phase_t phases[$];
-
-  task automatic make_case(string dir, string options);
-    string command = {"python3 dv/model/gen_rotate_case.py ", dir};
-    int status;
-    foreach (options[i]) begin
-      if (options[i] == ",") options[i] = " ";
-    end
-    command = {command, " ", options};
-    $display("%s", command);
-    status = $system(command);
-    if (status != 0) fail($sformatf("case generator exited with %0d", status));
-  endtask
 
   task automatic load_case(string dir);
     int fd;
@@ -344,34 +313,6 @@ module tb_fn_npu_rot;
       end
       $fclose(fd);
     end
-  endtask
-
-  task automatic apply_host_writes(string dir);
-    int fd;
-    string kind;
-    logic [11:0] addr;
-    logic [31:0] data;
-    logic [31:0] expected;
-    bit met;
-    fd = $fopen({dir, "/host.txt"}, "r");
-    if (fd == 0) begin
-      fail({"cannot open ", dir, "/host.txt"});
-      return;
-    end
-    while ($fscanf(
-        fd, "%s %h %h", kind, addr, data
-    ) == 3) begin
-      if (kind == "W") begin
-        host.write_ok(addr, data);
-      end else if (kind == "P") begin
-        void'($fscanf(fd, "%h", expected));
-        host.poll(addr, data, expected, 200_000, met);
-        if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
-      end else begin
-        fail({"unknown host action ", kind});
-      end
-    end
-    $fclose(fd);
   endtask
 
   // Settings armed while a read is held. The set must stay pending while the held step and the
@@ -481,7 +422,8 @@ module tb_fn_npu_rot;
   endtask
 
   // One run from reset: configure, START, the armed phases, then done or the expected fault
-  task automatic run_case(string dir);
+  task automatic run_case(string run);
+    string dir = {case_dir, "/", run};
     logic [31:0] seen;
     logic [31:0] value;
     longint unsigned start;
@@ -489,7 +431,7 @@ module tb_fn_npu_rot;
     load_case(dir);
     foreach (phases[i]) u_lpddr.add_hold_range(phases[i].lo, phases[i].hi, 1'b1, 1'b0);
     watchdog_limit = cycle + longint'(run_cycles) * 2 + 200_000;
-    apply_host_writes(dir);
+    apply_host_writes({run, "/host.txt"});
     host.write_ok(RegIrqStatus, 32'hFF);
     host.write_ok(RegIrqEnable, 32'h1F);
     start = cycle;
@@ -504,7 +446,7 @@ module tb_fn_npu_rot;
                        "FAULT_ADDR_LO holds the ROTATE's index");
       host.read_expect(CtxBank[0] + CtxFaultAddrHi, 32'h0, 32'hFF, RespOkay, "FAULT_ADDR_HI");
       if (!seen[IrqParked0]) wait_irq(32'h1 << IrqParked0, "park after the fault", seen);
-      host.read_expect(RegStatus, {25'h0, StateParked, 4'h1}, 32'h71, RespOkay,
+      host.read_expect(RegStatus, {25'h0, 3'(StateParked), 4'h1}, 32'h71, RespOkay,
                        "STATUS with the target parked and the run active");
       host.write_ok(RegRunCtrl, 32'h2);
       if (!seen[IrqDone]) wait_irq(32'h1 << IrqDone, "done after STOP", seen);
@@ -586,7 +528,7 @@ module tb_fn_npu_rot;
     if (!$value$plusargs("case=%s", case_dir)) fail("no +case=DIR");
     else if (!$value$plusargs("case_args=%s", case_args)) fail("no +case_args");
     else begin
-      make_case(case_dir, case_args);
+      make_case(case_args, "gen_rotate_case.py");
       if (errors == 0) begin
         int fd;
         string name;
@@ -599,7 +541,7 @@ module tb_fn_npu_rot;
         foreach (runs[i]) begin
           if (i != 0) reset_block();
           u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
-          run_case({case_dir, "/", runs[i]});
+          run_case(runs[i]);
         end
       end
     end

@@ -5,36 +5,8 @@ module tb_fn_npu_spec;
   import fn_axi_pkg::*;
   import fn_host_pkg::*;
 
-  // Registers
-  localparam logic [11:0] RegRunCtrl = 12'h008;
-  localparam logic [11:0] RegRunCfg = 12'h00C;
-  localparam logic [11:0] RegCommitted = 12'h028;
-  localparam logic [11:0] RegGenerated = 12'h02C;
-  localparam logic [11:0] RegStatus = 12'h030;
-  localparam logic [11:0] RegIrqStatus = 12'h034;
-  localparam logic [11:0] RegIrqEnable = 12'h038;
-  localparam logic [11:0] RegLastRestart = 12'h044;
-  localparam logic [11:0] RegCyclesLo = 12'h050;
-  localparam logic [11:0] RegCbReadsLo = 12'h068;
-  localparam logic [11:0] RegAccepted = 12'h070;
-  localparam logic [11:0] RegRejected = 12'h074;
-  localparam logic [11:0] RegSquashes = 12'h078;
-  localparam logic [11:0] RegSteps = 12'h07C;
-  localparam logic [11:0] CtxBank[2] = '{12'h200, 12'h400};
-  localparam logic [11:0] CtxArm = 12'h00C;
-  localparam logic [11:0] CtxRetryBudget = 12'h074;
-  localparam logic [11:0] CtxFaultInfo = 12'h078;
-  localparam logic [11:0] CtxFaultAddrLo = 12'h07C;
-  localparam logic [11:0] CtxStatus = 12'h084;
+  `include "npu_tb_regs.svh"
 
-  localparam int unsigned IrqDone = 0;
-  localparam int unsigned IrqFault0 = 1;
-  localparam int unsigned IrqParked0 = 3;
-  localparam int unsigned StateSquashing = 2;
-  localparam int unsigned CauseSlverr = 10;
-  localparam int unsigned ModeTarget = 0;
-  localparam int unsigned ModeParallel = 2;
-  localparam int unsigned RestartBudget = 100;
   localparam int unsigned RetryBudget = 255;
 
   localparam longint unsigned DefaultWatchdog = 8_000_000;
@@ -1227,23 +1199,6 @@ module tb_fn_npu_spec;
   localparam int unsigned TargetLayers = 12;
   localparam int unsigned OldDraftLayers = 4;
   localparam int unsigned NewDraftLayers = 3;
-  localparam logic [11:0] CtxProgBaseLo = 12'h000;
-  localparam logic [11:0] CtxProgBaseHi = 12'h004;
-  localparam logic [11:0] CtxProgLen = 12'h008;
-  localparam logic [11:0] CtxLsize0 = 12'h010;
-  localparam logic [11:0] CtxLsize1 = 12'h014;
-  localparam logic [11:0] CtxKvBaseLo = 12'h020;
-  localparam logic [11:0] CtxKvBaseHi = 12'h024;
-  localparam logic [11:0] CtxTbWinBase = 12'h034;
-  localparam logic [11:0] CtxTbWinLimit = 12'h038;
-  localparam logic [11:0] CtxBase2Lo = 12'h040;
-  localparam logic [11:0] CtxRotN = 12'h090;
-  localparam logic [11:0] RegMaxTokens = 12'h010;
-  localparam logic [11:0] RegHistBaseLo = 12'h018;
-  localparam logic [11:0] RegHistBaseHi = 12'h01C;
-  localparam logic [11:0] RegHistSizeLog2 = 12'h020;
-  localparam logic [11:0] RegPromptLen = 12'h024;
-  localparam int unsigned IrqArmTaken0 = 6;
   localparam int unsigned TbCtx[2] = '{'h1000, 'h3000};
 
   function automatic addr_t source_base(int c);
@@ -1263,16 +1218,7 @@ module tb_fn_npu_spec;
     return word;
   endfunction
 
-  function automatic fn_pkg::instr_t instr(fn_pkg::opcode_e op, logic [3:0] wait_mask,
-                                           logic [3:0] signal_mask,
-                                           logic [fn_pkg::OperandW-1:0] operands);
-    fn_pkg::instr_t ins;
-    ins.opcode = op;
-    ins.wait_mask = wait_mask;
-    ins.signal_mask = signal_mask;
-    ins.operands = operands;
-    return ins;
-  endfunction
+  `include "npu_tb_program.svh"
 
   function automatic fn_pkg::instr_t move(fn_pkg::opcode_e op, int base, logic [31:0] offset,
                                           int tb, logic [3:0] wait_mask, logic [3:0] signal_mask);
@@ -1307,41 +1253,33 @@ module tb_fn_npu_spec;
   // lets the next layer load, so no counter runs past two.
   function automatic void layer_program(int c, int layers, logic [31:0] store_offset,
                                         ref fn_pkg::instr_t prog[$]);
-    localparam logic [3:0] Ld = 4'b0001;
-    localparam logic [3:0] Cmp = 4'b0100;
-    localparam logic [3:0] St = 4'b1000;
     prog.delete();
     for (int l = 0; l < layers; l++) begin
       int tb = TbCtx[c] + l * 'h100;
       prog.push_back(instr(fn_pkg::OpLayer, 4'h0, 4'h0, '0));
-      prog.push_back(
-          move(
-          fn_pkg::OpLoad2d, 2, 32'(BackgroundOffset + l * LayerBytes), tb, l == 0 ? 4'h0 : St, Cmp
-          ));
-      prog.push_back(move(fn_pkg::OpLoad2d, 2, 32'(l * LayerBytes), tb + 'h40, 4'h0, Cmp));
-      prog.push_back(copy(tb, tb + 'h80, 1'b0, LayerWords, Ld, 4'h0));
-      prog.push_back(copy(tb + 'h40, tb + 'h80, 1'b1, 0, Ld, St));
+      prog.push_back(move(
+                     fn_pkg::OpLoad2d,
+                     2,
+                     32'(BackgroundOffset + l * LayerBytes),
+                     tb,
+                     l == 0 ? 4'h0 : MaskSt,
+                     MaskCmp
+                     ));
+      prog.push_back(move(fn_pkg::OpLoad2d, 2, 32'(l * LayerBytes), tb + 'h40, 4'h0, MaskCmp));
+      prog.push_back(copy(tb, tb + 'h80, 1'b0, LayerWords, MaskLd, 4'h0));
+      prog.push_back(copy(tb + 'h40, tb + 'h80, 1'b1, 0, MaskLd, MaskSt));
       prog.push_back(move(
                      fn_pkg::OpStore2d,
                      1,
                      store_offset + 32'(l * LayerBytes),
                      tb + 'h80,
-                     Cmp,
-                     l == layers - 1 ? 4'h0 : Ld
+                     MaskCmp,
+                     l == layers - 1 ? 4'h0 : MaskLd
                      ));
     end
     prog.push_back(instr(fn_pkg::OpHandoff, 4'h0, 4'h0, '0));
     prog.push_back(instr(fn_pkg::OpEnd, 4'h0, 4'h0, '0));
   endfunction
-
-  task automatic write_program(addr_t base, fn_pkg::instr_t prog[$]);
-    for (int i = 0; i < prog.size(); i += 2) begin
-      fn_pkg::word_t word;
-      word[127:0]   = prog[i];
-      word[255:128] = (i + 1 < prog.size()) ? prog[i+1] : '0;
-      u_lpddr.write_word(base + (i / 2) * 32, word);
-    end
-  endtask
 
   // Stored words at the ports: which step, area, program and size each layer used
   typedef struct {
@@ -2029,12 +1967,6 @@ module tb_fn_npu_spec;
 
   // Run settings across runs and resets
 
-  localparam logic [11:0] RegSampleCtrl = 12'h0A0;
-  localparam logic [11:0] RegSampleSeedLo = 12'h0A4;
-  localparam logic [11:0] RegSampleSeedHi = 12'h0A8;
-  localparam logic [11:0] RegSampleInvTemp = 12'h0AC;
-  localparam logic [31:0] InvTempReset = 32'h3F80_0000;
-  localparam logic [31:0] CtxStatusReset = 32'h007C_0000;
   localparam logic [11:0] SettingRegs[4] = '{
       RegSampleCtrl,
       RegSampleSeedLo,
