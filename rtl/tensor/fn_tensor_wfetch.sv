@@ -34,6 +34,11 @@ module fn_tensor_wfetch
     input  logic  [WeightReadLanes-1:0] pop_i
 );
 
+  localparam int unsigned LaneBits = $clog2(WeightReadLanes);
+  localparam int unsigned RowW = RingPtrW - LaneBits;
+
+  typedef logic [RowW-1:0] row_t;
+
   typedef struct packed {
     slot_t slot;
     word_t data;
@@ -45,7 +50,9 @@ module fn_tensor_wfetch
   logic loading_d, loading_q;
   ring_ptr_t base_d, base_q;
   ring_ptr_t total_d, total_q;
-  ring_ptr_t [WeightReadLanes-1:0] next_d, next_q;
+  // Each lane keeps only the row of its next word, because the word's low bits are the lane
+  row_t [WeightReadLanes-1:0] row_d, row_q;
+  ring_ptr_t [WeightReadLanes-1:0] next_ptr;
   ring_ptr_t end_d, end_q;
   ring_t ring_d, ring_q;
   logic [WeightReadLanes-1:0][LaneCountW-1:0] outstanding_d, outstanding_q;
@@ -57,7 +64,6 @@ module fn_tensor_wfetch
   logic [WeightReadLanes-1:0][LaneCountW-1:0] lane_count;
   logic [WeightReadLanes-1:0] lane_in_ready;
   logic [WeightReadLanes-1:0] lane_left, lane_room, request, accepted;
-  logic [1:0] first_lane;
   // The slot record serves every unit, and each reads only its own fields
   /* verilator lint_off UNUSEDSIGNAL */
   matmul_t job;
@@ -92,20 +98,21 @@ module fn_tensor_wfetch
   // Lane requests
   always_comb begin
     for (int lane = 0; lane < WeightReadLanes; lane++) begin
-      lane_left[lane] = ptr_before(next_q[lane], end_q);
+      next_ptr[lane] = {row_q[lane], LaneBits'(lane)};
+      lane_left[lane] = ptr_before(next_ptr[lane], end_q);
       lane_room[lane] = LaneCountW'(outstanding_q[lane] + lane_count[lane]) <
           LaneCountW'(LaneFifoDepth);
       request[lane] = presented_q[lane] || (active_q && !aborted && lane_left[lane] && ptr_before(
-                                            next_q[lane], landed_q[ring_q]) && lane_room[lane]);
+                                            next_ptr[lane], landed_q[ring_q]) && lane_room[lane]);
       accepted[lane] = request[lane] && spad_ready_i[lane];
       spad_valid_o[lane] = request[lane];
       spad_o[lane].write = 1'b0;
       spad_o[lane].wdata = '0;
       if (ring_q == '0) begin
-        spad_o[lane].addr = SpadWbBase | spad_addr_t'(next_q[lane][WbIndexW-1:0]);
+        spad_o[lane].addr = SpadWbBase | spad_addr_t'(next_ptr[lane][WbIndexW-1:0]);
       end else begin
         spad_o[lane].addr = SpadKvbBase |
-            spad_addr_t'({ctx_t'(ring_q - 1'b1), next_q[lane][KvbIndexW-1:0]});
+            spad_addr_t'({ctx_t'(ring_q - 1'b1), next_ptr[lane][KvbIndexW-1:0]});
       end
     end
   end
@@ -117,13 +124,12 @@ module fn_tensor_wfetch
     loading_d = 1'b0;
     base_d = base_q;
     total_d = total_q;
-    next_d = next_q;
+    row_d = row_q;
     end_d = end_q;
     ring_d = ring_q;
     fetch_ptr_d = fetch_ptr_q;
     start = 1'b0;
     finish = 1'b0;
-    first_lane = '0;
 
     if (!active_q && !loading_q && slot_q != alloc_ptr_i) begin
       if (job.has_ring && !aborted) begin
@@ -144,15 +150,15 @@ module fn_tensor_wfetch
     if (loading_q) begin
       active_d = 1'b1;
       end_d = base_q + total_q;
+      // A lane below the lane of the base word starts on the next row
       for (int lane = 0; lane < WeightReadLanes; lane++) begin
-        first_lane   = 2'(lane) - base_q[1:0];
-        next_d[lane] = base_q + ring_ptr_t'(first_lane);
+        row_d[lane] = base_q[RingPtrW-1:LaneBits] + RowW'(LaneBits'(lane) < base_q[LaneBits-1:0]);
       end
     end
 
     for (int lane = 0; lane < WeightReadLanes; lane++) begin
       if (accepted[lane]) begin
-        next_d[lane] = next_q[lane] + ring_ptr_t'(WeightReadLanes);
+        row_d[lane] = row_q[lane] + 1'b1;
       end
     end
 
@@ -194,7 +200,7 @@ module fn_tensor_wfetch
       loading_q <= 1'b0;
       base_q <= '0;
       total_q <= '0;
-      next_q <= '0;
+      row_q <= '0;
       end_q <= '0;
       ring_q <= '0;
       outstanding_q <= '0;
@@ -206,7 +212,7 @@ module fn_tensor_wfetch
       loading_q <= loading_d;
       base_q <= base_d;
       total_q <= total_d;
-      next_q <= next_d;
+      row_q <= row_d;
       end_q <= end_d;
       ring_q <= ring_d;
       outstanding_q <= outstanding_d;
