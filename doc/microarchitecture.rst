@@ -457,17 +457,15 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 62,838
      - 45.7%
    * - ``fn_tensor``
-     - 47.0, 908.2
-     - 55.8, 14.6
-     - 99.90, 157.00
-     - 668,476
-     - 90,276
-     - 56.8%
+     - 328.2, 1,007.8
+     - 52.4, 8.6
+     - 92.80, 146.00
+     - 646,209
+     - 88,549
+     - 56.0%
 
 Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault. ``fn_tensor``
-was laid out from the RTL before its MAC cell became a module of its own, a
-change of hierarchy only.
+endpoint, reset recovery and removal included, and no DRC fault.
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
 1,141 um, was stopped in global placement for lack of time and memory. A

@@ -1141,7 +1141,11 @@ The MAC array of ``fn_tensor`` is proved as one MAC cell (``fn_tensor_mac``,
 5 s) and the array's wiring with the 1,024 cells as boxes (23 s). One part
 has no answer within 600 s, so ``make eq`` fails: ``fn_tensor_wfetch`` ends
 without finding a relation between the registers of the two sides, also with
-the stages of its own synthesis as hints (``EQ_HINTS_fn_tensor``).
+the stages of its own synthesis as hints (``EQ_HINTS_fn_tensor``). The netlist
+of that synthesis alone proves against the same RTL in 26 s with those stages,
+and it proved in 61 s before the lane pointers lost their constant low bits, so
+the search fails on the copy that the kept-hierarchy run writes, not on the
+registers that synthesis drops.
 
 Gate-level simulation
 ---------------------

@@ -80,7 +80,10 @@ Weight supply
 Ring words are counted from the ring's last reset, so word q lies at WB word
 q mod 16,384 or at word q mod 4,096 of the context's KVB half. The weight
 fetch reads word q on lane q mod 4, which lets each lane follow its own bank
-grants. A lane asks for its next word when that word is below the landed
+grants. Each lane keeps only the row of its next word (the word number without
+its two low bits), because the low bits always equal the lane number, and the
+full pointer is formed from the row and the lane where it is compared and sent
+out. A lane asks for its next word when that word is below the landed
 pointer, inside the command's stream, and its FIFO of eight words has room for
 the answer. The issue stage takes the words back in order by rotating the four
 FIFO heads by the stream position. The fetch moves on to the next slot only
@@ -270,19 +273,20 @@ Results
      - 0.8554
      - ``make test-one T=tb_fn_npu_perf_verify_layer``
    * - Synthesis at the slow corner, 2,604 ps clock
-     - 522,520 cells, 113,286 of them registers, area 79,465 um\ :sup:`2`,
-       worst slack 237 ps by the layout estimate
+     - 519,379 cells, 113,283 of them registers, area 79,165 um\ :sup:`2`,
+       worst slack 122 ps before layout repair and 267 ps by the layout
+       estimate
      - ``make synth-fn_tensor``
    * - Layout at 2,604 ps, WC (slow cells, 0.63 V, 100 °C)
-     - setup worst slack 47.0 ps, hold 55.8 ps, no failing endpoint,
-       99.9 mW
+     - setup worst slack 328.2 ps, hold 52.4 ps, no failing endpoint,
+       92.8 mW
      - ``make pnr-fn_tensor``
    * - Layout at 2,604 ps, BC (fast cells, 0.77 V, 25 °C)
-     - setup worst slack 908.2 ps, hold 14.6 ps, no failing endpoint,
-       157.0 mW
+     - setup worst slack 1,007.8 ps, hold 8.6 ps, no failing endpoint,
+       146.0 mW
      - ``make pnr-fn_tensor``
    * - Layout size and routing
-     - 668,476 cells with the four RAMs, 90,276 um\ :sup:`2`, 56.8%
+     - 646,209 cells with the four RAMs, 88,549 um\ :sup:`2`, 56.0%
        utilization, no DRC fault
      - ``make pnr-fn_tensor``
    * - Equivalence part by part, 600 s a part
@@ -298,10 +302,6 @@ Results
      - pass
      - ``make test-one T=tb_fn_tensor``, ``T=tb_fn_tensor_limits`` and
        ``T=tb_fn_tensor_long``
-
-The layout figures are of the netlist synthesized before the MAC cell became a
-module of its own. The cell changes no behaviour, and the layout netlist is
-flat either way, but it has not been laid out again since.
 
 Testbench
 ---------

@@ -134,7 +134,7 @@ of the requirements.
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 257.3 ps (WC) and 691.5 ps (BC), hold slack 38.7 ps (WC) and 8.6 ps (BC), 0 DRC faults, 141,607 cells, 22,607 um² | `make pnr-fn_dma` |
 | Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 232.8 ps (WC) and 803.8 ps (BC), hold slack 48.2 ps (WC) and 14.0 ps (BC), 0 DRC faults, 420,251 cells, 61,335 um² | `make pnr-fn_vec` |
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 394.3 ps (WC) and 720.9 ps (BC), hold slack 42.7 ps (WC) and 15.3 ps (BC), 0 DRC faults, 346,793 cells, 62,838 um² | `make pnr-fn_rot` |
-| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 47.0 ps (WC) and 908.2 ps (BC), hold slack 55.8 ps (WC) and 14.6 ps (BC), 0 DRC faults, 668,476 cells, 90,276 um², with the drain RAMs placed by script. Laid out from the RTL before the MAC cell became a module of its own, which changes no logic | `make pnr-fn_tensor` |
+| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 328.2 ps (WC) and 1,007.8 ps (BC), hold slack 52.4 ps (WC) and 8.6 ps (BC), 0 DRC faults, 646,209 cells, 88,549 um², with the drain RAMs placed by script | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in two attempts: the full-size run was stopped in global placement for lack of time and memory, and a layout-only top with one macro per bank (80 macros) stopped in global routing with 1.4 million tracks of overflow after hold repair reached its buffer limit (5,550 endpoints short, -306 ps worst). Its synthesized netlist is proved equal to its RTL | `make pnr-fn_spad`, `make pnr-fn_spad_reduced` |
 | Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, 156 s) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
 | Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (25 s, with the run-settings group), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` (221 s) proved, `fn_vec` no answer within 1,500 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
@@ -154,7 +154,7 @@ reads.
 |---|---|
 | Whole-design synthesis misses 2.6 ns before layout repair | -208.6 ps over 145 endpoints after two attempts (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector and rotation lanes, and a 32-bit ripple chain in the controller's switch gap, which the synthesis estimate of the layout, with buffers, meets with 250 ps. Units whose RTL did not change (the DMA) moved by up to 31 ps between runs, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
 | `fn_spad` not laid out | two attempts failed. The full-size run (224 macros) was stopped in global placement for lack of time and memory on the shared machine. A layout-only top with one macro per bank (`syn/fn_spad_reduced`, 80 macros, every bank, lane, request stage and arbiter kept) met setup after clock tree synthesis, but hold repair at the lane inputs stopped at its buffer limit, because the clock reaches the request stage 470 to 790 ps late against inputs timed to an ideal clock, and global routing of the crossbar between the macros was stopped with 1.4 million tracks of overflow ("Layout" in Scratchpad) |
-| `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers ("Equivalence" in Verification) |
+| `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers. The netlist of the same module synthesized alone proves in 26 s, so only the copy in the kept-hierarchy netlist is undecided ("Equivalence" in Verification) |
 | Routed netlists not proved for `fn_rot`, `fn_vec`, `fn_tensor`, `fn_spad` | `fn_vec` has no answer within 1,500 s and `fn_tensor` none within 1,800 s, the checker reading neither unit's synthesis stages as hints, `fn_spad` has no routed netlist, and `fn_rot`'s routed netlist was not checked |
 | `fn_rot`, `fn_vec` and `fn_tensor` proved part by part only | too large to prove whole, and the parts prove the netlist with the hierarchy kept, not the flat one that layout takes |
 | Gate-level simulation covers little of the whole design | only one short decode (two tokens, one layer of hidden 64) runs on the whole netlist, and the routed netlists are not simulated |
