@@ -466,6 +466,9 @@ module tb_fn_npu_spec;
 
     // Every fault reruns a step, so each context gets a few errors and then configuration changes
     if (pick >= 6 && injected[pick>=8?0 : 1] >= ErrorsPerContext) pick = 0;
+
+    // The first change arms the other draft model, so that a switch reaches the ports early
+    if (switch_arms == 0) pick = 4;
     if (pick < 4) begin
       // While an armed draft model has not reached the ports, only the modes that run the draft,
       // so that the switch is taken before the run ends
