@@ -187,10 +187,10 @@ placement and routing have to repair.
      - 23,836
      - 260
      - 0
-   * - ``make synth MAIN_BUILD=fn_tensor SYN_UNITS=``
-     - 522,727
-     - 79,503
-     - 135
+   * - ``make synth-fn_tensor``
+     - 519,379
+     - 79,165
+     - 122
      - 0
    * - ``make synth-fn_vec``
      - 335,137
@@ -309,8 +309,8 @@ budget needs (the widest is 24 x 25, the reduced argument times ln 2 / 64 in
 exp), and each result is rounded once. A lane keeps two FP32 multipliers and
 one adder beside exp and the reciprocal, which is what SWIGLU needs at one
 element per cycle, and the settings of a pass route them. The FP32 multipliers
-are now the largest single part of the unit. Its area of 54,705 um² is below
-the tensor engine's 79,503 um², as required, but above the aim of half.
+are now the largest single part of the unit. Its area of 54,751 um² is below
+the tensor engine's 79,165 um², as required, but above the aim of half.
 
 Layout
 ------
