@@ -143,7 +143,7 @@ of the requirements.
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +69.4 ps, 335,137 cells and 54,751 um², against the tensor engine's 79,165 um² | `make synth-fn_vec` |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. With stochastic sampling, after release 1.0: -78.2 ps over 2 endpoints, both in the second multiplier of one vector lane, 1,705,572 cells, 934,338 um², layout estimate met with 308 ps | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. With stochastic sampling, after release 1.0 and before the weight fetch kept only its row pointers: -78.2 ps over 2 endpoints, both in the second multiplier of one vector lane, 1,705,572 cells, 934,338 um², layout estimate met with 308 ps | `make synth` |
 
 ## Known issues
 
