@@ -933,7 +933,7 @@ Coverage in CI
 ``make coverage-ci`` measures the tests and seeds of ``dv/coverage_ci.list``
 with the same checks, as the last step of ``make ci``. The list holds one seed
 of every unit testbench test, the register and reset tests of ``tb_fn_npu``
-and every test of the abort testbench, 71 runs in all. The decoding,
+and every test of the abort testbench, 74 runs in all. The decoding,
 rotation, speculative and rate runs are left to ``make coverage``, because an
 instrumented decoding run takes more than half an hour at ``-O0`` and each of
 their testbenches adds a build of 10 to 17 minutes. ``cp_all_accept_ring_wrap``
@@ -941,23 +941,23 @@ and ``cp_reject_pos0_inflight`` are reached only by the speculative
 testbench, so the CI run reports them as outside its tests
 (``COVERAGE_CI_OUTSIDE``).
 
-.. table:: Coverage per unit (``make coverage-ci``, 71 runs)
+.. table:: Coverage per unit (``make coverage-ci``, 74 runs)
 
    ======  ====================  ====================
    Unit    Lines                 Branches
    ======  ====================  ====================
-   common  408/424 (96.2%)       113/116 (97.4%)
+   common  415/431 (96.3%)       127/130 (97.7%)
    dma     1,137/1,149 (99.0%)   332/339 (97.9%)
    fault   96/96 (100.0%)        18/18 (100.0%)
-   regs    443/450 (98.4%)       205/207 (99.0%)
-   rot     524/524 (100.0%)      219/220 (99.5%)
+   regs    476/483 (98.6%)       226/228 (99.1%)
+   rot     527/527 (100.0%)      219/220 (99.5%)
    sched   835/846 (98.7%)       243/251 (96.8%)
    spad    67/67 (100.0%)        22/22 (100.0%)
-   spec    708/710 (99.7%)       226/228 (99.1%)
-   tensor  729/732 (99.6%)       215/215 (100.0%)
-   vec     962/965 (99.7%)       335/338 (99.1%)
+   spec    991/993 (99.8%)       295/296 (99.7%)
+   tensor  728/731 (99.6%)       217/217 (100.0%)
+   vec     980/983 (99.7%)       343/346 (99.1%)
    vqdec   600/606 (99.0%)       235/241 (97.5%)
-   Total   6,509/6,569 (99.1%)   2,163/2,195 (98.5%)
+   Total   6,852/6,912 (99.1%)   2,277/2,308 (98.7%)
    ======  ====================  ====================
 
 What the subset leaves unreached falls into three groups:

@@ -117,9 +117,10 @@ of the requirements.
 | KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
-| Line and branch coverage of the RTL, every unit on its own | at least 90% each | on release 1.0: every unit at or above 96.5% of lines and 96.8% of branches over the CI subset (71 runs, total 99.1% and 98.6%), and every test plan cover point of the subset is hit. Not measured yet with stochastic sampling | `make coverage-ci` |
+| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.8% of branches over the CI subset (total 99.1% and 98.7%), and every test plan cover point of the subset is hit | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 101 rows: 84 killed, 15 proved equivalent, 2 waived, none open. 11 of them (M105 to M115) are in the sampling logic, 6 of those in control. M116 and M117 are two scratchpad rows that had left the table while their lines remained, now proved on the synthesized scratchpad | `make mutants-ci` |
+| CI run from a clean clone with an empty HOME | under 60 minutes on this machine | 27 minutes 46 seconds: lint 35 s, model tests 45 s, 237 test runs 794 s, elab 1 s, proofs 63 s, mutants 323 s, biased noise 30 s, coverage 368 s | `.ci/run` (`make ci`) |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
 | Restart after a rejection in stochastic mode | within 100 cycles of the last write response | 20 cycles after the last write response at the ports in each held squash, at most 42 by LAST_RESTART after every squash of the stochastic runs | `make test` (`tb_fn_npu_stoch_restart`, `tb_fn_npu_stoch_*`) |
 | LM head cycles, stochastic against greedy, same layer (vocabulary 4,096, hidden 512) | at most 1% more | 74,779 against 74,698 cycles over three steps (0.11% more) | `make test` (`tb_fn_npu_stoch_lm_head`) |
@@ -170,7 +171,6 @@ reads.
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set, and the tests use 2, 62 and 66 |
 | Vector unit area above the aim of half the tensor engine's | the two FP32 multipliers of each lane are the largest part of the unit (`make synth-fn_vec`) |
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault and runs on far slower, so the run can pass its time-out. The same seeds pass when run again |
-| CI time with stochastic sampling not measured | `.ci/run` in a clean clone with an empty HOME passed on release 1.0 in 41 minutes 35 seconds on this machine, with lint 76 s, model tests 50 s, 203 test runs 1,383 s, elab 2 s, proofs 168 s, mutants 282 s and coverage 517 s. The stochastic tests, the noise scan and the biased-noise check add to that and have not been timed in one run |
 
 ## Building and testing
 
@@ -181,7 +181,7 @@ make ci
 ```
 
 It runs `make lint`, `make model-test`, `make test`, `make elab`, `make
-formal`, `make mutants-ci` and `make coverage-ci`, each also after an earlier
+formal`, `make mutants-ci`, `make noise-bias` and `make coverage-ci`, each also after an earlier
 one has failed, and prints a line per step. `.ci/run` first installs NumPy,
 ml-dtypes and pytest for the reference model into `build/venv`. The other
 targets:
