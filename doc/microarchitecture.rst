@@ -297,11 +297,15 @@ not change between the two runs, went from no failing endpoint to four, so
 the slack before repair moves by a few tens of picoseconds from run to run.
 
 With stochastic sampling, added after release 1.0, the whole design has
-1,705,572 cells, of them 336,905 registers, and 934,338 um², and the
-controller grows to 149,532 cells. The worst slack is -78.2 ps over 2
-endpoints, both the carry-save register of the second multiplier of one
-vector lane from its operand select, and the layout estimate meets the clock
-with 308 ps to spare. The controller has no failing endpoint.
+1,704,140 cells, of them 336,902 registers, and 934,054 um², and the
+controller grows to 148,776 cells. The worst slack is -103.6 ps over 17
+endpoints: 15 in the vector lanes (the carry-save registers of the second
+multiplier from its operand select, exp and the reciprocal), one row pointer
+of the tensor engine's weight fetch (-20.6 ps) and one noise product of the
+controller (-2.7 ps). The layout estimate meets the clock with 268 ps to
+spare. A run of the tree before the weight fetch kept only its row pointers
+gave -78.2 ps over 2 endpoints, which shows again how far the slack before
+repair moves between runs.
 
 The vector unit's table functions work in fixed point ("Table functions" in
 the vector unit's numerics). Their multipliers are only as wide as the error

@@ -144,7 +144,7 @@ of the requirements.
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +69.4 ps, 335,137 cells and 54,751 um², against the tensor engine's 79,165 um² | `make synth-fn_vec` |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. With stochastic sampling, after release 1.0 and before the weight fetch kept only its row pointers: -78.2 ps over 2 endpoints, both in the second multiplier of one vector lane, 1,705,572 cells, 934,338 um², layout estimate met with 308 ps | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. On this tree, with stochastic sampling: -103.6 ps over 17 endpoints (vector lanes 15, the tensor engine's weight fetch 1, the controller's noise 1), 1,704,140 cells, 934,054 um², 11.5 GB, layout estimate met with 268 ps. A run before the weight fetch change gave -78.2 ps over 2 endpoints | `make synth` |
 
 ## Known issues
 
@@ -154,7 +154,7 @@ reads.
 
 | Item | Reason |
 |---|---|
-| Whole-design synthesis misses 2.6 ns before layout repair | -208.6 ps over 145 endpoints after two attempts (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector and rotation lanes, and a 32-bit ripple chain in the controller's switch gap, which the synthesis estimate of the layout, with buffers, meets with 250 ps. Units whose RTL did not change (the DMA) moved by up to 31 ps between runs, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
+| Whole-design synthesis misses 2.6 ns before layout repair | -103.6 ps over 17 endpoints on this tree, and -208.6 ps over 145 endpoints on release 1.0, after two attempts (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector and rotation lanes, and a 32-bit ripple chain in the controller's switch gap, which the synthesis estimate of the layout, with buffers, meets with 250 ps. Units whose RTL did not change (the DMA) moved by up to 31 ps between runs, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
 | `fn_spad` not laid out | two attempts failed. The full-size run (224 macros) was stopped in global placement for lack of time and memory on the shared machine. A layout-only top with one macro per bank (`syn/fn_spad_reduced`, 80 macros, every bank, lane, request stage and arbiter kept) met setup after clock tree synthesis, but hold repair at the lane inputs stopped at its buffer limit, because the clock reaches the request stage 470 to 790 ps late against inputs timed to an ideal clock, and global routing of the crossbar between the macros was stopped with 1.4 million tracks of overflow ("Layout" in Scratchpad) |
 | `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers. The netlist of the same module synthesized alone proves in 26 s, so only the copy in the kept-hierarchy netlist is undecided ("Equivalence" in Verification) |
 | Routed netlists not proved for `fn_rot`, `fn_vec`, `fn_tensor`, `fn_spad` | `fn_vec` has no answer within 3,000 s (2,307 compare points left) and `fn_tensor` none within 1,800 s, the checker reading neither unit's synthesis stages as hints, `fn_spad` has no routed netlist, and `fn_rot`'s routed netlist was not checked |
