@@ -454,12 +454,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 61,335
      - 56.1%
    * - ``fn_rot``
-     - 394.3, 720.9
-     - 42.7, 15.3
-     - 194.00, 223.00
-     - 346,793
-     - 62,838
-     - 45.7%
+     - 325.4, 666.6
+     - 33.3, 12.8
+     - 199.00, 231.00
+     - 354,353
+     - 63,497
+     - 40.2%
    * - ``fn_tensor``
      - 328.2, 1,007.8
      - 52.4, 8.6
@@ -469,7 +469,10 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 56.0%
 
 Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault.
+endpoint, reset recovery and removal included, and no DRC fault. ``fn_rot``
+is placed at 35% core utilization. At 40%, which had routed before, a run of
+the same logic stopped in global routing with 16,267 tracks over 115% near
+the block buffer macros.
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
 1,141 um, was stopped in global placement for lack of time and memory. A
