@@ -471,8 +471,7 @@ test, and the cell count includes tap cells, buffers and the clock tree.
 Every unit in the table meets the clock at both corners with no failing
 endpoint, reset recovery and removal included, and no DRC fault. ``fn_rot``
 is placed at 35% core utilization. At 40%, which had routed before, a run of
-the same logic stopped in global routing with 16,267 tracks over 115% near
-the block buffer macros.
+the same logic stopped in global routing with 16,267 tracks over 115%.
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
 1,141 um, was stopped in global placement for lack of time and memory. A

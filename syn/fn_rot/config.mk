@@ -7,7 +7,7 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
 export ADDITIONAL_LEFS = $(call FAKERAM_LEF,fakeregfile_128x64)
 export ADDITIONAL_LIBS = $(call FAKERAM_LIB,fakeregfile_128x64)
 
-# Global routing overflowed near the block buffer macros at 40%
+# Global routing overflowed at 40%
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
 
