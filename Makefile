@@ -289,7 +289,7 @@ pnr-%: netlist-%
 # answer within EQ_BUDGET seconds or a missing netlist fails.
 # The rotation, vector and tensor units are proved part by part only.
 EQ_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma fn_spad
-EQ_ROUTED_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma
+EQ_ROUTED_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma fn_rot
 EQ_PARTS_UNITS ?= fn_vqdec fn_dma fn_rot fn_vec fn_tensor
 EQ_OUT := $(BUILD)/eq
 EQ_MACRO_MODELS = $(shell $(FLIST) --files $(MACRO_LIST))

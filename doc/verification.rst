@@ -1120,13 +1120,14 @@ Unit           Whole (``eq-UNIT``)   Parts (``eq-parts-UNIT``)   Routed (``eq-ro
 ``fn_vqdec``   proved                6 of 6 proved               proved
 ``fn_dma``     proved                4 of 4 proved               proved
 ``fn_spad``    proved                not listed                  not listed, no layout
-``fn_rot``     not listed            75 of 75 proved             not listed
+``fn_rot``     not listed            75 of 75 proved             proved
 ``fn_vec``     not listed            53 of 53 proved             not listed, no answer
 ``fn_tensor``  not listed            48 of 49 proved             not listed, no answer
 =============  ====================  ==========================  ============================
 
-The rotation, vector and tensor units (250,000 to 540,000 cells) are proved
-part by part only, with ``EQ_BUDGET=600``. The routed ``fn_vec`` had no answer
+The synthesized rotation, vector and tensor units (250,000 to 540,000 cells)
+are proved part by part only, with ``EQ_BUDGET=600``. The routed ``fn_rot`` is
+proved whole in 130 s. The routed ``fn_vec`` had no answer
 within 3,000 s and the routed ``fn_tensor`` none within 1,800 s. For both the
 checker could read none of the synthesis stages as hints, because the stages
 of these units are written compressed (``tools/README.rst``).
