@@ -199,6 +199,7 @@ targets:
 | `make synth`, `make synth-UNIT` | synthesis of the whole design or of one unit at the ASAP7 slow corner |
 | `make pnr`, `make pnr-UNIT` | layout of every unit or of one unit, with its sign-off figures |
 | `make eq`, `make eq-UNIT`, `make eq-parts-UNIT`, `make eq-routed-UNIT` | equivalence of the netlists with the RTL |
+| `make eq-mutant-UNIT MUTANT_TREE=DIR` | the unit of a mutated copy of the tree, synthesized and proved equal to this tree's RTL (a mutant's proof) |
 | `make gatesim`, `make gatesim-top` | gate-level simulation of the control units and of a short decode on the whole netlist |
 | `make model` | the Murphi models of the squash protocol |
 | `make format-check` | Verible formatting of every SystemVerilog file |
