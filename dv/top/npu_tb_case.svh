@@ -20,14 +20,16 @@ task automatic load_images();
   if (u_nms.load_image({case_dir, "/nms.img"}) < 0) fail("no NMS image");
 endtask
 
-// Token counts at the end of the run, from expect.txt, whose other keys are skipped
+// Token counts at the end of the run and the run model's ACCEPTED, REJECTED, SQUASHES and STEPS
+// (-1 where it gives none), from expect.txt, whose other keys are skipped
 task automatic read_expected_counts(output int unsigned committed, output int unsigned generated,
-                                    output bit ok);
+                                    output int run_counts[4], output bit ok);
   int fd;
   string key;
   string line;
   committed = 0;
   generated = 0;
+  run_counts = '{-1, -1, -1, -1};
   ok = 1'b0;
   fd = $fopen({case_dir, "/expect.txt"}, "r");
   if (fd == 0) begin
@@ -37,9 +39,15 @@ task automatic read_expected_counts(output int unsigned committed, output int un
   while ($fscanf(
       fd, "%s", key
   ) == 1) begin
-    if (key == "committed") void'($fscanf(fd, "%d", committed));
-    else if (key == "generated") void'($fscanf(fd, "%d", generated));
-    else void'($fgets(line, fd));
+    case (key)
+      "committed": void'($fscanf(fd, "%d", committed));
+      "generated": void'($fscanf(fd, "%d", generated));
+      "accepted": void'($fscanf(fd, "%d", run_counts[0]));
+      "rejected": void'($fscanf(fd, "%d", run_counts[1]));
+      "squashes": void'($fscanf(fd, "%d", run_counts[2]));
+      "steps": void'($fscanf(fd, "%d", run_counts[3]));
+      default: void'($fgets(line, fd));
+    endcase
   end
   $fclose(fd);
   ok = 1'b1;

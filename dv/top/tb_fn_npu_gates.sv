@@ -21,11 +21,12 @@ module tb_fn_npu_gates;
 
   int unsigned expected_committed;
   int unsigned expected_generated;
+  int expected_run_counts[4];
 
   task automatic load_case();
     bit ok;
     load_images();
-    read_expected_counts(expected_committed, expected_generated, ok);
+    read_expected_counts(expected_committed, expected_generated, expected_run_counts, ok);
     if (!ok) return;
     u_monitor.load_case(case_dir);
   endtask

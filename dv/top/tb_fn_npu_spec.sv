@@ -25,6 +25,7 @@ module tb_fn_npu_spec;
 
   int unsigned expected_committed;
   int unsigned expected_generated;
+  int expected_run_counts[4];
   int unsigned prompt_len;
   addr_t target_streams_lo;
   addr_t target_streams_hi;
@@ -49,7 +50,7 @@ module tb_fn_npu_spec;
     longint unsigned b;
     longint unsigned c;
     if (images) load_images();
-    read_expected_counts(expected_committed, expected_generated, ok);
+    read_expected_counts(expected_committed, expected_generated, expected_run_counts, ok);
     if (!ok) return;
     prompt_len = expected_committed + 1 - expected_generated;
     fd = $fopen({case_dir, "/regions.txt"}, "r");
@@ -2020,40 +2021,13 @@ module tb_fn_npu_spec;
     setting_other.delete();
   endtask
 
-  // Counts of the case's run model, -1 where it gives none (adaptive parallel runs)
-  task automatic read_model_counts(output int counts[4]);
-    int fd;
-    string key;
-    string line;
-    counts = '{-1, -1, -1, -1};
-    fd = $fopen({case_dir, "/expect.txt"}, "r");
-    if (fd == 0) begin
-      fail("no expect.txt");
-      return;
-    end
-    while ($fscanf(
-        fd, "%s", key
-    ) == 1) begin
-      case (key)
-        "accepted": void'($fscanf(fd, "%d", counts[0]));
-        "rejected": void'($fscanf(fd, "%d", counts[1]));
-        "squashes": void'($fscanf(fd, "%d", counts[2]));
-        "steps": void'($fscanf(fd, "%d", counts[3]));
-        default: void'($fgets(line, fd));
-      endcase
-    end
-    $fclose(fd);
-  endtask
-
   // One run of the loaded case from START to done: its stream and, where the model gives them,
   // its counts. The counts are taken across the run, because the register map clears the
   // counters only at reset and through PERF_CTRL.
   task automatic settings_run(string label);
     logic [31:0] at_start[4];
     logic [31:0] in_run[4];
-    int counts[4];
     longint unsigned start;
-    read_model_counts(counts);
     foreach (CounterRegs[i]) host.read_value(CounterRegs[i], at_start[i]);
     u_monitor.new_run();
     u_monitor.tokens_checked = 0;
@@ -2066,10 +2040,15 @@ module tb_fn_npu_spec;
     foreach (CounterRegs[i]) begin
       host.read_value(CounterRegs[i], in_run[i]);
       in_run[i] -= at_start[i];
-      if (counts[i] >= 0 && in_run[i] != 32'(counts[i])) begin
+      if (expected_run_counts[i] >= 0 && in_run[i] != 32'(expected_run_counts[i])) begin
         string name = counter_label(i);
         fail($sformatf(
-             "%s %0d in the %s, the run model gives %0d", name, in_run[i], label, counts[i]));
+             "%s %0d in the %s, the run model gives %0d",
+             name,
+             in_run[i],
+             label,
+             expected_run_counts[i]
+             ));
       end
     end
     $display(
