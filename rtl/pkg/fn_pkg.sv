@@ -25,6 +25,11 @@ package fn_pkg;
   localparam int unsigned CounterW = 4;
   localparam int unsigned MaxDraftDepth = 7;
 
+  // Tree drafts
+  localparam int unsigned MaxTreeNodes = 7;
+  localparam int unsigned TreeMaxChildren = 4;
+  localparam int unsigned LaneOffsetW = 3;
+
   // Scratchpad geometry (32-byte words)
   localparam int unsigned WordBytes = 32;
   localparam int unsigned WordW = 256;
@@ -332,13 +337,31 @@ package fn_pkg;
     epoch_t epoch;
   } cpl_t;
 
-  // Step parameters of a context, fixed for the whole step
+  // Tree region of a step. Lane i is at position base + lane_offset[i], region slot base + j holds
+  // position base + slot_offset[j], and lane i sees region slot j only where visible[i][j] is set.
+  // A chain step has base = position, both offsets equal to the index and a lower-triangular matrix.
+  typedef struct packed {
+    pos_t base;
+    logic [TokenLanes-1:0][LaneOffsetW-1:0] lane_offset;
+    logic [TokenLanes-1:0][LaneOffsetW-1:0] slot_offset;
+    logic [TokenLanes-1:0][TokenLanes-1:0] visible;
+  } region_t;
+
+  // Step parameters of a context, fixed for the whole step. position is the slot of lane 0's
+  // append, and also its position in a chain step.
   typedef struct packed {
     logic [3:0] tokens;
     pos_t position;
     pos_t floor;
     logic [TokenLanes-1:0][TokenW-1:0] token_ids;
+    region_t region;
   } step_t;
+
+  // Tree shape: the node count and the parent of each node
+  typedef struct packed {
+    logic [MaxTreeNodes:1][2:0] parent;
+    logic [2:0] nodes;
+  } tree_shape_t;
 
   // Faults
   typedef enum logic [3:0] {
@@ -419,7 +442,8 @@ package fn_pkg;
   typedef enum logic [1:0] {
     ModeTargetOnly = 2'd0,
     ModeSequential = 2'd1,
-    ModeParallel   = 2'd2
+    ModeParallel   = 2'd2,
+    ModeTree       = 2'd3
   } spec_mode_e;
 
   // Context states seen by the host
@@ -479,6 +503,20 @@ package fn_pkg;
 
   // Ring pointers exchanged between a stream producer and its matmul
   localparam int unsigned NumKvRings = NumCtx;
+
+  // Region of a chain step at position p
+  function automatic region_t chain_region(pos_t p);
+    region_t region;
+    region.base = p;
+    for (int lane = 0; lane < TokenLanes; lane++) begin
+      region.lane_offset[lane] = LaneOffsetW'(lane);
+      region.slot_offset[lane] = LaneOffsetW'(lane);
+      for (int slot = 0; slot < TokenLanes; slot++) begin
+        region.visible[lane][slot] = (slot <= lane);
+      end
+    end
+    return region;
+  endfunction
 
   // Helpers
   function automatic queue_e opcode_queue(opcode_e op);

@@ -236,6 +236,9 @@ module fn_spec_plan
       draft_info.kind = StepDraft;
       draft_info.finish = chain_finish_q;
     end
+
+    target_step.region = chain_region(target_step.position);
+    draft_step.region = chain_region(draft_step.position);
   end
 
   // Target plans, where a target-only decode step needs no gap
