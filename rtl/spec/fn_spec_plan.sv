@@ -238,7 +238,7 @@ module fn_spec_plan
     end
 
     target_step.region = chain_region(target_step.position);
-    draft_step.region = chain_region(draft_step.position);
+    draft_step.region  = chain_region(draft_step.position);
   end
 
   // Target plans, where a target-only decode step needs no gap
