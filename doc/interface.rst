@@ -1005,6 +1005,119 @@ KV_SEED_LEN whatever bank its first launch switches to. C in W = C - 16 is
 the draft's KV capacity that the switch launch runs with, so a KV_CAP_LOG2
 armed together with the program counts.
 
+Tree mode
+~~~~~~~~~
+
+Tree mode (RUN_CFG mode 3) drafts several branches per step and verifies them
+all in one target step. It works with greedy and stochastic sampling alike,
+and the committed stream is the same as in every other mode.
+
+A tree has a root, node 0, which is the target's next input c, and 1 to 7
+draft nodes given by TREE_SHAPE: a node count n and the parent of each node i
+(1 to n), with parent(i) < i and at most four children per node. The children
+of a node are ranked by index, so its lowest-numbered child carries the
+draft's best proposal, the next child the second best, and so on. Node 1 is
+always the root's first child. The nodes 1 to k0 with parent(j) = j - 1 form
+the main chain, and a shape whose n nodes are all on the main chain drafts and
+verifies exactly as sequential mode at depth n. The depth of node i is the
+number of edges from the root.
+
+A tree starts with its first draft step and ends when its verify retires.
+Mode, TREE_SHAPE and the draft program are read when a tree starts and held
+until it ends, so a change written during a tree takes effect at the next
+one.
+
+The draft builds the tree level by level:
+
+* The level-0 step is a chain step over the committed tokens past the draft's
+  valid length followed by the root. When more than seven committed tokens
+  are behind, ordinary catch-up steps of eight run first. The result of the
+  root's lane gives the root's children.
+* The level-j step (j from 1) takes the nodes at depth j that have children,
+  in index order, and its lanes' results give their children. A tree of
+  height h therefore takes h draft steps.
+* The draft's argmax keeps the best four entries of each lane, largest first
+  and on a tie the lower channel index first, of the logits in greedy mode and
+  of the race keys in stochastic mode. A node with b children gets the ranks 0
+  to b - 1 in index order, which are distinct tokens.
+
+The target then verifies the tree in one step whose lanes are the pending
+tokens (below), the root and the nodes 1 to n in index order. With T(x) the
+target's token at node x (its argmax, or its sample), the controller walks
+from the root: at node x the child whose token equals T(x) is accepted, and
+the walk stops at a node where no child matches. The accepted path n1 .. na is
+appended to the history after c, followed by the bonus b = T(na), or T(root)
+when a = 0, which becomes the next input. ACCEPTED counts a and REJECTED n - a.
+
+Entries are never moved. The root and main-chain nodes sit at slots equal to
+their positions, so the target's KV length becomes root + 1 + m, where m is
+the number of path nodes on the main chain (the path's prefix along it) and
+root is the root's position. The r = a - m accepted tokens off the main chain
+are pending: they are committed, are in the history, but have no KV entry yet.
+COMMITTED and the target's KV_LEN show the KV length, and the history holds
+COMMITTED + r + 1 entries. r is at most 6.
+
+Pending tokens are target state in every mode. Every target step, whatever
+the mode, leads with the pending tokens at positions Lt to Lt + r - 1 and then
+c at Lt + r, and their K and V are written at slots equal to their positions.
+The results of the pending lanes are not used. After such a step r is zero
+unless it was a tree verify. The drafts that the next target step carries are
+capped at 7 - r: a chain round drafts min(k, 7 - r) tokens, and a tree keeps
+only the nodes numbered at most 7 - r, which is always a legal tree.
+
+The draft's own tree entries are never reused. Level steps from level 1 on do
+not advance the draft's valid length, which stays at root + 1 after the
+level-0 step retires, after the verify and on any exit from tree mode. Its
+next level-0 step recomputes the accepted path as catch-up tokens.
+
+Entering tree mode from adaptive parallel mode squashes the concurrent draft
+as a switch to sequential mode does. Leaving tree mode by a host write, by a
+faulted or parked draft or by a draft program switch keeps the pending tokens,
+and the draft catches up from its valid length by the usual rule. A tree in
+progress when the draft faults or is parked is dropped. A fault or abort in a
+draft level step relaunches the draft from its committed state and rebuilds
+the tree from level 0. A fault in the verify relaunches the verify with the
+same tree, which the controller keeps until the verify retires. Tree mode has
+no rejection squash, so the restart target applies to the squashes of the
+other modes unchanged.
+
+Step region
+~~~~~~~~~~~
+
+Every step carries a region that gives the position of each lane and what
+each lane may see of the slots it appends. The appends themselves do not
+change: a step of n lanes at position P (its first slot) writes its lanes' K
+and V at slots P to P + n - 1. The region has a base slot B, the positions
+``B + lane_offset[i]`` of the lanes, the positions ``B + slot_offset[j]`` of
+the region slots B to B + 7, and an 8 x 8 visibility matrix of lanes by
+region slots. A slot below B holds the position equal to its slot number.
+
+* Lane i at position p sees the slots s below B with ``max(F, p - W + 1) <=
+  s``, and the region slot B + j (below P + n) exactly where
+  ``visible[i][j]`` is set, which is the lane's own slot and the slots of its
+  ancestors.
+* GATHER by position reads the table row of each lane's position.
+* KVLOAD streams the slots ``[max(F, p_min - W + 1), P + n)``, with p_min the
+  lowest lane position, and MATMUL and SOFTMAX take that window length. It
+  spans at most C - 9 slots.
+* SOFTMAX keeps its partial sums by the position of each row and never adds
+  two rows of one position to each other (see :doc:`numerics`).
+* In stochastic mode lane i samples history entry ``p_i + 1``, with p_i its
+  position.
+
+A chain step, which is every step outside tree mode and the level-0 step, has
+B = P, both offsets equal to the index and visible[i][j] set for j <= i, which
+is the window rule of the other modes. The tree steps have these regions:
+
+* Target verify: B = P = Lt, the pending lanes and the root at consecutive
+  positions (lane offsets 0 to r), node i at slot root + i with position root
+  + depth(i). Each pending lane and the root see the lanes before them, and
+  node i sees the pending lanes, the root, its ancestors and itself.
+* Draft level-j step (j from 1): B is the root's slot. The root's position is
+  B, and each level's nodes take the slots after the previous level's, so the
+  level-1 nodes with children sit at B + 1 onwards. Lane i is a node at depth
+  j and sees the root, the slots of its ancestors and its own slot.
+
 Sampling
 ~~~~~~~~
 
