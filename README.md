@@ -37,8 +37,8 @@ plan in Design review.
 
 ## Release 1.0
 
-Release 1.0 is tag `v1.0`, the block without stochastic sampling, on which
-`.ci/run` passes from a clean clone. `fn_npu` holds no logic of its own beyond a few gates between unit
+Release 1.0 is commit `96125f7b322d` on main, the block without stochastic
+sampling, on which `.ci/run` passes from a clean clone. `fn_npu` holds no logic of its own beyond a few gates between unit
 ports, so the release is laid out unit by unit from one set of shared layout
 settings, and `make synth` times the paths between units at full size. Nine of
 the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`, `fn_vqdec`,
