@@ -98,9 +98,14 @@ for DLOAD). The two size fields of the command are filled as follows.
      - 0
 
 The window length is recomputed every cycle from ``step_o`` and the active KV_CAP_LOG2 in four
-register stages, which the prologue covers. The last stage picks one of the two lengths
-``P + n - F`` and ``P + n - (P - W + 1)``, both formed in the stage before, so no subtraction follows
-the compare. The rotation settings are judged in three register stages of their own: n with 0 taken
+register stages, which the prologue covers. It runs from the lowest lane position ``p_min``, the
+region base plus the smallest lane offset of the step's n lanes, so the length is
+``P + n - max(F, p_min - W + 1)``. The last stage picks one of the two lengths ``P + n - F`` and
+``P + n - (p_min - W + 1)``, both formed in the stage before, so no subtraction follows the compare.
+``p_min`` takes two stages of its own ahead of these four, one for the smallest offset and one for
+the add. Only the step feeds them, and the step is set two cycles before the capacity becomes
+active, so ``p_min`` and ``C - 17`` reach the first of the four stages together and the prologue
+stays as long as before. In a chain step every offset equals the lane index, so ``p_min`` is P. The rotation settings are judged in three register stages of their own: n with 0 taken
 as 16,384, the pass sizes blocks x m x 2^k and then the rule that n is a multiple of 64 and at most
 16,384 and that the passes lie within n and cover it.
 
@@ -323,6 +328,9 @@ type and direction, it puts each operand the function uses so that its last row 
 TB_WIN_LIMIT, which must run, and one word further, which must fault with cause 4 at index 0, while
 an unused ``src_b`` lies below the window. It checks ``drained_o`` and ``queue_empty_o`` in every END
 report and in the cycle after every squash done, and that ``drained_o`` goes low while steps run.
+``tb_fn_sched_region`` (``+region``) gives every step a random region: a base up to seven slots
+below P, random lane offsets and visibility. The interpreter takes the window length from the
+lowest lane position, and the run fails unless some steps moved the window start away from P.
 The results of the seeds in ``dv/tests.list`` are in the test summary.
 
 ``tb_fn_sched_squash_fault`` (``+squash_fault``) adds a sweep on each context with a program of

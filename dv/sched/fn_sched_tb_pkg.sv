@@ -403,6 +403,18 @@ package fn_sched_tb_pkg;
     endfunction
   endclass
 
+  // Lowest position of the step's lanes, base + lane_offset[i] over i < n
+  function automatic longint lowest_position(step_t step);
+    longint lowest;
+    lowest = longint'(step.region.base) + longint'(step.region.lane_offset[0]);
+    for (int lane = 1; lane < int'(step.tokens); lane++) begin
+      longint position;
+      position = longint'(step.region.base) + longint'(step.region.lane_offset[lane]);
+      if (position < lowest) lowest = position;
+    end
+    return lowest;
+  endfunction
+
   // Reference interpreter of one step: expected commands per queue, in order
   class interpreter;
     expect_t commands[NumQueues][$];
@@ -425,7 +437,7 @@ package fn_sched_tb_pkg;
       int loop_start[LoopLevels];
       int loop_left[LoopLevels];
       size_t sizes[NumLayerSizes];
-      longint window, low;
+      longint window, low, lowest;
       int pc, executed;
 
       foreach (commands[q]) commands[q].delete();
@@ -435,7 +447,8 @@ package fn_sched_tb_pkg;
       for (int n = 2; n < 8; n++) base[n] = cfg.base[n-2];
       for (int n = 8; n < NumBaseRegs; n++) base[n] = '0;
       for (int i = 0; i < NumLayerSizes; i++) sizes[i] = cfg.layer_size[i];
-      low = longint'(step.position) - ((longint'(1) << cfg.kv_cap_log2) - 16) + 1;
+      lowest = lowest_position(step);
+      low = lowest - ((longint'(1) << cfg.kv_cap_log2) - 16) + 1;
       if (longint'(step.floor) > low) low = longint'(step.floor);
       window = longint'(step.position) + longint'(step.tokens) - low;
       if (window < 0) window = 0;

@@ -808,12 +808,25 @@ module tb_fn_sched;
     repeat (n) @(posedge clk);
   endtask
 
+  // With +region, steps carry random regions, whose lowest lane position moves the window start
+  bit region_steps;
+  int moved_windows;
+
   function automatic step_t random_step();
     step_t s;
     s.tokens = 4'(1 + $urandom % TokenLanes);
     s.position = 32'($urandom % 20000);
     s.floor = ($urandom % 4 == 0) ? 32'($urandom % (s.position + 1)) : '0;
     for (int i = 0; i < TokenLanes; i++) s.token_ids[i] = TokenW'($urandom);
+    s.region = chain_region(s.position);
+    if (region_steps) begin
+      int below;
+      below = $urandom % 8;
+      if (below > int'(s.position)) below = int'(s.position);
+      s.region.base = s.position - 32'(below);
+      for (int i = 0; i < TokenLanes; i++) s.region.lane_offset[i] = LaneOffsetW'($urandom);
+      s.region.visible = {TokenLanes{TokenLanes'($urandom)}};
+    end
     return s;
   endfunction
 
@@ -838,6 +851,7 @@ module tb_fn_sched;
     interpreter model;
     model = new();
     s = random_step();
+    if (lowest_position(s) != longint'(s.position)) moved_windows++;
     launch_lock.get(1);
     while (draining[c] || running[c]) @(posedge clk);
     if (switch_expected[c]) running_program[c] = loaded_program[c];
@@ -1472,6 +1486,8 @@ module tb_fn_sched;
     #0.5 rst_n = 1'b0;
     // The simulator seeds the random generator, and +seed overrides it
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    region_steps = $test$plusargs("region");
+    moved_windows = 0;
 
     cfg = '0;
     prog_load_valid = '0;
@@ -1684,6 +1700,10 @@ module tb_fn_sched;
       fail("drain status never checked or never low");
     end
     if (issues == 0) fail("nothing issued");
+    if (region_steps) begin
+      $display("tb_fn_sched: %0d steps with the window start moved by the region", moved_windows);
+      if (moved_windows == 0) fail("no region moved the window start");
+    end
     if (errors == 0) begin
       $display("PASS tb_fn_sched");
     end else begin

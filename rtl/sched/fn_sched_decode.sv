@@ -47,6 +47,9 @@ module fn_sched_decode
   // Window length, recomputed every cycle from the step and the active set. The step and
   // the capacity are registered first because both arrive late from other units.
   logic signed [WindowW-1:0] position_q, tokens_q, floor_q, spare_q;
+  logic signed [WindowW-1:0] base_q, lowest_q;
+  logic [TokenLanes-1:0][LaneOffsetW-1:0] lane_offset_q;
+  logic [LaneOffsetW-1:0] min_offset, min_offset_q;
   logic signed [WindowW-1:0] window_end_q, window_lower_q, window_floor_q;
   logic signed [WindowW-1:0] length_lower_q, length_floor_q;
   logic lower_wins_q;
@@ -55,12 +58,29 @@ module fn_sched_decode
 
   assign window_length = lower_wins_q ? length_lower_q : length_floor_q;
 
+  // Lowest lane offset of the step's lanes
+  always_comb begin
+    min_offset = '1;
+    for (int lane = 0; lane < TokenLanes; lane++) begin
+      if (4'(lane) < tokens_q[3:0] && lane_offset_q[lane] < min_offset) begin
+        min_offset = lane_offset_q[lane];
+      end
+    end
+    if (tokens_q == '0) begin
+      min_offset = '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       position_q <= '0;
       tokens_q <= '0;
       floor_q <= '0;
       spare_q <= '0;
+      base_q <= '0;
+      lane_offset_q <= '0;
+      min_offset_q <= '0;
+      lowest_q <= '0;
       window_end_q <= '0;
       window_lower_q <= '0;
       window_floor_q <= '0;
@@ -74,10 +94,17 @@ module fn_sched_decode
       tokens_q <= WindowW'(step_i.tokens);
       floor_q <= WindowW'(step_i.floor);
       spare_q <= (WindowW'(1) << cfg_i.kv_cap_log2) - WindowW'(WindowSpare);
+      base_q <= WindowW'(step_i.region.base);
+      lane_offset_q <= step_i.region.lane_offset;
 
-      // Stage 1: P + n and P - W + 1 = P - (C - 17)
+      // Lowest lane position, in two stages of its own. The step is set two cycles before the
+      // capacity becomes active, so lowest_q is ready with spare_q and the prologue is unchanged.
+      min_offset_q <= min_offset;
+      lowest_q <= base_q + WindowW'(min_offset_q);
+
+      // Stage 1: P + n and p_min - W + 1 = p_min - (C - 17)
       window_end_q <= position_q + tokens_q;
-      window_lower_q <= position_q - spare_q;
+      window_lower_q <= lowest_q - spare_q;
       window_floor_q <= floor_q;
 
       // Stage 2: length from either start, and which start is later
