@@ -62,8 +62,9 @@ these.
      - ``rows`` rows of ``row_words`` words at ext + r x ext_stride
      - TB word tb_addr + r x tb_stride
    * - GATHER
-     - one row of ``row_words`` words per token lane below n, at ext +
-       idx x 2^pitch_log2
+     - one row of ``row_words`` words per token lane i below n, at ext +
+       idx x 2^pitch_log2, where idx is the lane's token id or its position
+       ``base + lane_offset[i]`` from the step region
      - TB word tb_addr + i x tb_stride
    * - WLOAD
      - one row of ``words`` words at ext
@@ -77,10 +78,17 @@ these.
        that hold slots s + 128t to s + 128t + 127, wrapping inside the row
      - KVB ring, four words per row
 
-The window is [s, e) with s = max(F, P - C + 17) and e = P + n, and a K
-command has ceil((e - s) / 128) tiles of head_dim rows each. Command set-up
-takes three cycles, which the KV commands use for the window and the tile
-count, and each new row takes one more. After that the generator makes one burst per cycle, so a
+The window is [s, e) with s = max(F, p_min - C + 17) and e = P + n, where
+p_min is the lowest lane position, the region base plus the smallest lane
+offset of the n lanes (P in a chain step). A K command has
+ceil((e - s) / 128) tiles of head_dim rows each. The smallest offset is found
+as the command is accepted and registered as 17 + offset, so the first set-up
+cycle forms ``base + (17 + offset) - C`` with one add, as it formed
+``P + 17 - C`` before. Command set-up takes three cycles, which the KV
+commands use for the window and the tile count, and each new row takes one
+more. A GATHER by position looks up the offset of its next lane as the walk
+moves to it and adds the base in the same cycle, where it added one to the
+previous position before. After that the generator makes one burst per cycle, so a
 command with rows of one word moves at half a word per cycle. The generator
 takes its next command as soon as the last burst of the current one has left,
 while that command's data still lands.
@@ -280,8 +288,8 @@ Ports
    * - ``m_axi_lpr0/1_*``, ``m_axi_lpw_*``
      - LPDDR read managers and write manager
    * - ``ctx_cfg_i``, ``step_i``
-     - KV capacity, token count, position, floor and token ids, taken when a
-       command is accepted
+     - KV capacity, token count, position, floor, token ids and the region's
+       base and lane offsets, taken when a command is accepted
    * - ``epoch_i``, ``abort_i``
      - current epochs, abort pulses
    * - ``rd_busy_o``, ``wr_busy_o``
@@ -362,6 +370,13 @@ before its report.
        and then completes. The same with the draft's V window stalled on a
        full KVB ring while the target's KV windows, a LOAD2D and a WLOAD
        longer than the WB complete
+   * - region (``tb_fn_dma_region``, run alone)
+     - tree regions on both contexts: the lanes of a target verify (pending
+       lanes, root, nodes at root + depth), a draft level step with its base
+       below P, and a step whose lowest lane is not lane 0 and whose lane n
+       has a still lower offset, which must be ignored.
+       GATHER by position must read each lane's row, and K and V windows
+       must start at max(F, p_min - W + 1), once with the floor above it
 
 The weight stream of the throughput test runs at 57.6 to 57.8 B per cycle
 while it flows, from the first landed words to the last, and at 57.0 to 57.1

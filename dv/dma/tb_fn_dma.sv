@@ -603,8 +603,28 @@ module tb_fn_dma;
     step[c].position = pos_t'(position);
     step[c].floor = pos_t'(floor_pos);
     for (int i = 0; i < TokenLanes; i++) step[c].token_ids[i] = token_t'($urandom_range(0, 4095));
+    step[c].region = chain_region(pos_t'(position));
     ctx_cfg[c].kv_cap_log2 = 4'(cap_log2);
   endtask
+
+  // A tree region: base below P, and the lane offsets given lowest lane first
+  task automatic set_region(int c, int base, int offsets[TokenLanes]);
+    step[c].region.base = pos_t'(base);
+    for (int i = 0; i < TokenLanes; i++) begin
+      step[c].region.lane_offset[i] = LaneOffsetW'(offsets[i]);
+      step[c].region.slot_offset[i] = LaneOffsetW'(offsets[i]);
+    end
+  endtask
+
+  // Lowest lane position of the step
+  function automatic longint lowest_position(int c);
+    longint lowest = longint'(step[c].region.base) + longint'(step[c].region.lane_offset[0]);
+    for (int i = 1; i < int'(step[c].tokens); i++) begin
+      longint position = longint'(step[c].region.base) + longint'(step[c].region.lane_offset[i]);
+      if (position < lowest) lowest = position;
+    end
+    return lowest;
+  endfunction
 
   // LOAD2D and its check
   task automatic test_load2d(int c, ext_addr_t ext, int tb, int row_words, int rows, int ext_stride,
@@ -634,7 +654,7 @@ module tb_fn_dma;
     wait (ld_done[c] == count_before + 1);
     for (int i = 0; i < step[c].tokens; i++) begin
       longint idx = index == GatherByToken ? longint'(step[c].token_ids[i]) :
-          longint'(step[c].position) + i;
+          longint'(step[c].region.base) + longint'(step[c].region.lane_offset[i]);
       for (int w = 0; w < row_words; w++) begin
         check_spad(spad_addr_t'(tb + i * tb_stride + w), u_mem.read_word(
                    ext + (idx << pitch_log2) + 32 * w), $sformatf("GATHER ctx %0d lane %0d", c, i));
@@ -659,7 +679,7 @@ module tb_fn_dma;
   // KV window of the step
   function automatic void kv_window(int c, output longint first, output longint last);
     longint cap = longint'(1) << ctx_cfg[c].kv_cap_log2;
-    longint low = longint'(step[c].position) - (cap - KvSpareSlots) + 1;
+    longint low = lowest_position(c) - (cap - KvSpareSlots) + 1;
     first = low < longint'(step[c].floor) ? longint'(step[c].floor) : low;
     last  = longint'(step[c].position) + step[c].tokens;
   endfunction
@@ -1001,6 +1021,46 @@ module tb_fn_dma;
     ring_restart(1);
     test_kvload(1, KvKeys, 64, KvBase + 32'h300000);
     test_kvload(1, KvValues, 64, KvBase + 32'h310000);
+  endtask
+
+  // Tree regions: GATHER reads the row of each lane's position and the KV window starts at
+  // the lowest lane position. A lane at or above n must not lower the window start.
+  task automatic test_region();
+    int verify_offsets[TokenLanes] = '{0, 1, 2, 2, 3, 2, 3, 4};
+    int level_offsets[TokenLanes] = '{2, 2, 2, 3, 1, 0, 0, 0};
+    int shuffled_offsets[TokenLanes] = '{4, 3, 1, 5, 1, 6, 7, 0};
+    $display("[%0d] tree regions", cycle);
+    ring_restart(0);
+    ring_restart(1);
+    fork
+      begin
+        // Target verify: pending lanes and root at consecutive positions, then nodes by depth
+        set_step(0, 8, 3000, 0, 6);
+        set_region(0, 3000, verify_offsets);
+        test_gather(0, LoadBase + 32'h400000, 2200, 2, 2, GatherByPosition, 6);
+        test_kvload(0, KvKeys, 64, KvBase + 32'h400000);
+        test_kvload(0, KvValues, 64, KvBase + 32'h410000);
+        // Lowest lane not first
+        set_step(0, 7, 776, 0, 7);
+        set_region(0, 774, shuffled_offsets);
+        test_gather(0, LoadBase + 32'h480000, 2300, 1, 1, GatherByPosition, 5);
+        test_kvload(0, KvKeys, 128, KvBase + 32'h420000);
+        test_kvload(0, KvValues, 128, KvBase + 32'h430000);
+      end
+      begin
+        // Draft level step: base at the root's slot, four lanes at depth 2 and 3
+        set_step(1, 4, 1203, 0, 6);
+        set_region(1, 1200, level_offsets);
+        test_gather(1, LoadBase + 32'h500000, 5200, 1, 1, GatherByPosition, 5);
+        test_kvload(1, KvKeys, 64, KvBase + 32'h500000);
+        test_kvload(1, KvValues, 64, KvBase + 32'h510000);
+        // Floor above the lowest lane's window start
+        set_step(1, 4, 1203, 1160, 6);
+        set_region(1, 1200, level_offsets);
+        test_kvload(1, KvKeys, 64, KvBase + 32'h520000);
+        test_kvload(1, KvValues, 64, KvBase + 32'h530000);
+      end
+    join
   endtask
 
   // The stream's rate is taken while it flows, from the first landed words to the last, and the
@@ -1421,6 +1481,7 @@ module tb_fn_dma;
     if (only == "" || only == "reset") test_reset();
     if (only == "" || only == "throughput") test_throughput();
     if (only == "s1") test_s1();
+    if (only == "region") test_region();
 
     repeat (50) @(negedge clk);
     if (faults.size() != 0) fail($sformatf("%0d unexpected faults", faults.size()));

@@ -73,7 +73,9 @@ module fn_dma_rd_gen
   gather_index_e gather_index_d, gather_index_q;
   logic [4:0] pitch_d, pitch_q;
 
-  // Window of the KV streams
+  // Window of the KV streams, from the lowest lane position base + min(lane_offset)
+  logic [LaneOffsetW-1:0] min_offset;
+  logic [4:0] lift_d, lift_q;
   logic signed [PosExtW-1:0] window_low_d, window_low_q;
   pos_t window_start_d, window_start_q;
   pos_t window_end_d, window_end_q;
@@ -163,6 +165,16 @@ module fn_dma_rd_gen
   assign emit = state_q == StatePiece && out_free && room_ok && !abort_i;
   assign row_done = ring_ptr_t'(remain_q) == ring_ptr_t'(length);
 
+  // Lowest lane offset of the step's lanes
+  always_comb begin
+    min_offset = step_i.region.lane_offset[0];
+    for (int lane = 1; lane < TokenLanes; lane++) begin
+      if (4'(lane) < step_i.tokens && step_i.region.lane_offset[lane] < min_offset) begin
+        min_offset = step_i.region.lane_offset[lane];
+      end
+    end
+  end
+
   // Command walk
   always_comb begin
     state_d = state_q;
@@ -178,6 +190,7 @@ module fn_dma_rd_gen
     head_dim_128_d = head_dim_128_q;
     gather_index_d = gather_index_q;
     pitch_d = pitch_q;
+    lift_d = lift_q;
     window_low_d = window_low_q;
     window_start_d = window_start_q;
     window_end_d = window_end_q;
@@ -213,6 +226,7 @@ module fn_dma_rd_gen
           epoch_d = cmd_i.epoch;
           ext_d = cmd_i.ext_addr;
           step_d = step_i;
+          lift_d = 5'(KvSpareSlots + 1) + 5'(min_offset);
           cap_log2_d = kv_cap_log2_i;
           head_dim_128_d = kv_ops.head_dim[7];
           gather_index_d = gather_ops.index;
@@ -248,14 +262,14 @@ module fn_dma_rd_gen
         end
       end
 
-      // Window low end P - W + 1 with W = C - 16, and the window end P + n
+      // Window low end p_min - W + 1 with W = C - 16, and the window end P + n
       StateSetup: begin
         state_d = StateWindow;
-        window_low_d = PosExtW'(step_q.position) + PosExtW'(KvSpareSlots + 1) -
+        window_low_d = PosExtW'(step_q.region.base) + PosExtW'(lift_q) -
             (PosExtW'(1) << cap_log2_q);
         window_end_d = step_q.position + pos_t'(step_q.tokens);
         lane_d = '0;
-        position_d = step_q.position;
+        position_d = step_q.region.base + pos_t'(step_q.region.lane_offset[0]);
       end
 
       StateWindow: begin
@@ -306,7 +320,7 @@ module fn_dma_rd_gen
             dest_d = DestTb;
             row_tb_d = row_tb_q + tb_stride_q;
             lane_d = lane_q + 1'b1;
-            position_d = position_q + 1'b1;
+            position_d = step_q.region.base + pos_t'(step_q.region.lane_offset[lane_q+1'b1]);
           end
           KindWeights: begin
             piece_addr_d = ext_q;
@@ -495,6 +509,7 @@ module fn_dma_rd_gen
     head_dim_128_q <= head_dim_128_d;
     gather_index_q <= gather_index_d;
     pitch_q <= pitch_d;
+    lift_q <= lift_d;
     window_low_q <= window_low_d;
     window_start_q <= window_start_d;
     window_end_q <= window_end_d;
