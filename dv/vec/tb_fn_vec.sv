@@ -325,6 +325,7 @@ module tb_fn_vec;
       step[context_index].tokens = 4'(tokens);
       step[context_index].position = pos_t'(position);
       step[context_index].floor = pos_t'(floor_position);
+      step[context_index].region = chain_region(pos_t'(position));
       ctx_cfg[context_index] = '0;
       ctx_cfg[context_index].kv_cap_log2 = 4'(cap_log2);
     end
@@ -486,6 +487,7 @@ module tb_fn_vec;
       step[context_index].tokens = 4'(tokens);
       step[context_index].position = pos_t'(position);
       step[context_index].floor = pos_t'(floor_position);
+      step[context_index].region = chain_region(pos_t'(position));
       ctx_cfg[context_index] = '0;
       ctx_cfg[context_index].kv_cap_log2 = 4'(cap_log2);
     end
@@ -633,6 +635,7 @@ module tb_fn_vec;
     // Every token lane is in use until a softmax step sets its own count
     for (int context_index = 0; context_index < NumCtx; context_index++) begin
       step[context_index].tokens = 4'(TokenLanes);
+      step[context_index].region = chain_region('0);
       ctx_cfg[context_index].kv_cap_log2 = 4'd6;
     end
     repeat (5) @(negedge clk);

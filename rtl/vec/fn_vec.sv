@@ -99,6 +99,8 @@ module fn_vec
   read_group_t read_group;
   logic operand_valid;
   operand_t [Lanes-1:0] operand;
+  logic [Lanes-1:0] mask;
+  logic [1:0][PartialW-1:0] partial;
   fp32_t [Tokens-1:0] factor;
   fp16_t [Tokens-1:0] token_scale;
 
@@ -120,6 +122,8 @@ module fn_vec
       .token_used_i(token_used),
       .operand_valid_o(operand_valid),
       .operand_o(operand),
+      .mask_o(mask),
+      .partial_o(partial),
       .spad_rd_valid_o(spad_rd_valid_o),
       .spad_rd_ready_i(spad_rd_ready_i),
       .spad_rd_o(spad_rd_o),
@@ -150,7 +154,7 @@ module fn_vec
         .a2_i(operand[lane].a2),
         .b2_i(operand[lane].b2),
         .side_i(operand[lane].side),
-        .mask_i(operand[lane].mask && func == VecSoftmax),
+        .mask_i(mask[lane] && func == VecSoftmax),
         .late_g_i(operand[lane].late_g),
         .late_u_i(operand[lane].late_u),
         .token_rcp_valid_i(token_rcp_valid && Half == 0),
@@ -191,27 +195,53 @@ module fn_vec
       !token_busy;
 
   // Reductions
+  localparam int unsigned ExpTapLatency = FP32_MUL_LATENCY + FP32_ADD_LATENCY + ExpLatency;
+
   logic [RowW:0] result_row_q;
   logic result_second;
-  logic [Lanes-1:0] mask, mask_at_tap, max_valid;
+  logic [Lanes-1:0] mask_at_tap, max_valid;
   logic acc_valid;
-  logic [PartialW-1:0] acc_index;
+  logic [1:0][PartialW-1:0] acc_index;
+  logic [Lanes-1:0] acc_write;
 
   assign result_second = (result_row_q + 1'b1) < {1'b0, command.count};
 
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      mask[lane] = operand[lane].mask;
-    end
-  end
-
+  // The mask and the partial sums come a cycle after the operands, so their delays are one short
   fn_vec_delay #(
       .WIDTH(Lanes),
-      .DEPTH(FP32_MUL_LATENCY)
+      .DEPTH(FP32_MUL_LATENCY - 1)
   ) u_mask_delay (
       .clk_i (clk_i),
       .data_i(mask),
       .data_o(mask_at_tap)
+  );
+
+  typedef struct packed {
+    logic valid;
+    logic [1:0][PartialW-1:0] partial;
+    logic [Lanes-1:0] mask;
+  } exp_side_t;
+
+  logic operand_valid_q;
+  exp_side_t exp_side, exp_side_at_tap;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_valid_q <= 1'b0;
+    end else begin
+      operand_valid_q <= operand_valid;
+    end
+  end
+
+  assign exp_side = '{valid: operand_valid_q, partial: partial, mask: mask};
+
+  fn_vec_delay #(
+      .WIDTH($bits(exp_side_t)),
+      .DEPTH(ExpTapLatency - 1)
+  ) u_exp_side_delay (
+      .clk_i (clk_i),
+      .data_i(exp_side),
+      .data_o(exp_side_at_tap)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -224,10 +254,22 @@ module fn_vec
     end
   end
 
+  // Softmax sums each row into the partial of its position, and a token writes only the rows it
+  // keeps. Region rows of one position then never meet in a partial, because a token keeps at
+  // most one of them, and the masked ones leave the partial as it is, which is what adding +0
+  // does.
   assign acc_valid = tap_valid[0] && !dropping &&
       ((func == VecRmsNorm && pass == PassReduce) || (func == VecSoftmax && pass == PassExp));
-  assign acc_index = (func == VecSoftmax) ?
-      PartialW'(command.window_start) + PartialW'(result_row_q) : PartialW'(result_row_q);
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      acc_index[half] = (func == VecSoftmax) ? exp_side_at_tap.partial[half] :
+          PartialW'(result_row_q) + PartialW'(half);
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      acc_write[lane] = func != VecSoftmax || !exp_side_at_tap.mask[lane];
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -245,6 +287,7 @@ module fn_vec
       .acc_valid_i(acc_valid),
       .acc_second_i(result_second),
       .acc_index_i(acc_index),
+      .acc_write_i(acc_write),
       .acc_value_i(tap_out),
       .max_valid_i(max_valid),
       .max_value_i(tap_out),
@@ -291,6 +334,8 @@ module fn_vec
   `FN_ASSERT(inflight_bound_a, inflight_q <= InflightW'(QueueDepth))
   `FN_ASSERT(lanes_in_step_a,
              (tap_valid == '0 || tap_valid == '1) && (out_valid == '0 || out_valid == '1))
+  `FN_ASSERT(exp_side_aligned_a,
+             func == VecSoftmax && pass == PassExp && tap_valid[0] |-> exp_side_at_tap.valid)
   `FN_ASSERT(token_rcp_in_step_a,
              rcp_valid == '0 || rcp_valid == '1 || rcp_valid == {{Tokens{1'b0}}, {Tokens{1'b1}}})
 

@@ -1,5 +1,6 @@
 // Command and pass control of the vector unit. A command is taken only while the unit is idle,
-// and four setup cycles derive its word counts, the softmax window and each token's kept rows.
+// and four setup cycles derive its word counts, the softmax window and each token's kept rows
+// from the step region.
 // The command then runs its passes in order, and between two passes we wait until the lanes and
 // the output queue have settled and the token unit has finished its per-token work. An abort of
 // the command's context or a change of its epoch drops the command without a completion.
@@ -97,12 +98,26 @@ module fn_vec_ctrl
   // Setup: word counts, window and token row offsets
   step_t step;
   logic [3:0] cap_log2;
-  pos_calc_t floor_q, position_q, window_start_q;
-  pos_calc_t [Tokens-1:0] span_q, raw_low_q, low_q, high_q, low_rel_q, high_rel_q;
+  logic [LaneOffsetW-1:0] min_offset;
+  pos_calc_t floor_q, base_q, start_span_q, raw_start_q, window_start_q;
+  pos_calc_t region_row_q, region_end_q;
+  pos_calc_t [Tokens-1:0] span_q, raw_low_q, low_q, low_rel_q;
   tb_addr_t [Tokens-1:0] row_offset_q;
+  logic [Tokens-1:0][Tokens-1:0] visible_q;
+  logic [Tokens-1:0][PartialW-1:0] region_partial_q;
 
   assign step = step_i[ctx_q];
   assign cap_log2 = ctx_cfg_i[ctx_q].kv_cap_log2;
+
+  // Lowest lane offset of the step's lanes, which sets the window start
+  always_comb begin
+    min_offset = step.region.lane_offset[0];
+    for (int lane = 1; lane < Tokens; lane++) begin
+      if (4'(lane) < step.tokens && step.region.lane_offset[lane] < min_offset) begin
+        min_offset = step.region.lane_offset[lane];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     case (state_q)
@@ -122,30 +137,37 @@ module fn_vec_ctrl
           end
         endcase
         floor_q <= PosCalcW'(step.floor);
-        position_q <= PosCalcW'(step.position);
-        // Span with the token lane folded in, so the low end is one sum
+        base_q <= PosCalcW'(step.region.base);
+        // Spans with the lane offset folded in, so each low end is one sum
+        start_span_q <= PosCalcW'(KvSpareSlots + 1) + pos_calc_t'(min_offset) -
+            (pos_calc_t'(1) <<< cap_log2);
         for (int token = 0; token < Tokens; token++) begin
-          span_q[token] <= PosCalcW'(KvSpareSlots + 1) + pos_calc_t'(token) - (pos_calc_t'(1) <<< cap_log2);
+          span_q[token] <= PosCalcW'(KvSpareSlots + 1) + pos_calc_t'(step.region.lane_offset[token]) -
+              (pos_calc_t'(1) <<< cap_log2);
+          region_partial_q[token] <= PartialW'(step.region.base) +
+              PartialW'(step.region.slot_offset[token]);
         end
+        visible_q <= step.region.visible;
       end
       StateOffsets: begin
         for (int token = 0; token < Tokens; token++) begin
-          raw_low_q[token] <= position_q + span_q[token];
-          high_q[token] <= position_q + pos_calc_t'(token);
+          raw_low_q[token] <= base_q + span_q[token];
           row_offset_q[token] <= tb_addr_t'(token_words_q * RowW'(token));
         end
+        raw_start_q <= base_q + start_span_q;
       end
       StateWindow: begin
         for (int token = 0; token < Tokens; token++) begin
           low_q[token] <= (raw_low_q[token] > floor_q) ? raw_low_q[token] : floor_q;
         end
-        window_start_q <= (raw_low_q[0] > floor_q) ? raw_low_q[0] : floor_q;
+        window_start_q <= (raw_start_q > floor_q) ? raw_start_q : floor_q;
       end
       StateRelative: begin
         for (int token = 0; token < Tokens; token++) begin
-          low_rel_q[token]  <= low_q[token] - window_start_q;
-          high_rel_q[token] <= high_q[token] - window_start_q;
+          low_rel_q[token] <= low_q[token] - window_start_q;
         end
+        region_row_q <= base_q - window_start_q;
+        region_end_q <= base_q + PosCalcW'(Tokens) - window_start_q;
       end
       default: ;
     endcase
@@ -157,9 +179,12 @@ module fn_vec_ctrl
           channel_words: channel_words_q,
           token_words: token_words_q,
           row_offset: row_offset_q,
-          window_start: window_start_q,
+          start_partial: PartialW'(window_start_q),
           keep_low: low_rel_q,
-          keep_high: high_rel_q
+          region_row: region_row_q,
+          region_end: region_end_q,
+          visible: visible_q,
+          region_partial: region_partial_q
       };
 
   // Pass order
@@ -363,5 +388,21 @@ module fn_vec_ctrl
   `FN_ASSERT(one_command_a, cmd_take |-> state_q == StateIdle)
   `FN_ASSERT(cpl_not_in_reset_a, cpl_valid_o |-> busy_o != '0)
   `FN_ASSERT(last_group_in_issue_a, last_group_i |-> state_q == StateIssue)
+
+  // The partial sums rely on a softmax window that ends inside the region and on region slots
+  // that hold no position above their slot
+  logic region_ok;
+
+  always_comb begin
+    region_ok = step.position + pos_t'(step.tokens) <= step.region.base + pos_t'(Tokens);
+    for (int slot = 0; slot < Tokens; slot++) begin
+      if (step.region.base + pos_t'(slot) < step.position + pos_t'(step.tokens) &&
+          step.region.slot_offset[slot] > LaneOffsetW'(slot)) begin
+        region_ok = 1'b0;
+      end
+    end
+  end
+
+  `FN_ASSERT(softmax_region_a, state_q == StateSetup && func == VecSoftmax |-> region_ok)
 
 endmodule

@@ -26,10 +26,12 @@ module fn_vec_feed
     output logic                          take_o,
     output read_group_t                   group_o,
 
-    input  fp32_t    [Tokens-1:0] factor_i,
-    input  logic     [Tokens-1:0] token_used_i,
-    output logic                  operand_valid_o,
-    output operand_t [ Lanes-1:0] operand_o,
+    input  fp32_t    [Tokens-1:0]               factor_i,
+    input  logic     [Tokens-1:0]               token_used_i,
+    output logic                                operand_valid_o,
+    output operand_t [ Lanes-1:0]               operand_o,
+    output logic     [ Lanes-1:0]               mask_o,
+    output logic     [       1:0][PartialW-1:0] partial_o,
 
     output logic      [3:0] spad_rd_valid_o,
     input  logic      [3:0] spad_rd_ready_i,
@@ -254,7 +256,7 @@ module fn_vec_feed
   // Operand stage
   logic operand_valid_q;
   fp32_t [Lanes-1:0] a1_q, b1_q, a2_q, b2_q, side_q;
-  logic [Lanes-1:0] mask_q;
+  logic [1:0][RowW:0] row_q;
   word_t gamma_q, gamma_word;
   word_t [ReadLanes-1:0] lane_data;
 
@@ -289,21 +291,18 @@ module fn_vec_feed
       for (int lane = 0; lane < Lanes; lane++) begin
         int unsigned half, token;
         logic [RowW:0] lane_row;
-        pos_calc_t lane_position;
         fp32_t x, b;
         half = lane / Tokens;
         token = lane % Tokens;
         lane_row = {1'b0, read_desc.index} + (RowW + 1)'(half);
-        lane_position = signed'({{(PosCalcW - RowW - 1) {1'b0}}, lane_row});
+        row_q[half] <= lane_row;
         x = word_lane(lane_data[half], token);
         b = word_lane(lane_data[2+half], token);
-        a1_q[lane] <= x;
-        b1_q[lane] <= FpOne;
-        a2_q[lane] <= FpPosZero;
-        b2_q[lane] <= FpOne;
+        a1_q[lane]   <= x;
+        b1_q[lane]   <= FpOne;
+        a2_q[lane]   <= FpPosZero;
+        b2_q[lane]   <= FpOne;
         side_q[lane] <= word_lane(gamma_word, int'(lane_row[2:0]));
-        mask_q[lane] <= !(lane_position >= command_i.keep_low[token] &&
-                          lane_position <= command_i.keep_high[token]);
         case (func)
           VecRmsNorm: b1_q[lane] <= (pass == PassReduce) ? x : factor_i[token];
           VecRope: begin
@@ -333,6 +332,33 @@ module fn_vec_feed
       end
     end
   end
+
+  // Softmax masks and partial sums of the two rows, a stage behind the operands. They are
+  // first used three cycles after the lanes take the operands, and a stage of their own keeps
+  // the region compares off the operand registers.
+  logic [Lanes-1:0] mask_q;
+  logic [1:0][PartialW-1:0] partial_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int half = 0; half < 2; half++) begin
+      pos_calc_t position;
+      logic below, in_region;
+      logic [2:0] slot;
+      position = signed'({{(PosCalcW - RowW - 1) {1'b0}}, row_q[half]});
+      below = position < command_i.region_row;
+      in_region = position < command_i.region_end;
+      slot = row_q[half][2:0] - command_i.region_row[2:0];
+      partial_q[half] <= below ? command_i.start_partial + row_q[half][PartialW-1:0] :
+          command_i.region_partial[slot];
+      for (int token = 0; token < Tokens; token++) begin
+        mask_q[half*Tokens+token] <= below ? position < command_i.keep_low[token] :
+            !in_region || !command_i.visible[token][slot];
+      end
+    end
+  end
+
+  assign mask_o = mask_q;
+  assign partial_o = partial_q;
 
   // FP16 inputs of TOFP32, converted alongside the operand stage
   fp32_t [Lanes-1:0] converted;
@@ -412,8 +438,7 @@ module fn_vec_feed
           b2: b2_q[lane],
           side: side_q[lane],
           late_g: delay_out[lane][63:32],
-          late_u: delay_out[lane][31:0],
-          mask: mask_q[lane]
+          late_u: delay_out[lane][31:0]
       };
     end
   end

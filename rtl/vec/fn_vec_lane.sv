@@ -147,13 +147,14 @@ module fn_vec_lane
       .result_o(add)
   );
 
-  // Exp of the adder output with masked rows forced to -inf, or of -g straight from the operand
+  // Exp of the adder output with masked rows forced to -inf, or of -g straight from the operand.
+  // The mask arrives a cycle after the operands, so its delay is one short.
   logic  mask_at_exp;
   fp32_t exp_in;
 
   fn_vec_delay #(
       .WIDTH(1),
-      .DEPTH(M + A)
+      .DEPTH(M + A - 1)
   ) u_mask_delay (
       .clk_i (clk_i),
       .data_i(mask_i),

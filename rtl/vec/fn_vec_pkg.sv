@@ -136,16 +136,22 @@ package fn_vec_pkg;
   localparam int unsigned PosCalcW = fn_pkg::PosW + 2;
   typedef logic signed [PosCalcW-1:0] pos_calc_t;
 
-  // Command settings, fixed from setup to completion
+  // Command settings, fixed from setup to completion. Rows are counted from the window start:
+  // rows below region_row are slots below the region base, kept by token t from keep_low[t] on,
+  // and row region_row + j is region slot j, kept where visible[t][j] is set and summed into
+  // partial region_partial[j]. Rows from region_end on are kept by no token.
   typedef struct packed {
     fn_pkg::vector_ops_t ops;
     logic [RowW-1:0] count;
     logic [RowW-1:0] channel_words;
     logic [RowW-1:0] token_words;
     fn_pkg::tb_addr_t [Tokens-1:0] row_offset;
-    pos_calc_t window_start;
+    logic [PartialW-1:0] start_partial;
     pos_calc_t [Tokens-1:0] keep_low;
-    pos_calc_t [Tokens-1:0] keep_high;
+    pos_calc_t region_row;
+    pos_calc_t region_end;
+    logic [Tokens-1:0][Tokens-1:0] visible;
+    logic [Tokens-1:0][PartialW-1:0] region_partial;
   } command_t;
 
   // Settings of the running pass
@@ -171,7 +177,6 @@ package fn_vec_pkg;
     fp32_t side;
     fp32_t late_g;
     fp32_t late_u;
-    logic  mask;
   } operand_t;
 
 endpackage

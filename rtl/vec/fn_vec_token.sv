@@ -9,28 +9,29 @@ module fn_vec_token
   import fn_fp_pkg::*;
   import fn_vec_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   clear_i,
-    input  fp32_t                  max_init_i,
-    input  logic                   acc_valid_i,
-    input  logic                   acc_second_i,
-    input  logic    [PartialW-1:0] acc_index_i,
-    input  fp32_t   [   Lanes-1:0] acc_value_i,
-    input  logic    [   Lanes-1:0] max_valid_i,
-    input  fp32_t   [   Lanes-1:0] max_value_i,
-    input  logic                   start_i,
-    input  finish_e                finish_i,
-    input  logic    [    RowW-1:0] count_i,
-    input  logic    [  Tokens-1:0] token_used_i,
-    input  fp32_t                  epsilon_i,
-    output logic                   busy_o,
-    output logic                   rcp_valid_o,
-    output fp32_t   [  Tokens-1:0] rcp_value_o,
-    input  logic                   rcp_valid_i,
-    input  fp32_t   [  Tokens-1:0] rcp_value_i,
-    output fp32_t   [  Tokens-1:0] factor_o,
-    output fp16_t   [  Tokens-1:0] scale_o
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               clear_i,
+    input  fp32_t                              max_init_i,
+    input  logic                               acc_valid_i,
+    input  logic                               acc_second_i,
+    input  logic    [       1:0][PartialW-1:0] acc_index_i,
+    input  logic    [ Lanes-1:0]               acc_write_i,
+    input  fp32_t   [ Lanes-1:0]               acc_value_i,
+    input  logic    [ Lanes-1:0]               max_valid_i,
+    input  fp32_t   [ Lanes-1:0]               max_value_i,
+    input  logic                               start_i,
+    input  finish_e                            finish_i,
+    input  logic    [  RowW-1:0]               count_i,
+    input  logic    [Tokens-1:0]               token_used_i,
+    input  fp32_t                              epsilon_i,
+    output logic                               busy_o,
+    output logic                               rcp_valid_o,
+    output fp32_t   [Tokens-1:0]               rcp_value_o,
+    input  logic                               rcp_valid_i,
+    input  fp32_t   [Tokens-1:0]               rcp_value_i,
+    output fp32_t   [Tokens-1:0]               factor_o,
+    output fp16_t   [Tokens-1:0]               scale_o
 );
 
   localparam int unsigned A = FP32_ADD_LATENCY;
@@ -65,6 +66,7 @@ module fn_vec_token
   typedef struct packed {
     logic valid;
     logic [PartialW-1:0] index;
+    logic [Tokens-1:0] write;
   } writeback_t;
 
   logic [1:0] adder_valid;
@@ -78,7 +80,8 @@ module fn_vec_token
     for (int half = 0; half < 2; half++) begin
       adder_valid[half] = acc_valid_i && (half == 0 || acc_second_i);
       writeback_in[half].valid = adder_valid[half];
-      writeback_in[half].index = acc_index_i + PartialW'(half);
+      writeback_in[half].index = acc_index_i[half];
+      writeback_in[half].write = acc_write_i[half*Tokens+:Tokens];
       for (int token = 0; token < Tokens; token++) begin
         adder_a[half][token] = partial_q[writeback_in[half].index][token];
         adder_b[half][token] = acc_value_i[half*Tokens+token];
@@ -88,6 +91,7 @@ module fn_vec_token
       adder_valid[0] = 1'b1;
       writeback_in[0].valid = 1'b1;
       writeback_in[0].index = tree_index_q;
+      writeback_in[0].write = '1;
       for (int token = 0; token < Tokens; token++) begin
         adder_a[0][token] = partial_q[tree_index_q][token];
         adder_b[0][token] = partial_q[tree_index_q+tree_span_q][token];
@@ -97,6 +101,7 @@ module fn_vec_token
       adder_valid[0] = 1'b1;
       writeback_in[0].valid = 1'b1;
       writeback_in[0].index = '0;
+      writeback_in[0].write = '1;
       for (int token = 0; token < Tokens; token++) begin
         adder_a[0][token] = factor_q[token];
         adder_b[0][token] = epsilon_i;
@@ -140,7 +145,9 @@ module fn_vec_token
       for (int half = 0; half < 2; half++) begin
         if (adder_out_valid[half][0]) begin
           for (int token = 0; token < Tokens; token++) begin
-            partial_q[writeback_out[half].index][token] <= adder_out[half][token];
+            if (writeback_out[half].write[token]) begin
+              partial_q[writeback_out[half].index][token] <= adder_out[half][token];
+            end
           end
         end
       end
