@@ -258,6 +258,61 @@ static void combine(uint32_t p[16], uint32_t *sum) {
   *sum = add(p[0], p[1]);
 }
 
+/* Step region of the next SOFTMAX, taken by one vec_model_run only. Lane t is at position
+   base + lane[t], region slot base + j holds position base + slot[j], and lane t keeps region
+   slot j where bit j of visible[t] is set. */
+static int region_ready;
+static int region_tokens;
+static long long region_base;
+static unsigned region_lane[8], region_slot[8], region_visible[8];
+
+static void softmax_region(int src_a, unsigned k, uint32_t scale, long long floor_position,
+                           int capacity, uint32_t out[][WORD_INTS]) {
+  long long w = capacity - 16, base = region_base;
+  long long lowest = base + region_lane[0];
+  for (int i = 1; i < region_tokens; i++)
+    if (base + region_lane[i] < lowest) lowest = base + region_lane[i];
+  long long start = lowest - w + 1 > floor_position ? lowest - w + 1 : floor_position;
+  for (unsigned t = 0; t < 8; t++) {
+    long long p = base + region_lane[t];
+    long long low = p - w + 1 > floor_position ? p - w + 1 : floor_position;
+    long long first = start < base ? start : base;
+    uint32_t m = 0xFF800000u, part[16] = {0}, sum;
+    static long long position[TB_WORDS];
+    static int kept[TB_WORDS];
+
+    /* Row r is slot start + r: below the base it holds its own position, in the region the
+       position of its slot, and from base + 8 on it is kept by no lane */
+    for (unsigned r = 0; r < k; r++) {
+      long long s = start + (long long)r;
+      position[r] = s;
+      if (s < base) {
+        kept[r] = s >= low;
+      } else if (s < base + 8) {
+        position[r] = base + region_slot[s - base];
+        kept[r] = (region_visible[t] >> (s - base)) & 1;
+      } else {
+        kept[r] = 0;
+      }
+      if (kept[r]) m = max_select(m, mul(row32(src_a, r, t), scale));
+    }
+    for (unsigned r = 0; r < k; r++)
+      out[r][t] = kept[r] ? fexp(sub(mul(row32(src_a, r, t), scale), m)) : 0;
+
+    /* One term per position in increasing position, the kept row of that position (the last
+       one in slot order if a lane keeps more) or +0 */
+    for (long long q = first; q < base + 8; q++) {
+      uint32_t term = 0;
+      for (unsigned r = 0; r < k; r++)
+        if (kept[r] && position[r] == q) term = out[r][t];
+      part[(unsigned)(q & 15)] = add(part[(unsigned)(q & 15)], term);
+    }
+    combine(part, &sum);
+    uint32_t inv = rcp(sum);
+    for (unsigned r = 0; r < k; r++) out[r][t] = mul(out[r][t], inv);
+  }
+}
+
 /* DPI interface */
 #ifdef __cplusplus
 extern "C" {
@@ -298,6 +353,19 @@ unsigned long long vec_model_table_entry(int table, int index) {
   if (table == 2) return exp_table[index & 63];
   unsigned long long constants[4] = {exp_inv_ln2, exp_c1, exp_c2, exp_c3};
   return constants[index & 3];
+}
+
+/* Region of the next SOFTMAX: three bits per lane or slot offset, eight visibility bits per lane */
+void vec_model_region(int tokens, long long base, int lane_offsets, int slot_offsets,
+                      long long visible) {
+  region_ready = 1;
+  region_tokens = tokens < 1 ? 1 : tokens > 8 ? 8 : tokens;
+  region_base = base;
+  for (int i = 0; i < 8; i++) {
+    region_lane[i] = ((unsigned)lane_offsets >> (3 * i)) & 7;
+    region_slot[i] = ((unsigned)slot_offsets >> (3 * i)) & 7;
+    region_visible[i] = (unsigned)((unsigned long long)visible >> (8 * i)) & 0xFF;
+  }
 }
 
 void vec_model_run(int function, int src_a, int src_b, int dest, int count, int imm, int elem,
@@ -354,6 +422,13 @@ void vec_model_run(int function, int src_a, int src_b, int dest, int count, int 
         for (unsigned t = 0; t < 8; t++) put32(dest, c, t, out[c][t]);
       break;
     case F_SOFTMAX: {
+      if (region_ready) {
+        softmax_region(src_a, k, immediate, floor_position, capacity, out);
+        region_ready = 0;
+        for (unsigned c = 0; c < k; c++)
+          for (unsigned t = 0; t < 8; t++) put32(dest, c, t, out[c][t]);
+        break;
+      }
       long long w = capacity - 16;
       long long start = position - w + 1 > floor_position ? position - w + 1 : floor_position;
       for (unsigned t = 0; t < 8; t++) {

@@ -30,6 +30,13 @@ module tb_fn_vec;
     input longint floor_position,
     input int capacity
   );
+  import "DPI-C" function void vec_model_region(
+    input int tokens,
+    input longint base,
+    input int lane_offsets,
+    input int slot_offsets,
+    input longint visible
+  );
   import "DPI-C" function int vec_model_bound_failures();
   import "DPI-C" function int vec_model_bound_checks();
   import "DPI-C" function int vec_model_table_seen(
@@ -197,6 +204,9 @@ module tb_fn_vec;
     end
   endtask
 
+  // With +region, SOFTMAX is modelled with the step region instead of the chain rule
+  bit region_model;
+
   // One command
   int unsigned function_count[12];
   int unsigned aborted = 0;
@@ -218,6 +228,12 @@ module tb_fn_vec;
 
     for (int address = 0; address < MemWords; address++) begin
       vec_model_write(address, memory[address]);
+    end
+    if (func == VecSoftmax && region_model) begin
+      vec_model_region(int'(step[context_index].tokens), longint'(step[context_index].region.base),
+                       int'(step[context_index].region.lane_offset),
+                       int'(step[context_index].region.slot_offset),
+                       longint'(step[context_index].region.visible));
     end
     vec_model_run(int'(func), int'(src_a), int'(src_b), int'(dest), int'(count), int'(imm),
                   int'(elem), position, floor_position, capacity);
@@ -601,6 +617,203 @@ module tb_fn_vec;
     end
   endtask
 
+  // Tree regions. A shape gives the parent of nodes 1 to nodes (parent[i] < i, at most four
+  // children each), and depth[0] = 0 is the root.
+  typedef struct {
+    int nodes;
+    int parent[8];
+    int depth[8];
+  } shape_t;
+
+  int unsigned shared_four = 0, region_commands = 0;
+
+  function automatic shape_t random_shape(int max_nodes);
+    shape_t shape;
+    int children[8];
+    shape.nodes = $urandom_range(1, max_nodes);
+    shape.depth[0] = 0;
+    children = '{default: 0};
+    shape.parent[1] = 0;
+    shape.depth[1] = 1;
+    children[0] = 1;
+    for (int i = 2; i <= shape.nodes; i++) begin
+      do shape.parent[i] = $urandom_range(0, i - 1); while (children[shape.parent[i]] == 4);
+      children[shape.parent[i]]++;
+      shape.depth[i] = shape.depth[shape.parent[i]] + 1;
+    end
+    return shape;
+  endfunction
+
+  function automatic bit is_ancestor(shape_t shape, int ancestor, int node);
+    for (int x = node; x != 0; x = shape.parent[x]) if (x == ancestor) return 1'b1;
+    return ancestor == 0;
+  endfunction
+
+  // Lanes the step does not use get random offsets and visibility, which the unit computes too
+  function automatic region_t random_unused(region_t region, int tokens);
+    for (int lane = tokens; lane < TokenLanes; lane++) begin
+      region.lane_offset[lane] = LaneOffsetW'($urandom);
+      region.visible[lane] = TokenLanes'($urandom);
+    end
+    return region;
+  endfunction
+
+  // Window of the region and the step around it, as the scheduler computes the window length
+  function automatic int unsigned region_window(longint position, int unsigned tokens,
+                                                region_t region, longint floor_position,
+                                                int unsigned cap_log2);
+    longint lowest, start;
+    lowest = longint'(region.base) + longint'(region.lane_offset[0]);
+    for (int lane = 1; lane < int'(tokens); lane++) begin
+      if (longint'(region.base) + longint'(region.lane_offset[lane]) < lowest) begin
+        lowest = longint'(region.base) + longint'(region.lane_offset[lane]);
+      end
+    end
+    start = lowest - ((longint'(1) << cap_log2) - 16) + 1;
+    if (floor_position > start) start = floor_position;
+    for (int context_index = 0; context_index < NumCtx; context_index++) begin
+      step[context_index] = '0;
+      step[context_index].tokens = 4'(tokens);
+      step[context_index].position = pos_t'(position);
+      step[context_index].floor = pos_t'(floor_position);
+      step[context_index].region = region;
+      ctx_cfg[context_index] = '0;
+      ctx_cfg[context_index].kv_cap_log2 = 4'(cap_log2);
+    end
+    return int unsigned'(position + tokens - start);
+  endfunction
+
+  // Target verify: r pending lanes and the root at consecutive positions from P, then node i at
+  // slot P + r + i and position P + r + depth(i)
+  function automatic region_t verify_region(longint position, shape_t shape, int pending);
+    region_t region;
+    region = '0;
+    region.base = pos_t'(position);
+    for (int lane = 0; lane <= pending; lane++) begin
+      region.lane_offset[lane] = LaneOffsetW'(lane);
+      region.slot_offset[lane] = LaneOffsetW'(lane);
+      for (int slot = 0; slot <= lane; slot++) region.visible[lane][slot] = 1'b1;
+    end
+    for (int i = 1; i <= shape.nodes; i++) begin
+      int lane = pending + i;
+      region.lane_offset[lane] = LaneOffsetW'(pending + shape.depth[i]);
+      region.slot_offset[lane] = LaneOffsetW'(pending + shape.depth[i]);
+      for (int slot = 0; slot <= pending; slot++) region.visible[lane][slot] = 1'b1;
+      for (int node = 1; node <= i; node++) begin
+        if (is_ancestor(shape, node, i)) region.visible[lane][pending+node] = 1'b1;
+      end
+    end
+    return region;
+  endfunction
+
+  // Draft level step of depth level: the root at the base, then the nodes with children of each
+  // depth in index order, and the lanes are those of depth level. Returns the first lane's slot.
+  function automatic longint level_region(longint root, shape_t shape, int level,
+                                          output region_t region, output int tokens);
+    int slot_of[8];
+    int slot;
+    bit has_children[8];
+    longint position;
+    region = '0;
+    region.base = pos_t'(root);
+    has_children = '{default: 0};
+    for (int i = 1; i <= shape.nodes; i++) has_children[shape.parent[i]] = 1'b1;
+    slot_of[0] = 0;
+    region.visible[0][0] = 1'b1;
+    slot = 1;
+    tokens = 0;
+    position = root + 1;
+    for (int depth = 1; depth <= level; depth++) begin
+      for (int i = 1; i <= shape.nodes; i++) begin
+        if (shape.depth[i] == depth && has_children[i]) begin
+          slot_of[i] = slot;
+          region.slot_offset[slot] = LaneOffsetW'(depth);
+          if (depth == level) begin
+            if (tokens == 0) position = root + slot;
+            region.lane_offset[tokens] = LaneOffsetW'(depth);
+            for (int node = 0; node <= i; node++) begin
+              if (node == 0 || (shape.depth[node] < depth && is_ancestor(shape, node, i))) begin
+                region.visible[tokens][slot_of[node]] = 1'b1;
+              end
+            end
+            region.visible[tokens][slot] = 1'b1;
+            tokens++;
+          end
+          slot++;
+        end
+      end
+    end
+    return position;
+  endfunction
+
+  // Count the slots of the window that share one position
+  function automatic int unsigned most_shared(region_t region, longint position, int tokens);
+    int unsigned count[8], most;
+    count = '{default: 0};
+    most  = 0;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (longint'(region.base) + slot < position + tokens) begin
+        count[region.slot_offset[slot]]++;
+        if (count[region.slot_offset[slot]] > most) most = count[region.slot_offset[slot]];
+      end
+    end
+    return most;
+  endfunction
+
+  task automatic region_command(region_t region, longint position, int unsigned tokens);
+    int unsigned cap_log2, length;
+    longint floor_position;
+    cap_log2 = $urandom_range(6, 7);
+    floor_position = ($urandom_range(3) == 0) ? longint'($urandom_range(0, int'(region.base))) : 0;
+    region = random_unused(region, int'(tokens));
+    length = region_window(position, tokens, region, floor_position, cap_log2);
+    fill_random(0, MemWords, 0);
+    fill_random(100, length, 1);
+    if (most_shared(region, position, int'(tokens)) >= 4) shared_four++;
+    region_commands++;
+    run_command(VecSoftmax, 100, 700, 1300, length, {
+                1'b0, 8'($urandom_range(122, 128)), 23'($urandom)}, ElemFp32, 1'b0);
+  endtask
+
+  // Verifies with four siblings first, at both parities of the window start, then random trees
+  // of verifies and level steps, and chain steps through the region rule
+  task automatic sweep_region(int unsigned commands);
+    shape_t siblings;
+    siblings.nodes  = 7;
+    siblings.parent = '{0, 0, 0, 0, 0, 1, 1, 3};
+    siblings.depth  = '{0, 1, 1, 1, 1, 2, 2, 2};
+    for (int parity = 0; parity < 4; parity++) begin
+      region_command(verify_region(longint'(200 + parity), siblings, 0), longint'(200 + parity), 8);
+    end
+    for (int unsigned command = 0; command < commands; command++) begin
+      shape_t  shape;
+      region_t region;
+      int pending, tokens, pick, level;
+      longint position, root;
+      pick = $urandom_range(3);
+      position = longint'($urandom_range(10, 300));
+      if (pick == 0) begin
+        tokens = $urandom_range(1, 8);
+        region_command(chain_region(pos_t'(position)), position, tokens);
+      end else if (pick == 1) begin
+        pending = $urandom_range(0, 3);
+        shape   = random_shape(7 - pending);
+        region_command(verify_region(position, shape, pending), position,
+                       pending + 1 + shape.nodes);
+      end else begin
+        do shape = random_shape(7); while (shape.depth[shape.nodes] < 2);
+        root  = position;
+        level = 1;
+        for (int i = 1; i <= shape.nodes; i++) begin
+          if (shape.depth[shape.parent[i]] > level - 1) level = shape.depth[shape.parent[i]];
+        end
+        level = $urandom_range(1, level);
+        position = level_region(root, shape, level, region, tokens);
+        region_command(region, position, tokens);
+      end
+    end
+  endtask
+
   task automatic report_table_sweeps();
     string names[3] = '{"exp", "rcp", "rsqrt"};
     string line;
@@ -647,6 +860,22 @@ module tb_fn_vec;
     repeat (3) @(negedge clk);
 
     stall_percent = 20;
+    if ($test$plusargs("region")) begin
+      region_model = 1'b1;
+      sweep_region(200);
+      $display("tb_fn_vec: %0d region softmax commands, %0d with four slots of one position",
+               region_commands, shared_four);
+      if (shared_four == 0) begin
+        $error("no region had four slots of one position");
+        errors++;
+      end
+      if (errors == 0) begin
+        $display("PASS tb_fn_vec");
+      end else begin
+        $display("FAIL tb_fn_vec: %0d errors", errors);
+      end
+      $finish;
+    end
     sweep_swiglu(24);
     sweep_softmax(8);
     sweep_softmax_negative(4);
