@@ -417,22 +417,50 @@ SOFTMAX
 
 The input is the score matrix of the step's attention window. Let P, n and F
 be the step's position, token count and window floor, C the context's KV
-capacity and W = C - 16. The window starts at ``s = max(F, P - W + 1)``,
-evaluated as a signed number, and row r is position ``q = s + r``. Token lane
-t is at position p = P + t and keeps the positions ``max(F, p - W + 1) <= q
-<= p``. Every other row is masked for that lane. For each token lane::
+capacity and W = C - 16. The step region (see "Step region" in the interface
+specification) has the base B, lane offsets ``lo[i]``, slot offsets ``so[j]``
+and the visibility ``v[i][j]``. Token lane t is at position
+``p_t = B + lo[t]``, for all eight lanes, and ``p_min`` is the lowest p_t of
+the lanes t < n. The window starts at ``s0 = max(F, p_min - W + 1)``,
+evaluated as a signed number, and row r is slot ``s = s0 + r``. The rows have
+these positions and are kept as follows:
+
+* A slot s below B holds position s, and lane t keeps it when
+  ``max(F, p_t - W + 1) <= s``.
+* A region slot s = B + j (j from 0 to 7) holds position ``B + so[j]``, and
+  lane t keeps it exactly when ``v[t][j]`` is set.
+* A slot at B + 8 or above holds position s and is kept by no lane.
+
+Every other row is masked for that lane. For each token lane::
 
    z[r]  = x[r] * scale                             for every row
    m     = max of z[r] over the kept rows, from -inf
    d     = z[r] + neg(m)                            kept rows
    e[r]  = exp(d) for kept rows, +0 for masked rows
-   p[j]  = p[j] + e[r] with j = q mod 16, in increasing r
+   p[j]  = p[j] + e(q) with j = q mod 16, for each position q in increasing q
    S     = the combined partials
    rinv  = rcp(S)
    y[r]  = e[r] * rinv
 
-Keying the partials to the absolute position q makes a token's result the
-same bit for bit in whatever step it is processed, because the masked rows
+The term ``e(q)`` of position q is e[r] of the row at position q that the lane
+keeps, and +0 when it keeps none. Rows that share a position (the siblings
+and cousins of a tree, which need not be adjacent in slot order) are selected
+in this way and never added to each other. A region built by the rules of the
+interface lets a lane keep at most one row per position. Where a lane keeps
+more, e(q) is that of the last of them in slot order. Every such region also
+has ``so[j] <= j`` and P + n <= B + 8, and results are defined for those
+regions only.
+
+For example, a verify at P = B = 200 with nodes 1 to 4 children of the root
+has the root at slot 200 and the nodes at slots 201 to 204, all four at
+position 201. Lane 3 (node 3) keeps slots 200 and 203, so position 201 adds
+e of row 203 to p[9] and nothing of rows 201, 202 and 204.
+
+A chain step (B = P, both offsets equal to the index and ``v[t][j]`` set for
+j <= t) keeps the positions ``max(F, p_t - W + 1) <= q <= P + t``, one row
+each, which is the window rule of every mode but tree mode. Keying the
+partials to the position q makes a token's result the same bit for bit in
+whatever step it is processed, in a chain or a tree, because masked rows
 only add +0. The output is FP32 rows. P.V needs INT8, so a program follows
 with REQUANT, whose multiplier is the probability scale (for example 127.0).
 

@@ -145,6 +145,49 @@ Masked softmax rows are forced to -inf at the exp input, which gives the +0 of
 the numerics without a separate path. The maximum pass drops masked rows with
 the same mask, delayed to the first multiplier's output.
 
+Softmax rows and partial sums
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Softmax keeps its partial sums by position, and in a tree step several slots
+can hold one position. The feed works out, for each of the two rows of a
+group, the mask of every token and the partial the row goes to, in a register
+stage after the operand stage. The lanes only need the mask at the exp input
+and at the first multiplier's output, so the stage costs no latency, and the
+region compares stay off the operand registers. Setup gives the row
+``region_row`` at which the region base lies, counted from the window start,
+and the row ``region_end`` eight rows later. A row r below ``region_row`` is
+kept by token t from ``keep_low[t]`` on and goes to partial
+``(s0 + r) mod 16``. A row inside the region is region slot
+``j = (r - region_row) mod 8``, found with a 3-bit subtract, and is kept where
+``visible[t][j]`` is set and goes to partial ``(B + so[j]) mod 16``, which
+setup forms for all eight slots. A row from ``region_end`` on is masked.
+
+The mask and the partial numbers travel beside the lanes in a delay line of
+18 stages to the exp output. A token writes its partial only for the rows it
+keeps. A masked row would add +0, which leaves the partial as it is, so
+skipping the write gives the same bits in every step, and it keeps the
+region's shared positions apart.
+
+The accumulation adders take five cycles and have no interlock. Rows arrive
+in slot order, two per cycle, so without a region each partial is read once
+every eight cycles. With a region, take nodes 1 to 4 of a verify, which are
+siblings at slots B + 1 to B + 4 and all at position B + 1. They reach the
+partial of B + 1 in two consecutive cycles. Token 3 keeps only slot B + 3,
+so it reads and writes the partial once and the three other rows do not
+touch it. Had every row written, the write of B + 4 would have come last and
+dropped the term of B + 3. The previous kept row of the same partial sits at
+least 16 slots earlier, as long as no region slot holds a position above its
+slot (``so[j] <= j``), which every region of the interface meets. Its write
+has then landed eight cycles before. Where a token keeps two slots of one
+position, which no legal region does, both read the partial within four
+cycles, before either write lands, and the later slot's write is the one
+that stays, as the numerics define it. Within one cycle the second row's
+write wins. ``fn_vec_ctrl`` asserts ``so[j] <= j`` for the
+slots below P + n and P + n <= B + 8 at the setup of every SOFTMAX, and
+``fn_vec`` asserts that the delay line lines up with the exp output.
+
+The maximum pass needs no such care, because ``max`` has no order.
+
 Reads and writes
 ----------------
 
@@ -191,7 +234,7 @@ Control
      - set for the context of the command in the unit, from acceptance to
        completion or the end of an abort
    * - ``step_i``, ``ctx_cfg_i``
-     - P, F and KV capacity of the softmax window
+     - P, n, F, the step region and the KV capacity of the softmax window
    * - ``spad_rd_*``
      - four read lanes (LaneVecRead0 to 3)
    * - ``spad_wr_*``
@@ -199,7 +242,11 @@ Control
 
 The window start and each token's kept range are computed in four setup cycles
 after acceptance, relative to the window start, so the mask needs only small
-compares per row.
+compares per row. The first cycle finds the lowest lane offset of the n lanes
+and folds it, like each token's own offset, into a span ``17 + offset - C``,
+so the window start ``max(F, B + span)`` and each token's low end take one
+add and one compare, as they did from P before. It also forms the partial
+numbers of the eight region slots and registers the visibility matrix.
 
 An abort stops the read groups, drops what is still in the output queue and the
 results still in the lanes, and lets requests already presented to the
@@ -271,6 +318,14 @@ flush rule and with the table functions in 64-bit integers, and every one of the
 after each command. The model also checks every exp, reciprocal and reciprocal
 square root it evaluates against double precision with the bound of the
 numerics.
+
+``tb_fn_vec_region`` (``+region``) runs SOFTMAX only, with the model's region
+rule. It starts with a verify whose nodes 1 to 4 share a position, at four
+window starts so that the four slots fall on both halves of the lanes, then
+runs 200 random commands: verifies of random trees with up to three pending
+lanes, draft level steps with their base below P, and chain steps. Lanes at
+or above n get random offsets and visibility, which the unit computes too.
+The run fails if no region had four slots of one position.
 
 .. list-table:: Source files
    :header-rows: 1
