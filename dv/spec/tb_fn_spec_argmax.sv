@@ -1,12 +1,13 @@
-// Argmax and HANDOFF of the speculation controller, both contexts interleaved
+// Argmax, top four and HANDOFF of the speculation controller, both contexts interleaved
 
 module tb_fn_spec_argmax;
 
   import fn_pkg::*;
   import spec_tb_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned BigVocabulary = 131072;
+  localparam int unsigned Ranks = TreeMaxChildren;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -23,6 +24,7 @@ module tb_fn_spec_argmax;
   logic result_valid;
   ctx_t result_ctx;
   token_t [TokenLanes-1:0] result_tokens;
+  token_t [TokenLanes-1:0][Ranks-1:0] result_ranks;
 
   fn_spec_argmax dut (
       .clk_i          (clk),
@@ -38,8 +40,59 @@ module tb_fn_spec_argmax;
       .cpl_o          (cpl),
       .result_valid_o (result_valid),
       .result_ctx_o   (result_ctx),
-      .result_tokens_o(result_tokens)
+      .result_tokens_o(result_tokens),
+      .result_ranks_o (result_ranks)
   );
+
+  // Reference of the four best of a lane, by value with both zeros and the subnormals equal, ties
+  // to the lower channel and NaN skipped
+  typedef struct {
+    int count;
+    fp32_bits_t value[Ranks];
+    int channel[Ranks];
+  } lane_top_t;
+
+  int tie_ranks = 0;
+  int adjacent_ties = 0;
+  int zero_ties = 0;
+  int lower_after_higher = 0;
+
+  function automatic void top_clear(ref lane_top_t top);
+    top.count = 0;
+  endfunction
+
+  function automatic bit ahead_of(fp32_bits_t value, int channel, fp32_bits_t other_value,
+                                  int other_channel);
+    if (value_of(value) != value_of(other_value)) return value_of(value) > value_of(other_value);
+    return channel < other_channel;
+  endfunction
+
+  // last_channel is the channel of the context's beat in the cycle before, or -1
+  function automatic void top_fold(ref lane_top_t top, input fp32_bits_t value, input int channel,
+                                   input int last_channel);
+    int place;
+    if (is_nan(value)) return;
+    place = top.count;
+    for (int rank = top.count - 1; rank >= 0; rank--) begin
+      if (ahead_of(value, channel, top.value[rank], top.channel[rank])) place = rank;
+    end
+    for (int rank = 0; rank < top.count; rank++) begin
+      if (value_of(value) == value_of(top.value[rank]) && place < Ranks) begin
+        tie_ranks++;
+        if (top.channel[rank] == last_channel) adjacent_ties++;
+        if (value_of(value) == 0.0 && value != top.value[rank]) zero_ties++;
+        if (channel < top.channel[rank]) lower_after_higher++;
+      end
+    end
+    if (place >= Ranks) return;
+    for (int rank = Ranks - 1; rank > place; rank--) begin
+      top.value[rank]   = top.value[rank-1];
+      top.channel[rank] = top.channel[rank-1];
+    end
+    top.value[place]   = value;
+    top.channel[place] = channel;
+    if (top.count < Ranks) top.count++;
+  endfunction
 
   // Jobs: one LM head per job, ended by a HANDOFF
   typedef enum {
@@ -52,13 +105,13 @@ module tb_fn_spec_argmax;
 
   job_e phase[NumCtx];
   int vocabulary[NumCtx];
-  int tiles[NumCtx][$];
-  int tile_index[NumCtx];
-  int tile_offset[NumCtx];
+  int channels[NumCtx][$];
   int wanted[NumCtx][TokenLanes];
   fp32_bits_t peak[NumCtx][TokenLanes];
   bit all_nan[NumCtx][TokenLanes];
-  lane_max_t model[NumCtx][TokenLanes];
+  bit ranked[NumCtx];
+  fp32_bits_t palette[NumCtx][TokenLanes][$];
+  lane_top_t model[NumCtx][TokenLanes];
   epoch_t handoff_epoch[NumCtx];
   bit squashed[NumCtx];
   int stale_beats[NumCtx];
@@ -66,11 +119,16 @@ module tb_fn_spec_argmax;
   bit result_seen[NumCtx];
   int jobs_done[NumCtx];
   int big_jobs[NumCtx];
+  int last_channel[NumCtx];
+  int last_sent[NumCtx];
 
   int jobs_per_ctx;
   int big_per_ctx;
+  int cycle = 0;
   int errors = 0;
   int results_checked = 0;
+  int ranked_checked = 0;
+  int ranks_checked = 0;
   int big_checked = 0;
   int squashes = 0;
   int stale_sent = 0;
@@ -78,7 +136,45 @@ module tb_fn_spec_argmax;
 
   function automatic void fail(string message);
     errors++;
-    $error("%s", message);
+    if (errors <= 20) $error("%s", message);
+  endfunction
+
+  // Channel orders: tiles of 128 ascending channels, in order or shuffled, or every channel shuffled
+  function automatic void channel_order(int ctx);
+    int tiles[$];
+    channels[ctx].delete();
+    if (ranked[ctx] && $urandom_range(1, 0) == 0) begin
+      for (int channel = 0; channel < vocabulary[ctx]; channel++) channels[ctx].push_back(channel);
+      channels[ctx].shuffle();
+      return;
+    end
+    tile_order(vocabulary[ctx], $urandom_range(1, 0), tiles);
+    foreach (tiles[tile]) begin
+      for (int offset = 0; offset < TileChannels; offset++) begin
+        if (tiles[tile] * TileChannels + offset < vocabulary[ctx]) begin
+          channels[ctx].push_back(tiles[tile] * TileChannels + offset);
+        end
+      end
+    end
+  endfunction
+
+  // A ranked lane draws every logit from a palette, so a small palette repeats its values often
+  // and the four ranks are decided by ties
+  function automatic void fill_palette(int ctx, int lane);
+    int size;
+    palette[ctx][lane].delete();
+    case ($urandom_range(
+        3, 0
+    ))
+      0: size = 2;
+      1: size = 6;
+      2: size = 40;
+      default: size = vocabulary[ctx];
+    endcase
+    for (int entry = 0; entry < size; entry++) begin
+      if ($urandom_range(3, 0) == 0) palette[ctx][lane].push_back(random_tie(PositiveZero));
+      else palette[ctx][lane].push_back(random_value());
+    end
   endfunction
 
   function automatic void start_job(int ctx);
@@ -87,11 +183,11 @@ module tb_fn_spec_argmax;
     if (jobs_done[ctx] == jobs_per_ctx - 1 && big_jobs[ctx] < big_per_ctx) big = 1'b1;
     if (big) big_jobs[ctx]++;
     vocabulary[ctx] = big ? BigVocabulary : $urandom_range(1500, 1);
-    tile_order(vocabulary[ctx], $urandom_range(1, 0), tiles[ctx]);
-    tile_index[ctx] = 0;
-    tile_offset[ctx] = 0;
+    ranked[ctx] = !big && $urandom_range(1, 0) == 0;
+    channel_order(ctx);
     squashed[ctx] = 1'b0;
     result_seen[ctx] = 1'b0;
+    last_sent[ctx] = -2;
     for (int lane = 0; lane < TokenLanes; lane++) begin
       case ($urandom_range(
           9, 0
@@ -102,33 +198,39 @@ module tb_fn_spec_argmax;
       endcase
       peak[ctx][lane] = random_peak();
       all_nan[ctx][lane] = $urandom_range(15, 0) == 0;
-      lane_clear(model[ctx][lane]);
+      if (ranked[ctx]) fill_palette(ctx, lane);
+      top_clear(model[ctx][lane]);
     end
     phase[ctx] = JobBeats;
   endfunction
 
   function automatic bit beats_left(int ctx);
-    return tile_index[ctx] < tiles[ctx].size();
+    return channels[ctx].size() != 0;
   endfunction
 
   function automatic argmax_upd_t next_beat(int ctx);
     argmax_upd_t beat;
     int channel;
-    channel = tiles[ctx][tile_index[ctx]] * TileChannels + tile_offset[ctx];
+    int previous;
+    channel = channels[ctx].pop_front();
+    previous = last_sent[ctx] == cycle - 1 ? last_channel[ctx] : -1;
     beat.ctx = ctx_t'(ctx);
     beat.epoch = epoch[ctx];
     beat.channel = size_t'(channel);
     for (int lane = 0; lane < TokenLanes; lane++) begin
-      beat.logits[lane] = all_nan[ctx][lane] ? random_nan() :
-          logit_for(peak[ctx][lane], wanted[ctx][lane], channel, 3);
-      lane_fold(model[ctx][lane], beat.logits[lane], channel);
+      if (all_nan[ctx][lane]) begin
+        beat.logits[lane] = random_nan();
+      end else if (ranked[ctx] && lane > 0 && $urandom_range(3, 0) == 0) begin
+        beat.logits[lane] = beat.logits[lane-1];
+      end else if (ranked[ctx]) begin
+        beat.logits[lane] = palette[ctx][lane][$urandom_range(palette[ctx][lane].size()-1, 0)];
+      end else begin
+        beat.logits[lane] = logit_for(peak[ctx][lane], wanted[ctx][lane], channel, 3);
+      end
+      top_fold(model[ctx][lane], beat.logits[lane], channel, previous);
     end
-    tile_offset[ctx]++;
-    if (tile_offset[ctx] == TileChannels || tiles[ctx][tile_index[ctx]] * TileChannels + tile_offset[ctx]
-        == vocabulary[ctx]) begin
-      tile_offset[ctx] = 0;
-      tile_index[ctx]++;
-    end
+    last_channel[ctx] = channel;
+    last_sent[ctx] = cycle;
     return beat;
   endfunction
 
@@ -142,8 +244,48 @@ module tb_fn_spec_argmax;
     return beat;
   endfunction
 
+  function automatic void check_results(int ctx);
+    for (int lane = 0; lane < TokenLanes; lane++) begin
+      int expected;
+      expected = model[ctx][lane].count == 0 ? 0 : model[ctx][lane].channel[0];
+      if (!ranked[ctx] && !all_nan[ctx][lane] && expected != wanted[ctx][lane]) begin
+        $fatal(1, "generator: lane %0d wants %0d, reference gives %0d", lane, wanted[ctx][lane],
+               expected);
+      end
+      if (int'(result_tokens[lane]) != expected) begin
+        fail($sformatf(
+             "ctx %0d lane %0d: argmax %0d, expected %0d (vocabulary %0d)",
+             ctx,
+             lane,
+             result_tokens[lane],
+             expected,
+             vocabulary[ctx]
+             ));
+      end
+      if (result_ranks[lane][0] != result_tokens[lane]) begin
+        fail($sformatf("ctx %0d lane %0d: rank 0 differs from the token", ctx, lane));
+      end
+      for (int rank = 0; rank < model[ctx][lane].count; rank++) begin
+        ranks_checked++;
+        if (int'(result_ranks[lane][rank]) != model[ctx][lane].channel[rank]) begin
+          fail($sformatf(
+               "ctx %0d lane %0d: rank %0d is channel %0d, expected %0d (vocabulary %0d)",
+               ctx,
+               lane,
+               rank,
+               result_ranks[lane][rank],
+               model[ctx][lane].channel[rank],
+               vocabulary[ctx]
+               ));
+        end
+      end
+    end
+    results_checked++;
+    if (ranked[ctx]) ranked_checked++;
+    if (vocabulary[ctx] == BigVocabulary) big_checked++;
+  endfunction
+
   // Stimulus and checks, one clock at a time
-  int watchdog = 0;
   int beat_ctx;
   int sent_ctx;
   argmax_upd_t beat;
@@ -152,7 +294,7 @@ module tb_fn_spec_argmax;
   bit finished;
 
   initial begin
-    if (!$value$plusargs("jobs=%d", jobs_per_ctx)) jobs_per_ctx = 40;
+    if (!$value$plusargs("jobs=%d", jobs_per_ctx)) jobs_per_ctx = 60;
     if (!$value$plusargs("big=%d", big_per_ctx)) big_per_ctx = 1;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       phase[ctx] = JobIdle;
@@ -160,6 +302,8 @@ module tb_fn_spec_argmax;
       big_jobs[ctx] = 0;
       stale_beats[ctx] = 0;
       rest[ctx] = 0;
+      last_sent[ctx] = -2;
+      last_channel[ctx] = -1;
     end
     epoch = '0;
     for (int ctx = 0; ctx < NumCtx; ctx++) epoch[ctx] = epoch_t'($urandom);
@@ -175,9 +319,9 @@ module tb_fn_spec_argmax;
   end
 
   always @(posedge clk) begin
-    watchdog++;
-    if (watchdog > WatchdogCycles) begin
-      $display("FAIL tb_fn_spec_argmax: watchdog after %0d cycles", watchdog);
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL tb_fn_spec_argmax: watchdog after %0d cycles", cycle);
       $fatal(1, "watchdog");
     end
 
@@ -190,26 +334,7 @@ module tb_fn_spec_argmax;
           fail($sformatf("results for ctx %0d that were not due", ctx));
         end else begin
           result_seen[ctx] = 1'b1;
-          for (int lane = 0; lane < TokenLanes; lane++) begin
-            int expected;
-            expected = lane_result(model[ctx][lane]);
-            if (!all_nan[ctx][lane] && expected != wanted[ctx][lane]) begin
-              $fatal(1, "generator: lane %0d wants %0d, reference gives %0d", lane,
-                     wanted[ctx][lane], expected);
-            end
-            if (int'(result_tokens[lane]) != expected) begin
-              fail($sformatf(
-                   "ctx %0d lane %0d: argmax %0d, expected %0d (vocabulary %0d)",
-                   ctx,
-                   lane,
-                   result_tokens[lane],
-                   expected,
-                   vocabulary[ctx]
-                   ));
-            end
-          end
-          results_checked++;
-          if (vocabulary[ctx] == BigVocabulary) big_checked++;
+          check_results(ctx);
         end
       end
       if (cpl_valid) begin
@@ -258,10 +383,13 @@ module tb_fn_spec_argmax;
         endcase
       end
 
-      // Beats of both contexts, in random order and with gaps
+      // Beats of both contexts, in random order and with gaps. A ranked job streams in runs, so
+      // that beats of one context often follow each other.
       argmax_valid <= 1'b0;
       sent_ctx = -1;
       beat_ctx = $urandom_range(1, 0);
+      if (ranked[1-beat_ctx] && last_sent[1-beat_ctx] == cycle - 1 && $urandom_range(3, 0) != 0)
+        beat_ctx = 1 - beat_ctx;
       if (phase[beat_ctx] != JobBeats || (!beats_left(beat_ctx) && stale_beats[beat_ctx] == 0))
         beat_ctx = 1 - beat_ctx;
       if ($urandom_range(7, 0) != 0 && phase[beat_ctx] == JobBeats) begin
@@ -281,7 +409,7 @@ module tb_fn_spec_argmax;
 
       // HANDOFF once the beats are out, sometimes in the cycle of the last beat
       // cmd_valid changes only at the end of the time step, so a second context in the same
-      // cycle is held back by its own flag. The draws stay the same so the seeds keep their runs.
+      // cycle is held back by its own flag.
       if (!cmd_valid) begin
         handed_off = 1'b0;
         for (int step = 0; step < NumCtx; step++) begin
@@ -311,17 +439,25 @@ module tb_fn_spec_argmax;
       if (jobs_done[0] == jobs_per_ctx && jobs_done[1] == jobs_per_ctx
           && phase[0] == JobIdle && phase[1] == JobIdle) begin
         finished = 1'b1;
-        if (results_checked == 0 || squashes == 0 || big_checked < NumCtx * big_per_ctx) begin
+        if (results_checked == 0 || squashes == 0 || big_checked < NumCtx * big_per_ctx
+            || ranked_checked == 0 || adjacent_ties == 0 || zero_ties == 0
+            || lower_after_higher == 0 || handoff_same_cycle == 0) begin
           fail($sformatf(
-               "coverage: %0d results, %0d squashes, %0d big results",
+               "coverage: %0d results, %0d ranked, %0d squashes, %0d big results, %0d ties next to each other, %0d zero ties, %0d lower channels after higher, %0d HANDOFFs with the last beat",
                results_checked,
+               ranked_checked,
                squashes,
-               big_checked
+               big_checked,
+               adjacent_ties,
+               zero_ties,
+               lower_after_higher,
+               handoff_same_cycle
                ));
         end
         $display(
-            "tb_fn_spec_argmax: %0d results, %0d squashes, %0d stale beats, %0d HANDOFFs with the last beat",
-            results_checked, squashes, stale_sent, handoff_same_cycle);
+            "tb_fn_spec_argmax: %0d results (%0d ranked), %0d ranks, %0d ties at the ranks (%0d with the beat just before, %0d of +0 and -0 or subnormals, %0d lower channel after a higher), %0d squashes, %0d stale beats, %0d HANDOFFs with the last beat",
+            results_checked, ranked_checked, ranks_checked, tie_ranks, adjacent_ties, zero_ties,
+            lower_after_higher, squashes, stale_sent, handoff_same_cycle);
         if (errors == 0) $display("PASS tb_fn_spec_argmax");
         else $display("FAIL tb_fn_spec_argmax: %0d mismatches", errors);
         $finish;

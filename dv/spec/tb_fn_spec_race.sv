@@ -1,5 +1,6 @@
 // Stochastic race of the argmax against the C references of the noise and of FP32, both
-// contexts interleaved, with aborts in mid-drain, stale beats and greedy phases in between
+// contexts interleaved, with aborts in mid-drain, stale beats, greedy phases in between and lanes
+// at the positions of tree steps
 
 module tb_fn_spec_race;
 
@@ -35,6 +36,8 @@ module tb_fn_spec_race;
   epoch_t [NumCtx-1:0] epoch;
   logic [NumCtx-1:0] clear;
   pos_t launch_position;
+  logic [3:0] launch_tokens;
+  region_t launch_region;
   sample_cfg_t sample;
   logic argmax_valid;
   argmax_upd_t argmax;
@@ -45,11 +48,13 @@ module tb_fn_spec_race;
   logic result_valid;
   ctx_t result_ctx;
   token_t [TokenLanes-1:0] result_tokens;
+  token_t [TokenLanes-1:0][TreeMaxChildren-1:0] result_ranks;
 
   logic race_in_valid, race_key_valid;
   argmax_upd_t race_in, race_key;
   pos_t race_entry;
   logic [TokenLanes-1:0] race_lanes;
+  logic [TokenLanes-1:0][LaneOffsetW-1:0] race_offsets;
   logic [NumCtx-1:0] race_busy;
 
   fn_spec_race u_race (
@@ -60,6 +65,7 @@ module tb_fn_spec_race;
       .beat_i      (race_in),
       .entry_i     (race_entry),
       .lanes_i     (race_lanes),
+      .offsets_i   (race_offsets),
       .key_valid_o (race_key_valid),
       .key_o       (race_key),
       .busy_o      (race_busy)
@@ -72,10 +78,13 @@ module tb_fn_spec_race;
       .clear_i          (clear),
       .sample_enable_i  (sample.enable),
       .launch_position_i(launch_position),
+      .launch_tokens_i  (launch_tokens),
+      .launch_region_i  (launch_region),
       .race_valid_o     (race_in_valid),
       .race_beat_o      (race_in),
       .race_entry_o     (race_entry),
       .race_lanes_o     (race_lanes),
+      .race_offsets_o   (race_offsets),
       .race_valid_i     (race_key_valid),
       .race_key_i       (race_key),
       .race_busy_i      (race_busy),
@@ -88,15 +97,18 @@ module tb_fn_spec_race;
       .cpl_o            (cpl),
       .result_valid_o   (result_valid),
       .result_ctx_o     (result_ctx),
-      .result_tokens_o  (result_tokens)
+      .result_tokens_o  (result_tokens),
+      .result_ranks_o   (result_ranks)
   );
 
-  // Reference of one lane: the order key of the compare unit, NaN skipped, ties to the lower
-  // channel
+  // Reference of one lane: the four best by the order key of the compare unit, NaN skipped, ties
+  // to the lower channel
+  localparam int unsigned Ranks = TreeMaxChildren;
+
   typedef struct {
-    bit empty;
-    int unsigned key;
-    int channel;
+    int count;
+    int unsigned key[Ranks];
+    int channel[Ranks];
   } lane_best_t;
 
   function automatic bit is_nan(int unsigned value);
@@ -110,13 +122,79 @@ module tb_fn_spec_race;
 
   function automatic void fold(ref lane_best_t best, input int unsigned value, input int channel);
     int unsigned key;
+    int place;
     if (is_nan(value)) return;
-    key = order_key(value);
-    if (best.empty || key > best.key || (key == best.key && channel < best.channel)) begin
-      best.empty = 1'b0;
-      best.key = key;
-      best.channel = channel;
+    key   = order_key(value);
+    place = best.count;
+    while (place > 0 && (key > best.key[place-1] || (key == best.key[place-1]
+                                                      && channel < best.channel[place-1]))) begin
+      place--;
     end
+    if (place >= Ranks) return;
+    for (int rank = Ranks - 1; rank > place; rank--) begin
+      best.key[rank] = best.key[rank-1];
+      best.channel[rank] = best.channel[rank-1];
+    end
+    best.key[place] = key;
+    best.channel[place] = channel;
+    if (best.count < Ranks) best.count++;
+  endfunction
+
+  function automatic int best_channel(lane_best_t best);
+    return best.count == 0 ? 0 : best.channel[0];
+  endfunction
+
+  // Lane positions: a chain, the sample offsets of a verify with pending lanes and siblings, the
+  // nodes of a draft level, or any lanes that cover one range of offsets
+  localparam logic [TokenLanes-1:0][LaneOffsetW-1:0] VerifyOffsets = {
+    3'd4, 3'd3, 3'd2, 3'd2, 3'd1, 3'd1, 3'd1, 3'd0
+  };
+
+  function automatic region_t random_region(pos_t position, int tokens, output bit tree,
+                                            output bit shared);
+    region_t region;
+    int lowest, span;
+    region = chain_region(position);
+    tree   = 1'b0;
+    shared = 1'b0;
+    case ($urandom_range(
+        5, 0
+    ))
+      0, 1: ;
+      2: region.lane_offset = VerifyOffsets;
+      3: begin
+        lowest = $urandom_range(TokenLanes - 2, 1);
+        for (int lane = 0; lane < TokenLanes; lane++) region.lane_offset[lane] = 3'(lowest);
+      end
+      default: begin
+        span   = $urandom_range(tokens, 1);
+        lowest = $urandom_range(TokenLanes - span, 0);
+        for (int lane = 0; lane < TokenLanes; lane++) begin
+          region.lane_offset[lane] =
+              3'(lowest + (lane < span ? lane : $urandom_range(span - 1, 0)));
+        end
+        for (int lane = tokens - 1; lane > 0; lane--) begin
+          int other;
+          logic [LaneOffsetW-1:0] held;
+          other = $urandom_range(lane, 0);
+          held = region.lane_offset[lane];
+          region.lane_offset[lane] = region.lane_offset[other];
+          region.lane_offset[other] = held;
+        end
+        // Lanes past the count hold any offset
+        for (int lane = tokens; lane < TokenLanes; lane++) region.lane_offset[lane] = 3'($urandom);
+      end
+    endcase
+    if (region.lane_offset != chain_region(position).lane_offset) begin
+      region.base = position - pos_t'($urandom_range(7, 0));
+      tree = 1'b1;
+    end
+    for (int lane = 0; lane < tokens; lane++) begin
+      for (int other = 0; other < lane; other++) begin
+        if (region.lane_offset[lane] == region.lane_offset[other]) shared = 1'b1;
+      end
+    end
+    return region;
   endfunction
 
   function automatic int unsigned noise_of(sample_cfg_t settings, pos_t entry, int channel);
@@ -158,6 +236,8 @@ module tb_fn_spec_race;
   job_e phase[NumCtx];
   int order[NumCtx][$];
   pos_t position[NumCtx];
+  region_t region[NumCtx];
+  int tokens[NumCtx];
   lane_best_t model[NumCtx][TokenLanes];
   lane_best_t greedy[NumCtx][TokenLanes];
   epoch_t handoff_epoch[NumCtx];
@@ -173,6 +253,12 @@ module tb_fn_spec_race;
   int odd_starts = 0;
   int wraps = 0;
   int longest_wait = 0;
+  int tree_results = 0;
+  int shared_results = 0;
+  int short_results = 0;
+  int ranks_checked = 0;
+  bit tree_job[NumCtx];
+  bit shared_job[NumCtx];
   int wait_cycles[NumCtx];
   bit stochastic;
 
@@ -238,6 +324,8 @@ module tb_fn_spec_race;
     for (int lane = 0; lane < TokenLanes; lane++) last_logit[lane] = 32'h3F80_0000;
     clear = '0;
     launch_position = '0;
+    launch_tokens = 4'(TokenLanes);
+    launch_region = chain_region('0);
     argmax_valid = 1'b0;
     argmax = '0;
     cmd_valid = 1'b0;
@@ -263,11 +351,14 @@ module tb_fn_spec_race;
         if (phase[ctx] != JobWait) begin
           fail($sformatf("result of context %0d without a HANDOFF", ctx));
         end else begin
-          for (int lane = 0; lane < TokenLanes; lane++) begin
-            int want;
-            want = model[ctx][lane].empty ? 0 : model[ctx][lane].channel;
+          for (int lane = 0; lane < tokens[ctx]; lane++) begin
+            int   want;
+            pos_t entry;
+            want  = best_channel(model[ctx][lane]);
+            entry = region[ctx].base + pos_t'(region[ctx].lane_offset[lane]) + pos_t'(1);
             lanes_checked++;
-            if (stochastic && !greedy[ctx][lane].empty && greedy[ctx][lane].channel != want) begin
+            if (stochastic && greedy[ctx][lane].count != 0 && greedy[ctx][lane].channel[0] != want)
+            begin
               noise_decided++;
             end
             if (int'(result_tokens[lane]) != want) begin
@@ -275,14 +366,31 @@ module tb_fn_spec_race;
                    "context %0d lane %0d at entry %0d: token %0d, expected %0d",
                    ctx,
                    lane,
-                   position[ctx] + pos_t'(1 + lane),
+                   entry,
                    result_tokens[lane],
                    want
                    ));
             end
+            for (int rank = 0; rank < model[ctx][lane].count; rank++) begin
+              ranks_checked++;
+              if (int'(result_ranks[lane][rank]) != model[ctx][lane].channel[rank]) begin
+                fail($sformatf(
+                     "context %0d lane %0d at entry %0d: rank %0d is channel %0d, expected %0d",
+                     ctx,
+                     lane,
+                     entry,
+                     rank,
+                     result_ranks[lane][rank],
+                     model[ctx][lane].channel[rank]
+                     ));
+              end
+            end
           end
           results_checked++;
           if (!stochastic) greedy_results++;
+          if (tree_job[ctx]) tree_results++;
+          if (shared_job[ctx]) shared_results++;
+          if (tokens[ctx] < TokenLanes) short_results++;
         end
       end
       if (cpl_valid) begin
@@ -332,17 +440,31 @@ module tb_fn_spec_race;
               launched = 1'b1;
               jobs_left[ctx]--;
               position[ctx] = random_position();
-              if (position[ctx][0] == 1'b0) odd_starts++;
+              tokens[ctx] = $urandom_range(3, 0) == 0 ? $urandom_range(TokenLanes, 1) : TokenLanes;
+              region[ctx] =
+                  random_region(position[ctx], tokens[ctx], tree_job[ctx], shared_job[ctx]);
+              begin
+                pos_t first;
+                first = pos_t'(-1);
+                for (int lane = 0; lane < tokens[ctx]; lane++) begin
+                  pos_t entry;
+                  entry = region[ctx].base + pos_t'(region[ctx].lane_offset[lane]) + pos_t'(1);
+                  if (entry - region[ctx].base < first - region[ctx].base) first = entry;
+                end
+                if (first[0]) odd_starts++;
+              end
               if (position[ctx] > pos_t'(-9)) wraps++;
               clear[ctx] <= 1'b1;
               launch_position <= position[ctx];
+              launch_tokens <= 4'(tokens[ctx]);
+              launch_region <= region[ctx];
               vocabulary = $urandom_range(MaxVocabulary, 1);
               order[ctx].delete();
               for (int v = 0; v < vocabulary; v++) order[ctx].push_back(v);
               order[ctx].shuffle();
               for (int lane = 0; lane < TokenLanes; lane++) begin
-                model[ctx][lane].empty  = 1'b1;
-                greedy[ctx][lane].empty = 1'b1;
+                model[ctx][lane].count  = 0;
+                greedy[ctx][lane].count = 0;
               end
               phase[ctx] <= JobBeats;
             end
@@ -387,7 +509,9 @@ module tb_fn_spec_race;
                   logit, sample.inv_temp
                 ),
                 noise_of(
-                  sample, position[ctx] + pos_t'(1 + lane), channel)
+                  sample,
+                  region[ctx].base + pos_t'(region[ctx].lane_offset[lane]) + pos_t'(1),
+                  channel)
               );
             end else begin
               value = logit;
@@ -406,12 +530,13 @@ module tb_fn_spec_race;
         if (phases_left == 0) begin
           finished = 1'b1;
           $display(
-              "tb_fn_spec_race: %0d results (%0d greedy), %0d lanes, %0d sampled away from the argmax, %0d aborts, %0d stale beats, %0d odd first entries, %0d near the wrap, longest HANDOFF %0d cycles",
-              results_checked, greedy_results, lanes_checked, noise_decided, aborts, stale_sent,
-              odd_starts, wraps, longest_wait);
-          if (results_checked < 40 || greedy_results == 0 || aborts == 0 || noise_decided == 0)
-          begin
-            fail("too few results, greedy phases, aborts or sampled lanes");
+              "tb_fn_spec_race: %0d results (%0d greedy, %0d with tree positions, %0d with shared positions, %0d short), %0d lanes, %0d ranks, %0d sampled away from the argmax, %0d aborts, %0d stale beats, %0d odd first entries, %0d near the wrap, longest HANDOFF %0d cycles",
+              results_checked, greedy_results, tree_results, shared_results, short_results,
+              lanes_checked, ranks_checked, noise_decided, aborts, stale_sent, odd_starts, wraps,
+              longest_wait);
+          if (results_checked < 40 || greedy_results == 0 || aborts == 0 || noise_decided == 0
+              || tree_results == 0 || shared_results == 0 || short_results == 0) begin
+            fail("too few results, greedy phases, aborts, sampled lanes or tree positions");
           end
           if (longest_wait > RaceLatency + 4) begin
             fail($sformatf("a HANDOFF waited %0d cycles", longest_wait));

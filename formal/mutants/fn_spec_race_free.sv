@@ -10,10 +10,11 @@ module fn_spec_race
 
     input sample_cfg_t sample_i,
 
-    input logic                         beat_valid_i,
-    input argmax_upd_t                  beat_i,
-    input pos_t                         entry_i,
-    input logic        [TokenLanes-1:0] lanes_i,
+    input logic                                          beat_valid_i,
+    input argmax_upd_t                                   beat_i,
+    input pos_t                                          entry_i,
+    input logic        [TokenLanes-1:0]                  lanes_i,
+    input logic        [TokenLanes-1:0][LaneOffsetW-1:0] offsets_i,
 
     output logic                     key_valid_o,
     output argmax_upd_t              key_o,

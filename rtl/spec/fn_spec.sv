@@ -114,6 +114,7 @@ module fn_spec
   logic result_valid;
   ctx_t result_ctx;
   token_t [TokenLanes-1:0] result_tokens;
+  token_t [TokenLanes-1:0][TreeMaxChildren-1:0] unused_result_ranks;
 
   // The sampling settings change only while no run is active, like the ring settings below
   sample_cfg_t sample_q;
@@ -131,6 +132,7 @@ module fn_spec
   argmax_upd_t race_in, race_key;
   pos_t race_entry;
   logic [TokenLanes-1:0] race_lanes;
+  logic [TokenLanes-1:0][LaneOffsetW-1:0] race_offsets;
   logic [NumCtx-1:0] race_busy;
 
   fn_spec_race u_race (
@@ -141,6 +143,7 @@ module fn_spec
       .beat_i      (race_in),
       .entry_i     (race_entry),
       .lanes_i     (race_lanes),
+      .offsets_i   (race_offsets),
       .key_valid_o (race_key_valid),
       .key_o       (race_key),
       .busy_o      (race_busy)
@@ -154,10 +157,12 @@ module fn_spec
       .sample_enable_i  (sample_q.enable),
       .launch_position_i(launch_o.step.position),
       .launch_tokens_i  (launch_o.step.tokens),
+      .launch_region_i  (launch_o.step.region),
       .race_valid_o     (race_in_valid),
       .race_beat_o      (race_in),
       .race_entry_o     (race_entry),
       .race_lanes_o     (race_lanes),
+      .race_offsets_o   (race_offsets),
       .race_valid_i     (race_key_valid),
       .race_key_i       (race_key),
       .race_busy_i      (race_busy),
@@ -170,7 +175,8 @@ module fn_spec
       .cpl_o            (cpl_o),
       .result_valid_o   (result_valid),
       .result_ctx_o     (result_ctx),
-      .result_tokens_o  (result_tokens)
+      .result_tokens_o  (result_tokens),
+      .result_ranks_o   (unused_result_ranks)
   );
 
   // The ring's base and size and the prompt length may change only while no run is active, so

@@ -1,9 +1,10 @@
-// Keys of the stochastic race, one beat per cycle for both contexts and never stalled. Lane j
-// samples entry q0 + j, so the five Threefry counters (channel, q0 / 2 + b) cover the eight
-// lanes and each lane takes its word by the parity of q0. The noise lanes turn the words into
-// FP32 Gumbel noise while the logits wait, and then each key is logit * (1/T) + G. A beat carries
-// its context, epoch and channel along and holds no other state, so the argmax drops an old
-// epoch at the far end as it does for greedy beats.
+// Keys of the stochastic race, one beat per cycle for both contexts and never stalled. The lanes
+// sample entries q0 to q0 + 7, lane i the entry q0 + offset i, so the five Threefry counters
+// (channel, q0 / 2 + b) cover every lane, and a lane takes its word by offset i plus the parity of
+// q0. Lanes of one position share their word. The noise lanes turn the words into FP32 Gumbel
+// noise while the logits wait, and then each key is logit * (1/T) + G. A beat carries its
+// context, epoch and channel along and holds no other state, so the argmax drops an old epoch at
+// the far end as it does for greedy beats.
 
 `include "fn_assert.svh"
 
@@ -18,10 +19,11 @@ module fn_spec_race
 
     input sample_cfg_t sample_i,
 
-    input logic                         beat_valid_i,
-    input argmax_upd_t                  beat_i,
-    input pos_t                         entry_i,
-    input logic        [TokenLanes-1:0] lanes_i,
+    input logic                                          beat_valid_i,
+    input argmax_upd_t                                   beat_i,
+    input pos_t                                          entry_i,
+    input logic        [TokenLanes-1:0]                  lanes_i,
+    input logic        [TokenLanes-1:0][LaneOffsetW-1:0] offsets_i,
 
     output logic                     key_valid_o,
     output argmax_upd_t              key_o,
@@ -38,6 +40,7 @@ module fn_spec_race
   } meta_t;
 
   typedef logic [TokenLanes-1:0][31:0] lanes_t;
+  typedef logic [TokenLanes-1:0][LaneOffsetW:0] selects_t;
 
   // Key schedule, static during a run
   threefry_key_t key_d, key_q;
@@ -89,16 +92,21 @@ module fn_spec_race
     end
   end
 
-  // Counters
+  // Counters, and the word of each lane counted in halves from x0 of the first counter
   draw_pair_t [RaceEvals-1:0] counter_q;
-  logic [ThreefryStages:0] parity_q;
+  selects_t select_q[ThreefryStages+1];
 
   always_ff @(posedge clk_i) begin
     for (int eval = 0; eval < RaceEvals; eval++) begin
       counter_q[eval].x0 <= draw_t'(beat_i.channel);
       counter_q[eval].x1 <= {1'b0, entry_i[PosW-1:1] + (PosW - 1)'(eval)};
     end
-    parity_q <= {parity_q[ThreefryStages-1:0], entry_i[0]};
+    for (int lane = 0; lane < TokenLanes; lane++) begin
+      select_q[0][lane] <= {1'b0, offsets_i[lane]} + (LaneOffsetW + 1)'(entry_i[0]);
+    end
+    for (int stage = 1; stage <= ThreefryStages; stage++) begin
+      select_q[stage] <= select_q[stage-1];
+    end
   end
 
   // Generator
@@ -115,21 +123,18 @@ module fn_spec_race
     );
   end
 
-  // Words of the lanes: an even q0 starts on x0 of the first counter, an odd one on its x1
+  // Words of the lanes
   localparam int unsigned WordStage = RaceCountStages + ThreefryStages - 1;
 
   draw_t [TokenLanes-1:0] words;
-  logic odd_start;
+  selects_t word_select;
 
-  assign odd_start = parity_q[ThreefryStages];
+  assign word_select = select_q[ThreefryStages];
 
   always_comb begin
     for (int lane = 0; lane < TokenLanes; lane++) begin
-      if (!odd_start) begin
-        words[lane] = lane % 2 == 0 ? pairs[lane/2].x0 : pairs[lane/2].x1;
-      end else begin
-        words[lane] = lane % 2 == 1 ? pairs[(lane+1)/2].x0 : pairs[(lane+1)/2].x1;
-      end
+      words[lane] = word_select[lane][0] ? pairs[word_select[lane][LaneOffsetW:1]].x1
+          : pairs[word_select[lane][LaneOffsetW:1]].x0;
     end
   end
 
@@ -198,10 +203,12 @@ module fn_spec_race
   // Checks
   `FN_ASSERT_KNOWN(beat_valid_known_a, beat_valid_i)
   `FN_ASSERT(beat_known_a, beat_valid_i |-> !$isunknown({beat_i.ctx, beat_i.epoch, beat_i.channel,
-                                                         entry_i, lanes_i}))
+                                                         entry_i, lanes_i, offsets_i}))
 
   for (genvar lane = 0; lane < TokenLanes; lane++) begin : g_logit_check
     `FN_ASSERT(logit_known_a, beat_valid_i && lanes_i[lane] |-> !$isunknown(beat_i.logits[lane]))
+    `FN_ASSERT(word_in_beat_a,
+               valid_q[WordStage] |-> word_select[lane] <= (LaneOffsetW + 1)'(TokenLanes))
   end
   `FN_ASSERT(noise_in_step_a, noise_valid == {TokenLanes{valid_q[RaceNoiseDone-1]}})
   `FN_ASSERT(scale_in_step_a, scaled_valid == {TokenLanes{valid_q[RaceNoiseDone-1]}})
