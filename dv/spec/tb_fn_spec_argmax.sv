@@ -124,6 +124,7 @@ module tb_fn_spec_argmax;
 
   int jobs_per_ctx;
   int big_per_ctx;
+  bit all_ranked;
   int cycle = 0;
   int errors = 0;
   int results_checked = 0;
@@ -183,7 +184,7 @@ module tb_fn_spec_argmax;
     if (jobs_done[ctx] == jobs_per_ctx - 1 && big_jobs[ctx] < big_per_ctx) big = 1'b1;
     if (big) big_jobs[ctx]++;
     vocabulary[ctx] = big ? BigVocabulary : $urandom_range(1500, 1);
-    ranked[ctx] = !big && $urandom_range(1, 0) == 0;
+    ranked[ctx] = !big && (all_ranked || $urandom_range(1, 0) == 0);
     channel_order(ctx);
     squashed[ctx] = 1'b0;
     result_seen[ctx] = 1'b0;
@@ -296,6 +297,7 @@ module tb_fn_spec_argmax;
   initial begin
     if (!$value$plusargs("jobs=%d", jobs_per_ctx)) jobs_per_ctx = 60;
     if (!$value$plusargs("big=%d", big_per_ctx)) big_per_ctx = 1;
+    all_ranked = $test$plusargs("ranked");
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       phase[ctx] = JobIdle;
       jobs_done[ctx] = 0;

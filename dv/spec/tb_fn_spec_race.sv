@@ -150,6 +150,8 @@ module tb_fn_spec_race;
     3'd4, 3'd3, 3'd2, 3'd2, 3'd1, 3'd1, 3'd1, 3'd0
   };
 
+  bit all_tree;
+
   function automatic region_t random_region(pos_t position, int tokens, output bit tree,
                                             output bit shared);
     region_t region;
@@ -158,7 +160,7 @@ module tb_fn_spec_race;
     tree   = 1'b0;
     shared = 1'b0;
     case ($urandom_range(
-        5, 0
+        5, all_tree ? 2 : 0
     ))
       0, 1: ;
       2: region.lane_offset = VerifyOffsets;
@@ -293,6 +295,128 @@ module tb_fn_spec_race;
     stochastic = enable;
   endtask
 
+  // A beat of random logits, folded into the reference
+  function automatic argmax_upd_t model_beat(int ctx, int channel);
+    argmax_upd_t beat;
+    beat.ctx = ctx_t'(ctx);
+    beat.epoch = epoch[ctx];
+    beat.channel = size_t'(channel);
+    for (int lane = 0; lane < TokenLanes; lane++) begin
+      int unsigned logit, value;
+      logit = random_logit(lane);
+      beat.logits[lane] = logit;
+      if (stochastic) begin
+        value = fp_ref_add(
+            fp_ref_mul(
+                logit, sample.inv_temp
+            ),
+            noise_of(
+                sample,
+                region[ctx].base + pos_t'(region[ctx].lane_offset[lane]) + pos_t'(1),
+                channel)
+        );
+      end else begin
+        value = logit;
+      end
+      fold(model[ctx][lane], value, channel);
+      fold(greedy[ctx][lane], logit, channel);
+    end
+    return beat;
+  endfunction
+
+  function automatic void check_lanes(int ctx);
+    for (int lane = 0; lane < tokens[ctx]; lane++) begin
+      int   want;
+      pos_t entry;
+      want  = best_channel(model[ctx][lane]);
+      entry = region[ctx].base + pos_t'(region[ctx].lane_offset[lane]) + pos_t'(1);
+      lanes_checked++;
+      if (stochastic && greedy[ctx][lane].count != 0 && greedy[ctx][lane].channel[0] != want) begin
+        noise_decided++;
+      end
+      if (int'(result_tokens[lane]) != want) begin
+        fail($sformatf(
+             "context %0d lane %0d at entry %0d: token %0d, expected %0d",
+             ctx,
+             lane,
+             entry,
+             result_tokens[lane],
+             want
+             ));
+      end
+      for (int rank = 0; rank < model[ctx][lane].count; rank++) begin
+        ranks_checked++;
+        if (int'(result_ranks[lane][rank]) != model[ctx][lane].channel[rank]) begin
+          fail($sformatf(
+               "context %0d lane %0d at entry %0d: rank %0d is channel %0d, expected %0d",
+               ctx,
+               lane,
+               entry,
+               rank,
+               result_ranks[lane][rank],
+               model[ctx][lane].channel[rank]
+               ));
+        end
+      end
+    end
+    results_checked++;
+  endfunction
+
+  // One LM head of context 0 streamed back to back, with its HANDOFF presented beside the last
+  // beat. Cycles count the clock edges from the one that takes the first beat to the one that
+  // posts the completion. Driving and sampling happen at the falling edge.
+  localparam int unsigned MeasureVocabulary = 4096;
+
+  task automatic measure_head(bit enable, output int cycles);
+    bit accepted;
+    new_settings(enable);
+    repeat (4) @(negedge clk);
+    position[0] = pos_t'($urandom);
+    tokens[0]   = TokenLanes;
+    region[0]   = chain_region(position[0]);
+    for (int lane = 0; lane < TokenLanes; lane++) begin
+      model[0][lane].count  = 0;
+      greedy[0][lane].count = 0;
+    end
+    clear = 2'b01;
+    launch_position = position[0];
+    launch_tokens = 4'(TokenLanes);
+    launch_region = region[0];
+    @(negedge clk);
+    clear = '0;
+    cycles = 0;
+    accepted = 1'b0;
+    for (int channel = 0; channel < MeasureVocabulary; channel++) begin
+      argmax_valid = 1'b1;
+      argmax = model_beat(0, channel);
+      if (channel == MeasureVocabulary - 1) begin
+        cmd_valid = 1'b1;
+        cmd = '0;
+        cmd.ctx = '0;
+        cmd.epoch = epoch[0];
+        cmd.opcode = OpHandoff;
+        accepted = cmd_ready;
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    argmax_valid = 1'b0;
+    while (!cpl_valid) begin
+      if (accepted) cmd_valid = 1'b0;
+      accepted = cmd_valid && cmd_ready;
+      @(negedge clk);
+      cycles++;
+      if (cycles > 2 * MeasureVocabulary) begin
+        fail("no completion of the HANDOFF");
+        break;
+      end
+    end
+    cmd_valid = 1'b0;
+    if (!result_valid) fail("completion without results");
+    else check_lanes(0);
+    if (!enable) greedy_results++;
+  endtask
+
   // Stimulus, one clock at a time
   int jobs_left[NumCtx];
   int beat_ctx;
@@ -315,6 +439,7 @@ module tb_fn_spec_race;
 
   initial begin
     if (!$value$plusargs("phases=%d", phases_left)) phases_left = 12;
+    all_tree = $test$plusargs("tree");
     epoch = '0;
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       epoch[ctx] = epoch_t'($urandom);
@@ -336,8 +461,33 @@ module tb_fn_spec_race;
     rst_n <= 1'b1;
   end
 
+  bit measure;
+  int measured[2];
+
+  initial begin
+    measure = $test$plusargs("measure");
+    if (measure) begin
+      wait (rst_n);
+      repeat (2) @(negedge clk);
+      measure_head(1'b0, measured[0]);
+      measure_head(1'b1, measured[1]);
+      $display("tb_fn_spec_race: LM head of %0d channels, %0d cycles greedy, %0d cycles stochastic",
+               MeasureVocabulary, measured[0], measured[1]);
+      // A greedy argmax takes at least one cycle per beat, so this bounds the top four within 1%
+      foreach (measured[mode]) begin
+        if (measured[mode] * 100 > MeasureVocabulary * 101) begin
+          fail($sformatf("%0d cycles for %0d beats", measured[mode], MeasureVocabulary));
+        end
+      end
+      if (results_checked != 2 || noise_decided == 0) fail("an LM head was not checked");
+      if (errors == 0) $display("PASS tb_fn_spec_race");
+      else $display("FAIL tb_fn_spec_race: %0d errors", errors);
+      $finish;
+    end
+  end
+
   always @(posedge clk) begin
-    if (rst_n && !finished) begin
+    if (rst_n && !finished && !measure) begin
       watchdog++;
       if (watchdog > WatchdogCycles) begin
         $display("FAIL tb_fn_spec_race: watchdog");
@@ -351,42 +501,7 @@ module tb_fn_spec_race;
         if (phase[ctx] != JobWait) begin
           fail($sformatf("result of context %0d without a HANDOFF", ctx));
         end else begin
-          for (int lane = 0; lane < tokens[ctx]; lane++) begin
-            int   want;
-            pos_t entry;
-            want  = best_channel(model[ctx][lane]);
-            entry = region[ctx].base + pos_t'(region[ctx].lane_offset[lane]) + pos_t'(1);
-            lanes_checked++;
-            if (stochastic && greedy[ctx][lane].count != 0 && greedy[ctx][lane].channel[0] != want)
-            begin
-              noise_decided++;
-            end
-            if (int'(result_tokens[lane]) != want) begin
-              fail($sformatf(
-                   "context %0d lane %0d at entry %0d: token %0d, expected %0d",
-                   ctx,
-                   lane,
-                   entry,
-                   result_tokens[lane],
-                   want
-                   ));
-            end
-            for (int rank = 0; rank < model[ctx][lane].count; rank++) begin
-              ranks_checked++;
-              if (int'(result_ranks[lane][rank]) != model[ctx][lane].channel[rank]) begin
-                fail($sformatf(
-                     "context %0d lane %0d at entry %0d: rank %0d is channel %0d, expected %0d",
-                     ctx,
-                     lane,
-                     entry,
-                     rank,
-                     result_ranks[lane][rank],
-                     model[ctx][lane].channel[rank]
-                     ));
-              end
-            end
-          end
-          results_checked++;
+          check_lanes(ctx);
           if (!stochastic) greedy_results++;
           if (tree_job[ctx]) tree_results++;
           if (shared_job[ctx]) shared_results++;
@@ -495,30 +610,7 @@ module tb_fn_spec_race;
           argmax <= beat;
           stale_sent++;
         end else begin
-          int channel;
-          channel = order[ctx].pop_front();
-          beat.epoch = epoch[ctx];
-          beat.channel = size_t'(channel);
-          for (int lane = 0; lane < TokenLanes; lane++) begin
-            int unsigned logit, value;
-            logit = random_logit(lane);
-            beat.logits[lane] = logit;
-            if (stochastic) begin
-              value = fp_ref_add(
-                fp_ref_mul(
-                  logit, sample.inv_temp
-                ),
-                noise_of(
-                  sample,
-                  region[ctx].base + pos_t'(region[ctx].lane_offset[lane]) + pos_t'(1),
-                  channel)
-              );
-            end else begin
-              value = logit;
-            end
-            fold(model[ctx][lane], value, channel);
-            fold(greedy[ctx][lane], logit, channel);
-          end
+          beat = model_beat(ctx, order[ctx].pop_front());
           argmax_valid <= 1'b1;
           argmax <= beat;
           if (order[ctx].size() == 0) phase[ctx] <= JobHandoff;
