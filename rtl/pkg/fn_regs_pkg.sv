@@ -190,6 +190,7 @@ package fn_regs_pkg;
     logic [4:0] hist_size_log2;
     logic [31:0] prompt_len;
     sample_cfg_t sample;
+    tree_shape_t tree_shape;
   } run_cfg_t;
 
   // Per-context status reported to the register port. drained and queue_empty come from the

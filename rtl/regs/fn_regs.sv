@@ -358,6 +358,7 @@ module fn_regs
     run_cfg_o.hist_size_log2 = hist_size_log2_q;
     run_cfg_o.prompt_len = prompt_len_q;
     run_cfg_o.sample = sample_q;
+    run_cfg_o.tree_shape = '0;
   end
 
   // Context banks

@@ -4,7 +4,9 @@
 // decode step per commit, which verifies the k tokens the draft has drafted above Lt. In adaptive
 // parallel mode the draft keeps drafting during the verify, and a commit that breaks its chain
 // rolls it back and squashes its step in flight. A target step commits only after the history
-// write of its new tokens is answered OKAY.
+// write of its new tokens is answered OKAY. In tree mode the draft builds a tree level by level
+// and the target verifies it in one step, whose accepted nodes off the main chain stay pending
+// until the next target step recomputes them.
 
 `include "fn_assert.svh"
 
@@ -81,6 +83,9 @@ module fn_spec
   pos_t committed_d, committed_q;
   logic [31:0] generated_d, generated_q;
   token_t last_token_d, last_token_q;
+  pos_t kv_length_d, kv_length_q;
+  logic [PendingW-1:0] pending_d, pending_q;
+  token_t [MaxPending-1:0] pending_tokens_d, pending_tokens_q;
 
   // Commit state
   commit_e commit_d, commit_q;
@@ -114,6 +119,7 @@ module fn_spec
   logic result_valid;
   ctx_t result_ctx;
   token_t [TokenLanes-1:0] result_tokens;
+  token_t [TokenLanes-1:0][TreeMaxChildren-1:0] result_ranks;
 
   // The sampling settings change only while no run is active, like the ring settings below
   sample_cfg_t sample_q;
@@ -154,6 +160,7 @@ module fn_spec
       .sample_enable_i  (sample_q.enable),
       .launch_position_i(launch_o.step.position),
       .launch_tokens_i  (launch_o.step.tokens),
+      .launch_region_i  (launch_o.step.region),
       .race_valid_o     (race_in_valid),
       .race_beat_o      (race_in),
       .race_entry_o     (race_entry),
@@ -170,7 +177,8 @@ module fn_spec
       .cpl_o            (cpl_o),
       .result_valid_o   (result_valid),
       .result_ctx_o     (result_ctx),
-      .result_tokens_o  (result_tokens)
+      .result_tokens_o  (result_tokens),
+      .result_ranks_o   (result_ranks)
   );
 
   // The ring's base and size and the prompt length may change only while no run is active, so
@@ -236,30 +244,64 @@ module fn_spec
   logic [31:0] check_generated;
   token_t check_last;
   logic check_stop;
+  pos_t check_kv_length;
+  logic [PendingW-1:0] check_pending;
+  token_t [MaxPending-1:0] check_pending_tokens;
+
+  // Path walk of a tree verify, or of a chain verify behind pending tokens
+  logic walk, walk_start, walk_done;
+  logic [3:0] walk_accepted, walk_main;
+  token_t [TokenLanes-1:0] walk_path;
+  walk_shape_t tree_shape, walk_shape;
+
+  assign walk = run_info[Target].tree || run_info[Target].pending != '0;
+  assign walk_shape = run_info[Target].tree ? tree_shape : chain_shape(run_info[Target].depth);
+
+  fn_spec_walk u_walk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (walk_start),
+      .pending_i (run_info[Target].pending),
+      .shape_i   (walk_shape),
+      .step_ids_i(run_step[Target].token_ids),
+      .results_i (results[Target]),
+      .done_o    (walk_done),
+      .accepted_o(walk_accepted),
+      .main_o    (walk_main),
+      .path_o    (walk_path)
+  );
 
   fn_spec_commit u_commit (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (commit_start),
-      .prompt_i    (run_info[Target].kind == StepPrompt),
-      .position_i  (run_step[Target].position),
-      .tokens_i    (run_step[Target].tokens),
-      .depth_i     (run_info[Target].depth),
-      .step_ids_i  (run_step[Target].token_ids),
-      .results_i   (results[Target]),
-      .max_tokens_i(max_tokens_q),
-      .generated_i (generated_q),
-      .eos_enable_i(run_cfg_i.eos_enable),
-      .eos_id_i    (run_cfg_i.eos_id),
-      .done_o      (check_done),
-      .accepted_o  (check_accepted),
-      .count_o     (check_count),
-      .tokens_o    (check_tokens),
-      .entry_o     (check_entry),
-      .committed_o (check_committed),
-      .generated_o (check_generated),
-      .last_o      (check_last),
-      .stop_o      (check_stop)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (commit_start),
+      .prompt_i        (run_info[Target].kind == StepPrompt),
+      .position_i      (run_step[Target].position),
+      .tokens_i        (run_step[Target].tokens),
+      .depth_i         (run_info[Target].depth),
+      .step_ids_i      (run_step[Target].token_ids),
+      .results_i       (results[Target]),
+      .max_tokens_i    (max_tokens_q),
+      .generated_i     (generated_q),
+      .eos_enable_i    (run_cfg_i.eos_enable),
+      .eos_id_i        (run_cfg_i.eos_id),
+      .walk_i          (walk),
+      .root_i          (committed_q),
+      .walk_accepted_i (walk_accepted),
+      .walk_main_i     (walk_main),
+      .walk_path_i     (walk_path),
+      .done_o          (check_done),
+      .accepted_o      (check_accepted),
+      .count_o         (check_count),
+      .tokens_o        (check_tokens),
+      .entry_o         (check_entry),
+      .committed_o     (check_committed),
+      .generated_o     (check_generated),
+      .last_o          (check_last),
+      .stop_o          (check_stop),
+      .kv_length_o     (check_kv_length),
+      .pending_o       (check_pending),
+      .pending_tokens_o(check_pending_tokens)
   );
 
   // Planners
@@ -271,6 +313,7 @@ module fn_spec
   pos_t floor;
   logic floor_valid;
   pos_t switch_end;
+  tree_plan_t tree_plan;
   logic window_covered;
   token_t [DraftSlots-1:0] window_tokens;
   logic commit_landing, commit_apply;
@@ -283,7 +326,10 @@ module fn_spec
           stopping: stopping_q,
           prompt_done: prompt_done_q,
           committed: committed_q,
-          last_token: last_token_q
+          last_token: last_token_q,
+          kv_length: kv_length_q,
+          pending: pending_q,
+          pending_tokens: pending_tokens_q
       };
 
   fn_spec_plan u_plan (
@@ -300,6 +346,7 @@ module fn_spec
       .status_i        (status),
       .window_covered_i(window_covered),
       .window_tokens_i (window_tokens),
+      .tree_i          (tree_plan),
       .plan_o          (plan),
       .draft_limit_o   (draft_limit),
       .ahead_o         (ahead),
@@ -440,12 +487,14 @@ module fn_spec
       .start_i           (start_ok),
       .seed_length_i     (kv_seed_len_i[Draft]),
       .depth_i           (run_cfg_i.depth),
+      .pending_i         (pending_q),
       .draft_load_start_i(draft_load_start_i),
       .draft_load_done_i (draft_load_done_i),
       .draft_load_error_i(draft_load_error_i),
       .plan_read_i       (plan[Draft].read),
       .plan_launch_i     (plan[Draft].launch),
       .plan_kind_i       (plan[Draft].info.kind),
+      .plan_tree_i       (plan[Draft].info.tree),
       .ahead_i           (ahead),
       .launch_i          (launch_taken[Draft]),
       .launch_switch_i   (plan_info[Draft].switch_bank),
@@ -455,6 +504,8 @@ module fn_spec
       .floor_valid_i     (floor_valid),
       .retire_i          (retire[Draft]),
       .run_kind_i        (run_info[Draft].kind),
+      .run_tree_i        (run_info[Draft].tree),
+      .run_level_step_i  (run_info[Draft].tree && run_info[Draft].level != '0),
       .run_position_i    (run_step[Draft].position),
       .run_finish_i      (run_info[Draft].finish),
       .result_i          (results[Draft][0]),
@@ -469,6 +520,30 @@ module fn_spec
       .withdraw_o        (withdraw_to[Draft])
   );
 
+  // Tree of tree mode
+  fn_spec_tree u_tree (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_ok),
+      .shape_i         (run_cfg_i.tree_shape),
+      .run_i           (run_state),
+      .draft_floor_i   (draft_state.floor),
+      .begin_i         (plan[Draft].read && plan[Draft].info.tree),
+      .begin_tokens_i  (plan[Draft].step.tokens),
+      .level_plan_i    (plan[Draft].launch && plan[Draft].info.tree),
+      .draft_status_i  (status[Draft]),
+      .abort_i         (fault_abort_i[Draft]),
+      .switch_pending_i(draft_state.switch_pending),
+      .retire_i        (retire[Draft]),
+      .run_info_i      (run_info[Draft]),
+      .result_valid_i  (result_valid && result_ctx == ctx_t'(Draft)),
+      .ranks_i         (result_ranks),
+      .commit_apply_i  (commit_apply),
+      .commit_tree_i   (record_q.tree),
+      .plan_o          (tree_plan),
+      .shape_o         (tree_shape)
+  );
+
   // Next state
   always_comb begin
     run_active_d = run_active_q;
@@ -477,6 +552,9 @@ module fn_spec
     committed_d = committed_q;
     generated_d = generated_q;
     last_token_d = last_token_q;
+    kv_length_d = kv_length_q;
+    pending_d = pending_q;
+    pending_tokens_d = pending_tokens_q;
     commit_d = commit_q;
     record_d = record_q;
     client_d = client_q;
@@ -487,6 +565,7 @@ module fn_spec
     accepted_d = '0;
     rejected_d = '0;
     commit_start = 1'b0;
+    walk_start = 1'b0;
 
     // History
     if (hist_op_valid && hist_op_ready) begin
@@ -500,10 +579,15 @@ module fn_spec
     if (retire[Target]) begin
       if (run_info[Target].kind == StepPrompt && !run_info[Target].last_prompt) begin
         committed_d = run_info[Target].finish;
+        kv_length_d = run_info[Target].finish;
       end else begin
         commit_d = CommitVerify;
-        commit_start = 1'b1;
+        commit_start = !walk;
+        walk_start = walk;
       end
+    end
+    if (walk_done) begin
+      commit_start = 1'b1;
     end
 
     // Commit
@@ -520,6 +604,10 @@ module fn_spec
       record_d.generated = check_generated;
       record_d.last = check_last;
       record_d.stop = check_stop;
+      record_d.tree = run_info[Target].tree;
+      record_d.kv_length = check_kv_length;
+      record_d.pending = check_pending;
+      record_d.pending_tokens = check_pending_tokens;
       if (check_count == '0) begin
         stopping_d = 1'b1;
         commit_d   = CommitIdle;
@@ -533,6 +621,9 @@ module fn_spec
       commit_d = CommitIdle;
       if (!hist_error) begin
         committed_d = record_q.committed;
+        kv_length_d = record_q.kv_length;
+        pending_d = record_q.pending;
+        pending_tokens_d = record_q.pending_tokens;
         generated_d = record_q.generated;
         last_token_d = record_q.last;
         prompt_done_d = 1'b1;
@@ -559,6 +650,8 @@ module fn_spec
       prompt_done_d = 1'b0;
       committed_d = kv_seed_len_i[Target] < run_cfg_i.prompt_len ? kv_seed_len_i[Target]
           : run_cfg_i.prompt_len - pos_t'(1);
+      kv_length_d = committed_d;
+      pending_d = '0;
       generated_d = '0;
     end
   end
@@ -582,6 +675,8 @@ module fn_spec
       committed_q <= '0;
       generated_q <= '0;
       last_token_q <= '0;
+      kv_length_q <= '0;
+      pending_q <= '0;
       commit_q <= CommitIdle;
       client_q <= ClientCommit;
       select_q <= '0;
@@ -597,6 +692,8 @@ module fn_spec
       committed_q <= committed_d;
       generated_q <= generated_d;
       last_token_q <= last_token_d;
+      kv_length_q <= kv_length_d;
+      pending_q <= pending_d;
       commit_q <= commit_d;
       client_q <= client_d;
       select_q <= select_d;
@@ -608,9 +705,10 @@ module fn_spec
     end
   end
 
-  // The commit record is read only under the state above
+  // The commit record and the pending tokens are read only under the state above
   always_ff @(posedge clk_i) begin
     record_q <= record_d;
+    pending_tokens_q <= pending_tokens_d;
   end
 
   // Outputs. A squash is only requested for a step launched in the current epoch, because any
@@ -642,9 +740,9 @@ module fn_spec
   assign hist_fault_addr_o = hist_fault_addr_q;
   assign run_active_o = run_active_q;
   assign run_done_o = run_done_q;
-  assign committed_o = committed_q;
+  assign committed_o = kv_length_q;
   assign generated_o = generated_q;
-  assign kv_len_o[Target] = committed_q;
+  assign kv_len_o[Target] = kv_length_q;
   assign kv_len_o[Draft] = draft_state.length;
   assign token_commit_o = token_commit_q;
   assign accepted_o = accepted_q;

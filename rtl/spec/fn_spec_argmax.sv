@@ -21,6 +21,9 @@ module fn_spec_argmax
     input  logic                         sample_enable_i = 1'b0,
     input  pos_t                         launch_position_i = '0,
     input  logic        [           3:0] launch_tokens_i = 4'(TokenLanes),
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  region_t                      launch_region_i = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                         race_valid_o,
     output argmax_upd_t                  race_beat_o,
     output pos_t                         race_entry_o,
@@ -38,9 +41,10 @@ module fn_spec_argmax
     output logic cpl_valid_o,
     output cpl_t cpl_o,
 
-    output logic                    result_valid_o,
-    output ctx_t                    result_ctx_o,
-    output token_t [TokenLanes-1:0] result_tokens_o
+    output logic                                         result_valid_o,
+    output ctx_t                                         result_ctx_o,
+    output token_t [TokenLanes-1:0]                      result_tokens_o,
+    output token_t [TokenLanes-1:0][TreeMaxChildren-1:0] result_ranks_o
 );
 
   localparam int unsigned KeyW = 32;
@@ -270,6 +274,14 @@ module fn_spec_argmax
   assign result_valid_o = result_valid_q;
   assign result_ctx_o = result_ctx_q;
   assign result_tokens_o = result_tokens_q;
+
+  // Only the best entry of each lane is kept so far, so the lower ranks read as token 0
+  always_comb begin
+    result_ranks_o = '0;
+    for (int lane = 0; lane < TokenLanes; lane++) begin
+      result_ranks_o[lane][0] = result_tokens_q[lane];
+    end
+  end
   assign cpl_valid_o = cpl_valid_q;
   assign cpl_o = cpl_q;
 

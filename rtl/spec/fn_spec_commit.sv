@@ -1,12 +1,14 @@
 // Verification of a retired target step and the size of its commit.
 // Three stages: the prefix match and the candidate tokens, then the cut for MAX_TOKENS and EOS,
 // then the new lengths. The controller holds one target step at a time, so the inputs stay
-// valid for the whole pass.
+// valid for the whole pass. A verify with a tree or with pending tokens comes with its path
+// already walked, and its committed tokens past the main chain become the new pending tokens.
 
 `include "fn_assert.svh"
 
 module fn_spec_commit
   import fn_pkg::*;
+  import fn_spec_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +25,13 @@ module fn_spec_commit
     input logic                    eos_enable_i,
     input token_t                  eos_id_i,
 
+    // Walked path, with the entry of the root c
+    input logic                    walk_i,
+    input pos_t                    root_i,
+    input logic   [           3:0] walk_accepted_i,
+    input logic   [           3:0] walk_main_i,
+    input token_t [TokenLanes-1:0] walk_path_i,
+
     output logic                    done_o,
     output logic   [           3:0] accepted_o,
     output logic   [           3:0] count_o,
@@ -31,7 +40,10 @@ module fn_spec_commit
     output pos_t                    committed_o,
     output logic   [          31:0] generated_o,
     output token_t                  last_o,
-    output logic                    stop_o
+    output logic                    stop_o,
+    output pos_t                    kv_length_o,
+    output logic   [  PendingW-1:0] pending_o,
+    output token_t [MaxPending-1:0] pending_tokens_o
 );
 
   // Stage 1: match and candidates
@@ -44,6 +56,7 @@ module fn_spec_commit
   pos_t entry1_q;
   pos_t base1_q;
   logic [31:0] generated1_q;
+  logic [3:0] main1_q;
 
   logic [3:0] accepted;
   token_t [TokenLanes-1:0] candidates;
@@ -65,6 +78,10 @@ module fn_spec_commit
     if (prompt_i) begin
       candidates[0] = results_i[tokens_i[2:0]-3'd1];
     end
+    if (walk_i) begin
+      accepted   = walk_accepted_i;
+      candidates = walk_path_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,9 +101,11 @@ module fn_spec_commit
       end
       unlimited1_q <= max_tokens_i == '0;
       remaining1_q <= {1'b0, max_tokens_i} - {1'b0, generated_i};
-      entry1_q <= position_i + (prompt_i ? pos_t'(tokens_i) : pos_t'(1));
-      base1_q <= prompt_i ? position_i + pos_t'(tokens_i) - pos_t'(1) : position_i;
+      entry1_q <= (walk_i ? root_i : position_i) + (prompt_i ? pos_t'(tokens_i) : pos_t'(1));
+      base1_q <= prompt_i ? position_i + pos_t'(tokens_i) - pos_t'(1)
+          : (walk_i ? root_i : position_i);
       generated1_q <= generated_i;
+      main1_q <= walk_i ? walk_main_i : accepted;
     end
   end
 
@@ -99,6 +118,8 @@ module fn_spec_commit
   pos_t base2_q;
   logic [31:0] generated2_q;
   logic stop2_q;
+  logic [3:0] kept2_q;
+  logic [2:0] main_kept;
 
   logic [3:0] offered, room, eos_cut, count;
   logic limit_hit, eos_found, eos_hit;
@@ -130,6 +151,15 @@ module fn_spec_commit
 
     limit_hit = !unlimited1_q && (remaining1_q[32] || remaining1_q <= 33'(count));
     eos_hit   = eos_found && eos_cut <= count;
+
+    // Committed tokens ahead of c that have a KV entry: the main-chain part of the cut path
+    if (count == '0) begin
+      main_kept = '0;
+    end else if (main1_q < count - 4'd1) begin
+      main_kept = main1_q[2:0];
+    end else begin
+      main_kept = 3'(count - 4'd1);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,6 +179,7 @@ module fn_spec_commit
       base2_q <= base1_q;
       generated2_q <= generated1_q;
       stop2_q <= limit_hit || eos_hit;
+      kept2_q <= 4'(main_kept) + 4'd1;
     end
   end
 
@@ -162,6 +193,9 @@ module fn_spec_commit
   logic [31:0] generated3_q;
   token_t last3_q;
   logic stop3_q;
+  pos_t kv_length3_q;
+  logic [PendingW-1:0] pending3_q;
+  token_t [MaxPending-1:0] pending_tokens3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,6 +215,11 @@ module fn_spec_commit
       generated3_q <= generated2_q + 32'(count2_q);
       last3_q <= candidates2_q[count2_q[2:0]-3'd1];
       stop3_q <= stop2_q;
+      kv_length3_q <= base2_q + pos_t'(kept2_q);
+      pending3_q <= count2_q == '0 ? '0 : PendingW'(count2_q - kept2_q);
+      for (int slot = 0; slot < MaxPending; slot++) begin
+        pending_tokens3_q[slot] <= candidates2_q[3'(kept2_q-4'd1)+3'(slot)];
+      end
     end
   end
 
@@ -193,6 +232,9 @@ module fn_spec_commit
   assign generated_o = generated3_q;
   assign last_o = last3_q;
   assign stop_o = stop3_q;
+  assign kv_length_o = kv_length3_q;
+  assign pending_o = pending3_q;
+  assign pending_tokens_o = pending_tokens3_q;
 
   // Checks
   `FN_ASSERT(start_spacing_a, start_i |-> !valid1_q && !valid2_q)

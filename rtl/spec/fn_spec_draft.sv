@@ -13,9 +13,10 @@ module fn_spec_draft
     input logic rst_ni,
 
     // Run start
-    input logic              start_i,
-    input pos_t              seed_length_i,
-    input logic [DepthW-1:0] depth_i,
+    input logic                start_i,
+    input pos_t                seed_length_i,
+    input logic [  DepthW-1:0] depth_i,
+    input logic [PendingW-1:0] pending_i,
 
     // Program loads of the draft
     input logic draft_load_start_i,
@@ -26,6 +27,7 @@ module fn_spec_draft
     input logic                    plan_read_i,
     input logic                    plan_launch_i,
     input step_kind_e              plan_kind_i,
+    input logic                    plan_tree_i,
     input logic       [AheadW-1:0] ahead_i,
     input logic                    launch_i,
     input logic                    launch_switch_i,
@@ -37,6 +39,8 @@ module fn_spec_draft
     // Running step
     input logic       retire_i,
     input step_kind_e run_kind_i,
+    input logic       run_tree_i,
+    input logic       run_level_step_i,
     input pos_t       run_position_i,
     input pos_t       run_finish_i,
     input token_t     result_i,
@@ -84,7 +88,7 @@ module fn_spec_draft
   assign keep_chain = record_i.parallel && record_i.full && front_active_q
       && front_depth_q == record_i.depth && (length_below_commit || guess_match);
   assign chain_wrong = commit_apply_i && record_i.parallel && !keep_chain && !length_below_commit;
-  assign draft_chain_step = run_kind_i == StepDraft;
+  assign draft_chain_step = run_kind_i == StepDraft && !run_tree_i;
   assign squash_o = chain_wrong && drafting_i && !draft_stale_q;
 
   // Any other commit marks a draft step in flight as stale, and withdraws one that is planned
@@ -114,13 +118,16 @@ module fn_spec_draft
     end
   end
 
-  // A launch of the draft takes a completed program load with it
+  // A launch of the draft takes a completed program load with it. A round leaves room in the
+  // verify for the pending tokens.
   logic switch_now;
-  logic [DepthW-1:0] depth_read;
+  logic [DepthW-1:0] depth_set, depth_room, depth_read;
   logic settled;
 
   assign switch_now = switch_pending_q || (draft_load_done_i && !draft_load_error_i);
-  assign depth_read = depth_i == '0 ? DepthW'(1) : depth_i;
+  assign depth_set = depth_i == '0 ? DepthW'(1) : depth_i;
+  assign depth_room = DepthW'(MaxDraftDepth) - DepthW'(pending_i);
+  assign depth_read = depth_set > depth_room ? depth_room : depth_set;
   assign settled = status_i.plan == PlanIdle && !status_i.busy && !status_i.aborted
       && !status_i.squashing;
 
@@ -141,7 +148,7 @@ module fn_spec_draft
     if (plan_read_i || plan_launch_i) begin
       draft_stale_d = 1'b0;
     end
-    if (plan_launch_i && plan_kind_i == StepDraft) begin
+    if (plan_launch_i && plan_kind_i == StepDraft && !plan_tree_i) begin
       if (!front_active_q) begin
         front_active_d = 1'b1;
         front_depth_d  = depth_read;
@@ -165,8 +172,14 @@ module fn_spec_draft
       floor_due_d   = 1'b1;
     end
 
-    // Retirement
-    if (draft_retire) begin
+    // A tree starts from the root, so a chain drafted above it is dropped
+    if ((plan_read_i || plan_launch_i) && plan_tree_i) begin
+      front_active_d = 1'b0;
+      next_active_d  = 1'b0;
+    end
+
+    // Retirement. Level steps past level 0 append above the valid length and never raise it.
+    if (draft_retire && !run_level_step_i) begin
       draft_length_d = run_finish_i;
       if (draft_chain_step) begin
         draft_tokens_d[run_position_i[DraftSlotW-1:0]+DraftSlotW'(1)] = result_i;

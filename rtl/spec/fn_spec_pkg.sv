@@ -9,6 +9,11 @@ package fn_spec_pkg;
   localparam int unsigned DepthW = 3;
   localparam int unsigned AheadW = 5;
 
+  // Pending tokens: accepted tree nodes off the main chain, which have no target KV entry yet
+  localparam int unsigned MaxPending = MaxTreeNodes - 1;
+  localparam int unsigned PendingW = 3;
+  localparam int unsigned NodeW = 3;
+
   // Draft tokens are kept by history entry modulo 16, which covers the drafts of the round being
   // verified, its bonus guess and the next round (at most 7 + 1 + 7 entries above Lt)
   localparam int unsigned DraftSlots = 16;
@@ -49,6 +54,9 @@ package fn_spec_pkg;
     logic switch_bank;
     logic [DepthW-1:0] depth;
     pos_t finish;
+    logic tree;
+    logic [NodeW-1:0] level;
+    logic [PendingW-1:0] pending;
   } step_info_t;
 
   typedef struct packed {
@@ -63,16 +71,51 @@ package fn_spec_pkg;
     logic [31:0] generated;
     token_t last;
     logic stop;
+    logic tree;
+    pos_t kv_length;
+    logic [PendingW-1:0] pending;
+    token_t [MaxPending-1:0] pending_tokens;
   } commit_rec_t;
 
-  // Committed state of the run, as the planners see it
+  // Committed state of the run, as the planners see it. committed is the entry of the next input
+  // c, which is the target's KV length plus the pending tokens.
   typedef struct packed {
-    logic   active;
-    logic   stopping;
-    logic   prompt_done;
-    pos_t   committed;
+    logic active;
+    logic stopping;
+    logic prompt_done;
+    pos_t committed;
     token_t last_token;
+    pos_t kv_length;
+    logic [PendingW-1:0] pending;
+    token_t [MaxPending-1:0] pending_tokens;
   } run_state_t;
+
+  // Tree of the verify, as the path walk needs it: nodes 1 to 7 with their parents, depths,
+  // ancestor sets (self included, root left out) and main-chain flags
+  typedef struct packed {
+    logic [MaxTreeNodes:1] valid;
+    logic [MaxTreeNodes:1][NodeW-1:0] parent;
+    logic [MaxTreeNodes:1][NodeW-1:0] depth;
+    logic [MaxTreeNodes:1][MaxTreeNodes:1] ancestors;
+    logic [MaxTreeNodes:1] main;
+  } walk_shape_t;
+
+  typedef enum logic [1:0] {
+    TreeIdle,
+    TreeDraft,
+    TreeVerify
+  } tree_phase_e;
+
+  // What the tree offers the planner: the level step of the draft and the verify of the target
+  typedef struct packed {
+    logic active;
+    logic level_ready;
+    step_t level_step;
+    step_info_t level_info;
+    logic verify_ready;
+    step_t verify_step;
+    step_info_t verify_info;
+  } tree_plan_t;
 
   // Draft chain: the valid length, the drafted tokens above Lt, the round being drafted or
   // verified at Lt (front) and, in adaptive parallel mode, the round after it (next)
@@ -132,6 +175,22 @@ package fn_spec_pkg;
     draw_t [ThreefryInjections:1] tweak;
     draw_t [2:0] words;
   } threefry_key_t;
+
+  // A chain of depth d as a tree, for verifies that carry pending tokens
+  function automatic walk_shape_t chain_shape(logic [DepthW-1:0] depth);
+    walk_shape_t shape;
+    shape = '0;
+    for (int node = 1; node <= MaxTreeNodes; node++) begin
+      shape.valid[node]  = node <= int'(depth);
+      shape.parent[node] = NodeW'(node - 1);
+      shape.depth[node]  = NodeW'(node);
+      shape.main[node]   = node <= int'(depth);
+      for (int other = 1; other <= node; other++) begin
+        shape.ancestors[node][other] = 1'b1;
+      end
+    end
+    return shape;
+  endfunction
 
   function automatic client_e read_client(int unsigned ctx);
     return ctx == Target ? ClientTarget : ClientDraft;

@@ -4,7 +4,9 @@
 // prompt end and to the draft's limit are registered together with the lengths they were formed
 // from, and a plan that needs them waits until those lengths are the current ones. The same
 // holds for the draft's window floor after a program switch, which takes two stages. The switch's
-// catch-up takes its tokens from the history window read ahead while the switch is pending.
+// catch-up takes its tokens from the history window read ahead while the switch is pending. In
+// tree mode the draft's steps and the verify come from the tree, and the mode is held as tree
+// while a tree is in progress. Every target step leads with the pending tokens.
 
 `include "fn_assert.svh"
 
@@ -27,6 +29,7 @@ module fn_spec_plan
     input ctx_step_state_t [    NumCtx-1:0] status_i,
     input logic                             window_covered_i,
     input token_t          [DraftSlots-1:0] window_tokens_i,
+    input tree_plan_t                       tree_i,
 
     output plan_req_t [NumCtx-1:0] plan_o,
     output pos_t                   draft_limit_o,
@@ -53,7 +56,7 @@ module fn_spec_plan
     return gap;
   endfunction
 
-  logic sequential, parallel, drafting_mode;
+  logic sequential, parallel, tree_mode, drafting_mode;
   logic draft_usable, draft_idle, drafts_ready;
   pos_t draft_limit;
   gap_t prompt_gap_d, prompt_gap_q;
@@ -61,6 +64,10 @@ module fn_spec_plan
   gap_t to_prompt_end_d, to_prompt_end_q;
   gap_t draft_gap;
   pos_t prompt_full_end_q, catch_up_full_end_q, chain_finish_q;
+  logic [33:0] root_behind_d;
+  logic root_fits_q, root_past_q;
+  logic [2:0] root_behind_q;
+  pos_t root_finish_q;
   logic [AheadW-1:0] ahead_q;
   pos_t seen_prompt_len_q, seen_committed_q, seen_length_q;
   logic gaps_valid;
@@ -72,9 +79,10 @@ module fn_spec_plan
   step_info_t target_info, draft_info;
 
   // Planning inputs
-  assign sequential = mode_i == ModeSequential;
-  assign parallel = mode_i == ModeParallel;
-  assign drafting_mode = sequential || parallel;
+  assign sequential = mode_i == ModeSequential && !tree_i.active;
+  assign parallel = mode_i == ModeParallel && !tree_i.active;
+  assign tree_mode = mode_i == ModeTree || tree_i.active;
+  assign drafting_mode = sequential || parallel || tree_mode;
   assign draft_usable = bank_valid_i[Draft] && !status_i[Draft].parked && !status_i[Draft].aborted;
   assign draft_idle = status_i[Draft].plan == PlanIdle && !status_i[Draft].busy
       && !status_i[Draft].squashing;
@@ -84,6 +92,10 @@ module fn_spec_plan
   assign prompt_gap_d = gap_of(prompt_len_i, run_i.committed);
   assign to_committed_d = gap_of(run_i.committed, draft_i.length);
   assign to_prompt_end_d = gap_of(prompt_len_i, draft_i.length);
+
+  // The level-0 step of a tree reads from the draft's valid length up to the root, c, or the
+  // root alone when a chain was drafted above it
+  assign root_behind_d = {2'b00, run_i.committed} - {2'b00, draft_i.length};
 
   // A subtraction and a compare take most of a cycle, so the gaps and the step ends are
   // registered. They hold for a plan only while the lengths they came from are unchanged, which
@@ -96,6 +108,10 @@ module fn_spec_plan
     prompt_full_end_q <= run_i.committed + pos_t'(TokenLanes);
     catch_up_full_end_q <= draft_i.length + pos_t'(TokenLanes);
     chain_finish_q <= draft_i.length + pos_t'(1);
+    root_past_q <= root_behind_d[33];
+    root_fits_q <= root_behind_d[33] || root_behind_d < 34'(TokenLanes);
+    root_behind_q <= root_behind_d[2:0];
+    root_finish_q <= run_i.committed + pos_t'(1);
     ahead_q <= draft_i.length[AheadW-1:0] - run_i.committed[AheadW-1:0];
     seen_prompt_len_q <= prompt_len_i;
     seen_committed_q <= run_i.committed;
@@ -122,12 +138,12 @@ module fn_spec_plan
   pos_t switch_end;
 
   assign window = (pos_t'(1) << cap_log2_q) - pos_t'(KvSpareSlots);
-  assign floor_difference = {1'b0, run_i.committed} - {1'b0, window};
+  assign floor_difference = {1'b0, run_i.kv_length} - {1'b0, window};
 
   always_ff @(posedge clk_i) begin
     cap_log2_q <= draft_cap_log2_i;
     floor_q <= floor_difference[32] ? '0 : floor_difference[31:0];
-    floor_from_q <= run_i.committed;
+    floor_from_q <= run_i.kv_length;
     floor_cap_q <= cap_log2_q;
     switch_to_committed_q <= gap_of(run_i.committed, floor_q);
     switch_to_prompt_end_q <= gap_of(prompt_len_i, floor_q);
@@ -137,8 +153,8 @@ module fn_spec_plan
     switch_prompt_len_q <= prompt_len_i;
   end
 
-  assign floor_valid = floor_from_q == run_i.committed && floor_cap_q == draft_cap_log2_i
-      && switch_from_q == run_i.committed && switch_cap_q == draft_cap_log2_i
+  assign floor_valid = floor_from_q == run_i.kv_length && floor_cap_q == draft_cap_log2_i
+      && switch_from_q == run_i.kv_length && switch_cap_q == draft_cap_log2_i
       && switch_prompt_len_q == prompt_len_i;
   assign switch_gap = run_i.prompt_done ? switch_to_committed_q : switch_to_prompt_end_q;
   assign switch_end = switch_gap.last ? draft_limit : switch_full_end_q;
@@ -154,8 +170,9 @@ module fn_spec_plan
       && !status_i[Draft].parked && drafting_mode && bank_valid_i[Draft] && !draft_i.floor_due
       && (parallel ? !commit_landing_i : commit_idle_i);
 
-  // A drafting target waits for the draft's k tokens unless the draft cannot run
-  assign verify = drafting_mode && draft_usable;
+  // A drafting target waits for the draft's k tokens unless the draft cannot run. A tree that
+  // reached its verify no longer needs the draft.
+  assign verify = drafting_mode && draft_usable || tree_i.verify_ready;
 
   // The chain: drafts above Lt, the bonus guess and the next round in adaptive parallel mode
   assign chain = run_i.prompt_done && !draft_gap.ahead;
@@ -190,21 +207,25 @@ module fn_spec_plan
       target_info.last_prompt = prompt_gap_q.last;
       target_info.finish = prompt_gap_q.last ? prompt_len_i : prompt_full_end_q;
     end else begin
-      target_step.position = run_i.committed;
-      target_step.token_ids[0] = run_i.last_token;
+      target_step.position = run_i.kv_length;
       target_info.kind = StepDecode;
+      target_info.pending = run_i.pending;
+      for (int lane = 0; lane < TokenLanes; lane++) begin
+        if (lane < int'(run_i.pending)) begin
+          target_step.token_ids[lane] = run_i.pending_tokens[lane];
+        end else if (lane == int'(run_i.pending)) begin
+          target_step.token_ids[lane] = run_i.last_token;
+        end else if (verify && lane - int'(run_i.pending) <= int'(draft_i.front_depth)) begin
+          target_step.token_ids[lane] = draft_i.tokens[run_i.committed[DraftSlotW-1:0]
+              +DraftSlotW'(lane-int'(run_i.pending))];
+        end
+      end
       if (verify) begin
-        target_step.tokens = 4'(draft_i.front_depth) + 4'd1;
+        target_step.tokens = 4'(run_i.pending) + 4'(draft_i.front_depth) + 4'd1;
         target_info.depth = draft_i.front_depth;
         target_info.parallel = parallel;
-        for (int lane = 1; lane < TokenLanes; lane++) begin
-          if (lane <= int'(draft_i.front_depth)) begin
-            target_step.token_ids[lane] =
-                draft_i.tokens[run_i.committed[DraftSlotW-1:0]+DraftSlotW'(lane)];
-          end
-        end
       end else begin
-        target_step.tokens = 4'd1;
+        target_step.tokens = 4'(run_i.pending) + 4'd1;
       end
     end
 
@@ -223,6 +244,15 @@ module fn_spec_plan
       draft_info.kind = StepCatchUp;
       draft_info.switch_bank = 1'b1;
       draft_info.finish = switch_end;
+    end else if (tree_mode && run_i.prompt_done && tree_i.active) begin
+      draft_step = tree_i.level_step;
+      draft_info = tree_i.level_info;
+    end else if (tree_mode && run_i.prompt_done && root_fits_q) begin
+      draft_step.tokens = root_past_q ? 4'd1 : 4'(root_behind_q) + 4'd1;
+      draft_step.position = root_past_q ? run_i.committed : draft_i.length;
+      draft_info.kind = StepDraft;
+      draft_info.tree = 1'b1;
+      draft_info.finish = root_finish_q;
     end else if (draft_gap.ahead) begin
       draft_step.tokens = draft_gap.count;
       draft_step.position = draft_i.length;
@@ -238,12 +268,20 @@ module fn_spec_plan
     end
 
     target_step.region = chain_region(target_step.position);
-    draft_step.region  = chain_region(draft_step.position);
+    if (!(tree_mode && run_i.prompt_done && tree_i.active)) begin
+      draft_step.region = chain_region(draft_step.position);
+    end
+
+    if (tree_i.verify_ready) begin
+      target_step = tree_i.verify_step;
+      target_info = tree_i.verify_info;
+    end
   end
 
   // Target plans, where a target-only decode step needs no gap
   assign plan_o[Target].read = target_free && !run_i.prompt_done && gaps_valid;
-  assign plan_o[Target].launch = target_free && run_i.prompt_done && (!verify || drafts_ready);
+  assign plan_o[Target].launch = target_free && run_i.prompt_done
+      && (!verify || (tree_mode ? tree_i.verify_ready : drafts_ready));
   assign plan_o[Target].relaunch_allowed = run_i.active && !run_i.stopping && commit_idle_i
       && gaps_valid;
   assign plan_o[Target].info = target_info;
@@ -257,6 +295,10 @@ module fn_spec_plan
     plan_o[Draft].launch = 1'b0;
     if (draft_i.switch_pending) begin
       plan_o[Draft].launch = draft_free && floor_valid && switch_gap.ahead && window_covered_i;
+    end else if (tree_mode && run_i.prompt_done && tree_i.active) begin
+      plan_o[Draft].launch = draft_free && tree_i.level_ready;
+    end else if (tree_mode && run_i.prompt_done && root_fits_q) begin
+      plan_o[Draft].read = draft_free && gaps_valid && !status_i[Target].busy;
     end else if (draft_gap.ahead) begin
       plan_o[Draft].read = draft_free && gaps_valid;
     end else begin
@@ -292,7 +334,8 @@ module fn_spec_plan
   `FN_ASSERT(chain_bound_a, gaps_valid && chain |-> ahead_q < AheadW'(DraftSlots))
   `FN_ASSERT(front_at_lt_a, gaps_valid && chain && !draft_i.front_active |-> ahead_q == '0)
   `FN_ASSERT(switch_catch_up_a, draft_i.switch_pending && floor_valid |-> switch_gap.ahead)
-  `FN_ASSERT(draft_only_drafting_a,
-             plan_o[Draft].read || plan_o[Draft].launch |-> mode_i != ModeTargetOnly)
+  `FN_ASSERT(
+      draft_only_drafting_a,
+      plan_o[Draft].read || plan_o[Draft].launch |-> mode_i != ModeTargetOnly || tree_i.active)
 
 endmodule
