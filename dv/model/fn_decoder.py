@@ -11,6 +11,9 @@ import fn_vector as fv
 
 LOG2_TILE = 7
 
+# Entries per codebook of the coarse draft
+COARSE_ENTRIES = 16
+
 
 def paley_hadamard_28():
     """Order-28 Hadamard matrix by Paley's second construction with q = 13."""
@@ -136,6 +139,26 @@ def perturbed_copy(model, fraction, seed):
     for layer in model.matrices:
         copy["layers"].append({name: redo(m) for name, m in layer.items()})
     copy["lm"] = redo(model.lm)
+    return copy
+
+
+def coarse_copy(model, entries, seed):
+    """Draft weights: the target's codebooks with each entry replaced by the nearest of a few
+    of the book's own entries, drawn by the seed, so every book holds only that many values."""
+    rng = np.random.default_rng(seed)
+    copy = {"layers": [], "lm": None}
+
+    def coarsen(matrix):
+        books = matrix["books"].copy()
+        for index in np.ndindex(books.shape[:2]):
+            book = books[index].astype(np.int64)
+            kept = book[rng.choice(book.shape[0], entries, replace=False)]
+            distance = ((book[:, None, :] - kept[None, :, :]) ** 2).sum(axis=2)
+            books[index] = kept[np.argmin(distance, axis=1)]
+        return dict(matrix, books=books)
+    for layer in model.matrices:
+        copy["layers"].append({name: coarsen(m) for name, m in layer.items()})
+    copy["lm"] = coarsen(model.lm)
     return copy
 
 
@@ -529,6 +552,9 @@ def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacit
     elif draft_kind == "vq":
         draft_model = target
         draft_weights = perturbed_copy(target, perturb, draft_seed)
+    elif draft_kind == "coarse":
+        draft_model = target
+        draft_weights = coarse_copy(target, COARSE_ENTRIES, draft_seed)
     else:
         draft_model = Model(Shape(vocab=vocab, **sizes), draft_seed, rotated=rotated)
         draft_model.k_scale = target.k_scale
@@ -550,20 +576,32 @@ def build_pair(target_seed=1, draft_kind="vq", draft_seed=2, vocab=4096, capacit
 
 def sampling_race(seed, inv_temp):
     """Race of stochastic mode for Machine.race: the keys of an OUT_ARGMAX matmul in the compare
-    unit's order, where lane j of a step at position P samples history entry P + j + 1.
-    inv_temp is SAMPLE_INV_TEMP as FP32 bits."""
+    unit's order, where the lane at position p samples history entry p + 1. The position is
+    lane 0's, with lane j at P + j, or a list of the eight lane positions. inv_temp is
+    SAMPLE_INV_TEMP as FP32 bits."""
     def race(logits, position):
         channels = np.arange(logits.shape[0], dtype=np.uint64)[:, None]
-        entries = np.uint64(position + 1) + np.arange(logits.shape[1], dtype=np.uint64)[None, :]
+        if np.ndim(position):
+            entries = (np.asarray(position, dtype=np.uint64) + np.uint64(1))[None, :]
+        else:
+            entries = np.uint64(position + 1) + np.arange(logits.shape[1],
+                                                          dtype=np.uint64)[None, :]
         words = fs.noise_words(seed, entries, channels)
         keys = fs.race_keys(logits, inv_temp, fs.noise(words))
         return fs.compare_key(keys).astype(np.float64)
     return race
 
 
-def step_function(machine, layout):
-    def run(tokens, position, floor):
-        step = fm.Step(tokens, position, floor)
+def step_function(machine, layout, own_config=False):
+    """Runs one step of the layout's program and returns each lane's token, or with ranks set
+    the best four tokens of each lane. With own_config the context's registers are set from
+    the layout before every step, for draft models that take turns in context 1."""
+    def run(tokens, position, floor, region=None, ranks=False):
+        if own_config:
+            configure(machine, layout)
+        step = fm.Step(tokens, position, floor, region)
         results = machine.run_step(layout.ctx, layout.code, step)
+        if ranks:
+            return machine.ranks[layout.ctx][:len(tokens)]
         return results[-1][:len(tokens)]
     return run

@@ -93,12 +93,42 @@ class ContextConfig:
         return 1 << self.kv_cap_log2
 
 
+class Region:
+    """Lane positions and visibility of a step: lane i is at base + lane_offset[i], region slot
+    base + j holds position base + slot_offset[j], and lane i sees slot j where visible[i][j]."""
+
+    def __init__(self, base, lane_offset, slot_offset, visible):
+        self.base = base
+        self.lane_offset = list(lane_offset) + [0] * (8 - len(lane_offset))
+        self.slot_offset = list(slot_offset) + [0] * (8 - len(slot_offset))
+        self.visible = np.zeros((8, 8), dtype=bool)
+        rows = np.asarray(visible, dtype=bool)
+        self.visible[:rows.shape[0], :rows.shape[1]] = rows
+
+    @classmethod
+    def chain(cls, position):
+        return cls(position, range(8), range(8), np.tril(np.ones((8, 8), dtype=bool)))
+
+    def __eq__(self, other):
+        return (self.base, self.lane_offset, self.slot_offset) == \
+            (other.base, other.lane_offset, other.slot_offset) and \
+            bool((self.visible == other.visible).all())
+
+    def lane_positions(self, lanes=8):
+        return [self.base + self.lane_offset[lane] for lane in range(lanes)]
+
+
 class Step:
-    def __init__(self, tokens, position, floor):
+    def __init__(self, tokens, position, floor, region=None):
         self.tokens = list(tokens)
         self.n = len(self.tokens)
         self.position = position
         self.floor = floor
+        self.region = region if region is not None else Region.chain(position)
+
+    @property
+    def lane_positions(self):
+        return self.region.lane_positions()
 
 
 class Machine:
@@ -108,6 +138,8 @@ class Machine:
         self.tb = np.zeros(TB_WORDS * WORD, dtype=np.uint8)
         self.config = [ContextConfig(), ContextConfig()]
         self.argmax = [self._argmax_clear(), self._argmax_clear()]
+        # Best four channels of each lane at the last HANDOFF of each context, best first
+        self.ranks = [None, None]
         # Race of stochastic mode, shared by both contexts: race(logits, position) gives the keys
         # of an OUT_ARGMAX matmul whose lane 0 is at position. None is greedy decoding.
         self.race = None
@@ -120,7 +152,7 @@ class Machine:
     @staticmethod
     def _argmax_clear():
         return {"value": np.full(8, -np.inf, dtype=np.float32), "key": np.full(8, -np.inf),
-                "index": np.zeros(8, np.int64)}
+                "index": np.zeros(8, np.int64), "top": [[] for _ in range(8)]}
 
     # TB access
 
@@ -302,7 +334,8 @@ class Machine:
     def window(self, ctx, step):
         capacity = self.config[ctx].capacity
         span = capacity - 16
-        start = max(step.floor, step.position - span + 1)
+        lowest = min(step.lane_positions[:max(step.n, 1)])
+        start = max(step.floor, lowest - span + 1)
         return start, step.position + step.n
 
     @staticmethod
@@ -329,7 +362,7 @@ class Machine:
         base = self.ext(regs, ins)
         for lane in range(step.n):
             index = step.tokens[lane] if ins["index"] == isa.GATHER_BY_TOKEN \
-                else step.position + lane
+                else step.lane_positions[lane]
             data = self.lpddr.read(base + (index << ins["pitch_log2"]), ins["row_words"] * WORD)
             start = ins["tb_addr"] + lane * ins["tb_stride"]
             self.words(start, ins["row_words"])[:] = np.frombuffer(data, np.uint8)
@@ -425,7 +458,7 @@ class Machine:
         if ins["out_mode"] == isa.OUT_TB:
             self.write_rows(ins["dest_addr"], out, isa.ELEM_FP32)
         else:
-            self.fold_argmax(ctx, out, step.position)
+            self.fold_argmax(ctx, out, step.lane_positions)
 
     def scale_table(self, addr, n_size, groups):
         """Assumed layout: the stream's scale words, tile by tile and group by group."""
@@ -439,7 +472,9 @@ class Machine:
 
     def fold_argmax(self, ctx, logits, position=0):
         """Running maximum of each lane over the rows, the lower index on a tie. In stochastic
-        mode the rows race with their noise instead of by their logits."""
+        mode the rows race with their noise instead of by their logits. position is lane 0's
+        position, or the positions of the eight lanes. The best four (key, channel) pairs of
+        each lane are kept too, largest key first and the lower channel first on a tie."""
         state = self.argmax[ctx]
         self.logits[ctx] = logits
         if self.race is None:
@@ -454,10 +489,12 @@ class Machine:
                 state["key"][lane] = column[best]
                 state["value"][lane] = logits[best, lane]
                 state["index"][lane] = best
+            state["top"][lane] = top_four(state["top"][lane], column)
 
     def op_handoff(self, ctx, ins, regs, step, streams, handoffs, pc):
         state = self.argmax[ctx]
         handoffs.append([int(index) for index in state["index"]])
+        self.ranks[ctx] = [[index for _, index in lane] for lane in state["top"]]
         self.argmax[ctx] = self._argmax_clear()
 
     def op_vector(self, ctx, ins, regs, step, streams, handoffs, pc):
@@ -475,6 +512,14 @@ class Machine:
         rotated = rotate_int(rows.T, config).T
         self.write_rows(ins["work"], rotated, isa.ELEM_FP32)
         fn_vector.quantize_to(self, ins["dest"], rotated)
+
+
+def top_four(kept, keys):
+    """A lane's best four (key, channel) pairs after the keys of one more matmul."""
+    order = np.argsort(-keys, kind="stable")[:4]
+    merged = list(kept) + [(float(keys[index]), int(index)) for index in order]
+    merged.sort(key=lambda pair: (-pair[0], pair[1]))
+    return merged[:4]
 
 
 def vector_ranges(ins, count):

@@ -9,6 +9,14 @@ ELEM_DTYPE = {isa.ELEM_INT8: np.int8, isa.ELEM_FP16: np.uint16, isa.ELEM_FP32: n
 ROWS_PER_WORD = {isa.ELEM_INT8: 4, isa.ELEM_FP16: 2, isa.ELEM_FP32: 1}
 
 
+CHAIN_VISIBLE = np.tril(np.ones((8, 8), dtype=bool))
+
+
+def is_chain(region, position):
+    return region.base == position and region.lane_offset == list(range(8)) and \
+        region.slot_offset == list(range(8)) and bool((region.visible == CHAIN_VISIBLE).all())
+
+
 def imm_f32(imm):
     return fp.from_bits(np.uint32(imm))
 
@@ -90,6 +98,46 @@ def softmax(x, scale, start, position, floor, capacity):
     return y
 
 
+def region_rows(start, end, region, floor, capacity):
+    """Position of each window row (slots start to end - 1) and which of them each of the eight
+    lanes keeps, [rows] and [rows, 8]."""
+    span = capacity - 16
+    slots = np.arange(start, end)
+    positions = slots.copy()
+    kept = np.zeros((len(slots), 8), dtype=bool)
+    lanes = np.array(region.lane_positions())
+    below = slots < region.base
+    kept[below] = slots[below, None] >= np.maximum(floor, lanes - span + 1)[None, :]
+    for row in np.flatnonzero(~below):
+        j = int(slots[row] - region.base)
+        positions[row] = region.base + region.slot_offset[j]
+        kept[row] = region.visible[:, j]
+    return positions, kept
+
+
+def softmax_region(x, scale, positions, kept):
+    """SOFTMAX of window rows [R, 8] at the given positions, where lane t keeps the rows with
+    kept[r, t] set. A lane keeps at most one row of a position, and its partials take the kept
+    rows in increasing position, so rows of one position may come in any slot order."""
+    z = fp.mul(x, scale)
+    y = np.zeros_like(z)
+    positions = np.asarray(positions)
+    for lane in range(8):
+        rows = np.flatnonzero(kept[:, lane])
+        rows = rows[np.argsort(positions[rows], kind="stable")]
+        if len(set(positions[rows].tolist())) != len(rows):
+            raise ValueError(f"lane {lane} keeps two rows of one position")
+        m = np.float32(-np.inf)
+        for value in z[rows, lane]:
+            m = fp.vmax(m, value)
+        d = fp.add(z[:, lane], fp.neg(m))
+        e = np.where(kept[:, lane], fp.exp(d), np.float32(0.0)).astype(np.float32)
+        total = reduce_rows(e[rows, None], positions[rows])[0]
+        rinv = fp.rcp(total)
+        y[:, lane] = fp.mul(e, rinv)
+    return y
+
+
 def quantize(x):
     """Per-token absmax quantization; returns INT8 rows and the FP16 scale bits."""
     # Keys of non-negative values order as their bits, so the order-free max is the largest pattern
@@ -144,9 +192,15 @@ def execute(machine, ctx, ins, step):
         write(ins["dest"], swiglu(read(ins["src_a"], count, f32), read(ins["src_b"], count, f32)),
               f32)
     elif name == "SOFTMAX":
-        start, _ = machine.window(ctx, step)
-        y = softmax(read(ins["src_a"], count, f32), imm_f32(ins["imm"]), start, step.position,
-                    step.floor, machine.config[ctx].capacity)
+        start, end = machine.window(ctx, step)
+        capacity = machine.config[ctx].capacity
+        if is_chain(step.region, step.position):
+            y = softmax(read(ins["src_a"], count, f32), imm_f32(ins["imm"]), start, step.position,
+                        step.floor, capacity)
+        else:
+            positions, kept = region_rows(start, end, step.region, step.floor, capacity)
+            y = softmax_region(read(ins["src_a"], count, f32), imm_f32(ins["imm"]),
+                               positions[:count], kept[:count])
         write(ins["dest"], y, f32)
     elif name == "ADD":
         write(ins["dest"], fp.add(read(ins["src_a"], count, f32), read(ins["src_b"], count, f32)),

@@ -19,6 +19,8 @@ HIST_BASE = 0x0800_0000
 HIST_SIZE_LOG2 = 10
 SECOND_DRAFT_LPDDR = 0x5000_0000
 SECOND_DRAFT_NMS = 0x0200_0000
+TREE_SHAPE = 0x0B0
+STEPS = 0x07C
 
 # Run settings of stochastic mode: register and field mask
 SAMPLING_REGISTERS = [("SAMPLE_CTRL", 0x1), ("SAMPLE_SEED_LO", 0xFFFF_FFFF),
@@ -63,7 +65,7 @@ def context_config(layout):
 
 
 def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0, hist_log2=HIST_SIZE_LOG2,
-                settings=()):
+                settings=(), shape=None):
     writes = [("W", address, value) for _, address, value, _, _ in settings]
     for layout in layouts:
         bank = 0x200 if layout.ctx == 0 else 0x400
@@ -72,6 +74,8 @@ def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0, hist_log2=
             config.append((0x02C, seed))
         writes += [("W", bank + offset, value) for offset, value in config]
         writes += [("W", bank + 0x00C, 1), ("P", bank + 0x00C, 1, 0)]
+    if shape is not None:
+        writes.append(("W", TREE_SHAPE, shape.register()))
     writes += [("W", 0x00C, mode | depth << 4), ("W", 0x010, max_tokens),
                ("W", 0x018, HIST_BASE), ("W", 0x01C, 0), ("W", 0x020, hist_log2),
                ("W", 0x024, prompt_len)]
@@ -179,6 +183,9 @@ def second_draft(machine, target_layout, kind, seed, capacity_log2, rotated, rop
     if kind == "vq":
         model = target
         weights = fd.perturbed_copy(target, 0.0, seed)
+    elif kind == "coarse":
+        model = target
+        weights = fd.coarse_copy(target, fd.COARSE_ENTRIES, seed)
     else:
         shape = target.shape
         model = fd.Model(fd.Shape(shape.hidden, shape.layers, shape.ffn, shape.heads,
@@ -239,19 +246,7 @@ def fill_rings(machine, layouts, seed, rng):
                 machine.lpddr.write_block(values, entries.astype(np.int8).tobytes())
 
 
-class SeededRun(fn_spec.Run):
-    """A run whose contexts start from KV_SEED_LEN, so prompt steps begin at the seed."""
-
-    def __init__(self, *args, seed=0, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.seed = seed
-
-    def _prompt(self, ctx):
-        last = None
-        for start in range(self.seed, self.prompt_len, 8):
-            chunk = self.history[start:min(start + 8, self.prompt_len)]
-            last = self._launch(ctx, chunk, start)[-1]
-        return last
+SeededRun = fn_spec.Run
 
 
 def inv_temp_bits(value):
@@ -323,6 +318,89 @@ def coupling_figures(machine, target_only, draft_layout, prompt, seed, args, run
     return figures
 
 
+def tree_shape(text, seed):
+    """A shape by name (chain, wide, deep, side, random), as a TREE_SHAPE value in hex, or as
+    the parents of nodes 1 to n joined by dots (0.0.1)."""
+    if text == "random":
+        return fn_spec.random_shape(np.random.default_rng(seed))
+    if text in fn_spec.SHAPES:
+        return fn_spec.SHAPES[text]
+    if text.startswith("0x"):
+        shape = fn_spec.TreeShape.from_register(int(text, 16))
+    else:
+        shape = fn_spec.TreeShape([int(parent) for parent in text.split(".")])
+    problem = shape.problem()
+    if problem:
+        raise SystemExit(f"tree shape {text}: {problem}")
+    return shape
+
+
+def parse_changes(texts, args):
+    """--change ROUND:KEY=VALUE[:KEY=VALUE] as the run model's changes, by round."""
+    changes = {}
+    for text in texts:
+        fields = text.split(":")
+        round_number = int(fields[0])
+        if round_number < 1:
+            raise SystemExit("--change: rounds count from 1")
+        change = changes.setdefault(round_number, {})
+        for field in fields[1:]:
+            key, value = field.split("=")
+            if key == "shape":
+                change["shape"] = tree_shape(value, args.shape_seed + round_number)
+            elif key in ("mode", "depth", "draft"):
+                change[key] = int(value, 0)
+            else:
+                raise SystemExit(f"--change: unknown setting {key}")
+        if not 0 <= change.get("mode", 0) <= 3 or not 1 <= change.get("depth", 1) <= 7:
+            raise SystemExit(f"--change {text}: mode 0 to 3 and depth 1 to 7")
+        if change.get("draft", 1) not in (1, 2) or ("draft" in change and
+                                                      not args.second_draft):
+            raise SystemExit("--change draft=N needs --second-draft and N of 1 or 2")
+        if "draft" in change:
+            change["draft"] -= 1
+    return changes
+
+
+def change_lines(run, changes, layouts):
+    """changes.txt: for every round with a change, the point the testbench waits for and the
+    register writes. "steps N" waits until STEPS reads N, which it holds for the whole target
+    step of the round before. After adaptive parallel rounds, whose steps depend on timing,
+    "generated N" waits until GENERATED is at least N instead."""
+    lines = []
+    settings = {"mode": run.initial_mode, "depth": run.initial_depth}
+    for round_number in sorted(changes):
+        if round_number not in run.round_marks:
+            break
+        steps, generated, timed = run.round_marks[round_number]
+        lines.append(f"round {round_number} generated {generated}" if timed
+                     else f"round {round_number} steps {steps}")
+        change = changes[round_number]
+        if "shape" in change:
+            lines.append(f"W {TREE_SHAPE:x} {change['shape'].register():x}")
+        if "mode" in change or "depth" in change:
+            settings.update({key: change[key] for key in ("mode", "depth") if key in change})
+            lines.append(f"W 00c {settings['mode'] | settings['depth'] << 4:x}")
+        if "draft" in change:
+            lines.append(f"draft {change['draft'] + 1}")
+    del layouts
+    return lines
+
+
+def launch_lines(run):
+    """launches.txt: every step in launch order, with its region where it is not a chain."""
+    lines = []
+    for ctx, tokens, position, floor, region in run.launches:
+        line = f"step {ctx} {position} {len(tokens)} {floor}"
+        if region is not None:
+            visible = "".join(f"{int(sum(int(bit) << j for j, bit in enumerate(row))):02x}"
+                              for row in region.visible)
+            line += (f" region {region.base} {''.join(str(v) for v in region.lane_offset)} "
+                     f"{''.join(str(v) for v in region.slot_offset)} {visible}")
+        lines.append(line + " tokens " + " ".join(str(token) for token in tokens))
+    return lines
+
+
 def shape_sizes(args):
     rot_k = (args.ffn // 28).bit_length() - 1
     if args.hidden % 64 or (28 << rot_k) != args.ffn:
@@ -340,8 +418,9 @@ def main():
     parser.add_argument("--depth", type=int, default=3)
     parser.add_argument("--tokens", type=int, default=6, help="MAX_TOKENS")
     parser.add_argument("--prompt", type=int, default=5)
-    parser.add_argument("--draft", default="vq", choices=["vq", "random", "none"],
-                        help="none leaves context 1 unarmed, for target-only runs")
+    parser.add_argument("--draft", default="vq", choices=["vq", "random", "coarse", "none"],
+                        help="none leaves context 1 unarmed, for target-only runs; coarse is "
+                        "the target's VQ copy with half of each codebook's entries")
     parser.add_argument("--perturb", type=float, default=0.0)
     parser.add_argument("--vocab", type=int, default=1024)
     parser.add_argument("--seed", type=int, default=1)
@@ -356,6 +435,17 @@ def main():
                         "steps, or with random INT8 entries for seeds too long to run")
     parser.add_argument("--second-draft", action="store_true",
                         help="also write a draft of the other kind for model switches")
+    parser.add_argument("--second-kind", choices=["vq", "random", "coarse"],
+                        help="kind of the second draft instead of the other kind (vq for coarse)")
+    parser.add_argument("--shape", default="deep",
+                        help="TREE_SHAPE of mode 3: chain, wide, deep, side, random, a hex value "
+                        "or parents joined by dots")
+    parser.add_argument("--shape-seed", type=int, default=1,
+                        help="seed of random shapes, plus the round for shapes of --change")
+    parser.add_argument("--change", action="append", default=[],
+                        metavar="ROUND:KEY=VALUE[:KEY=VALUE]",
+                        help="settings from target step ROUND after the prompt on: mode, depth, "
+                        "shape, draft (1 or 2, a switch of draft program)")
     parser.add_argument("--no-float", action="store_true", help="skip the float64 comparison")
     parser.add_argument("--no-spec-run", action="store_true",
                         help="run only target-only decoding in the model")
@@ -390,6 +480,9 @@ def main():
     while (1 << args.hist_log2) < args.prompt + args.tokens + 8:
         args.hist_log2 += 1
 
+    changes = parse_changes(args.change, args)
+    tree = args.mode == 3 or bool(changes)
+    shape = tree_shape(args.shape, args.shape_seed) if tree else None
     rng = np.random.default_rng(args.seed)
     prompt = [int(t) for t in rng.integers(1, args.vocab, args.prompt)]
     machine, target_layout, draft_layout = fd.build_pair(
@@ -403,11 +496,11 @@ def main():
     target_only = fd.step_function(machine, target_layout)
     checks = []
 
-    def target(tokens, position, floor):
+    def target(tokens, position, floor, region=None, ranks=False):
         # Tensors are taken from the run of the chosen mode, whose target steps the RTL repeats
-        out = target_only(tokens, position, floor)
+        out = target_only(tokens, position, floor, region, ranks)
         if recording and (args.tensor_steps < 0 or len(checks) < args.tensor_steps):
-            step = fd.fm.Step(tokens, position, floor)
+            step = fd.fm.Step(tokens, position, floor, region)
             start, end = machine.window(0, step)
             checks.append(tensor_lines(machine, target_layout, step, end - start))
         return out
@@ -416,9 +509,13 @@ def main():
     layouts = [layout for layout in (target_layout, draft_layout) if layout]
     if args.second_draft:
         layouts.append(second_draft(machine, target_layout,
-                                    "random" if args.draft == "vq" else "vq", args.seed + 2,
-                                    args.kv_cap_log2, not args.no_rotate,
+                                    args.second_kind or ("random" if args.draft == "vq" else "vq"),
+                                    args.seed + 2, args.kv_cap_log2, not args.no_rotate,
                                     args.prompt + args.tokens + 8))
+    drafts = None
+    if any("draft" in change for change in changes.values()):
+        drafts = [fd.step_function(machine, layout, own_config=True) for layout in layouts[1:]]
+        draft = drafts[0]
 
     # Seeded rings hold what prompt steps up to the seed write, for both contexts
     seed = min(args.kv_seed, args.prompt - 1)
@@ -447,14 +544,18 @@ def main():
     expected = reference.run()
     speculative = reference
     streamed = expected
-    if args.mode != 0 and not args.no_spec_run:
-        # Adaptive parallel steps depend on timing, so only sequential runs are recorded
-        recording = args.mode == 1
+    timed = args.mode == 2 or any(change.get("mode") == 2 for change in changes.values())
+    if (args.mode != 0 or changes) and not args.no_spec_run:
+        # Adaptive parallel steps depend on timing, so only sequential and tree runs are recorded
+        recording = args.mode in (1, 3) and not timed
         speculative = SeededRun(target, draft, prompt, mode=args.mode, depth=args.depth,
-                                max_tokens=args.tokens, seed=seed)
+                                max_tokens=args.tokens, seed=seed, shape=shape, changes=changes,
+                                drafts=drafts,
+                                windows=[layout.capacity - 16 for layout in layouts[1:]])
         streamed = speculative.run()
     recording = False
-    kv = kv_lines(machine, target_layout, len(streamed) - 1) if args.mode != 2 else []
+    committed = speculative.committed if tree else len(streamed) - 1
+    kv = kv_lines(machine, target_layout, committed) if not timed else []
     coupling = None
     if args.stochastic and draft is not None and not args.bad_vector:
         coupling = coupling_figures(machine, target_only, draft_layout, prompt, seed, args,
@@ -483,6 +584,10 @@ def main():
     drafted = speculative.accepted + speculative.rejected
     if drafted:
         print(f"acceptance rate {speculative.accepted / drafted:.3f}")
+    if tree:
+        print(f"verifies {speculative.verifies}, trees {speculative.trees}, off-chain "
+              f"{speculative.offchain}, pending lanes {speculative.pending_lanes}, trimmed "
+              f"{speculative.trimmed}, pending at the end {speculative.pending}")
     if coupling:
         print(f"coupling of target and draft samples: {coupling['mean']:.4f} a token over "
               f"{coupling['positions']} positions")
@@ -492,7 +597,7 @@ def main():
 
     with open(os.path.join(args.out, "host.txt"), "w") as handle:
         for write in host_writes(layouts[:2], args.mode, args.depth,
-                                 args.tokens, len(prompt), seed, args.hist_log2, settings):
+                                 args.tokens, len(prompt), seed, args.hist_log2, settings, shape):
             handle.write(" ".join(write[:1] + tuple(f"{v:x}" for v in write[1:])) + "\n")
     with open(os.path.join(args.out, "monitor.txt"), "w") as handle:
         handle.write(f"hist {HIST_BASE:x} {args.hist_log2}\nprompt {len(prompt)}\n")
@@ -522,7 +627,7 @@ def main():
             handle.writelines(f"{0x400 + offset:x} {value:x}\n"
                               for offset, value in context_config(layout))
     with open(os.path.join(args.out, "expect.txt"), "w") as handle:
-        handle.write(f"committed {len(expected) - 1}\ngenerated {len(expected) - len(prompt)}\n")
+        handle.write(f"committed {committed}\ngenerated {len(expected) - len(prompt)}\n")
         handle.write(f"depth {args.depth}\nhist {HIST_BASE:x} {args.hist_log2}\n")
         steps = len(speculative.steps[0]) + len(speculative.steps[1])
         handle.write(f"cycles {CYCLES_PER_STEP * (steps + 1)}\n")
@@ -534,8 +639,13 @@ def main():
             if "expected" in coupling:
                 handle.write(f"coupling_run {coupling['expected']:.6f} {coupling['spread']:.6f} "
                              f"{coupling['drafted']}\n")
+        if tree:
+            handle.write(f"shape {shape.register():x}\nverifies {speculative.verifies}\n"
+                         f"trees {speculative.trees}\noffchain {speculative.offchain}\n"
+                         f"pending {speculative.pending_lanes}\n"
+                         f"pending_end {speculative.pending}\ntrimmed {speculative.trimmed}\n")
         # Counts of adaptive parallel runs depend on timing
-        if args.mode != 2:
+        if not timed:
             handle.write(f"accepted {speculative.accepted}\nrejected {speculative.rejected}\n"
                          f"squashes {speculative.squashes}\nsteps {steps}\n")
         if bad_vector is not None:
@@ -555,6 +665,13 @@ def main():
             handle.writelines(f"{number} {line}\n" for line in lines)
     with open(os.path.join(args.out, "kv.txt"), "w") as handle:
         handle.writelines(f"{line}\n" for line in kv)
+    if changes:
+        with open(os.path.join(args.out, "changes.txt"), "w") as handle:
+            handle.writelines(f"{line}\n" for line in change_lines(speculative, changes,
+                                                                   layouts))
+    if tree:
+        with open(os.path.join(args.out, "launches.txt"), "w") as handle:
+            handle.writelines(f"{line}\n" for line in launch_lines(speculative))
     if args.draft_expect:
         with open(os.path.join(args.out, "draft.txt"), "w") as handle:
             handle.writelines(f"{line}\n" for line in draft_lines(machine, layouts, expected))
