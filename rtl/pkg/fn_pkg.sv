@@ -419,8 +419,19 @@ package fn_pkg;
   typedef enum logic [1:0] {
     ModeTargetOnly = 2'd0,
     ModeSequential = 2'd1,
-    ModeParallel   = 2'd2
+    ModeParallel   = 2'd2,
+    ModeTree       = 2'd3
   } spec_mode_e;
+
+  // Tree drafts
+  localparam int unsigned MaxTreeNodes = 7;
+  localparam int unsigned TreeMaxChildren = 4;
+
+  // Tree shape: the node count and the parent of each node
+  typedef struct packed {
+    logic [MaxTreeNodes:1][2:0] parent;
+    logic [2:0] nodes;
+  } tree_shape_t;
 
   // Context states seen by the host
   typedef enum logic [2:0] {
