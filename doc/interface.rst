@@ -249,6 +249,12 @@ Global registers
      - RW, stopped only
      - 1/T as FP32. Only a positive normal number (bit 31 clear, exponent
        field 1 to 254) is taken, others are refused. Reset 0x3F800000 (1.0).
+   * - 0x0B0
+     - TREE_SHAPE
+     - RW
+     - [2:0] node count n, 1 to 7, [4i+2:4i] parent of node i for i = 1 to
+       7. Other bits are ignored on write and read as zero. Reset 0x00000001
+       (n = 1, every parent 0). See `Tree shape`_.
 
 The performance counters count while the run is active and not frozen:
 CYCLES every cycle, MAC_BUSY every cycle in which the tensor engine adds
@@ -260,6 +266,24 @@ every squash request of the speculation controller (faults and host aborts
 are not counted) and STEPS every retired step. Only reset and PERF_CTRL bit 0
 clear them, so a new run's START does not, and a run's counts are the
 difference across it.
+
+Tree shape
+~~~~~~~~~~
+
+TREE_SHAPE gives the shape of the draft tree for tree mode. Node 0 is the
+tree's root and nodes 1 to n are its draft tokens, each numbered after its
+parent, so a parent always has a smaller number than its children. The
+speculation controller reads the register at the start of each tree, and the
+host can write it at any time, also during a run.
+
+A write is refused with SLVERR, and the old shape kept, when n is 0, when a
+node i with i <= n has a parent of i or more, or when a node has more than four
+children among nodes 1 to n. The parent fields of nodes above n are neither
+checked nor used, and read back as written. For example, 0x11100007 (nodes 1
+to 4 under the root, nodes 5 to 7 under node 1) is taken, while 0x00000005
+(five children of the root) is refused, and so is 0x00000011 (node 1 its own
+parent). 0x00000003 is taken although nodes 4 to 7 name the root too, because
+only nodes 1 to 3 are in use.
 
 Context registers
 ~~~~~~~~~~~~~~~~~

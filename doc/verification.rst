@@ -220,7 +220,8 @@ Testbench          Checks
                    the arbiter and the reset synchronizer
 ``tb_fn_ram``      the RAM wrappers in flops and in tiled macros
 ``tb_fn_regs``     access rules, arming classes, program-set activation, the counters and
-                   the restart meter
+                   the restart meter (``_tree``: every TREE_SHAPE refusal and read-back
+                   against a model of the rules)
 ``tb_fn_sched``    random programs against a reference interpreter, squashes and aborts
                    in every cycle after a launch, the program banks, fault causes 1 to 8,
                    the TB window of every VECTOR function (``_squash_fault``: a fault

@@ -14,3 +14,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // The top level leaves unread the responses of write-only scratchpad lanes and status outputs
 // that no unit uses yet (DMA read busy, squash fault, fault aborting, stale count)
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fn_npu.sv"
+
+// The tree shape in the run settings is read only in tree mode, which the speculation controller
+// does not run yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/spec/fn_spec.sv" -match "*'run_cfg_i'*"

@@ -38,6 +38,7 @@ GLOBAL += [
     ("SAMPLE_SEED_LO", 0x0A4, True, 0),
     ("SAMPLE_SEED_HI", 0x0A8, True, 0),
     ("SAMPLE_INV_TEMP", 0x0AC, True, 0x3F800000),
+    ("TREE_SHAPE", 0x0B0, True, 0x00000001),
 ]
 
 # CTX_STATUS fields: first bit and width

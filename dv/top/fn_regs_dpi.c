@@ -39,6 +39,7 @@ static const struct fn_reg_name fn_reg_names[] = {
   {"REJECTED", FN_REG_REJECTED},
   {"SQUASHES", FN_REG_SQUASHES},
   {"STEPS", FN_REG_STEPS},
+  {"TREE_SHAPE", FN_REG_TREE_SHAPE},
   {"CTX0", FN_CTX_BANK_BASE0},
   {"CTX1", FN_CTX_BANK_BASE1},
   {"PROG_BASE_LO", FN_CTX_PROG_BASE_LO},

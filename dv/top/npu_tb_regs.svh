@@ -31,6 +31,7 @@ localparam logic [11:0] RegSampleCtrl = 12'h0A0;
 localparam logic [11:0] RegSampleSeedLo = 12'h0A4;
 localparam logic [11:0] RegSampleSeedHi = 12'h0A8;
 localparam logic [11:0] RegSampleInvTemp = 12'h0AC;
+localparam logic [11:0] RegTreeShape = 12'h0B0;
 
 // Context registers, as offsets into the bank of each context
 localparam logic [11:0] CtxBank[2] = '{12'h200, 12'h400};
@@ -61,6 +62,7 @@ localparam logic [11:0] CtxRotUpper = 12'h094;
 localparam logic [31:0] IdValue = 32'h464E_5055;
 localparam logic [31:0] VersionValue = 32'h0001_0000;
 localparam logic [31:0] InvTempReset = 32'h3F80_0000;
+localparam logic [31:0] TreeShapeReset = 32'h0000_0001;
 localparam logic [31:0] CtxStatusReset = 32'h007C_0000;
 
 // IRQ_STATUS bits

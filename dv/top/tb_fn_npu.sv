@@ -135,6 +135,7 @@ module tb_fn_npu;
         "REJECTED",
         "SQUASHES",
         "STEPS",
+        "TREE_SHAPE",
         "CTX0",
         "CTX1",
         "PROG_BASE_LO",
@@ -194,6 +195,7 @@ module tb_fn_npu;
         'h074,
         'h078,
         'h07C,
+        'h0B0,
         'h200,
         'h400,
         'h000,
@@ -250,6 +252,7 @@ module tb_fn_npu;
     host.read_expect(RegRejected, 32'h0, '1, RespOkay, {"REJECTED ", when});
     host.read_expect(RegSquashes, 32'h0, '1, RespOkay, {"SQUASHES ", when});
     host.read_expect(RegSteps, 32'h0, '1, RespOkay, {"STEPS ", when});
+    host.read_expect(RegTreeShape, TreeShapeReset, '1, RespOkay, {"TREE_SHAPE ", when});
     for (int c = 0; c < 2; c++) begin
       host.read_expect(CtxBank[c] + CtxArm, 32'h0, 32'hF, RespOkay, {"ARM ", when});
       host.read_expect(CtxBank[c] + CtxKvLen, 32'h0, '1, RespOkay, {"KV_LEN ", when});

@@ -47,6 +47,9 @@ package fn_regs_pkg;
   localparam reg_addr_t RegSampleSeedHi = 12'h0A8;
   localparam reg_addr_t RegSampleInvTemp = 12'h0AC;
 
+  // Tree shape, writable at any time
+  localparam reg_addr_t RegTreeShape = 12'h0B0;
+
   // Per-context banks
   localparam reg_addr_t CtxBankBase0 = 12'h200;
   localparam reg_addr_t CtxBankBase1 = 12'h400;
@@ -109,6 +112,9 @@ package fn_regs_pkg;
   // SAMPLE_CTRL bits
   localparam int unsigned SampleCtrlEnable = 0;
   localparam logic [31:0] SampleInvTempReset = 32'h3F80_0000;
+
+  // TREE_SHAPE: node count in bits 2:0, parent of node i in bits 4i+2:4i
+  localparam logic [31:0] TreeShapeReset = 32'h0000_0001;
 
   // PERF_CTRL bits
   localparam int unsigned PerfClear = 0;
@@ -190,6 +196,7 @@ package fn_regs_pkg;
     logic [4:0] hist_size_log2;
     logic [31:0] prompt_len;
     sample_cfg_t sample;
+    tree_shape_t tree_shape;
   } run_cfg_t;
 
   // Per-context status reported to the register port. drained and queue_empty come from the

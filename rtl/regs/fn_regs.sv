@@ -150,6 +150,7 @@ module fn_regs
   logic [4:0] hist_size_log2_q;
   logic [31:0] prompt_len_q;
   sample_cfg_t sample_q;
+  tree_shape_t tree_shape_q;
   logic [NumIrqs-1:0] irq_status_q, irq_status_d;
   logic run_done_q, run_done_d;
   logic [NumIrqs-1:0] irq_enable_q;
@@ -179,6 +180,45 @@ module fn_regs
   // 1/T must be a positive normal number
   logic inv_temp_ok;
   assign inv_temp_ok = !wdata[31] && wdata[30:23] != '0 && wdata[30:23] != '1;
+
+  // Tree shape fields, one nibble each
+  function automatic tree_shape_t shape_of_word(logic [31:0] word);
+    shape_of_word.nodes = word[2:0];
+    for (int unsigned node = 1; node <= MaxTreeNodes; node++) begin
+      shape_of_word.parent[node] = word[4*node+:3];
+    end
+  endfunction
+
+  function automatic logic [31:0] word_of_shape(tree_shape_t shape);
+    word_of_shape = 32'(shape.nodes);
+    for (int unsigned node = 1; node <= MaxTreeNodes; node++) begin
+      word_of_shape[4*node+:3] = shape.parent[node];
+    end
+  endfunction
+
+  // Nodes above the count are not checked. Only nodes numbered above a parent count as its
+  // children, because any other child already fails the order check.
+  function automatic logic shape_legal(tree_shape_t shape);
+    logic [MaxTreeNodes:1] in_use;
+    logic [2:0] children;
+    shape_legal = shape.nodes != '0;
+    for (int unsigned node = 1; node <= MaxTreeNodes; node++) begin
+      in_use[node] = 3'(node) <= shape.nodes;
+      if (in_use[node] && shape.parent[node] >= 3'(node)) shape_legal = 1'b0;
+    end
+    for (int unsigned parent = 0; parent < MaxTreeNodes; parent++) begin
+      children = '0;
+      for (int unsigned node = parent + 1; node <= MaxTreeNodes; node++) begin
+        children = children + 3'(in_use[node] && shape.parent[node] == 3'(parent));
+      end
+      if (children > 3'(TreeMaxChildren)) shape_legal = 1'b0;
+    end
+  endfunction
+
+  tree_shape_t write_shape;
+  logic write_shape_ok;
+  assign write_shape = shape_of_word(wdata);
+  assign write_shape_ok = shape_legal(write_shape);
 
   always_comb begin
     global_error = 1'b0;
@@ -215,6 +255,10 @@ module fn_regs
           global_error = run_active_i || !inv_temp_ok;
           global_write = !global_error;
         end
+        RegTreeShape: begin
+          global_error = !write_shape_ok;
+          global_write = !global_error;
+        end
         default: global_error = 1'b1;
       endcase
     end
@@ -237,6 +281,7 @@ module fn_regs
       RegSampleSeedLo: global_rdata = sample_q.seed[31:0];
       RegSampleSeedHi: global_rdata = sample_q.seed[63:32];
       RegSampleInvTemp: global_rdata = sample_q.inv_temp;
+      RegTreeShape: global_rdata = word_of_shape(tree_shape_q);
       RegCommitted: global_rdata = committed_i;
       RegGenerated: global_rdata = generated_i;
       RegStatus: begin
@@ -272,7 +317,7 @@ module fn_regs
       RegId, RegVersion, RegRunCfg, RegMaxTokens, RegEosId, RegHistBaseLo, RegHistBaseHi,
           RegHistSizeLog2, RegPromptLen, RegCommitted, RegGenerated, RegStatus, RegIrqStatus,
           RegIrqEnable, RegPerfCtrl, RegRunCtrl, RegCtxAbort, RegSampleCtrl, RegSampleSeedLo,
-          RegSampleSeedHi, RegSampleInvTemp:
+          RegSampleSeedHi, RegSampleInvTemp, RegTreeShape:
       global_read_ok = 1'b1;
       default: global_read_ok = perf_hit;
     endcase
@@ -308,6 +353,7 @@ module fn_regs
       prompt_len_q <= 32'd1;
       sample_q <= '0;
       sample_q.inv_temp <= SampleInvTempReset;
+      tree_shape_q <= shape_of_word(TreeShapeReset);
       irq_status_q <= '0;
       irq_enable_q <= '0;
       perf_freeze_q <= 1'b0;
@@ -333,6 +379,7 @@ module fn_regs
           RegSampleSeedLo: sample_q.seed[31:0] <= wdata;
           RegSampleSeedHi: sample_q.seed[63:32] <= wdata;
           RegSampleInvTemp: sample_q.inv_temp <= wdata;
+          RegTreeShape: tree_shape_q <= write_shape;
           RegIrqEnable: irq_enable_q <= wdata[NumIrqs-1:0];
           RegPerfCtrl: perf_freeze_q <= wdata[PerfFreeze];
           default: ;
@@ -358,6 +405,7 @@ module fn_regs
     run_cfg_o.hist_size_log2 = hist_size_log2_q;
     run_cfg_o.prompt_len = prompt_len_q;
     run_cfg_o.sample = sample_q;
+    run_cfg_o.tree_shape = tree_shape_q;
   end
 
   // Context banks
@@ -467,5 +515,6 @@ module fn_regs
   `FN_ASSERT(a_r_hold, r_valid_q && !s_axil_req_i.r_ready |=> r_valid_q && $stable(r_q))
   `FN_ASSERT_KNOWN(a_irq_known, irq_o)
   `FN_ASSERT(a_sample_stopped, run_active_i |=> $stable(sample_q))
+  `FN_ASSERT(a_tree_shape_legal, shape_legal(tree_shape_q))
 
 endmodule

@@ -40,6 +40,7 @@
 #define FN_REG_SAMPLE_SEED_LO        0x0A4u
 #define FN_REG_SAMPLE_SEED_HI        0x0A8u
 #define FN_REG_SAMPLE_INV_TEMP       0x0ACu
+#define FN_REG_TREE_SHAPE            0x0B0u
 #define FN_CTX_BANK_BASE0            0x200u
 #define FN_CTX_BANK_BASE1            0x400u
 #define FN_CTX_BANK_BYTES            0x200u
@@ -90,6 +91,7 @@
 #define FN_ARM_ACTIVE_BANK           0x003u
 #define FN_SAMPLE_CTRL_ENABLE        0x000u
 #define FN_SAMPLE_INV_TEMP_RESET     0x3F800000u
+#define FN_TREE_SHAPE_RESET          0x001u
 #define FN_PERF_CLEAR                0x000u
 #define FN_PERF_FREEZE               0x001u
 #define FN_CTX_STATUS_STATE          0x000u
