@@ -2,20 +2,22 @@ Sampling
 --------
 
 When SAMPLE_CTRL enables stochastic mode, the argmax of every token lane of
-both contexts becomes a Gumbel race. Lane j of a step launched at position P
-samples the token of history entry q = P + j + 1, and its result is the
-channel v with the greatest key::
+both contexts becomes a Gumbel race. Lane i of a step samples the token of
+history entry q = p_i + 1, where p_i = B + lane_offset[i] is the lane's
+position in the step region (B is the region's base). In a chain step p_i is
+P + i. Its result is the channel v with the greatest key::
 
    key(q, v) = x(v) * (1/T) + G(q, v)
 
 where x(v) is the lane's logit of channel v, 1/T is SAMPLE_INV_TEMP and
 G(q, v) = -ln(-ln u) is Gumbel noise drawn from the 64-bit seed, q and v
 alone. Picking the greatest key is a draw from softmax(x / T). Because the
-noise does not depend on the step, the draft step that proposes entry q (a
-chain step at position q - 1, lane 0) and lane j of a verify at Lt = q - j - 1
-race with the same noise. A draft token is then accepted exactly when it
-equals the target's sample, and the speculative stream equals the stream of
-target-only sampling with the same seed and temperature.
+noise does not depend on the step, every lane at position q - 1 races with the
+same noise, whichever step it is in: the draft lane that proposes entry q and
+the verify lane that checks it, and in a tree the sibling and cousin nodes
+that share a depth. A draft token is then accepted exactly when it equals the
+target's sample, and the speculative stream equals the stream of target-only
+sampling with the same seed and temperature.
 
 The race is computed exactly as follows. With the enable off none of this
 applies, and the argmax is the greedy one.
@@ -63,11 +65,16 @@ seed 0x0123456789ABCDEF, entry 102 of channel 7 uses the counter (7, 51),
 which gives (0x00CA8978, 0x1ED40309), so w = 0x00CA8978, and entry 101 of the
 same channel takes x1 = 0x6F8FEB76 of the counter (7, 50).
 
-A beat carries one channel for eight lanes, whose entries q0 = P + 1 to q0 +
-7 are consecutive. They fall into four counters when q0 is even and five when
-it is odd, so the hardware runs five evaluations per beat. Pairing the entries
-of one position across two channels would need four, but a beat holds only
-one channel, and nothing in the drain order pairs channels.
+A beat carries one channel for eight lanes. A lane offset is 0 to 7, so the
+entries of all lanes lie in the eight consecutive entries q0 = B + 1 to q0 +
+7. These fall into four counters when q0 is even and five when it is odd, so
+the hardware runs five evaluations per beat and each lane takes the word of
+its own entry. Lanes at one position take the same word. For example, a verify
+whose lanes have the offsets 0, 1, 1, 1, 2, 2, 3, 4 at B = 100 samples the
+entries 101, 102, 102, 102, 103, 103, 104 and 105, and the words of 106 to 108
+go unused. Pairing the entries of one position across two channels would need
+four evaluations, but a beat holds only one channel, and nothing in the drain
+order pairs channels.
 
 Noise
 ~~~~~
@@ -205,3 +212,8 @@ its sign. The greatest key wins, and of equal keys the lower channel, so the
 result does not depend on the order of the beats. A lane that saw only NaN
 keys hands over channel 0. Each context keeps its own state, so a race never
 compares keys of the two contexts.
+
+The argmax keeps the four best keys of each lane in the same order, and in
+tree mode a draft node with b children takes the ranks 0 to b - 1. The ranks
+come from the same keys as rank 0, so the children of a node are the first b
+channels of one Gumbel race at the children's position.

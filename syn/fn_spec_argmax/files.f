@@ -1,0 +1,3 @@
++incdir+rtl/common
+rtl/pkg/fn_pkg.sv
+rtl/spec/fn_spec_argmax.sv
