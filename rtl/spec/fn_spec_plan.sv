@@ -232,7 +232,10 @@ module fn_spec_plan
     draft_step = '0;
     draft_info = '0;
     draft_step.floor = draft_i.floor;
-    if (draft_i.switch_pending) begin
+    if (tree_i.active) begin
+      draft_step = tree_i.level_step;
+      draft_info = tree_i.level_info;
+    end else if (draft_i.switch_pending) begin
       draft_step.tokens = switch_gap.count;
       draft_step.position = floor_q;
       draft_step.floor = floor_q;
@@ -244,9 +247,6 @@ module fn_spec_plan
       draft_info.kind = StepCatchUp;
       draft_info.switch_bank = 1'b1;
       draft_info.finish = switch_end;
-    end else if (tree_mode && run_i.prompt_done && tree_i.active) begin
-      draft_step = tree_i.level_step;
-      draft_info = tree_i.level_info;
     end else if (tree_mode && run_i.prompt_done && root_fits_q) begin
       draft_step.tokens = root_past_q ? 4'd1 : 4'(root_behind_q) + 4'd1;
       draft_step.position = root_past_q ? run_i.committed : draft_i.length;
@@ -268,7 +268,7 @@ module fn_spec_plan
     end
 
     target_step.region = chain_region(target_step.position);
-    if (!(tree_mode && run_i.prompt_done && tree_i.active)) begin
+    if (!tree_i.active) begin
       draft_step.region = chain_region(draft_step.position);
     end
 
@@ -288,15 +288,16 @@ module fn_spec_plan
   assign plan_o[Target].step = target_step;
 
   // A sequential round waits for the target to go idle, so it drafts from a settled commit. A
-  // pending program switch comes first and launches its catch-up once the history window holds
-  // the step's entries.
+  // tree in progress comes first, so its draft program is held until it ends. A pending program
+  // switch comes next and launches its catch-up once the history window holds the step's
+  // entries.
   always_comb begin
     plan_o[Draft].read   = 1'b0;
     plan_o[Draft].launch = 1'b0;
-    if (draft_i.switch_pending) begin
-      plan_o[Draft].launch = draft_free && floor_valid && switch_gap.ahead && window_covered_i;
-    end else if (tree_mode && run_i.prompt_done && tree_i.active) begin
+    if (tree_i.active) begin
       plan_o[Draft].launch = draft_free && tree_i.level_ready;
+    end else if (draft_i.switch_pending) begin
+      plan_o[Draft].launch = draft_free && floor_valid && switch_gap.ahead && window_covered_i;
     end else if (tree_mode && run_i.prompt_done && root_fits_q) begin
       plan_o[Draft].read = draft_free && gaps_valid && !status_i[Target].busy;
     end else if (draft_gap.ahead) begin
@@ -332,7 +333,8 @@ module fn_spec_plan
   `FN_ASSERT(to_committed_current_a, gaps_valid |-> to_committed_q == to_committed_d)
   `FN_ASSERT(to_prompt_end_current_a, gaps_valid |-> to_prompt_end_q == to_prompt_end_d)
   `FN_ASSERT(chain_bound_a, gaps_valid && chain |-> ahead_q < AheadW'(DraftSlots))
-  `FN_ASSERT(front_at_lt_a, gaps_valid && chain && !draft_i.front_active |-> ahead_q == '0)
+  `FN_ASSERT(front_at_lt_a,
+             gaps_valid && chain && !draft_i.front_active && !tree_mode |-> ahead_q == '0)
   `FN_ASSERT(switch_catch_up_a, draft_i.switch_pending && floor_valid |-> switch_gap.ahead)
   `FN_ASSERT(
       draft_only_drafting_a,

@@ -236,6 +236,16 @@ module fn_spec_tree
   step_info_t verify_info_q;
   logic [NodeW-1:0] node_count;
 
+  // Node of each lane behind the pending lanes and the root. Lanes at or before the root give
+  // node 0, which is never valid.
+  logic [TokenLanes-1:0][NodeW-1:0] node_of_lane;
+
+  always_comb begin
+    for (int lane = 0; lane < TokenLanes; lane++) begin
+      node_of_lane[lane] = NodeW'(unsigned'(lane)) - NodeW'(run_i.pending);
+    end
+  end
+
   always_comb begin
     node_count = '0;
     for (int node = 1; node <= Nodes; node++) begin
@@ -263,18 +273,18 @@ module fn_spec_tree
         for (int slot = 0; slot <= lane; slot++) begin
           verify_step_q.region.visible[lane][slot] <= 1'b1;
         end
-      end else if (valid_q[NodeW'(lane-int'(run_i.pending))]) begin
-        verify_step_q.token_ids[lane] <= tokens_q[NodeW'(lane-int'(run_i.pending))];
+      end else if (valid_q[node_of_lane[lane]]) begin
+        verify_step_q.token_ids[lane] <= tokens_q[node_of_lane[lane]];
         verify_step_q.region.lane_offset[lane] <= LaneOffsetW'(run_i.pending)
-            + LaneOffsetW'(depth_q[NodeW'(lane-int'(run_i.pending))]);
+            + LaneOffsetW'(depth_q[node_of_lane[lane]]);
         verify_step_q.region.slot_offset[lane] <= LaneOffsetW'(run_i.pending)
-            + LaneOffsetW'(depth_q[NodeW'(lane-int'(run_i.pending))]);
+            + LaneOffsetW'(depth_q[node_of_lane[lane]]);
         for (int slot = 0; slot < TokenLanes; slot++) begin
           if (slot <= int'(run_i.pending)) begin
             verify_step_q.region.visible[lane][slot] <= 1'b1;
           end else begin
             verify_step_q.region.visible[lane][slot] <=
-                ancestors_q[NodeW'(lane-int'(run_i.pending))][NodeW'(slot-int'(run_i.pending))];
+                ancestors_q[node_of_lane[lane]][node_of_lane[slot]];
           end
         end
       end
