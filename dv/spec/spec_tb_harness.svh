@@ -319,7 +319,9 @@ function automatic void sched_start(int ctx, step_t step, int most_delay);
     if (lane >= int'(step.tokens))
       s_wanted[ctx][lane] = token_t'($urandom_range(vocabulary - 1, 0));
     else if (ctx == Target)
-      s_wanted[ctx][lane] = target_next(step.position + lane, step.token_ids[lane]);
+      s_wanted[ctx][lane] = target_next(
+          step.region.base + step.region.lane_offset[lane], step.token_ids[lane]
+      );
     else s_wanted[ctx][lane] = draft_result(step, lane);
     s_peak[ctx][lane] = random_peak();
     lane_clear(s_model[ctx][lane]);

@@ -1,0 +1,1242 @@
+// Speculation controller in tree mode, against models of the scheduler, the tensor drain and the
+// history client, with a model of the controller written from the tree rules
+module tb_fn_spec_tree;
+
+  import fn_pkg::*;
+  import fn_regs_pkg::*;
+  import spec_tb_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 12_000_000;
+  localparam int unsigned CommitWindow = 8;
+  localparam int Nodes = MaxTreeNodes;
+  localparam int MostPending = MaxTreeNodes - 1;
+  `include "spec_tb_harness.svh"
+
+  // Scenarios
+  typedef enum {
+    ScenarioShapes,
+    ScenarioChanges,
+    ScenarioPark,
+    ScenarioSwitch,
+    ScenarioFaults
+  } scenario_e;
+
+  typedef enum {
+    ShapeChain,
+    ShapeWide,
+    ShapeDeep,
+    ShapeSideParents,
+    ShapeRandom
+  } shape_kind_e;
+
+  scenario_e scenario;
+  string scenario_name;
+  int parked_cycles;
+  bit from_parallel;
+  int stop_deadline;
+  int hist_error_percent;
+
+  // The draft's ranks reach the tree through the argmax's rank port. Only rank 0 comes from the
+  // argmax itself so far, so the whole port is driven from the draft model here.
+  token_t [TokenLanes-1:0][TreeMaxChildren-1:0] tb_ranks;
+
+  initial begin
+    tb_ranks = '0;
+    force dut.result_ranks = tb_ranks;
+  end
+
+  // Token oracles. The target's token depends on the position and the input token only, so the
+  // stream is fixed by the prompt. The draft's four ranks hold the target's token at a rank drawn
+  // from the hash, or not at all.
+  int eos_rate;
+  int rank_percent[TreeMaxChildren];
+
+  function automatic token_t target_next(int unsigned position, token_t token);
+    int unsigned h;
+    h = mix(position, 32'(token), salt);
+    if (eos_rate != 0 && (h >> 8) % eos_rate == 0) return run_cfg.eos_id;
+    return token_t'(h % vocabulary);
+  endfunction
+
+  function automatic token_t draft_rank(int unsigned position, token_t token, int rank);
+    int unsigned h;
+    int true_rank, roll, slot;
+    token_t truth;
+    truth = target_next(position, token);
+    h = mix(position, 32'(token), salt ^ 32'h5BD1_E995);
+    roll = int'(h % 100);
+    true_rank = TreeMaxChildren;
+    for (int candidate = TreeMaxChildren - 1; candidate >= 0; candidate--) begin
+      int below;
+      below = 0;
+      for (int other = 0; other <= candidate; other++) below += rank_percent[other];
+      if (roll < below) true_rank = candidate;
+    end
+    if (rank == true_rank) return truth;
+    slot = rank < true_rank ? rank : rank - 1;
+    return token_t'((32'(truth) + 1 + slot + (h >> 20) % 3 * 4) % vocabulary);
+  endfunction
+
+  function automatic int lane_position(step_t step, int lane);
+    return int'(step.region.base) + int'(step.region.lane_offset[lane]);
+  endfunction
+
+  function automatic token_t draft_result(step_t step, int lane);
+    return draft_rank(lane_position(step, lane), step.token_ids[lane], 0);
+  endfunction
+
+  // Controller model
+  typedef enum {
+    KindPrompt,
+    KindDecode,
+    KindCatchUp,
+    KindLevelZero,
+    KindLevel,
+    KindChain,
+    KindSwitch
+  } kind_e;
+
+  typedef enum {
+    TreeIdle,
+    TreeDrafting,
+    TreeVerify
+  } tree_e;
+
+  bit m_stopping;
+  bit m_stop_written;
+  int m_late_launches[NumCtx];
+  bit m_prompt_done;
+  int m_kv;
+  int m_r;
+  token_t m_pending[MostPending];
+  token_t m_c;
+  int m_gen;
+  int m_v;
+  bit m_v_known;
+  int m_floor;
+  bit m_step_active[NumCtx];
+  step_t m_step[NumCtx];
+  kind_e m_kind[NumCtx];
+  int m_step_pending[NumCtx];
+  bit m_step_stale[NumCtx];
+  bit m_abort[NumCtx];
+  bit m_parked[NumCtx];
+  bit m_draft_trouble;
+  bit m_switch_pending;
+
+  // Draft chain of sequential mode
+  bit m_round;
+  int m_j;
+  int m_k;
+  token_t m_d[MaxDraftDepth];
+
+  // Tree in progress, with the shape trimmed at its start
+  tree_e m_tree;
+  int t_parent[Nodes+1];
+  int t_count;
+  int t_root;
+  int t_root_lane;
+  int t_level;
+  token_t t_token[Nodes+1];
+
+  // Draft KV slots: the position and token each was written with, or unknown after an abort
+  int m_slot_position[int];
+  int m_slot_token[int];
+
+  // Reads of the history since the draft's last launch, which tell a level-0 step from a draft
+  // step of a chain
+  bit read_seen;
+  int read_index[$];
+
+  // Pending commit and its outcome
+  int pc_kv, pc_r, pc_root;
+  token_t pc_pending[MostPending];
+  bit pc_tree;
+  int expect_commit;
+
+  // Statistics
+  int stat_runs, stat_launches, stat_trees, stat_levels, stat_verifies, stat_commits;
+  int stat_off_chain, stat_pending_verifies, stat_trimmed, stat_faults, stat_parks;
+  int stat_catch_up, stat_chain_verifies, stat_target_only_pending, stat_hist_errors;
+  int stat_switches, stat_eos_stops, stat_limit_stops, stat_user_stops, stat_wraps;
+  int stat_changes_pending[4];
+  int stat_shapes[5];
+  int stat_accepted;
+
+  function automatic int top_now();
+    return m_kv + m_r;
+  endfunction
+
+  function automatic int limit_now();
+    return m_prompt_done ? top_now() : prompt_len;
+  endfunction
+
+  function automatic bit draft_usable();
+    return bank_valid[Draft] && !m_parked[Draft] && !m_abort[Draft];
+  endfunction
+
+  // Shape of the tree, written independently of the controller's derived tables
+  function automatic int t_depth(int node);
+    return node == 0 ? 0 : t_depth(t_parent[node]) + 1;
+  endfunction
+
+  function automatic bit t_has_children(int node);
+    for (int child = 1; child <= t_count; child++) if (t_parent[child] == node) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit t_ancestor(int ancestor, int node);
+    if (node == ancestor) return 1'b1;
+    if (node == 0) return 1'b0;
+    return t_ancestor(ancestor, t_parent[node]);
+  endfunction
+
+  function automatic int t_rank(int node);
+    int rank;
+    rank = 0;
+    for (int other = 1; other < node; other++) if (t_parent[other] == t_parent[node]) rank++;
+    return rank;
+  endfunction
+
+  function automatic int t_height();
+    int height;
+    height = 0;
+    for (int node = 1; node <= t_count; node++) if (t_depth(node) > height) height = t_depth(node);
+    return height;
+  endfunction
+
+  function automatic int t_main_end();
+    int last;
+    last = 0;
+    while (last < t_count && t_parent[last+1] == last) last++;
+    return last;
+  endfunction
+
+  // Nodes with children in the order of their draft slots after the root: by depth, then index
+  function automatic void t_slot_order(ref int order[$]);
+    order.delete();
+    for (int depth = 1; depth <= Nodes; depth++)
+    for (int node = 1; node <= t_count; node++)
+    if (t_depth(node) == depth && t_has_children(node)) order.push_back(node);
+  endfunction
+
+  function automatic step_t expect_level(int level);
+    step_t step;
+    int order[$];
+    int lanes[$];
+    int first;
+    t_slot_order(order);
+    first = -1;
+    foreach (order[index]) begin
+      if (t_depth(order[index]) == level) begin
+        if (first < 0) first = index;
+        lanes.push_back(order[index]);
+      end
+    end
+    step = '0;
+    step.tokens = 4'(lanes.size());
+    step.position = pos_t'(t_root + 1 + first);
+    step.floor = pos_t'(m_floor);
+    step.region.base = pos_t'(t_root);
+    foreach (order[index]) step.region.slot_offset[index+1] = LaneOffsetW'(t_depth(order[index]));
+    foreach (lanes[lane]) begin
+      step.token_ids[lane] = t_token[lanes[lane]];
+      step.region.lane_offset[lane] = LaneOffsetW'(level);
+      step.region.visible[lane][0] = 1'b1;
+      foreach (order[index])
+      step.region.visible[lane][index+1] = t_ancestor(order[index], lanes[lane]);
+    end
+    return step;
+  endfunction
+
+  function automatic step_t expect_verify();
+    step_t step;
+    step = '0;
+    step.position = pos_t'(m_kv);
+    step.tokens = 4'(m_r + 1 + t_count);
+    step.region.base = pos_t'(m_kv);
+    for (int lane = 0; lane <= m_r; lane++) begin
+      step.token_ids[lane] = lane < m_r ? m_pending[lane] : m_c;
+      step.region.lane_offset[lane] = LaneOffsetW'(lane);
+      step.region.slot_offset[lane] = LaneOffsetW'(lane);
+      for (int slot = 0; slot <= lane; slot++) step.region.visible[lane][slot] = 1'b1;
+    end
+    for (int node = 1; node <= t_count; node++) begin
+      int lane;
+      lane = m_r + node;
+      step.token_ids[lane] = t_token[node];
+      step.region.lane_offset[lane] = LaneOffsetW'(m_r + t_depth(node));
+      step.region.slot_offset[lane] = LaneOffsetW'(m_r + t_depth(node));
+      for (int slot = 0; slot <= m_r; slot++) step.region.visible[lane][slot] = 1'b1;
+      for (int other = 1; other <= t_count; other++)
+      step.region.visible[lane][m_r+other] = t_ancestor(other, node);
+    end
+    return step;
+  endfunction
+
+  // Shapes the host writes
+  function automatic tree_shape_t make_shape(shape_kind_e kind);
+    tree_shape_t shape;
+    int parent[Nodes+1];
+    int count;
+    shape = '0;
+    case (kind)
+      ShapeChain: begin
+        count = $urandom_range(Nodes, 1);
+        for (int node = 1; node <= count; node++) parent[node] = node - 1;
+      end
+      ShapeWide: begin
+        count = $urandom_range(Nodes, 4);
+        for (int node = 1; node <= 4; node++) parent[node] = 0;
+        for (int node = 5; node <= count; node++) parent[node] = $urandom_range(4, 1);
+      end
+      ShapeDeep: begin
+        count = 0;
+        while (count < Nodes) begin
+          count++;
+          parent[count] = count - 1;
+          if (count < Nodes && $urandom_range(1, 0)) begin
+            count++;
+            parent[count] = count - 2;
+          end
+          if ($urandom_range(5, 0) == 0) break;
+        end
+        parent[1] = 0;
+      end
+      ShapeSideParents: begin
+        count = Nodes;
+        parent[1] = 0;
+        parent[2] = 0;
+        parent[3] = 1;
+        parent[4] = 2;
+        parent[5] = 2;
+        parent[6] = 4;
+        parent[7] = $urandom_range(1, 0) ? 5 : 3;
+      end
+      default: begin
+        count = $urandom_range(Nodes, 1);
+        parent[1] = 0;
+        for (int node = 2; node <= count; node++) begin
+          int children;
+          do begin
+            parent[node] = $urandom_range(node - 1, 0);
+            children = 0;
+            for (int other = 1; other < node; other++)
+            if (parent[other] == parent[node]) children++;
+          end while (children >= TreeMaxChildren);
+        end
+      end
+    endcase
+    shape.nodes = 3'(count);
+    for (int node = 1; node <= count; node++) shape.parent[node] = 3'(parent[node]);
+    stat_shapes[kind]++;
+    return shape;
+  endfunction
+
+  function automatic void new_shape();
+    run_cfg.tree_shape = make_shape(shape_kind_e'($urandom_range(4, 0)));
+  endfunction
+
+  // Checks of the draft's KV slots that a step attends to
+  function automatic void check_slot(string what, int slot, int position, token_t token);
+    if (!m_slot_position.exists(slot)) begin
+      if (slot >= int'(kv_seed_len[Draft]))
+        fail($sformatf("%s attends to slot %0d, never written", what, slot));
+    end else if (m_slot_position[slot] != position || m_slot_token[slot] != int'(token)) begin
+      fail($sformatf(
+           "%s attends to slot %0d written at position %0d with token %0d, expected %0d and %0d",
+           what,
+           slot,
+           m_slot_position[slot],
+           m_slot_token[slot],
+           position,
+           token
+           ));
+    end
+  endfunction
+
+  function automatic void check_committed_slots(string what, step_t step, int below);
+    int first;
+    first = int'(step.floor);
+    if (below - first > 64) first = below - 64;
+    for (int slot = first; slot < below && slot <= top_now(); slot++)
+    check_slot(what, slot, slot, stream_at(slot));
+  endfunction
+
+  function automatic void check_stream(string what, step_t step, int first, int count);
+    for (int lane = 0; lane < count; lane++) begin
+      if (step.token_ids[lane] != stream_at(first + lane))
+        fail($sformatf(
+             "%s: lane %0d token %0d, history entry %0d holds %0d",
+             what,
+             lane,
+             step.token_ids[lane],
+             first + lane,
+             stream_at(
+                 first + lane
+             )
+             ));
+    end
+  endfunction
+
+  // Every target step leads with the pending tokens and c
+  function automatic void check_target_lead(step_t step);
+    if (int'(step.position) != m_kv)
+      fail($sformatf("target step at %0d, KV length %0d", step.position, m_kv));
+    if (int'(step.tokens) < m_r + 1)
+      fail($sformatf("target step of %0d lanes with %0d pending", step.tokens, m_r));
+    for (int lane = 0; lane < m_r; lane++) begin
+      if (step.token_ids[lane] != m_pending[lane])
+        fail($sformatf(
+             "target lane %0d carries %0d, pending token %0d",
+             lane,
+             step.token_ids[lane],
+             m_pending[lane]
+             ));
+    end
+    if (step.token_ids[m_r] != m_c)
+      fail($sformatf("target lane %0d carries %0d, c is %0d", m_r, step.token_ids[m_r], m_c));
+  endfunction
+
+  function automatic void model_launch(int ctx, step_t step);
+    stat_launches++;
+    m_step_pending[ctx] = m_r;
+    m_step_stale[ctx]   = 1'b0;
+    if (!m_active) fail("launch outside a run");
+    if (m_abort[ctx] || m_parked[ctx])
+      fail($sformatf("launch of ctx %0d while aborting or parked", ctx));
+    if (m_step_active[ctx]) fail($sformatf("second launch of ctx %0d", ctx));
+    if (m_stopping) begin
+      if (m_stop_written && m_late_launches[ctx] > 0) m_late_launches[ctx]--;
+      else fail($sformatf("launch of ctx %0d after the run stopped", ctx));
+    end
+
+    if (ctx == Target) begin
+      if (!m_prompt_done) begin
+        int expected;
+        m_kind[ctx] = KindPrompt;
+        expected = prompt_len - m_kv < 8 ? prompt_len - m_kv : 8;
+        if (int'(step.position) != m_kv || int'(step.tokens) != expected)
+          fail($sformatf("prompt step of %0d at %0d", step.tokens, step.position));
+        check_stream("prompt step", step, m_kv, int'(step.tokens));
+      end else begin
+        m_kind[ctx] = KindDecode;
+        check_target_lead(step);
+        if (m_tree == TreeVerify) begin
+          step_t expected;
+          expected = expect_verify();
+          stat_verifies++;
+          if (m_r != 0) stat_pending_verifies++;
+          if (step != expected) fail($sformatf("tree verify %p, expected %p", step, expected));
+        end else begin
+          if (step.region != chain_region(step.position))
+            fail("chain target step with a tree region");
+          if (int'(step.tokens) > m_r + 1) begin
+            stat_chain_verifies++;
+            if (run_cfg.mode == ModeTree || run_cfg.mode == ModeTargetOnly)
+              fail($sformatf("chain verify in mode %0d", run_cfg.mode));
+            if (int'(step.tokens) - m_r - 1 > MaxDraftDepth - m_r)
+              fail("chain verify carries more drafts than 7 - r");
+            if (run_cfg.mode == ModeSequential) begin
+              if (!m_round || m_j != m_k || int'(step.tokens) != m_r + 1 + m_k)
+                fail($sformatf(
+                     "verify of %0d lanes with %0d of %0d drafts, %0d pending",
+                     step.tokens,
+                     m_j,
+                     m_k,
+                     m_r
+                     ));
+              for (int draft = 0; draft < m_k; draft++)
+              if (step.token_ids[m_r+1+draft] != m_d[draft])
+                fail($sformatf("verify draft %0d differs from the chain", draft));
+            end
+          end else begin
+            if (m_r != 0) stat_target_only_pending++;
+            if (run_cfg.mode != ModeTargetOnly && draft_usable() && !m_draft_trouble &&
+                !m_switch_pending)
+              fail("target-only step with a healthy draft");
+          end
+        end
+      end
+    end else begin
+      bit level_zero;
+      if (run_cfg.mode == ModeTargetOnly && m_tree == TreeIdle)
+        fail("draft launch in target-only mode");
+      level_zero = read_seen && m_prompt_done && int'(step.position) + int'(step.tokens) - 1 ==
+          top_now();
+      if (level_zero) begin
+        level_zero = 1'b0;
+        foreach (read_index[read])
+        if (read_index[read] == (int'(step.position) & ring_mask())) level_zero = 1'b1;
+      end
+      read_seen = 1'b0;
+      read_index.delete();
+      if (m_switch_pending) begin
+        // A switch takes a launch of its own from the new floor
+        int window, floor;
+        window = (1 << cap_log2) - 16;
+        floor = m_kv > window ? m_kv - window : 0;
+        m_kind[ctx] = KindSwitch;
+        m_switch_pending = 1'b0;
+        stat_switches++;
+        if (int'(step.position) != floor || int'(step.floor) != floor)
+          fail($sformatf(
+               "switch launch at %0d with floor %0d, expected %0d", step.position, step.floor, floor
+               ));
+        check_stream("switch catch-up", step, floor, int'(step.tokens));
+        m_floor = floor;
+        m_v = floor;
+        m_v_known = 1'b1;
+      end else if (level_zero) begin
+        m_kind[ctx] = KindLevelZero;
+        stat_trees++;
+        if (run_cfg.mode != ModeTree) fail("level-0 step outside tree mode");
+        if (m_tree != TreeIdle) fail("level-0 step inside a tree");
+        if (m_v_known && int'(step.position) != (m_v < top_now() ? m_v : top_now()))
+          fail($sformatf(
+               "level-0 step at %0d, valid length %0d, root %0d", step.position, m_v, top_now()));
+        if (step.region != chain_region(step.position)) fail("level-0 step without a chain region");
+        check_stream("level-0 step", step, int'(step.position), int'(step.tokens));
+        check_committed_slots("level-0 step", step, int'(step.position));
+
+        // The tree starts with the shape of this moment, trimmed to 7 - r nodes
+        t_count = int'(run_cfg.tree_shape.nodes);
+        if (t_count == 0) t_count = 1;
+        if (t_count > MaxTreeNodes - m_r) begin
+          t_count = MaxTreeNodes - m_r;
+          stat_trimmed++;
+        end
+        for (int node = 1; node <= Nodes; node++)
+        t_parent[node] = int'(run_cfg.tree_shape.parent[node]);
+        t_root = top_now();
+        t_root_lane = int'(step.tokens) - 1;
+        t_level = 0;
+        m_tree = TreeDrafting;
+        m_round = 1'b0;
+        from_parallel = 1'b0;
+      end else if (m_tree == TreeDrafting) begin
+        step_t expected;
+        m_kind[ctx] = KindLevel;
+        stat_levels++;
+        expected = expect_level(t_level);
+        if (step != expected)
+          fail($sformatf("level %0d step %p, expected %p", t_level, step, expected));
+        check_committed_slots("level step", step, t_root);
+        for (int lane = 0; lane < int'(step.tokens); lane++) begin
+          for (int slot = 0; slot < TokenLanes; slot++) begin
+            if (step.region.visible[lane][slot] && t_root + slot < int'(step.position))
+              check_slot("level step", t_root + slot, t_root + int'(step.region.slot_offset[slot]),
+                         slot == 0 ? m_c : level_token_at(slot));
+          end
+        end
+      end else if (int'(step.position) < limit_now() &&
+                   int'(step.position) + int'(step.tokens) <= limit_now()) begin
+        m_kind[ctx] = KindCatchUp;
+        stat_catch_up++;
+        if (m_v_known && int'(step.position) != m_v)
+          fail($sformatf("catch-up at %0d, valid length %0d", step.position, m_v));
+        check_stream("catch-up step", step, m_v, int'(step.tokens));
+        check_committed_slots("catch-up step", step, int'(step.position));
+        if (run_cfg.mode == ModeTree && m_prompt_done && top_now() - m_v < TokenLanes)
+          fail("catch-up step where a level-0 step fits");
+      end else begin
+        m_kind[ctx] = KindChain;
+        if (run_cfg.mode == ModeTree && !from_parallel)
+          fail($sformatf(
+               "chain draft step in tree mode: %0d lanes at %0d, top %0d, valid length %0d, tree %s",
+               step.tokens,
+               step.position,
+               top_now(),
+               m_v,
+               m_tree.name()
+               ));
+        if (step.tokens != 4'd1) fail("chain draft step of more than one token");
+        if (run_cfg.mode == ModeSequential && m_v_known) begin
+          if (!m_round) begin
+            m_round = 1'b1;
+            m_k = run_cfg.depth == 0 ? 1 : int'(run_cfg.depth);
+            if (m_k > MaxDraftDepth - m_r) m_k = MaxDraftDepth - m_r;
+            m_j = 0;
+          end
+          if (int'(step.position) != top_now() + m_j)
+            fail($sformatf("chain draft at %0d, expected %0d", step.position, top_now() + m_j));
+          if (step.token_ids[0] != (m_j == 0 ? m_c : m_d[m_j-1]))
+            fail("chain draft input is not the last draft");
+        end
+        // A parallel step may be launched just before a commit that rejects its chain, and is
+        // then squashed, so only sequential steps are checked here
+        if (run_cfg.mode == ModeSequential)
+          check_committed_slots("chain draft step", step, int'(step.position));
+      end
+
+      for (int lane = 0; lane < TokenLanes; lane++) begin
+        for (int rank = 0; rank < TreeMaxChildren; rank++) begin
+          tb_ranks[lane][rank] = lane < int'(step.tokens) ?
+              draft_rank(lane_position(step, lane), step.token_ids[lane], rank) : '0;
+        end
+      end
+    end
+    m_step_active[ctx] = 1'b1;
+    m_step[ctx] = step;
+  endfunction
+
+  // Token at a draft slot of the tree above the root
+  function automatic token_t level_token_at(int slot);
+    int order[$];
+    t_slot_order(order);
+    return slot <= order.size() ? t_token[order[slot-1]] : '0;
+  endfunction
+
+  function automatic void model_retire(int ctx);
+    step_t step;
+    step = m_step[ctx];
+    m_step_active[ctx] = 1'b0;
+    if (ctx == Draft) begin
+      for (int lane = 0; lane < int'(step.tokens); lane++) begin
+        m_slot_position[int'(step.position)+lane] = lane_position(step, lane);
+        m_slot_token[int'(step.position)+lane] = int'(step.token_ids[lane]);
+      end
+      if (m_step_stale[ctx]) return;
+      case (m_kind[ctx])
+        KindCatchUp, KindSwitch: begin
+          m_v = step.position + step.tokens;
+          m_v_known = run_cfg.mode != ModeParallel;
+        end
+        KindLevelZero, KindLevel: begin
+          int level;
+          level = m_kind[ctx] == KindLevelZero ? 0 : t_level;
+          if (m_kind[ctx] == KindLevelZero) begin
+            m_v = t_root + 1;
+            m_v_known = 1'b1;
+          end
+          if (m_tree == TreeDrafting) begin
+            for (int node = 1; node <= t_count; node++) begin
+              if (t_depth(node) == level + 1) begin
+                int lane;
+                if (level == 0) begin
+                  lane = t_root_lane;
+                end else begin
+                  lane = 0;
+                  while (lane < int'(step.tokens) && !(t_depth(
+                      t_parent[node]
+                  ) == level && expect_level_lane(
+                      level, lane
+                  ) == t_parent[node]))
+                  lane++;
+                end
+                t_token[node] =
+                    draft_rank(lane_position(step, lane), step.token_ids[lane], t_rank(node));
+              end
+            end
+            if (level + 1 == t_height()) m_tree = TreeVerify;
+            else t_level = level + 1;
+          end
+        end
+        default: begin
+          if (run_cfg.mode == ModeSequential && m_round && m_j < MaxDraftDepth) begin
+            m_d[m_j] = draft_result(step, 0);
+            m_j++;
+          end
+          if (m_v_known) m_v = step.position + 1;
+        end
+      endcase
+      return;
+    end
+
+    if (m_kind[ctx] == KindPrompt && int'(step.position) + int'(step.tokens) < prompt_len) begin
+      m_kv = step.position + step.tokens;
+      return;
+    end
+    plan_commit(step);
+  endfunction
+
+  function automatic int expect_level_lane(int level, int lane);
+    int order[$];
+    int lanes[$];
+    t_slot_order(order);
+    foreach (order[index]) if (t_depth(order[index]) == level) lanes.push_back(order[index]);
+    return lane < lanes.size() ? lanes[lane] : -1;
+  endfunction
+
+  // Commit of a retired target step, sized as the tree rules say
+  function automatic void plan_commit(step_t step);
+    token_t results[TokenLanes];
+    token_t candidates[TokenLanes];
+    int path[$];
+    int pending, root, offered, main, room, count, first_eos, kept;
+    bit tree;
+    for (int lane = 0; lane < int'(step.tokens); lane++)
+    results[lane] = target_next(lane_position(step, lane), step.token_ids[lane]);
+    pending = m_step_pending[Target];
+    tree = 1'b0;
+    pc_accepted = 0;
+    pc_depth = 0;
+    if (m_kind[Target] == KindPrompt) begin
+      root = step.position + step.tokens - 1;
+      candidates[0] = results[step.tokens-1];
+      offered = 1;
+      main = 0;
+    end else begin
+      root = step.position + pending;
+      tree = m_tree == TreeVerify;
+      if (tree) begin
+        int at;
+        bit moved;
+        at = 0;
+        do begin
+          moved = 1'b0;
+          for (int child = 1; child <= t_count; child++) begin
+            if (!moved && t_parent[child] == at && step.token_ids[pending+child] ==
+                results[pending+at]) begin
+              path.push_back(child);
+              at = child;
+              moved = 1'b1;
+            end
+          end
+        end while (moved);
+        main = 0;
+        while (main < path.size() && path[main] == main + 1 && main + 1 <= t_main_end()) main++;
+        pc_depth = t_count;
+        if (main < path.size()) stat_off_chain++;
+      end else begin
+        pc_depth = int'(step.tokens) - pending - 1;
+        while (path.size() < pc_depth && step.token_ids[pending+path.size()+1] ==
+               results[pending+path.size()])
+        path.push_back(path.size() + 1);
+        main = path.size();
+      end
+      pc_accepted   = path.size();
+      candidates[0] = results[pending];
+      foreach (path[index]) candidates[index+1] = results[pending+path[index]];
+      offered = path.size() + 1;
+    end
+
+    if (run_cfg.max_tokens == 0) room = 8;
+    else if (longint'(run_cfg.max_tokens) <= longint'(m_gen)) room = 0;
+    else room = run_cfg.max_tokens - m_gen < 8 ? run_cfg.max_tokens - m_gen : 8;
+    first_eos = TokenLanes + 1;
+    for (int lane = offered - 1; lane >= 0; lane--)
+    if (run_cfg.eos_enable && candidates[lane] == run_cfg.eos_id) first_eos = lane + 1;
+    count = offered;
+    if (room < count) count = room;
+    if (first_eos < count) count = first_eos;
+    for (int lane = 0; lane < count; lane++) begin
+      if (candidates[lane] != stream_at(root + 1 + lane))
+        fail($sformatf(
+             "model: candidate %0d is %0d, the token stream has %0d",
+             lane,
+             candidates[lane],
+             stream_at(
+                 root + 1 + lane
+             )
+             ));
+    end
+    if (count == 0) begin
+      m_stopping = 1'b1;
+      stat_limit_stops++;
+      return;
+    end
+    kept = main < count - 1 ? main : count - 1;
+    pc_valid = 1'b1;
+    pc_entry = root + 1;
+    pc_count = count;
+    pc_written = 0;
+    pc_in_flight = 0;
+    pc_root = root;
+    pc_kv = root + 1 + kept;
+    pc_r = count - 1 - kept;
+    for (int slot = 0; slot < pc_r; slot++) pc_pending[slot] = candidates[kept+slot];
+    pc_gen = m_gen + count;
+    pc_c = candidates[count-1];
+    pc_tree = tree;
+    pc_stop = (run_cfg.max_tokens != 0 && pc_gen >= int'(run_cfg.max_tokens)) ||
+        (run_cfg.eos_enable && first_eos <= count);
+  endfunction
+
+  function automatic void model_commit();
+    bit had_pending;
+    m_kv = pc_kv;
+    m_r  = pc_r;
+    for (int slot = 0; slot < pc_r; slot++) m_pending[slot] = pc_pending[slot];
+    m_gen = pc_gen;
+    m_c = pc_c;
+    m_prompt_done = 1'b1;
+    if (pc_stop) begin
+      if (!m_stopping) begin
+        if (run_cfg.eos_enable && pc_c == run_cfg.eos_id) stat_eos_stops++;
+        else stat_limit_stops++;
+      end
+      m_stopping = 1'b1;
+    end
+    if (pc_tree) m_tree = TreeIdle;
+    if (m_v_known && m_v > top_now()) m_v = top_now();
+    m_j = 0;
+    m_round = 1'b0;
+    if (m_step_active[Draft] && m_kind[Draft] == KindChain && run_cfg.mode != ModeParallel)
+      m_step_stale[Draft] = 1'b1;
+    if (run_cfg.mode == ModeParallel) m_v_known = 1'b0;
+    pc_valid = 1'b0;
+    stat_commits++;
+    stat_accepted += pc_accepted;
+    expect_commit = CommitWindow;
+    e_lt = m_kv;
+    e_gen = m_gen;
+    e_accepted = pc_depth != 0 ? pc_accepted : 0;
+    e_rejected = pc_depth != 0 ? pc_depth - pc_accepted : 0;
+  endfunction
+
+  function automatic void model_abort(int ctx);
+    if (m_step_active[ctx] && ctx == Draft) begin
+      for (int lane = 0; lane < int'(m_step[ctx].tokens); lane++) begin
+        m_slot_position[int'(m_step[ctx].position)+lane] = -1;
+        m_slot_token[int'(m_step[ctx].position)+lane] = -1;
+      end
+    end
+    m_abort[ctx] = 1'b1;
+    m_step_active[ctx] = 1'b0;
+    if (ctx == Draft) begin
+      if (m_tree == TreeDrafting) m_tree = TreeIdle;
+      m_j = 0;
+      m_round = 1'b0;
+      if (m_v > limit_now()) m_v = limit_now();
+      m_draft_trouble = 1'b1;
+    end
+  endfunction
+
+  // History client model
+  int h_last_end;
+
+  function automatic void hist_accept(hist_req_t request);
+    int offset, index, count;
+    offset = request.addr < run_cfg.hist_base ? -1 : int'(request.addr - run_cfg.hist_base);
+    index  = offset >>> 2;
+    count  = int'(request.count);
+    if (h_busy) fail("second history request while one is outstanding");
+    if (offset % 4 != 0 || offset < 0 || index > ring_mask())
+      fail($sformatf("history address %0h outside the ring", request.addr));
+    if (count < 1 || count > 8) fail($sformatf("history request of %0d entries", count));
+    if (index == 0 && h_last_end == ring_mask() + 1) stat_wraps++;
+    h_last_end = index + count;
+    h_busy = 1'b1;
+    h_timer = $urandom_range(20, 1);
+    h_rsp = '0;
+    h_rsp.write = request.write;
+    h_rsp.error = $urandom_range(99, 0) < hist_error_percent;
+    h_commit_part = 1'b0;
+    if (request.write) begin
+      if (!pc_valid) begin
+        fail("history write without a commit due");
+      end else begin
+        int first;
+        first = pc_entry + pc_written + pc_in_flight;
+        if (index != (first & ring_mask()))
+          fail($sformatf("history write at entry %0d, expected %0d", index, first & ring_mask()));
+        if (pc_written + pc_in_flight + count > pc_count)
+          fail("history write of more tokens than the commit");
+        take_commit_write(request, first, count);
+        if (!h_rsp.error)
+          for (int lane = 0; lane < count; lane++)
+          memory[(index+lane)&ring_mask()] = request.data[lane];
+      end
+    end else begin
+      if (m_prompt_done) begin
+        read_seen = 1'b1;
+        read_index.push_back(index);
+      end
+      for (int lane = 0; lane < 8; lane++)
+      h_rsp.data[lane] = lane < count ? memory[(index+lane)&ring_mask()] : $urandom;
+    end
+    if (h_rsp.error) stat_hist_errors++;
+  endfunction
+
+  bit commit_due = 1'b0;
+
+  function automatic void hist_respond();
+    if (!h_commit_part || !pc_valid) return;
+    pc_in_flight -= h_part_count;
+    if (h_rsp.error) begin
+      pc_valid = 1'b0;
+      return;
+    end
+    pc_written += h_part_count;
+    if (pc_written == pc_count) commit_due = 1'b1;
+  endfunction
+
+  // Host actions at the launch of a tree verify: a new shape, a mode change or a program load
+  int change_step;
+  bit load_busy;
+  int load_timer;
+  spec_mode_e change_from;
+  bit change_watch;
+
+  function automatic void host_at_verify();
+    case (scenario)
+      ScenarioChanges: begin
+        // Tree, then another mode, then tree again, so each exit leaves with pending tokens
+        // about as often as the shapes allow
+        if ($urandom_range(2, 0) == 0) begin
+          spec_mode_e next;
+          case (change_step % 3)
+            0: next = ModeTargetOnly;
+            1: next = ModeSequential;
+            default: next = ModeParallel;
+          endcase
+          run_cfg.mode  = next;
+          run_cfg.depth = next == ModeSequential ? 3'd7 : 3'($urandom_range(7, 1));
+          change_from   = next;
+          change_watch  = 1'b1;
+          change_step++;
+        end
+      end
+      ScenarioSwitch: begin
+        if (!load_busy && $urandom_range(2, 0) == 0) begin
+          load_start <= 1'b1;
+          load_busy  = 1'b1;
+          load_timer = $urandom_range(8, 2);
+        end
+      end
+      default: ;
+    endcase
+    if ($urandom_range(1, 0) == 0) new_shape();
+  endfunction
+
+  // Back to tree mode after a while in another mode
+  function automatic void host_at_target(step_t step);
+    if (scenario != ScenarioChanges || run_cfg.mode == ModeTree) return;
+    if ($urandom_range(2, 0) == 0) begin
+      from_parallel = run_cfg.mode == ModeParallel;
+      run_cfg.mode  = ModeTree;
+      new_shape();
+    end
+  endfunction
+
+  // Settings of a run
+  function automatic void configure_run();
+    run_cfg = '0;
+    run_cfg.mode = ModeTree;
+    run_cfg.depth = 3'($urandom_range(7, 1));
+    run_cfg.tree_shape = make_shape(shape_kind_e'($urandom_range(4, 0)));
+    vocabulary = $urandom_range(300, 12);
+    salt = $urandom;
+    case ($urandom_range(
+        3, 0
+    ))
+      0: rank_percent = '{70, 15, 8, 4};
+      1: rank_percent = '{30, 30, 20, 15};
+      2: rank_percent = '{10, 40, 30, 15};
+      default: rank_percent = '{95, 3, 1, 1};
+    endcase
+    eos_rate = $urandom_range(2, 0) == 0 ? $urandom_range(60, 8) : 0;
+    run_cfg.eos_enable = $urandom_range(3, 0) != 0;
+    run_cfg.eos_id = token_t'($urandom_range(vocabulary - 1, 0));
+    run_cfg.max_tokens = $urandom_range(4, 0) == 0 ? 0 : $urandom_range(120, 1);
+    prompt_len = $urandom_range(3, 0) == 0 ? $urandom_range(3, 1) : $urandom_range(40, 1);
+    ring_log2 = $urandom_range(1, 0) ? 6 : $urandom_range(9, 6);
+    run_cfg.hist_size_log2 = 5'(ring_log2);
+    run_cfg.hist_base = {8'($urandom), 30'($urandom), 2'b00};
+    run_cfg.prompt_len = prompt_len;
+    kv_seed_len[Target] = $urandom_range(3, 0) == 0 ? $urandom_range(prompt_len + 3, 0) : 0;
+    kv_seed_len[Draft] = $urandom_range(3, 0) == 0 ? $urandom_range(prompt_len + 3, 0) : 0;
+    bank_valid = 2'b11;
+    cap_log2 = 4'd6;
+    if (run_cfg.max_tokens == 0 && eos_rate == 0) run_cfg.max_tokens = 150;
+    if (scenario == ScenarioChanges) begin
+      run_cfg.max_tokens = $urandom_range(250, 120);
+      eos_rate = 0;
+      rank_percent = '{25, 35, 25, 10};
+    end
+    change_step = $urandom_range(2, 0);
+    change_watch = 1'b0;
+    load_busy = 1'b0;
+    seed_history();
+  endfunction
+
+  function automatic void model_start();
+    m_active = 1'b1;
+    m_stopping = 1'b0;
+    m_stop_written = 1'b0;
+    m_late_launches = '{0, 0};
+    m_kv = kv_seed_len[Target] < prompt_len ? kv_seed_len[Target] : prompt_len - 1;
+    m_r = 0;
+    m_gen = 0;
+    m_prompt_done = 1'b0;
+    m_v = kv_seed_len[Draft];
+    m_v_known = 1'b1;
+    m_floor = 0;
+    m_tree = TreeIdle;
+    m_round = 1'b0;
+    m_j = 0;
+    m_parked = '{0, 0};
+    m_draft_trouble = 1'b0;
+    m_switch_pending = 1'b0;
+    from_parallel = 1'b0;
+    m_slot_position.delete();
+    m_slot_token.delete();
+    read_seen  = 1'b0;
+    run_cycles = 0;
+    stat_runs++;
+  endfunction
+
+  function automatic void check_run_end();
+    if (!m_stopping) fail("run done without a stop condition");
+    if (m_step_active[0] || m_step_active[1] || pc_valid) fail("run done with work in flight");
+    if (committed != 32'(m_kv))
+      fail($sformatf("COMMITTED %0d at the end, expected %0d", committed, m_kv));
+    if (generated != 32'(m_gen))
+      fail($sformatf("GENERATED %0d at the end, expected %0d", generated, m_gen));
+    if (m_gen != 0) begin
+      for (int entry = prompt_len; entry <= top_now(); entry++) begin
+        if (entry >= top_now() - ring_mask() && token_t'(memory[entry&ring_mask()]) != stream_at(
+                entry
+            ))
+          fail($sformatf("history entry %0d differs from the target-only stream", entry));
+      end
+    end
+    m_active = 1'b0;
+  endfunction
+
+  // Faults
+  int abort_timer[NumCtx];
+  bit abort_retry[NumCtx];
+  int park_at;
+
+  function automatic void sched_kill(int ctx);
+    if (s_phase[ctx] == SchedBeats || s_phase[ctx] == SchedDelay) begin
+      s_stale_beats[ctx] = $urandom_range(4, 0);
+      s_stale_epoch[ctx] = epoch[ctx];
+    end
+    s_phase[ctx] = SchedIdle;
+  endfunction
+
+  // Squash of a draft step in flight after a parallel verify
+  int squash_timer;
+
+  initial begin
+    if (!$value$plusargs("runs=%d", runs)) runs = 12;
+    if (!$value$plusargs("scenario=%s", scenario_name)) scenario_name = "shapes";
+    case (scenario_name)
+      "changes": scenario = ScenarioChanges;
+      "park": scenario = ScenarioPark;
+      "switch": scenario = ScenarioSwitch;
+      "faults": scenario = ScenarioFaults;
+      default: scenario = ScenarioShapes;
+    endcase
+    fault_rate = scenario == ScenarioFaults ? 600 : 0;
+    hist_error_percent = scenario == ScenarioFaults ? 4 : 0;
+    stop_deadline = 200000;
+    drive_idle(6);
+    m_active = 1'b0;
+    m_abort = '{0, 0};
+    m_parked = '{0, 0};
+    m_step_active = '{0, 0};
+    expect_commit = 0;
+    abort_timer = '{0, 0};
+    squash_timer = 0;
+    stat_changes_pending = '{0, 0, 0, 0};
+    stat_shapes = '{0, 0, 0, 0, 0};
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL tb_fn_spec_tree: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+
+    if (rst_n && !finished) begin
+      bit fault_now[NumCtx];
+      int retired;
+
+      if (cpl_valid) check_completion('{25, 25});
+
+      if (launch_valid && launch_ready && !fault_abort[launch.ctx]) begin
+        bit verify_tree;
+        verify_tree = launch.ctx == ctx_t'(Target) && m_tree == TreeVerify;
+        model_launch(int'(launch.ctx), launch.step);
+        if (s_phase[launch.ctx] != SchedIdle)
+          fail("launch while the scheduler still runs the context");
+        sched_start(int'(launch.ctx), launch.step, 12);
+        if (verify_tree) host_at_verify();
+        else if (launch.ctx == ctx_t'(Target) && m_prompt_done) host_at_target(launch.step);
+      end
+
+      take_handshakes();
+
+      if (token_commit) begin
+        if (expect_commit == 0) begin
+          fail("token commit that the model did not expect");
+        end else begin
+          check_commit_outputs();
+          expect_commit = 0;
+          if (pc_tree && m_v_known && kv_len[Draft] != 32'(m_v))
+            fail($sformatf(
+                 "draft valid length %0d after the verify, expected %0d", kv_len[Draft], m_v));
+          if (change_watch && m_r != 0) begin
+            stat_changes_pending[change_from]++;
+            change_watch = 1'b0;
+          end else if (change_watch) begin
+            change_watch = 1'b0;
+          end
+        end
+      end else if (expect_commit != 0) begin
+        if (--expect_commit == 0) fail("the commit did not show within the window");
+      end
+      if (!token_commit && (accepted != '0 || rejected != '0))
+        fail("accepted or rejected outside a commit");
+
+      check_parks();
+      if (squash_req[Target]) fail("squash request for the target");
+      if (squash_req[Draft] && run_cfg.mode != ModeParallel && scenario != ScenarioChanges)
+        fail("squash request outside adaptive parallel mode");
+
+      if (run_active != (m_active && !run_done) && !(m_active && run_cycles == 0))
+        fail($sformatf("run active %0d, model %0d", run_active, m_active));
+      if (run_done) begin
+        if (!m_active) fail("run done outside a run");
+        else check_run_end();
+      end
+
+      end_pulses();
+      load_start <= 1'b0;
+
+      // A squash stops the draft step in flight, or is dropped when its END went out
+      if (squash_req[Draft] && s_phase[Draft] != SchedIdle && abort_timer[Draft] == 0) begin
+        sched_kill(Draft);
+        epoch[Draft] <= epoch[Draft] + epoch_t'(1);
+        if (m_step_active[Draft]) begin
+          for (int lane = 0; lane < int'(m_step[Draft].tokens); lane++)
+          m_slot_position[int'(m_step[Draft].position)+lane] = -1;
+        end
+        m_step_active[Draft] = 1'b0;
+        m_v_known = 1'b0;
+        squash_timer = $urandom_range(20, 3);
+      end
+      if (squash_timer != 0 && --squash_timer == 0) begin
+        squash_done[Draft]   <= 1'b1;
+        retry_allowed[Draft] <= 1'b1;
+      end
+
+      // Program load of the draft
+      if (load_busy && --load_timer == 0) begin
+        load_done <= 1'b1;
+        load_busy = 1'b0;
+        m_switch_pending = 1'b1;
+      end
+
+      // Faults
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        bit due;
+        fault_now[ctx] = 1'b0;
+        due = m_active && !m_parked[ctx] && !m_abort[ctx] && squash_timer == 0 &&
+            ((fault_rate != 0 && $urandom_range(fault_rate, 0) == 0 && s_phase[ctx] != SchedIdle) ||
+            (scenario == ScenarioPark && ctx == Draft && run_cycles == park_at));
+        if (abort_timer[ctx] != 0) begin
+          if (--abort_timer[ctx] == 0) begin
+            squash_done[ctx]   <= 1'b1;
+            retry_allowed[ctx] <= abort_retry[ctx];
+            m_abort[ctx] = 1'b0;
+            if (!abort_retry[ctx]) begin
+              m_parked[ctx] = 1'b1;
+              expect_parked[ctx] = 4;
+              stat_parks++;
+            end
+          end
+        end else if (due) begin
+          fault_now[ctx] = 1'b1;
+          fault_abort[ctx] <= 1'b1;
+          epoch[ctx] <= epoch[ctx] + epoch_t'(1);
+          if (cmd_valid && !cmd_ready && s_cmd_owner == ctx) cmd_valid <= 1'b0;
+          sched_kill(ctx);
+          model_abort(ctx);
+          abort_timer[ctx] = $urandom_range(40, 4);
+          abort_retry[ctx] = scenario == ScenarioPark ? ctx != Draft : $urandom_range(9, 0) != 0;
+          stat_faults++;
+        end
+      end
+
+      issue_end(1'b0, retired);
+
+      if (commit_due) begin
+        commit_due = 1'b0;
+        model_commit();
+      end
+
+      issue_beat($urandom_range(1, 0), fault_now);
+      issue_handoff(cmd_valid && !cmd_ready, fault_now);
+
+      if (h_busy) begin
+        if (--h_timer == 0) begin
+          hist_rsp_valid <= 1'b1;
+          hist_rsp <= h_rsp;
+          h_busy = 1'b0;
+          hist_respond();
+        end
+      end
+
+      drive_ready();
+
+      if (m_active) begin
+        run_cycles++;
+        if (m_parked[Target] && !m_stopping) parked_cycles++;
+        if (run_cycles == stop_deadline || parked_cycles == 200) begin
+          if (!m_stopping) stat_user_stops++;
+          run_stop <= 1'b1;
+          m_stopping = 1'b1;
+          m_stop_written = 1'b1;
+          m_late_launches = '{1, 1};
+        end
+        if (run_cycles == stop_deadline + 200000) begin
+          fail("run did not end after STOP");
+          finished = 1'b1;
+        end
+      end else if (abort_timer[0] == 0 && abort_timer[1] == 0 && !h_busy && squash_timer == 0) begin
+        idle_cycles++;
+        if (idle_cycles == 30) begin
+          if (run_index == runs) begin
+            finished = 1'b1;
+            $display(
+                "tb_fn_spec_tree: %0d runs, %0d launches, %0d trees, %0d level steps, %0d tree verifies, %0d commits",
+                stat_runs, stat_launches, stat_trees, stat_levels, stat_verifies, stat_commits);
+            $display(
+                "tb_fn_spec_tree: %0d drafts accepted, %0d verifies with a path off the main chain, %0d verifies with pending tokens, %0d trimmed trees",
+                stat_accepted, stat_off_chain, stat_pending_verifies, stat_trimmed);
+            $display(
+                "tb_fn_spec_tree: shapes chain %0d, wide %0d, deep %0d, side parents %0d, random %0d",
+                stat_shapes[ShapeChain], stat_shapes[ShapeWide], stat_shapes[ShapeDeep],
+                stat_shapes[ShapeSideParents], stat_shapes[ShapeRandom]);
+            $display(
+                "tb_fn_spec_tree: %0d catch-up steps, %0d chain verifies, %0d target-only steps with pending tokens, %0d faults, %0d parks, %0d switches",
+                stat_catch_up, stat_chain_verifies, stat_target_only_pending, stat_faults,
+                stat_parks, stat_switches);
+            $display(
+                "tb_fn_spec_tree: exits with pending tokens to target-only %0d, sequential %0d, parallel %0d",
+                stat_changes_pending[ModeTargetOnly], stat_changes_pending[ModeSequential],
+                stat_changes_pending[ModeParallel]);
+            $display("tb_fn_spec_tree: stops by EOS %0d, by limit %0d, by STOP %0d",
+                     stat_eos_stops, stat_limit_stops, stat_user_stops);
+            if (stat_verifies == 0 || stat_off_chain == 0 || stat_pending_verifies == 0)
+              fail("coverage: no tree verify, off-chain path or verify with pending tokens");
+            if (scenario == ScenarioShapes && stat_trimmed == 0) fail("coverage: no trimmed tree");
+            if (scenario == ScenarioChanges && (stat_changes_pending[ModeTargetOnly] == 0 ||
+                stat_changes_pending[ModeSequential] == 0 ||
+                stat_changes_pending[ModeParallel] == 0))
+              fail("coverage: a mode change with pending tokens missing");
+            if (scenario == ScenarioPark && (stat_parks == 0 || stat_target_only_pending == 0))
+              fail("coverage: no park or no target-only step with pending tokens");
+            if (scenario == ScenarioSwitch && stat_switches == 0) fail("coverage: no switch");
+            if (scenario == ScenarioFaults && stat_faults == 0) fail("coverage: no fault");
+            finish_test("tb_fn_spec_tree");
+          end else begin
+            start_run();
+            park_at = $urandom_range(4000, 300);
+            parked_cycles = 0;
+            idle_cycles = 0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
