@@ -160,6 +160,7 @@ module tb_fn_spec_tree;
   int stat_catch_up, stat_chain_verifies, stat_target_only_pending, stat_hist_errors;
   int stat_switches, stat_eos_stops, stat_limit_stops, stat_user_stops, stat_wraps;
   int stat_changes_pending[4];
+  int stat_switch_drops;
   int stat_shapes[5];
   int stat_accepted;
 
@@ -900,6 +901,18 @@ module tb_fn_spec_tree;
     if ($urandom_range(1, 0) == 0) new_shape();
   endfunction
 
+  // A program load that completes while a level step with more levels after it runs, so the
+  // tree is still drafting when the load lands
+  function automatic void host_at_level();
+    if (scenario != ScenarioSwitch || load_busy || m_tree != TreeDrafting) return;
+    if (m_kind[Draft] != KindLevelZero && m_kind[Draft] != KindLevel) return;
+    if ((m_kind[Draft] == KindLevelZero ? 0 : t_level) + 1 >= t_height()) return;
+    if ($urandom_range(3, 0) != 0) return;
+    load_start <= 1'b1;
+    load_busy  = 1'b1;
+    load_timer = $urandom_range(6, 1);
+  endfunction
+
   // Back to tree mode after a while in another mode
   function automatic void host_at_target(step_t step);
     if (scenario != ScenarioChanges || run_cfg.mode == ModeTree) return;
@@ -1033,6 +1046,7 @@ module tb_fn_spec_tree;
     abort_timer = '{0, 0};
     squash_timer = 0;
     stat_changes_pending = '{0, 0, 0, 0};
+    stat_switch_drops = 0;
     stat_shapes = '{0, 0, 0, 0, 0};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1059,6 +1073,7 @@ module tb_fn_spec_tree;
           fail("launch while the scheduler still runs the context");
         sched_start(int'(launch.ctx), launch.step, 12);
         if (verify_tree) host_at_verify();
+        else if (launch.ctx == ctx_t'(Draft)) host_at_level();
         else if (launch.ctx == ctx_t'(Target) && m_prompt_done) host_at_target(launch.step);
       end
 
@@ -1118,11 +1133,15 @@ module tb_fn_spec_tree;
         retry_allowed[Draft] <= 1'b1;
       end
 
-      // Program load of the draft
+      // Program load of the draft. One that completes while the tree is drafting drops it.
       if (load_busy && --load_timer == 0) begin
         load_done <= 1'b1;
         load_busy = 1'b0;
         m_switch_pending = 1'b1;
+        if (m_tree == TreeDrafting) begin
+          m_tree = TreeIdle;
+          stat_switch_drops++;
+        end
       end
 
       // Faults
@@ -1225,7 +1244,9 @@ module tb_fn_spec_tree;
               fail("coverage: a mode change with pending tokens missing");
             if (scenario == ScenarioPark && (stat_parks == 0 || stat_target_only_pending == 0))
               fail("coverage: no park or no target-only step with pending tokens");
-            if (scenario == ScenarioSwitch && stat_switches == 0) fail("coverage: no switch");
+            $display("tb_fn_spec_tree: %0d trees dropped by a program switch", stat_switch_drops);
+            if (scenario == ScenarioSwitch && (stat_switches == 0 || stat_switch_drops == 0))
+              fail("coverage: no switch, or none that dropped a tree");
             if (scenario == ScenarioFaults && stat_faults == 0) fail("coverage: no fault");
             finish_test("tb_fn_spec_tree");
           end else begin
