@@ -98,7 +98,7 @@ module fn_vec_ctrl
   // Setup: word counts, window and token row offsets
   step_t step;
   logic [3:0] cap_log2;
-  logic [LaneOffsetW-1:0] min_offset;
+  logic [NumCtx-1:0][LaneOffsetW-1:0] min_offset, min_offset_q;
   pos_calc_t floor_q, base_q, start_span_q, raw_start_q, window_start_q;
   pos_calc_t region_row_q, region_end_q;
   pos_calc_t [Tokens-1:0] span_q, raw_low_q, low_q, low_rel_q;
@@ -109,13 +109,26 @@ module fn_vec_ctrl
   assign step = step_i[ctx_q];
   assign cap_log2 = ctx_cfg_i[ctx_q].kv_cap_log2;
 
-  // Lowest lane offset of the step's lanes, which sets the window start
+  // Lowest lane offset of each context's step, which sets the window start. It is registered
+  // in every cycle because the step arrives late, and the step has been set for several cycles
+  // when a command of it is taken.
   always_comb begin
-    min_offset = step.region.lane_offset[0];
-    for (int lane = 1; lane < Tokens; lane++) begin
-      if (4'(lane) < step.tokens && step.region.lane_offset[lane] < min_offset) begin
-        min_offset = step.region.lane_offset[lane];
+    for (int context_index = 0; context_index < NumCtx; context_index++) begin
+      min_offset[context_index] = step_i[context_index].region.lane_offset[0];
+      for (int lane = 1; lane < Tokens; lane++) begin
+        if (4'(lane) < step_i[context_index].tokens &&
+            step_i[context_index].region.lane_offset[lane] < min_offset[context_index]) begin
+          min_offset[context_index] = step_i[context_index].region.lane_offset[lane];
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_offset_q <= '0;
+    end else begin
+      min_offset_q <= min_offset;
     end
   end
 
@@ -139,7 +152,7 @@ module fn_vec_ctrl
         floor_q <= PosCalcW'(step.floor);
         base_q <= PosCalcW'(step.region.base);
         // Spans with the lane offset folded in, so each low end is one sum
-        start_span_q <= PosCalcW'(KvSpareSlots + 1) + pos_calc_t'(min_offset) -
+        start_span_q <= PosCalcW'(KvSpareSlots + 1) + pos_calc_t'(min_offset_q[ctx_q]) -
             (pos_calc_t'(1) <<< cap_log2);
         for (int token = 0; token < Tokens; token++) begin
           span_q[token] <= PosCalcW'(KvSpareSlots + 1) + pos_calc_t'(step.region.lane_offset[token]) -
@@ -404,5 +417,7 @@ module fn_vec_ctrl
   end
 
   `FN_ASSERT(softmax_region_a, state_q == StateSetup && func == VecSoftmax |-> region_ok)
+  `FN_ASSERT(min_offset_settled_a,
+             state_q == StateSetup |-> min_offset_q[ctx_q] == min_offset[ctx_q])
 
 endmodule
