@@ -242,11 +242,16 @@ Control
 
 The window start and each token's kept range are computed in four setup cycles
 after acceptance, relative to the window start, so the mask needs only small
-compares per row. The first cycle finds the lowest lane offset of the n lanes
-and folds it, like each token's own offset, into a span ``17 + offset - C``,
-so the window start ``max(F, B + span)`` and each token's low end take one
-add and one compare, as they did from P before. It also forms the partial
-numbers of the eight region slots and registers the visibility matrix.
+compares per row. The first cycle folds the lowest lane offset of the n
+lanes, like each token's own offset, into a span ``17 + offset - C``, so the
+window start ``max(F, B + span)`` and each token's low end take one add and
+one compare, as they did from P before. It also forms the partial numbers of
+the eight region slots and registers the visibility matrix. The lowest offset
+of each context is found from ``step_i`` and registered in every cycle, since
+the step arrives late and finding it in front of the add left the setup path
+with 12 ps to spare in synthesis. A step is set long before any of its
+commands arrives, and an assertion checks that the register agrees at
+setup.
 
 An abort stops the read groups, drops what is still in the output queue and the
 results still in the lanes, and lets requests already presented to the
@@ -258,10 +263,12 @@ Implementation
 --------------
 
 Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
-335,137 cells, 58,675 of them registers, and 54,751 um². It meets the clock
-with 69 ps to spare and no failing endpoint. The latest endpoints are the
-reciprocal's Y in the lanes, then the reciprocals and the reciprocal square
-root of the token unit and exp's (Tj >> 9) P.
+336,175 cells, 58,983 of them registers, and 54,863 um². It meets the clock
+with 111 ps to spare and no failing endpoint. The latest endpoints are the
+reciprocal's Y and D in the lanes, then exp's U C1. The softmax region added
+1,038 cells, 308 registers and 112 um², and none of its paths is among the
+latest. The routed figures and the equivalence proofs below were measured
+before the region was added and have not been repeated since.
 
 .. list-table:: ``make pnr-fn_vec``, routed, 2.6 ns
    :header-rows: 1
