@@ -265,9 +265,8 @@ Implementation
 Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
 336,175 cells, 58,983 of them registers, and 54,863 um². It meets the clock
 with 111 ps to spare and no failing endpoint. The latest endpoints are the
-reciprocal's Y and D in the lanes, then exp's U C1. The softmax region added
-1,038 cells, 308 registers and 112 um², and none of its paths is among the
-latest. The routed figures and the equivalence proofs below were measured
+reciprocal's Y and D in the lanes, then exp's U C1, and no path of the
+softmax region is among them. The routed figures and the equivalence proofs below were measured
 before the region was added and have not been repeated since.
 
 .. list-table:: ``make pnr-fn_vec``, routed, 2.6 ns
