@@ -976,8 +976,10 @@ The tests aimed at hard cases count the situation they aim at from the ports
 they drive and fail when the count is zero: ``tb_fn_npu_fault_at_abort`` and
 ``tb_fn_sched_squash_fault``, ``tb_fn_spec_zero_commit``,
 ``tb_fn_spec_planned_read_abort``, ``tb_fn_npu_depth_zero`` (the refusal of
-depth 0 during a run), ``tb_fn_tensor_limits``, ``tb_fn_rot_held_writes`` and
-``tb_fn_npu_rotate_busy``. ``make coverage`` over the whole list has not been
+depth 0 during a run), ``tb_fn_tensor_limits``, ``tb_fn_rot_held_writes``,
+``tb_fn_npu_rotate_busy``, ``tb_fn_sched_region`` (steps whose region moves
+the window start) and ``tb_fn_vec_region`` (regions with four slots of one
+position). ``make coverage`` over the whole list has not been
 run to its end.
 
 Formal proofs
