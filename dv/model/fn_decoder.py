@@ -12,7 +12,7 @@ import fn_vector as fv
 LOG2_TILE = 7
 
 # Entries per codebook of the coarse draft
-COARSE_ENTRIES = 16
+COARSE_ENTRIES = 128
 
 
 def paley_hadamard_28():

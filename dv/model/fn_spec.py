@@ -158,6 +158,7 @@ class Run:
         self.verifies = 0
         self.trees = 0
         self.offchain = 0
+        self.lower_ranks = 0
         self.pending_lanes = 0
         self.trimmed = 0
         self.modes = {mode}
@@ -184,7 +185,7 @@ class Run:
         before, which makes the STEPS value depend on timing."""
         marks = {}
         for number in range(1, min(len(self.round_starts), len(self.target_launches)) + 1):
-            timed = any(mode == MODE_PARALLEL for _, mode in self.round_starts[:number])
+            timed = any(start[1] == MODE_PARALLEL for start in self.round_starts[:number])
             marks[number] = (self.target_launches[number - 1],
                              self.round_starts[number - 1][0], timed)
         return marks
@@ -255,7 +256,7 @@ class Run:
         while not self.done and limit > 0:
             limit -= 1
             ahead = self._apply_changes(ahead)
-            self.round_starts.append((self.generated, self.mode))
+            self.round_starts.append((self.generated, self.mode, self.pending))
             self.rounds += 1
             lt = self.committed
             lead = self.history[lt:-1]
@@ -342,6 +343,8 @@ class Run:
         self.accepted += a
         self.rejected += shape.n - a
         self.offchain += a - m
+        self.lower_ranks += sum(shape.children(shape.parents[node]).index(node) > 0
+                                for node in path)
         kept = self._commit([tokens[node] for node in path] + [results[path[-1] if path else 0]])
         self.committed = root + 1 + min(m, kept - 1)
 

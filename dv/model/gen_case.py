@@ -587,7 +587,8 @@ def main():
     if tree:
         print(f"verifies {speculative.verifies}, trees {speculative.trees}, off-chain "
               f"{speculative.offchain}, pending lanes {speculative.pending_lanes}, trimmed "
-              f"{speculative.trimmed}, pending at the end {speculative.pending}")
+              f"{speculative.trimmed}, pending at the end {speculative.pending}, accepted "
+              f"below the draft's best {speculative.lower_ranks}")
     if coupling:
         print(f"coupling of target and draft samples: {coupling['mean']:.4f} a token over "
               f"{coupling['positions']} positions")
