@@ -127,9 +127,9 @@ def softmax_region(x, scale, positions, kept):
         rows = rows[np.argsort(positions[rows], kind="stable")]
         if len(set(positions[rows].tolist())) != len(rows):
             raise ValueError(f"lane {lane} keeps two rows of one position")
-        m = np.float32(-np.inf)
-        for value in z[rows, lane]:
-            m = fp.vmax(m, value)
+        # The order-free max, taken as the largest key
+        values = np.concatenate([[np.float32(-np.inf)], fp.daz(z[rows, lane])]).astype(np.float32)
+        m = values[int(np.argmax(fp.order_key(values)))]
         d = fp.add(z[:, lane], fp.neg(m))
         e = np.where(kept[:, lane], fp.exp(d), np.float32(0.0)).astype(np.float32)
         total = reduce_rows(e[rows, None], positions[rows])[0]

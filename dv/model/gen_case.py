@@ -482,6 +482,9 @@ def main():
 
     changes = parse_changes(args.change, args)
     tree = args.mode == 3 or bool(changes)
+    if tree and (args.no_spec_run or args.draft == "none"):
+        raise SystemExit("tree mode and changes need a draft and the run of the chosen mode, "
+                         "which gives COMMITTED")
     shape = tree_shape(args.shape, args.shape_seed) if tree else None
     rng = np.random.default_rng(args.seed)
     prompt = [int(t) for t in rng.integers(1, args.vocab, args.prompt)]

@@ -217,18 +217,17 @@ def test_pending_tokens_lead_every_target_step():
                       max_tokens=60)
     history = check_run(run, False, 60)
     assert run.offchain > 0 and run.pending_lanes == run.offchain - run.pending
-    expected_position = run.prompt_len
-    for (_, tokens, position, _, region), pending in rounds(run):
-        # The step starts at the KV length with the pending tokens, then c
-        assert position == expected_position
+    assert any(pending for _, pending in rounds(run))
+    for ((_, tokens, position, _, region), pending), start in zip(rounds(run),
+                                                                   run.round_starts):
+        # The step starts at the KV length with the pending tokens, then c, the last token
+        # committed before it
+        assert 0 <= pending <= 6
+        assert position + pending == run.prompt_len + start[0] - 1
         assert tokens[:pending + 1] == history[position:position + pending + 1]
-        expected_position = next_position(run, position)
+        assert region.lane_positions(pending + 1) == list(range(position,
+                                                                position + pending + 1))
     assert run.committed + run.pending + 1 == len(history)
-
-
-def next_position(run, position):
-    later = [step[2] for step, _ in rounds(run) if step[2] > position]
-    return min(later) if later else None
 
 
 @pytest.mark.parametrize("mode", [0, 1, 2])
@@ -314,6 +313,10 @@ def chain_inputs(seed, capacity=64):
     start = max(floor, position - (capacity - 16) + 1)
     rows = position + count - start
     x = (rng.standard_normal((rows, 8)) * 4).astype(np.float32)
+    if seed % 3 == 0:
+        special = np.array([-0.0, 1e-40, -1e-40, np.inf, -np.inf, np.nan, 3e38], dtype=np.float32)
+        picks = rng.random((rows, 8)) < 0.2
+        x[picks] = rng.choice(special, int(picks.sum()))
     return x, start, position, count, floor
 
 
