@@ -117,6 +117,18 @@ class Region:
     def lane_positions(self, lanes=8):
         return [self.base + self.lane_offset[lane] for lane in range(lanes)]
 
+    def packed(self):
+        """The region as fn_pkg's region_t bits: base, then the offsets and the visibility rows
+        of lanes 7 down to 0."""
+        value = self.base & 0xFFFF_FFFF
+        for offsets in (self.lane_offset, self.slot_offset):
+            for lane in range(7, -1, -1):
+                value = value << 3 | offsets[lane]
+        for lane in range(7, -1, -1):
+            row = self.visible[lane]
+            value = value << 8 | sum(int(bit) << slot for slot, bit in enumerate(row))
+        return value
+
 
 class Step:
     def __init__(self, tokens, position, floor, region=None):

@@ -396,7 +396,8 @@ def launch_lines(run):
             visible = "".join(f"{int(sum(int(bit) << j for j, bit in enumerate(row))):02x}"
                               for row in region.visible)
             line += (f" region {region.base} {''.join(str(v) for v in region.lane_offset)} "
-                     f"{''.join(str(v) for v in region.slot_offset)} {visible}")
+                     f"{''.join(str(v) for v in region.slot_offset)} {visible} "
+                     f"{region.packed():x}")
         lines.append(line + " tokens " + " ".join(str(token) for token in tokens))
     return lines
 

@@ -361,6 +361,16 @@ def test_region_softmax_refuses_two_rows_of_one_position():
         fv.softmax_region(np.ones((3, 8), dtype=np.float32), np.float32(1), positions, kept)
 
 
+def test_chain_region_packs_as_the_package_function():
+    # chain_region(p) in fn_pkg: offsets equal to the index, lower-triangular visibility
+    value = fm.Region.chain(0x1234).packed()
+    assert value >> 112 == 0x1234
+    offsets = "".join(f"{lane:03b}" for lane in range(7, -1, -1))
+    assert value >> 64 & (1 << 48) - 1 == int(offsets * 2, 2)
+    assert value & (1 << 64) - 1 == int("".join(f"{(1 << lane + 1) - 1:08b}"
+                                                for lane in range(7, -1, -1)), 2)
+
+
 def test_window_and_gather_follow_lane_positions():
     machine = fm.Machine()
     machine.config[0].kv_cap_log2 = 6
