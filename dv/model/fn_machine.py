@@ -152,8 +152,8 @@ class Machine:
         self.argmax = [self._argmax_clear(), self._argmax_clear()]
         # Best four channels of each lane at the last HANDOFF of each context, best first
         self.ranks = [None, None]
-        # Race of stochastic mode, shared by both contexts: race(logits, position) gives the keys
-        # of an OUT_ARGMAX matmul whose lane 0 is at position. None is greedy decoding.
+        # Race of stochastic mode, shared by both contexts: race(logits, positions) gives the
+        # keys of an OUT_ARGMAX matmul whose lanes are at positions. None is greedy decoding.
         self.race = None
         # Logits of each context's last OUT_ARGMAX matmul, rows by lane
         self.logits = [None, None]

@@ -24,12 +24,11 @@ class TreeShape:
     def chain(cls, count):
         return cls(range(count))
 
-    def register(self, upper=0):
-        """TREE_SHAPE value; upper holds the unchecked fields of nodes above n."""
-        value = self.n | upper
-        for node in range(1, MAX_NODES + 1):
-            if node <= self.n:
-                value = value & ~(7 << 4 * node) | self.parents[node] << 4 * node
+    def register(self):
+        """TREE_SHAPE value, with zero in the fields of nodes above n."""
+        value = self.n
+        for node in range(1, self.n + 1):
+            value |= self.parents[node] << 4 * node
         return value
 
     def problem(self):

@@ -7,8 +7,6 @@ import fn_isa as isa
 ELEM_BYTES = {isa.ELEM_INT8: 1, isa.ELEM_FP16: 2, isa.ELEM_FP32: 4}
 ELEM_DTYPE = {isa.ELEM_INT8: np.int8, isa.ELEM_FP16: np.uint16, isa.ELEM_FP32: np.float32}
 ROWS_PER_WORD = {isa.ELEM_INT8: 4, isa.ELEM_FP16: 2, isa.ELEM_FP32: 1}
-
-
 CHAIN_VISIBLE = np.tril(np.ones((8, 8), dtype=bool))
 
 

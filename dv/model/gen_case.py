@@ -362,7 +362,7 @@ def parse_changes(texts, args):
     return changes
 
 
-def change_lines(run, changes, layouts):
+def change_lines(run, changes):
     """changes.txt: for every round with a change, the point the testbench waits for and the
     register writes. "steps N" waits until STEPS reads N, which it holds for the whole target
     step of the round before. After adaptive parallel rounds, whose steps depend on timing,
@@ -383,7 +383,6 @@ def change_lines(run, changes, layouts):
             lines.append(f"W 00c {settings['mode'] | settings['depth'] << 4:x}")
         if "draft" in change:
             lines.append(f"draft {change['draft'] + 1}")
-    del layouts
     return lines
 
 
@@ -672,8 +671,7 @@ def main():
         handle.writelines(f"{line}\n" for line in kv)
     if changes:
         with open(os.path.join(args.out, "changes.txt"), "w") as handle:
-            handle.writelines(f"{line}\n" for line in change_lines(speculative, changes,
-                                                                   layouts))
+            handle.writelines(f"{line}\n" for line in change_lines(speculative, changes))
     if tree:
         with open(os.path.join(args.out, "launches.txt"), "w") as handle:
             handle.writelines(f"{line}\n" for line in launch_lines(speculative))
