@@ -449,3 +449,45 @@ def test_coarse_draft_accepts_below_its_best_and_a_tree_beats_a_chain(stochastic
         if name == "tree":
             assert run.lower_ranks > 0 and run.offchain > 0
     assert per_verify["tree"] > per_verify["chain"], per_verify
+
+
+# Case generator
+
+def test_gen_case_writes_a_tree_case(tmp_path):
+    import subprocess
+    script = os.path.join(os.path.dirname(__file__), "..", "gen_case.py")
+    out = tmp_path / "case"
+    result = subprocess.run(
+        [sys.executable, script, str(out), "--mode=3", "--shape=side", "--draft=coarse",
+         "--hidden=64", "--layers=1", "--ffn=448", "--no-rotate", "--no-float", "--tokens=14",
+         "--second-draft", "--change=2:shape=wide", "--change=3:mode=1:depth=7",
+         "--change=5:mode=3:draft=2", "--change=7:mode=0", "--change=8:mode=3:draft=1"],
+        capture_output=True, text=True)
+    assert result.returncode == 0, result.stdout + result.stderr
+    expect = {}
+    tokens = []
+    for line in (out / "expect.txt").read_text().splitlines():
+        key, *values = line.split()
+        if key == "token":
+            tokens.append(int(values[0]))
+        else:
+            expect[key] = values
+    committed = int(expect["committed"][0])
+    assert committed + int(expect["pending_end"][0]) + 1 == len(tokens)
+    assert int(expect["shape"][0], 16) == fn_spec.SHAPES["side"].register()
+    launches = (out / "launches.txt").read_text().splitlines()
+    assert len(launches) == int(expect["steps"][0])
+    assert int(expect["trees"][0]) == sum(" region " in line and line.startswith("step 0")
+                                          for line in launches)
+    changes = (out / "changes.txt").read_text().splitlines()
+    assert changes[0] == f"round 2 steps {changes_steps(launches, 2)}"
+    assert "W b0 4" in changes and "W 00c 71" in changes and "draft 2" in changes
+    host = (out / "host.txt").read_text().splitlines()
+    assert host.index(f"W b0 {fn_spec.SHAPES['side'].register():x}") < host.index("W c 33")
+
+
+def changes_steps(launches, number):
+    """STEPS while the target step of round number - 1 runs: the steps launched before it."""
+    target = [index for index, line in enumerate(launches) if line.startswith("step 0")]
+    prompt_steps = 1
+    return target[prompt_steps + number - 1]
