@@ -24,12 +24,11 @@ class TreeShape:
     def chain(cls, count):
         return cls(range(count))
 
-    def register(self, upper=0):
-        """TREE_SHAPE value; upper holds the unchecked fields of nodes above n."""
-        value = self.n | upper
-        for node in range(1, MAX_NODES + 1):
-            if node <= self.n:
-                value = value & ~(7 << 4 * node) | self.parents[node] << 4 * node
+    def register(self):
+        """TREE_SHAPE value, with zero in the fields of nodes above n."""
+        value = self.n
+        for node in range(1, self.n + 1):
+            value |= self.parents[node] << 4 * node
         return value
 
     def problem(self):
@@ -158,6 +157,7 @@ class Run:
         self.verifies = 0
         self.trees = 0
         self.offchain = 0
+        self.lower_ranks = 0
         self.pending_lanes = 0
         self.trimmed = 0
         self.modes = {mode}
@@ -184,7 +184,7 @@ class Run:
         before, which makes the STEPS value depend on timing."""
         marks = {}
         for number in range(1, min(len(self.round_starts), len(self.target_launches)) + 1):
-            timed = any(mode == MODE_PARALLEL for _, mode in self.round_starts[:number])
+            timed = any(start[1] == MODE_PARALLEL for start in self.round_starts[:number])
             marks[number] = (self.target_launches[number - 1],
                              self.round_starts[number - 1][0], timed)
         return marks
@@ -255,7 +255,7 @@ class Run:
         while not self.done and limit > 0:
             limit -= 1
             ahead = self._apply_changes(ahead)
-            self.round_starts.append((self.generated, self.mode))
+            self.round_starts.append((self.generated, self.mode, self.pending))
             self.rounds += 1
             lt = self.committed
             lead = self.history[lt:-1]
@@ -342,6 +342,8 @@ class Run:
         self.accepted += a
         self.rejected += shape.n - a
         self.offchain += a - m
+        self.lower_ranks += sum(shape.children(shape.parents[node]).index(node) > 0
+                                for node in path)
         kept = self._commit([tokens[node] for node in path] + [results[path[-1] if path else 0]])
         self.committed = root + 1 + min(m, kept - 1)
 

@@ -362,7 +362,7 @@ def parse_changes(texts, args):
     return changes
 
 
-def change_lines(run, changes, layouts):
+def change_lines(run, changes):
     """changes.txt: for every round with a change, the point the testbench waits for and the
     register writes. "steps N" waits until STEPS reads N, which it holds for the whole target
     step of the round before. After adaptive parallel rounds, whose steps depend on timing,
@@ -383,7 +383,6 @@ def change_lines(run, changes, layouts):
             lines.append(f"W 00c {settings['mode'] | settings['depth'] << 4:x}")
         if "draft" in change:
             lines.append(f"draft {change['draft'] + 1}")
-    del layouts
     return lines
 
 
@@ -396,7 +395,8 @@ def launch_lines(run):
             visible = "".join(f"{int(sum(int(bit) << j for j, bit in enumerate(row))):02x}"
                               for row in region.visible)
             line += (f" region {region.base} {''.join(str(v) for v in region.lane_offset)} "
-                     f"{''.join(str(v) for v in region.slot_offset)} {visible}")
+                     f"{''.join(str(v) for v in region.slot_offset)} {visible} "
+                     f"{region.packed():x}")
         lines.append(line + " tokens " + " ".join(str(token) for token in tokens))
     return lines
 
@@ -482,6 +482,9 @@ def main():
 
     changes = parse_changes(args.change, args)
     tree = args.mode == 3 or bool(changes)
+    if tree and (args.no_spec_run or args.draft == "none"):
+        raise SystemExit("tree mode and changes need a draft and the run of the chosen mode, "
+                         "which gives COMMITTED")
     shape = tree_shape(args.shape, args.shape_seed) if tree else None
     rng = np.random.default_rng(args.seed)
     prompt = [int(t) for t in rng.integers(1, args.vocab, args.prompt)]
@@ -587,7 +590,8 @@ def main():
     if tree:
         print(f"verifies {speculative.verifies}, trees {speculative.trees}, off-chain "
               f"{speculative.offchain}, pending lanes {speculative.pending_lanes}, trimmed "
-              f"{speculative.trimmed}, pending at the end {speculative.pending}")
+              f"{speculative.trimmed}, pending at the end {speculative.pending}, accepted "
+              f"below the draft's best {speculative.lower_ranks}")
     if coupling:
         print(f"coupling of target and draft samples: {coupling['mean']:.4f} a token over "
               f"{coupling['positions']} positions")
@@ -667,8 +671,7 @@ def main():
         handle.writelines(f"{line}\n" for line in kv)
     if changes:
         with open(os.path.join(args.out, "changes.txt"), "w") as handle:
-            handle.writelines(f"{line}\n" for line in change_lines(speculative, changes,
-                                                                   layouts))
+            handle.writelines(f"{line}\n" for line in change_lines(speculative, changes))
     if tree:
         with open(os.path.join(args.out, "launches.txt"), "w") as handle:
             handle.writelines(f"{line}\n" for line in launch_lines(speculative))
