@@ -863,7 +863,7 @@ LOAD2D, STORE2D
 GATHER
   For each token lane i below n, reads ``row_words`` words at ext + idx_i x
   2^pitch_log2 to TB word tb_addr + i x tb_stride, where idx_i is the token
-  id of lane i or its position P + i.
+  id of lane i or its position (P + i in a chain step, see `Step region`_).
 
 WLOAD
   Streams ``words`` words from ext into the WB ring.
@@ -1018,11 +1018,14 @@ draft nodes given by TREE_SHAPE: a node count n and the parent of each node i
 of a node are ranked by index, so its lowest-numbered child carries the
 draft's best proposal, the next child the second best, and so on. Node 1 is
 always the root's first child. The nodes 1 to k0 with parent(j) = j - 1 form
-the main chain, and a shape whose n nodes are all on the main chain drafts and
-verifies exactly as sequential mode at depth n. The depth of node i is the
+the main chain, and a shape whose n nodes are all on the main chain commits
+the same stream, with the same ACCEPTED and REJECTED counts, as sequential
+mode at depth n. Its draft steps differ, because each tree's level-0 step
+recomputes the accepted path. The depth of node i is the
 number of edges from the root.
 
-A tree starts with its first draft step and ends when its verify retires.
+A tree starts with its level-0 step and ends when its verify retires.
+Catch-up steps before the level-0 step are not part of the tree.
 Mode, TREE_SHAPE and the draft program are read when a tree starts and held
 until it ends, so a change written during a tree takes effect at the next
 one.
@@ -1039,7 +1042,10 @@ The draft builds the tree level by level:
 * The draft's argmax keeps the best four entries of each lane, largest first
   and on a tie the lower channel index first, of the logits in greedy mode and
   of the race keys in stochastic mode. A node with b children gets the ranks 0
-  to b - 1 in index order, which are distinct tokens.
+  to b - 1 in index order. The ranks start as -inf with channel 0 at step
+  start, like the argmax, so they are distinct tokens whenever at least four
+  channels of the lane are greater than -inf, which holds for every finite
+  logit vector of four or more entries.
 
 The target then verifies the tree in one step whose lanes are the pending
 tokens (below), the root and the nodes 1 to n in index order. With T(x) the
@@ -1047,13 +1053,18 @@ target's token at node x (its argmax, or its sample), the controller walks
 from the root: at node x the child whose token equals T(x) is accepted, and
 the walk stops at a node where no child matches. The accepted path n1 .. na is
 appended to the history after c, followed by the bonus b = T(na), or T(root)
-when a = 0, which becomes the next input. ACCEPTED counts a and REJECTED n - a.
+when a = 0, which becomes the next input. ACCEPTED counts a and REJECTED
+n - a, with n the node count of the verified tree after trimming. A commit
+cut short by MAX_TOKENS or EOS keeps the first tokens of the path and bonus
+as in the other modes.
 
 Entries are never moved. The root and main-chain nodes sit at slots equal to
 their positions, so the target's KV length becomes root + 1 + m, where m is
 the number of path nodes on the main chain (the path's prefix along it) and
 root is the root's position. The r = a - m accepted tokens off the main chain
 are pending: they are committed, are in the history, but have no KV entry yet.
+When a commit is cut short to its first t tokens, the last kept token is the
+next input as usual and the KV length is root + 1 + min(m, t - 1).
 COMMITTED and the target's KV_LEN show the KV length, and the history holds
 COMMITTED + r + 1 entries. r is at most 6.
 
