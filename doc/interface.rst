@@ -369,6 +369,12 @@ column says when a shadow register takes effect (see `Arming`_).
        its four queues are empty, [22:19] queue empty: bit 19 + q set while
        queue q (0 LD, 1 DWL, 2 CMP, 3 ST) holds no instruction. Reset
        0x007C0000. See `Drain status`_.
+   * - 0x088
+     - SQUASH_FAULTS
+     - RO
+     - [15:0] faults of the context dropped for an old epoch, saturating at
+       65,535. Reset 0. Cleared only by reset and PERF_CTRL bit 0, and not
+       stopped by the freeze bit. See `Faults`_.
    * - 0x090
      - ROT_N
      - step
@@ -1095,6 +1101,18 @@ fails is issued again, and a failed history write faults the target with cause
 counts cycles in which it has work queued or issued but neither issues nor
 completes anything, and faults the context when the count reaches WDOG_LIMIT.
 
+A fault that meets a squash or abort of its context carries the old epoch and
+is dropped like every old-epoch error, so it records nothing and aborts
+nothing. SQUASH_FAULTS of the context counts these dropped faults. Every
+error response to a data read or write of the context, and every fault of the
+scheduler, the DMA or the decompressor, that arrives with an old epoch adds
+one. A burst counts once, however many of its beats carry the error. For
+example, a draft read that is answered with SLVERR after a rejection squash of
+its step adds one to the draft's SQUASH_FAULTS and leaves its FAULT_INFO alone.
+Unlike the performance counters the count goes on while no run is active or
+PERF_CTRL bit 1 (freeze) is set, because a dropped error can still arrive after
+the run has ended.
+
 Meeting points
 --------------
 
@@ -1134,4 +1152,4 @@ Meeting points
    * - squash and fault of one context
      - in one cycle or during the squash
      - one abort. The fault belongs to the squashed epoch, so it is dropped
-       like every old-epoch error and only counted inside the fault unit
+       like every old-epoch error and counted in SQUASH_FAULTS

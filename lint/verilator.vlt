@@ -12,7 +12,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni'*disable iff (!( rst_ni))*
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 
 // The top level leaves unread the responses of write-only scratchpad lanes and status outputs
-// that no unit uses yet (DMA read busy, squash fault, fault aborting, stale count)
+// that no unit uses yet (DMA read busy, squash fault, fault aborting)
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fn_npu.sv"
 
 // The tree shape in the run settings is read only in tree mode, which the speculation controller

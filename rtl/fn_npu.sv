@@ -135,7 +135,7 @@ module fn_npu
   ring_ptr_t [NumCtx-1:0] kvb_release;
   logic dma_fault_valid;
   fault_t dma_fault;
-  logic dma_stale_error;
+  logic [NumCtx-1:0][1:0] dma_stale_errors;
   logic [NumCtx-1:0] tensor_busy;
   logic [NumCtx-1:0] vec_busy;
   logic [NumCtx-1:0] rot_busy;
@@ -148,7 +148,7 @@ module fn_npu
   logic [NumCtx-1:0] vqdec_busy;
   logic nms_fault_valid;
   fault_t nms_fault;
-  logic nms_stale_error;
+  logic [NumCtx-1:0] nms_stale_error;
 
   // Speculation controller and fault unit
   logic [NumCtx-1:0] fault_abort;
@@ -161,7 +161,6 @@ module fn_npu
   logic [3:0] rejected;
   logic squash_event;
   logic [NumCtx-1:0] fault_aborting;
-  logic [31:0] stale_errors;
 
   // Scratchpad lanes
   logic [NumSpadLanes-1:0] spad_req_valid;
@@ -341,7 +340,7 @@ module fn_npu
       .spad_rd_rsp_i      (spad_rsp[LaneDmaRead]),
       .fault_valid_o      (dma_fault_valid),
       .fault_o            (dma_fault),
-      .stale_error_o      (dma_stale_error)
+      .stale_errors_o     (dma_stale_errors)
   );
 
   // Scratchpad
@@ -514,7 +513,7 @@ module fn_npu
       .sched_fault_i      (sched_fault),
       .dma_fault_valid_i  (dma_fault_valid),
       .dma_fault_i        (dma_fault),
-      .dma_stale_error_i  (dma_stale_error),
+      .dma_stale_errors_i (dma_stale_errors),
       .nms_fault_valid_i  (nms_fault_valid),
       .nms_fault_i        (nms_fault),
       .nms_stale_error_i  (nms_stale_error),
@@ -528,7 +527,7 @@ module fn_npu
       .fault_abort_o      (fault_abort),
       .aborting_o         (fault_aborting),
       .retry_allowed_o    (retry_allowed),
-      .stale_count_o      (stale_errors)
+      .dropped_o          (perf_events.squash_faults)
   );
 
   // Restart latency, from the abort or the last data write response to the first issue

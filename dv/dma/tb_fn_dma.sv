@@ -71,7 +71,8 @@ module tb_fn_dma;
   ring_ptr_t wb_landed, wb_release;
   ring_ptr_t [NumCtx-1:0] kvb_landed, kvb_release;
   logic [NumCtx-1:0] ring_reset;
-  logic fault_valid, stale_error;
+  logic fault_valid;
+  logic [NumCtx-1:0][1:0] stale_errors_out;
   fault_t fault;
 
   logic [NumSpadLanes-1:0] lane_valid, lane_ready, rsp_valid, wr_done;
@@ -137,7 +138,7 @@ module tb_fn_dma;
       .spad_rd_rsp_i      (rsp[LaneDmaRead]),
       .fault_valid_o      (fault_valid),
       .fault_o            (fault),
-      .stale_error_o      (stale_error)
+      .stale_errors_o     (stale_errors_out)
   );
 
   for (genvar lane = LaneDraftWrite0; lane < NumSpadLanes; lane++) begin : g_tb_lane
@@ -172,7 +173,7 @@ module tb_fn_dma;
   );
 
   // Completions, faults and stale errors
-  int ld_done[NumCtx], st_done[NumCtx], stale_errors = 0;
+  int ld_done[NumCtx], st_done[NumCtx], stale_errors[NumCtx] = '{default: 0};
   int aw_count[NumCtx];
 
   always @(posedge clk) begin
@@ -199,7 +200,7 @@ module tb_fn_dma;
         end
       end
       if (fault_valid) faults.push_back(fault);
-      if (stale_error) stale_errors++;
+      for (int c = 0; c < NumCtx; c++) stale_errors[c] += int'(stale_errors_out[c]);
     end
   end
 
@@ -1278,7 +1279,8 @@ module tb_fn_dma;
 
   task automatic test_errors();
     fault_t seen;
-    int stale_before, loads_before, stores_before;
+    int stale_before[NumCtx], loads_before, stores_before;
+    longint unsigned injected_before;
     $display("[%0d] error responses", cycle);
     faults.delete();
 
@@ -1314,12 +1316,19 @@ module tb_fn_dma;
 
     // Old epoch: only the stale error line
     stale_before = stale_errors;
+    injected_before = u_mem.rules.errors_injected;
     u_mem.add_error_range(ErrorBase + 32'h20000, ErrorBase + 32'h21000, RespSlverr, 1'b1, 1'b0, 0);
     send_ld(1, make_move(1, OpLoad2d, ErrorBase + 32'h20000, 200, 16, 4, 32 * 16, 16));
     repeat (20) @(negedge clk);
     abort_ctx(1);
     repeat (600) @(negedge clk);
-    if (stale_errors == stale_before) fail("old-epoch errors were not reported");
+    if (stale_errors[1] - stale_before[1] != int'(u_mem.rules.errors_injected - injected_before))
+      fail($sformatf(
+           "%0d old-epoch errors reported for %0d error bursts",
+           stale_errors[1] - stale_before[1],
+           u_mem.rules.errors_injected - injected_before
+           ));
+    if (stale_errors[0] != stale_before[0]) fail("old-epoch errors reported for the other context");
     if (faults.size() != 0) fail("old-epoch error faulted the context");
     u_mem.clear_error_ranges();
     faults.delete();

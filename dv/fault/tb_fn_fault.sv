@@ -28,10 +28,10 @@ module tb_fn_fault;
   fault_t sched_fault;
   logic dma_valid;
   fault_t dma_fault;
-  logic stale_error;
+  logic [NumCtx-1:0][1:0] dma_stale_errors;
   logic nms_valid;
   fault_t nms_fault;
-  logic nms_stale_error;
+  logic [NumCtx-1:0] nms_stale_error;
   logic hist_valid;
   ext_addr_t hist_addr;
   logic [NumCtx-1:0] host_abort;
@@ -42,7 +42,7 @@ module tb_fn_fault;
   logic [NumCtx-1:0] fault_abort;
   logic [NumCtx-1:0] aborting;
   logic [NumCtx-1:0] retry_allowed;
-  logic [31:0] stale_count;
+  logic [NumCtx-1:0][fn_fault_pkg::StaleIncW-1:0] dropped;
 
   fn_fault dut (
       .clk_i              (clk_i),
@@ -58,7 +58,7 @@ module tb_fn_fault;
       .sched_fault_i      (sched_fault),
       .dma_fault_valid_i  (dma_valid),
       .dma_fault_i        (dma_fault),
-      .dma_stale_error_i  (stale_error),
+      .dma_stale_errors_i (dma_stale_errors),
       .nms_fault_valid_i  (nms_valid),
       .nms_fault_i        (nms_fault),
       .nms_stale_error_i  (nms_stale_error),
@@ -72,7 +72,7 @@ module tb_fn_fault;
       .fault_abort_o      (fault_abort),
       .aborting_o         (aborting),
       .retry_allowed_o    (retry_allowed),
-      .stale_count_o      (stale_count)
+      .dropped_o          (dropped)
   );
 
   // Random helpers
@@ -220,10 +220,10 @@ module tb_fn_fault;
     sched_fault = fault_t'({$urandom, $urandom});
     dma_valid = 1'($urandom);
     dma_fault = fault_t'({$urandom, $urandom});
-    stale_error = 1'($urandom);
+    dma_stale_errors = (2 * NumCtx)'($urandom);
     nms_valid = 1'($urandom);
     nms_fault = fault_t'({$urandom, $urandom});
-    nms_stale_error = 1'($urandom);
+    nms_stale_error = NumCtx'($urandom);
     hist_valid = 1'($urandom);
     hist_addr = random_addr();
     host_abort = NumCtx'($urandom);
@@ -245,12 +245,14 @@ module tb_fn_fault;
     end
     sched_valid = chance(p_sched);
     sched_fault = make_fault(1'b0);
-    dma_valid = chance(p_dma);
-    dma_fault = make_fault(1'b1);
-    stale_error = chance(p_stale);
+    dma_valid   = chance(p_dma);
+    dma_fault   = make_fault(1'b1);
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      dma_stale_errors[ctx] = chance(p_stale) ? 2'($urandom_range(3, 1)) : 2'd0;
+    end
     nms_valid = chance(p_nms);
     nms_fault = make_fault(1'b1);
-    nms_stale_error = chance(p_stale);
+    for (int ctx = 0; ctx < NumCtx; ctx++) nms_stale_error[ctx] = chance(p_stale);
     // Faults of both managers in one cycle, for one context or for both
     if (dma_valid && chance(300)) begin
       nms_valid = 1'b1;
@@ -288,8 +290,7 @@ module tb_fn_fault;
   epoch_t model_record_epoch[NumCtx];
   longint model_stalls[NumCtx];
   bit model_expire[NumCtx];
-  int unsigned model_stale_new;
-  logic [31:0] model_stale_count;
+  int unsigned model_stale_new[NumCtx];
 
   task automatic reset_model();
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
@@ -303,8 +304,7 @@ module tb_fn_fault;
       model_stalls[ctx] = 0;
       model_expire[ctx] = 0;
     end
-    model_stale_new   = 0;
-    model_stale_count = '0;
+    model_stale_new = '{default: 0};
   endtask
 
   // Scenario counts, every one must be seen
@@ -379,8 +379,11 @@ module tb_fn_fault;
                  $sformatf("%0d < %0d", model_used[ctx], retry_budget[ctx]));
       end
     end
-    if (stale_count !== model_stale_count) begin
-      mismatch("stale_count_o", $sformatf("%0d", stale_count), $sformatf("%0d", model_stale_count));
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      if (dropped[ctx] !== fn_fault_pkg::StaleIncW'(model_stale_new[ctx])) begin
+        mismatch($sformatf("dropped_o[%0d]", ctx), $sformatf("%0d", dropped[ctx]), $sformatf(
+                 "%0d", model_stale_new[ctx]));
+      end
     end
   endtask
 
@@ -390,7 +393,7 @@ module tb_fn_fault;
     int unsigned count[NumCtx];
     bit any_fault[NumCtx];
     bit held[NumCtx];
-    int unsigned stale_now = 0;
+    int unsigned stale_now[NumCtx] = '{default: 0};
     bit sent = 0;
     int unsigned starts = 0;
 
@@ -405,21 +408,21 @@ module tb_fn_fault;
       if (sched_fault.epoch == epoch[sched_fault.ctx]) begin
         events[sched_fault.ctx][count[sched_fault.ctx]++] = sched_fault;
       end else begin
-        stale_now++;
+        stale_now[sched_fault.ctx]++;
       end
     end
     if (dma_valid) begin
       if (dma_fault.epoch == epoch[dma_fault.ctx]) begin
         events[dma_fault.ctx][count[dma_fault.ctx]++] = dma_fault;
       end else begin
-        stale_now++;
+        stale_now[dma_fault.ctx]++;
       end
     end
     if (nms_valid) begin
       if (nms_fault.epoch == epoch[nms_fault.ctx]) begin
         events[nms_fault.ctx][count[nms_fault.ctx]++] = nms_fault;
       end else begin
-        stale_now++;
+        stale_now[nms_fault.ctx]++;
       end
     end
     if (dma_valid && nms_valid && dma_fault.epoch == epoch[dma_fault.ctx] &&
@@ -427,8 +430,9 @@ module tb_fn_fault;
       if (dma_fault.ctx == nms_fault.ctx) seen[SeenDmaNmsOneContext]++;
       else seen[SeenDmaNmsTwoContexts]++;
     end
-    if (stale_error) stale_now++;
-    if (nms_stale_error) stale_now++;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      stale_now[ctx] += dma_stale_errors[ctx] + nms_stale_error[ctx];
+    end
     if (hist_valid) begin
       events[0][
       count[0]++
@@ -452,7 +456,7 @@ module tb_fn_fault;
         if (events[ctx][index].cause != FaultHostAbort) any_fault[ctx] = 1;
       end
     end
-    if (stale_now != 0) seen[SeenStale]++;
+    if (stale_now[0] != 0 || stale_now[1] != 0) seen[SeenStale]++;
 
     // Record leaving this cycle, context 0 first
     if (model_record_valid[0] && model_record_valid[1]) seen[SeenRecordWait]++;
@@ -525,9 +529,8 @@ module tb_fn_fault;
       end
     end
 
-    // Stale count trails its events by two cycles
-    model_stale_count = model_stale_count + 32'(model_stale_new);
-    model_stale_new   = stale_now;
+    // Dropped counts trail their events by one cycle
+    model_stale_new = stale_now;
   endtask
 
   // A current-epoch event of an idle context must leave it aborting in the next cycle, while one

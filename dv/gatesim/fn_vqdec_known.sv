@@ -15,7 +15,7 @@ module fn_vqdec_known
     input logic                    draft_valid_o,
     input logic       [       1:0] spad_wr_valid_o,
     input logic                    fault_valid_o,
-    input logic                    stale_error_o,
+    input logic       [NumCtx-1:0] stale_error_o,
     input logic                    cb_read_o
 );
 

@@ -96,6 +96,7 @@ CONTEXT += [
     ("FAULT_ADDR_LO", 0x07C, True, 0),
     ("FAULT_ADDR_HI", 0x080, True, 0),
     ("CTX_STATUS", 0x084, True, CTX_STATUS_RESET),
+    ("SQUASH_FAULTS", 0x088, True, 0),
     ("ROT_N", 0x090, True, 0),
     ("ROT_UPPER", 0x094, True, 1),
     ("ROT_LOWER", 0x098, True, 1),

@@ -163,6 +163,8 @@ module tb_fn_regs;
     read_check(bank(1, CtxProgLen), 32'd1);
     read_check(RegLastRestart, 32'd0);
     read_check(RegSquashes, 32'd0);
+    read_check(bank(0, CtxSquashFaults), 32'd0);
+    read_check(bank(1, CtxSquashFaults), 32'd0);
 
     // Refused accesses
     read(12'h0F0, data, RespSlverr);
@@ -400,6 +402,32 @@ module tb_fn_regs;
     read_check(RegLastRestart, 32'd37);
     write(RegPerfCtrl, 32'h1, RespOkay);
     read_check(RegLastRestart, 32'd0);
+
+    // Dropped faults count per context with no run and while frozen, saturate, and clear
+    write(bank(1, CtxSquashFaults), 32'd5, RespSlverr);
+    write(RegPerfCtrl, 32'h2, RespOkay);
+    @(negedge clk_i);
+    perf.squash_faults[0] = 3'd1;
+    perf.squash_faults[1] = 3'd3;
+    repeat (10) @(negedge clk_i);
+    perf = '0;
+    read_check(bank(0, CtxSquashFaults), 32'd10);
+    read_check(bank(1, CtxSquashFaults), 32'd30);
+    write(RegPerfCtrl, 32'h0, RespOkay);
+    @(negedge clk_i);
+    perf.squash_faults[0] = 3'd7;
+    repeat (9360) @(negedge clk_i);
+    perf = '0;
+    read_check(bank(0, CtxSquashFaults), 32'd65530);
+    @(negedge clk_i);
+    perf.squash_faults[0] = 3'd7;
+    repeat (2) @(negedge clk_i);
+    perf = '0;
+    read_check(bank(0, CtxSquashFaults), 32'd65535);
+    read_check(bank(1, CtxSquashFaults), 32'd30);
+    write(RegPerfCtrl, 32'h1, RespOkay);
+    read_check(bank(0, CtxSquashFaults), 32'd0);
+    read_check(bank(1, CtxSquashFaults), 32'd0);
 
     // Restart latency from the later of the abort and the last write response before squash done
     for (int c = 0; c < NumCtx; c++) begin

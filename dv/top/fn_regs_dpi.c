@@ -63,6 +63,7 @@ static const struct fn_reg_name fn_reg_names[] = {
   {"FAULT_ADDR_LO", FN_CTX_FAULT_ADDR_LO},
   {"FAULT_ADDR_HI", FN_CTX_FAULT_ADDR_HI},
   {"CTX_STATUS", FN_CTX_STATUS},
+  {"SQUASH_FAULTS", FN_CTX_SQUASH_FAULTS},
   {"ROT_N", FN_CTX_ROT_N},
   {"ROT_UPPER", FN_CTX_ROT_UPPER},
   {"ROT_LOWER", FN_CTX_ROT_LOWER},

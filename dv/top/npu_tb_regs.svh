@@ -55,6 +55,7 @@ localparam logic [11:0] CtxFaultInfo = 12'h078;
 localparam logic [11:0] CtxFaultAddrLo = 12'h07C;
 localparam logic [11:0] CtxFaultAddrHi = 12'h080;
 localparam logic [11:0] CtxStatus = 12'h084;
+localparam logic [11:0] CtxSquashFaults = 12'h088;
 localparam logic [11:0] CtxRotN = 12'h090;
 localparam logic [11:0] CtxRotUpper = 12'h094;
 

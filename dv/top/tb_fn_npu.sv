@@ -159,6 +159,7 @@ module tb_fn_npu;
         "FAULT_ADDR_LO",
         "FAULT_ADDR_HI",
         "CTX_STATUS",
+        "SQUASH_FAULTS",
         "ROT_N",
         "ROT_UPPER",
         "ROT_LOWER",
@@ -219,6 +220,7 @@ module tb_fn_npu;
         'h07C,
         'h080,
         'h084,
+        'h088,
         'h090,
         'h094,
         'h098,
@@ -260,6 +262,7 @@ module tb_fn_npu;
                        "FAULT_INFO valid ", when});
       host.read_expect(CtxBank[c] + CtxStatus, 32'h0, 32'h0003_FFFF, RespOkay, {"CTX_STATUS ", when
                        });
+      host.read_expect(CtxBank[c] + CtxSquashFaults, 32'h0, '1, RespOkay, {"SQUASH_FAULTS ", when});
     end
   endtask
 
@@ -272,12 +275,11 @@ module tb_fn_npu;
       12'h600,
       12'hFFC,
       12'h23C,
-      12'h288,
       12'h28C,
       12'h29C,
       12'h2FC,
       12'h43C,
-      12'h488
+      12'h48C
   };
 
   task automatic test_regs();
@@ -325,6 +327,8 @@ module tb_fn_npu;
     host.write_expect(CtxBank[0] + CtxKvLen, 32'h3, RespSlverr, '1, "read-only KV_LEN");
     host.write_expect(CtxBank[1] + CtxFaultInfo, 32'h3, RespSlverr, '1, "read-only FAULT_INFO");
     host.write_expect(CtxBank[1] + CtxStatus, 32'h3, RespSlverr, '1, "read-only CTX_STATUS");
+    host.write_expect(CtxBank[0] + CtxSquashFaults, 32'h3, RespSlverr, '1,
+                      "read-only SQUASH_FAULTS");
     host.read_expect(RegId, IdValue);
     host.read_expect(RegCommitted, 32'h0);
 

@@ -37,7 +37,7 @@ module tb_fn_vqdec;
   spad_req_t [1:0] spad;
   logic fault_valid;
   fault_t fault;
-  logic stale_error;
+  logic [NumCtx-1:0] stale_error;
   logic cb_read;
   logic [7:0] weights;
 
@@ -429,7 +429,7 @@ module tb_fn_vqdec;
       handshake_before = draft_valid && draft_ready;
       weight_count += weights;
       if (cb_read) cb_reads++;
-      if (stale_error) stale_errors++;
+      stale_errors += $countones(stale_error);
     end
   end
 

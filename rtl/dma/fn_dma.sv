@@ -76,9 +76,9 @@ module fn_dma
     input  spad_rsp_t       spad_rd_rsp_i,
 
     // Errors
-    output logic   fault_valid_o,
+    output logic fault_valid_o,
     output fault_t fault_o,
-    output logic   stale_error_o
+    output logic [NumCtx-1:0][1:0] stale_errors_o
 );
 
   // Out-of-reset flag: commands and requests are taken, and responses accepted, only once it is
@@ -132,7 +132,8 @@ module fn_dma
   lp_rd_req_t lpr0_req, lpr1_req;
   logic [NumCtx-1:0] ld_ready;
   logic prog_ready;
-  logic [NumReadPorts-1:0] rd_fault_valid, rd_stale_error;
+  logic [NumReadPorts-1:0] rd_fault_valid;
+  logic [NumReadPorts-1:0][NumCtx-1:0] rd_stale_error;
   fault_t [NumReadPorts-1:0] rd_fault;
 
   fn_dma_rd u_rd (
@@ -193,7 +194,8 @@ module fn_dma
 
   // Write side
   logic [NumCtx-1:0] st_ready;
-  logic wr_fault_valid, wr_stale_error;
+  logic wr_fault_valid;
+  logic [NumCtx-1:0] wr_stale_error;
   fault_t wr_fault;
 
   fn_dma_wr u_wr (
@@ -286,17 +288,21 @@ module fn_dma
   assign fault_valid_o = show;
   assign fault_o = held_q[show_ctx];
 
-  logic stale_error_q;
+  // Old-epoch errors of each context, both read ports and the write side
+  logic [NumCtx-1:0][1:0] stale_errors_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_error_q <= 1'b0;
+      stale_errors_q <= '0;
     end else begin
-      stale_error_q <= |rd_stale_error || wr_stale_error;
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        stale_errors_q[ctx] <= 2'(rd_stale_error[0][ctx]) + 2'(rd_stale_error[1][ctx]) +
+            2'(wr_stale_error[ctx]);
+      end
     end
   end
 
-  assign stale_error_o = stale_error_q;
+  assign stale_errors_o = stale_errors_q;
 
   // Checks
   `FN_ASSERT_KNOWN(abort_known_a, abort_i)

@@ -56,9 +56,9 @@ module fn_dma_rd
     output spad_req_t [1:0] spad_wr_o,
     input  logic      [1:0] spad_wr_done_i,
 
-    output logic   [NumReadPorts-1:0] fault_valid_o,
+    output logic [NumReadPorts-1:0] fault_valid_o,
     output fault_t [NumReadPorts-1:0] fault_o,
-    output logic   [NumReadPorts-1:0] stale_error_o
+    output logic [NumReadPorts-1:0][NumCtx-1:0] stale_error_o
 );
 
   localparam int unsigned NumSources = 4;

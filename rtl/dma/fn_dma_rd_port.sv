@@ -46,9 +46,9 @@ module fn_dma_rd_port
     output word_t hist_data_o,
     output logic  hist_error_o,
 
-    output logic   fault_valid_o,
+    output logic fault_valid_o,
     output fault_t fault_o,
-    output logic   stale_error_o
+    output logic [NumCtx-1:0] stale_error_o
 );
 
   // Trackers
@@ -279,7 +279,8 @@ module fn_dma_rd_port
   end
 
   // Errors
-  logic fault_valid_d, fault_valid_q, stale_error_q;
+  logic fault_valid_d, fault_valid_q;
+  logic [NumCtx-1:0] stale_error_q;
   fault_t fault_d, fault_q;
 
   assign fault_valid_d = r_pop && is_data && !stale && error;
@@ -293,10 +294,13 @@ module fn_dma_rd_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_q <= 1'b0;
-      stale_error_q <= 1'b0;
+      stale_error_q <= '0;
     end else begin
       fault_valid_q <= fault_valid_d;
-      stale_error_q <= r_pop && stale && error;
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        stale_error_q[ctx] <= r_pop && stale && error && !failed_q[r.id.slot] &&
+            entry.ctx == ctx_t'(ctx);
+      end
     end
   end
 

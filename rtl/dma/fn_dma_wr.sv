@@ -43,9 +43,9 @@ module fn_dma_wr
     input  logic      spad_rd_rsp_valid_i,
     input  spad_rsp_t spad_rd_rsp_i,
 
-    output logic   fault_valid_o,
+    output logic fault_valid_o,
     output fault_t fault_o,
-    output logic   stale_error_o
+    output logic [NumCtx-1:0] stale_error_o
 );
 
   localparam int unsigned NumSources = 3;
@@ -473,16 +473,20 @@ module fn_dma_wr
   end
 
   // Errors
-  logic fault_valid_q, stale_error_q;
+  logic fault_valid_q;
+  logic [NumCtx-1:0] stale_error_q;
   fault_t fault_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_q <= 1'b0;
-      stale_error_q <= 1'b0;
+      stale_error_q <= '0;
     end else begin
       fault_valid_q <= b_take && b_entry.client == ClientData && !b_stale && b_error;
-      stale_error_q <= b_take && b_entry.client == ClientData && b_stale && b_error;
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        stale_error_q[ctx] <= b_take && b_entry.client == ClientData && b_stale && b_error &&
+            b_entry.ctx == ctx_t'(ctx);
+      end
     end
   end
 

@@ -24,17 +24,17 @@ module fn_fault
     input logic [NumCtx-1:0][RetryW-1:0] retry_budget_i,
 
     // Fault sources
-    input logic                   sched_fault_valid_i,
-    input fault_t                 sched_fault_i,
-    input logic                   dma_fault_valid_i,
-    input fault_t                 dma_fault_i,
-    input logic                   dma_stale_error_i,
-    input logic                   nms_fault_valid_i,
-    input fault_t                 nms_fault_i,
-    input logic                   nms_stale_error_i,
-    input logic                   hist_fault_valid_i,
-    input ext_addr_t              hist_fault_addr_i,
-    input logic      [NumCtx-1:0] host_abort_i,
+    input logic                        sched_fault_valid_i,
+    input fault_t                      sched_fault_i,
+    input logic                        dma_fault_valid_i,
+    input fault_t                      dma_fault_i,
+    input logic      [NumCtx-1:0][1:0] dma_stale_errors_i,
+    input logic                        nms_fault_valid_i,
+    input fault_t                      nms_fault_i,
+    input logic      [NumCtx-1:0]      nms_stale_error_i,
+    input logic                        hist_fault_valid_i,
+    input ext_addr_t                   hist_fault_addr_i,
+    input logic      [NumCtx-1:0]      host_abort_i,
 
     // Fault record to the register port
     output logic   fault_valid_o,
@@ -47,7 +47,8 @@ module fn_fault
     output logic   [NumCtx-1:0] aborting_o,
     output logic   [NumCtx-1:0] retry_allowed_o,
 
-    output logic [StaleW-1:0] stale_count_o
+    // Faults and errors of each context dropped for an old epoch, a cycle after they came
+    output logic [NumCtx-1:0][StaleIncW-1:0] dropped_o
 );
 
   // Epoch filter
@@ -156,22 +157,23 @@ module fn_fault
     end
   end
 
-  // Stale error count, wraps
-  logic [StaleIncW-1:0] stale_inc_q;
-  logic [StaleW-1:0] stale_count_q;
+  // Dropped faults of each context
+  logic [NumCtx-1:0][StaleIncW-1:0] dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_inc_q   <= '0;
-      stale_count_q <= '0;
+      dropped_q <= '0;
     end else begin
-      stale_inc_q <= StaleIncW'(sched_stale) + StaleIncW'(dma_stale) +
-          StaleIncW'(dma_stale_error_i) + StaleIncW'(nms_stale) + StaleIncW'(nms_stale_error_i);
-      stale_count_q <= stale_count_q + StaleW'(stale_inc_q);
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        dropped_q[ctx] <= StaleIncW'(sched_stale && sched_fault_i.ctx == ctx_t'(ctx)) +
+            StaleIncW'(dma_stale && dma_fault_i.ctx == ctx_t'(ctx)) +
+            StaleIncW'(nms_stale && nms_fault_i.ctx == ctx_t'(ctx)) +
+            StaleIncW'(dma_stale_errors_i[ctx]) + StaleIncW'(nms_stale_error_i[ctx]);
+      end
     end
   end
 
-  assign stale_count_o = stale_count_q;
+  assign dropped_o = dropped_q;
 
   // Assertions
   `FN_ASSERT(

@@ -14,7 +14,6 @@ package fn_fault_pkg;
 
   localparam int unsigned WdogW = 32;
   localparam int unsigned RetryW = 8;
-  localparam int unsigned StaleW = 32;
   localparam int unsigned StaleIncW = 3;
 
   // The token history belongs to the target

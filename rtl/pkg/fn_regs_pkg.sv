@@ -79,6 +79,7 @@ package fn_regs_pkg;
   localparam reg_addr_t CtxFaultAddrLo = 12'h07C;
   localparam reg_addr_t CtxFaultAddrHi = 12'h080;
   localparam reg_addr_t CtxStatus = 12'h084;
+  localparam reg_addr_t CtxSquashFaults = 12'h088;
   localparam reg_addr_t CtxRotN = 12'h090;
   localparam reg_addr_t CtxRotUpper = 12'h094;
   localparam reg_addr_t CtxRotLower = 12'h098;
@@ -220,6 +221,7 @@ package fn_regs_pkg;
     logic step;
     logic restart_valid;
     logic [15:0] restart_cycles;
+    logic [NumCtx-1:0][2:0] squash_faults;
   } perf_events_t;
 
 endpackage

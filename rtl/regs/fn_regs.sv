@@ -163,6 +163,7 @@ module fn_regs
   logic [NumCtx-1:0] load_fault;
   logic perf_hit;
   logic [31:0] perf_rdata;
+  logic [NumCtx-1:0][15:0] squash_faults;
 
   logic global_error;
   logic [31:0] global_rdata;
@@ -443,6 +444,7 @@ module fn_regs
         .retry_budget_o   (retry_budget_o[ctx]),
         .kv_cap_next_o    (kv_cap_next_o[ctx]),
         .status_i         (ctx_status_i[ctx]),
+        .squash_faults_i  (squash_faults[ctx]),
         .fault_valid_i    (fault_valid_i && fault_i.ctx == ctx_t'(ctx)),
         .fault_i          (fault_i)
     );
@@ -450,15 +452,16 @@ module fn_regs
 
   // Counters
   fn_regs_perf u_perf (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .count_i (run_active_i && !perf_freeze_q),
-      .clear_i (perf_clear),
-      .events_i(perf_i),
-      .read_i  (read_go),
-      .addr_i  (addr),
-      .hit_o   (perf_hit),
-      .rdata_o (perf_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .count_i        (run_active_i && !perf_freeze_q),
+      .clear_i        (perf_clear),
+      .events_i       (perf_i),
+      .read_i         (read_go),
+      .addr_i         (addr),
+      .hit_o          (perf_hit),
+      .rdata_o        (perf_rdata),
+      .squash_faults_o(squash_faults)
   );
 
   // Responses

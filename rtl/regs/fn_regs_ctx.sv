@@ -50,6 +50,7 @@ module fn_regs_ctx
     output logic        [ 7:0] retry_budget_o,
     output logic        [ 3:0] kv_cap_next_o,
     input  ctx_status_t        status_i,
+    input  logic        [15:0] squash_faults_i,
     input  logic               fault_valid_i,
     input  fault_t             fault_i
 );
@@ -237,7 +238,7 @@ module fn_regs_ctx
     end else if (read_i) begin
       case (offset_i)
         CtxArm, CtxKvSeedLen, CtxKvLen, CtxWdogLimit, CtxRetryBudget, CtxFaultInfo, CtxFaultAddrLo,
-            CtxFaultAddrHi, CtxStatus:
+            CtxFaultAddrHi, CtxStatus, CtxSquashFaults:
         error_o = 1'b0;
         default: error_o = !shadow_hit_q;
       endcase
@@ -397,6 +398,7 @@ module fn_regs_ctx
         CtxFaultInfo: rdata_o = {fault_valid_q, 15'd0, fault_epoch_q, 4'd0, fault_cause_q};
         CtxFaultAddrLo: rdata_o = fault_addr_q[31:0];
         CtxFaultAddrHi: rdata_o = 32'(fault_addr_q[ExtAddrW-1:32]);
+        CtxSquashFaults: rdata_o = 32'(squash_faults_i);
         CtxStatus: begin
           rdata_o = 32'({
             status_i.queue_empty,

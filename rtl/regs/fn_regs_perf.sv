@@ -19,7 +19,9 @@ module fn_regs_perf
     input  logic             read_i,
     input  reg_addr_t        addr_i,
     output logic             hit_o,
-    output logic      [31:0] rdata_o
+    output logic      [31:0] rdata_o,
+
+    output logic [NumCtx-1:0][15:0] squash_faults_o
 );
 
   localparam int unsigned NumWide = 4;
@@ -86,6 +88,30 @@ module fn_regs_perf
       end
     end
   end
+
+  // Dropped faults of each context count whether or not a run is active or frozen, and saturate
+  logic [NumCtx-1:0][15:0] squash_faults_q;
+  logic [NumCtx-1:0][16:0] squash_faults_sum;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      squash_faults_sum[ctx] = 17'(squash_faults_q[ctx]) + 17'(events_i.squash_faults[ctx]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      squash_faults_q <= '0;
+    end else if (clear_i) begin
+      squash_faults_q <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        squash_faults_q[ctx] <= squash_faults_sum[ctx][16] ? 16'hFFFF : squash_faults_sum[ctx][15:0];
+      end
+    end
+  end
+
+  assign squash_faults_o = squash_faults_q;
 
   // Read side
   logic [$clog2(NumWide)-1:0] wide_index;

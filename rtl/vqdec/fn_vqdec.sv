@@ -35,9 +35,9 @@ module fn_vqdec
     output spad_req_t [1:0] spad_wr_o,
     input  logic      [1:0] spad_wr_done_i,
 
-    output logic   fault_valid_o,
+    output logic fault_valid_o,
     output fault_t fault_o,
-    output logic   stale_error_o,
+    output logic [NumCtx-1:0] stale_error_o,
 
     output logic       cb_read_o,
     output logic [7:0] weights_o

@@ -46,9 +46,9 @@ module fn_vqdec_rd
     output spad_req_t [1:0] spad_wr_o,
     input  logic      [1:0] spad_wr_done_i,
 
-    output logic   fault_valid_o,
+    output logic fault_valid_o,
     output fault_t fault_o,
-    output logic   stale_error_o
+    output logic [NumCtx-1:0] stale_error_o
 );
 
   // Ready outputs stay low in reset
@@ -346,7 +346,8 @@ module fn_vqdec_rd
 
   // Errors: the first of each context and epoch faults it, errors of old bursts are counted
   logic [NumCtx-1:0] error_q;
-  logic fault_valid_q, stale_error_q;
+  logic fault_valid_q;
+  logic [NumCtx-1:0] stale_error_q;
   fault_t fault_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,10 +355,12 @@ module fn_vqdec_rd
       error_q <= '0;
       fault_valid_q <= 1'b0;
       fault_q <= '0;
-      stale_error_q <= 1'b0;
+      stale_error_q <= '0;
     end else begin
       fault_valid_q <= 1'b0;
-      stale_error_q <= r_pop && failed && stale && !entry.error;
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        stale_error_q[ctx] <= r_pop && failed && stale && !entry.error && entry.ctx == ctx_t'(ctx);
+      end
       if (r_pop && failed && !stale && !error_q[entry.ctx]) begin
         fault_valid_q <= 1'b1;
         fault_q <= '{

@@ -67,6 +67,7 @@
 #define FN_CTX_FAULT_ADDR_LO         0x07Cu
 #define FN_CTX_FAULT_ADDR_HI         0x080u
 #define FN_CTX_STATUS                0x084u
+#define FN_CTX_SQUASH_FAULTS         0x088u
 #define FN_CTX_ROT_N                 0x090u
 #define FN_CTX_ROT_UPPER             0x094u
 #define FN_CTX_ROT_LOWER             0x098u
