@@ -424,7 +424,8 @@ Test                                       Case
 ``tb_fn_npu_retry_park``                   an error with RETRY_BUDGET 0 parks the draft
 ``tb_fn_npu_sq01_epoch_alias``             a read held over 255 aborts until the epoch wraps
 ``tb_fn_npu_sq02_write_drain``             a store's B held 200 cycles after the abort
-``tb_fn_npu_sq03_stale_error``             an old-epoch SLVERR records nothing
+``tb_fn_npu_sq03_stale_error``             an old-epoch SLVERR records nothing and counts
+                                           once in SQUASH_FAULTS
 ``tb_fn_npu_sq03_merge``                   an SLVERR 0 to 7 cycles after an abort
 ``tb_fn_npu_sq04_prog_load``               a program load across an abort, and ``_error``
 ``tb_fn_npu_sq05_store_load``              a load waiting on a store reads the new data
@@ -468,6 +469,8 @@ Test                                Scenario
 ``tb_fn_npu_parallel_wrap_kv64``    all-accept runs that wrap a 64-slot ring from position 57
 ``tb_fn_npu_reject0_inflight``      a rejection at position 0 with draft reads and writes
                                     outstanding (below)
+``tb_fn_npu_squash_fault``          the same, with SLVERR on the draft reads held at each
+                                    squash request (below)
 ``tb_fn_npu_restart_target``        the draft's appends of head 0 held until it squashes
 ``tb_fn_npu_axi_error_*``           SLVERR on one context while the other verifies or drafts
 ``tb_fn_npu_random_changes``        mode, depth and draft model changed at random from START
@@ -489,6 +492,13 @@ draft outstanding. The verify must keep no draft token, the restarted step
 must start at its position + 1 with the model's appends, no write of the
 squashed step may follow its first issue, and the step must ask for data
 within 100 cycles of the last write response.
+
+``tb_fn_npu_squash_fault`` (seeds 1 to 3) runs the same holds, and in the
+cycle of each squash request of the draft turns every held NMS burst of the
+draft that has sent no beat into an SLVERR. These errors come back after the
+squash with the old epoch, so the run must end with no fault recorded,
+SQUASH_FAULTS of the draft must equal the number of bursts turned, that of the
+target must read 0, and both must read 0 after PERF_CTRL bit 0.
 
 ``tb_fn_npu_switch_verify`` (seeds 1 to 3, depth 3, hidden 64, one layer)
 arms the other draft model in every verify until a squash has met a pending

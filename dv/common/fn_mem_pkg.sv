@@ -199,6 +199,23 @@ package fn_mem_pkg;
       return count;
     endfunction
 
+    // Bursts that start in [lo, hi), are held by a hold range and have sent no beat yet answer
+    // resp instead of what they were given when accepted; returns how many changed
+    function int unsigned fail_held(addr_t lo, addr_t hi, resp_e resp);
+      int unsigned count = 0;
+      foreach (bursts[i]) begin
+        if (bursts[i].sent == 0 && bursts[i].resp == RespOkay && bursts[i].addr >= lo &&
+            bursts[i].addr < hi && rules.held(
+                bursts[i].addr, bursts[i].beats * beat_bytes, 1'b1
+            )) begin
+          bursts[i].resp = resp;
+          rules.errors_injected++;
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
     function rd_burst_t accept(mem_id_t id, addr_t addr, int unsigned beats,
                                longint unsigned ready_at);
       rd_burst_t burst;

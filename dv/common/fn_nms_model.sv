@@ -101,6 +101,11 @@ module fn_nms_model
     rules.fail_next_reads(resp, count, skip);
   endtask
 
+  // Held bursts of [lo, hi) that have not started answer resp; returns how many
+  function automatic int unsigned fail_held(addr_t lo, addr_t hi, resp_e resp);
+    return queue.fail_held(lo, hi, resp);
+  endfunction
+
   // Bursts touching [lo, hi) get no read data until the range is released
   task automatic add_hold_range(addr_t lo, addr_t hi);
     rules.add_hold_range(lo, hi, 1'b1, 1'b0);

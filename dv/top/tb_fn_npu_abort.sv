@@ -1241,6 +1241,10 @@ module tb_fn_npu_abort;
     check_fault_info(0, CauseHostAbort, 0, what);
     host.read_expect(CtxBank[0] + CtxStatus, 32'h1 << 8, 32'h0000_FF00, RespOkay, {
                      what, ": epoch after the stale error"});
+    host.read_expect(CtxBank[0] + CtxSquashFaults, failed >= 0 ? 32'd1 : 32'd0, '1, RespOkay, {
+                     what, ": SQUASH_FAULTS of the aborted context"});
+    host.read_expect(CtxBank[1] + CtxSquashFaults, 32'd0, '1, RespOkay, {
+                     what, ": SQUASH_FAULTS of the other context"});
     check_irq_bits(32'h0, 32'h1E, {what, ": after the stale error"});
     finish_run(4, 200000, what);
     check_irq_bits(32'h0, 32'h1E, {what, " at done"});

@@ -696,6 +696,12 @@ module tb_fn_npu_spec;
   reject0_t reject0_seen[$];
   int unsigned reject0_attempts = 0;
   int unsigned reject0_hits = 0;
+
+  // With +squash_fault, the draft's held NMS bursts that have not started answer SLVERR from the
+  // cycle of each squash request, so their errors arrive with the squashed epoch
+  bit squash_fault = 1'b0;
+  int unsigned squash_faults_caused = 0;
+  int unsigned squash_fault_squashes = 0;
   int reject0_verify = 0;
   bit reject0_watch = 1'b0;
   bit reject0_squash = 1'b0;
@@ -743,6 +749,14 @@ module tb_fn_npu_spec;
       reject0_now.model = draft_model();
       reject0_now.run_ended = 1'b0;
       reject0_hit_pulse = reject0_now.nms_open != 0 && reject0_now.writes_open != 0;
+      if (squash_fault) begin
+        int unsigned failed;
+        failed = 0;
+        for (int m = 1; m < int'(models); m++)
+        failed += u_nms.fail_held(nms_lo[m], nms_hi[m], RespSlverr);
+        squash_faults_caused += failed;
+        if (failed != 0) squash_fault_squashes++;
+      end
     end
   end
 
@@ -2470,6 +2484,31 @@ module tb_fn_npu_spec;
     zero_writes++;
   endtask
 
+  // Every failed burst was dropped and counted for the draft alone, and PERF_CTRL clears both.
+  // FAULT_INFO of both contexts is checked clear at done.
+  task automatic check_squash_faults();
+    logic [31:0] value[2];
+    longint unsigned start = cycle;
+    while (draft_nms_open() != 0 && cycle - start < 20_000) @(posedge clk);
+    repeat (20) @(posedge clk);
+    for (int c = 0; c < 2; c++) host.read_value(CtxBank[c] + CtxSquashFaults, value[c]);
+    $display(
+        "MEASURE squash_fault %0d failed draft reads over %0d squashes, SQUASH_FAULTS %0d and %0d",
+        squash_faults_caused, squash_fault_squashes, value[0], value[1]);
+    if (squash_faults_caused == 0) fail("no draft read was held at a squash request");
+    if (value[1] != squash_faults_caused) begin
+      fail($sformatf(
+           "draft SQUASH_FAULTS %0d, %0d failed reads met a squash", value[1], squash_faults_caused
+           ));
+    end
+    if (value[0] != 0) fail($sformatf("target SQUASH_FAULTS %0d, expected 0", value[0]));
+    host.write_ok(RegPerfCtrl, 32'h1);
+    for (int c = 0; c < 2; c++) begin
+      host.read_expect(CtxBank[c] + CtxSquashFaults, 32'h0, '1, RespOkay,
+                       "SQUASH_FAULTS after clear");
+    end
+  endtask
+
   task automatic run_case();
     string case_args;
     logic [31:0] value;
@@ -2629,6 +2668,7 @@ module tb_fn_npu_spec;
     end
     if (scenario == "reject0_inflight") begin
       reject0_results();
+      if (squash_fault) check_squash_faults();
       if (port_restarts == 0) fail("no restart measured at the ports after a held squash");
       if (port_restart_worst > longint'(RestartBudget)) begin
         fail($sformatf(
@@ -2685,6 +2725,7 @@ module tb_fn_npu_spec;
   initial begin
     int unsigned value;
     void'($value$plusargs("scenario=%s", scenario));
+    squash_fault = $test$plusargs("squash_fault");
     if ($value$plusargs("cycles=%d", value)) watchdog_limit = value;
     if ($value$plusargs("progress=%d", value)) progress_period = value;
     if ($value$plusargs("change_min=%d", value)) change_min = value;
