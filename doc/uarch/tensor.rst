@@ -338,4 +338,9 @@ mode, has its scale-table reads held back on the activation lane. Once a held
 read has waited 4 to 40 cycles, context 1 is aborted, and a further V-row
 command of context 1 must run as usual. The testbench fails if no abort came
 while the command's rows were all read and its stream had landed, so that
-only the scales were missing.
+only the scales were missing. Six more rounds hold back the WB stream of a
+command of context 0 in every format and scale mode. Some 4 to 40 cycles after
+the command's activation scales have been answered, while the issue stage waits
+for the stream's first scale words, context 0 is aborted, and a V-row command
+of context 1 follows. The testbench fails if no abort came before any word of
+the held stream was written.

@@ -244,6 +244,14 @@ module tb_fn_tensor;
   int scale_wait_aborts = 0;
   int scale_only_aborts = 0;
 
+  // WB stream of one job held back until the job is aborted, so that the issue stage waits for
+  // the job's first scale words
+  Job stream_job;
+  bit stream_scale_read = 1'b0;
+  int stream_wait = 0;
+  int stream_wait_limit = 16;
+  int stream_wait_aborts = 0;
+
   function automatic void fail(string message);
     errors++;
     if (errors <= MaxReports) $error("%s", message);
@@ -602,6 +610,7 @@ module tb_fn_tensor;
       Job job = ring_jobs[ring][0];
       int unsigned pointer = ring_written[ring];
       int slot_index;
+      if (job == stream_job) break;
       if (pointer - ring_release_seen[ring] >= ring_size(ring)) break;
       tm_stream_word(job.model, ring_index[ring], word);
       slot_index = int'(pointer % ring_size(ring));
@@ -727,6 +736,8 @@ module tb_fn_tensor;
           int'(act_req.addr) < held_job.act_addr + (held_job.k + 3) / 4) begin
         held_rows++;
       end
+      if (stream_job != null && stream_job.issued && int'(act_req.addr) == stream_job.scale_addr)
+        stream_scale_read = 1'b1;
       check_read(0, act_req, data);
       response.due = cycle + 2 + longint'($urandom_range(0, max_latency - 1));
       if (responses[0].size() != 0 && response.due < responses[0][$].due) begin
@@ -814,6 +825,26 @@ module tb_fn_tensor;
         held_job  = null;
         held_wait = 0;
         held_rows = 0;
+      end
+    end
+
+    // Abort of the stream job once its activation scales have been read and it has waited long
+    // enough for them to come home
+    if (stream_job != null && stream_job.issued && abort_state[stream_job.ctx] == 0 &&
+        stream_scale_read) begin
+      stream_wait++;
+      if (stream_wait >= stream_wait_limit &&
+          (presenting == null || presenting.ctx != stream_job.ctx)) begin
+        bit none_written = ring_written[stream_job.ring] ==
+            stream_job.stream_end - stream_job.stream_words;
+        if (none_written) stream_wait_aborts++;
+        $display("%0d: job %0d aborted %0d cycles after its scale read, %s", cycle,
+                 stream_job.index, stream_wait,
+                 none_written ? "no stream word written" : "stream words written");
+        start_abort(stream_job.ctx);
+        stream_job = null;
+        stream_wait = 0;
+        stream_scale_read = 1'b0;
       end
     end
 
@@ -1089,6 +1120,50 @@ module tb_fn_tensor;
         "aborts while a scale-table read waited: %0d, %0d of them with rows home and the stream landed",
         scale_wait_aborts, scale_only_aborts);
     if (scale_only_aborts == 0) fail("no abort came while only the scales were missing");
+
+    // Each round: a WB job whose stream is held back, aborted once its activation scales are
+    // home, so that the issue stage waits for the stream's first scale words, then a job of the
+    // other context
+    for (int round = 0; round < 6; round++) begin
+      job = fixed_job(
+          jobs++,
+          WeightFromWb,
+          weight_fmt_e'(round % 2),
+          group_mode_e'(round / 3),
+          scale_mode_e'(round % 3),
+          $urandom_range(
+              120, 400
+          ),
+          $urandom_range(
+              1, 128)
+      );
+      plan.push_back(job);
+      stream_job = job;
+      stream_scale_read = 1'b0;
+      stream_wait = 0;
+      stream_wait_limit = max_latency + $urandom_range(4, 40);
+      job = fixed_job(
+          jobs++,
+          WeightFromKvVals,
+          WeightInt8,
+          GroupAllK,
+          ScaleImmediate,
+          $urandom_range(
+              2, 200
+          ),
+          $urandom_range(
+              65, 96)
+      );
+      job.ctx = 1;
+      plan.push_back(job);
+      run_plan($sformatf("held stream %0d", round));
+      if (stream_job != null) begin
+        fail($sformatf("round %0d: the held stream's job never read its scales", round));
+        stream_job = null;
+      end
+    end
+    $display("aborts while the issue stage waited for a held stream: %0d", stream_wait_aborts);
+    if (stream_wait_aborts == 0) fail("no abort came while a WB stream was held back");
   endtask
 
   task automatic apply_reset(int cycles);

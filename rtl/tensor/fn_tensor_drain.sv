@@ -48,6 +48,11 @@ module fn_tensor_drain
   localparam int unsigned SumReady = ProductReady + FP32_ADD_LATENCY;
   localparam int unsigned LastLane = WeightLanes - 1;
 
+  // The conversion ends one stage ahead of the scale product, so one register lines them up
+  if (ValueDelay != 1) begin : g_bad_value_delay
+    $error("fn_tensor_drain: the value path has one register, the latencies need %0d", ValueDelay);
+  end
+
   if (ScaleProduct <= INT32_TO_FP32_LATENCY) begin : g_bad_latency
     $error("fn_tensor_drain: the value path must be shorter than the scale path");
   end
@@ -191,14 +196,11 @@ module fn_tensor_drain
         .result_o(values[token])
     );
 
-    fp32_t value_delay_q[ValueDelay];
+    fp32_t value_late_q;
     always_ff @(posedge clk_i) begin
-      value_delay_q[0] <= values[token];
-      for (int stage = 1; stage < ValueDelay; stage++) begin
-        value_delay_q[stage] <= value_delay_q[stage-1];
-      end
+      value_late_q <= values[token];
     end
-    assign values_late[token] = value_delay_q[ValueDelay-1];
+    assign values_late[token] = value_late_q;
 
     // p = v x s
     fn_fp32_mul u_product (
@@ -399,6 +401,8 @@ module fn_tensor_drain
       value_valid[0] == (meta_q[INT32_TO_FP32_LATENCY].valid && !meta_q[INT32_TO_FP32_LATENCY].marker))
   `FN_ASSERT(scale_product_aligned_a,
              scale_valid[0] == (meta_q[ScaleProduct].valid && !meta_q[ScaleProduct].marker))
+  `FN_ASSERT(value_late_aligned_a, $past(value_valid[0])
+             == (meta_q[ScaleProduct].valid && !meta_q[ScaleProduct].marker))
   `FN_ASSERT(product_aligned_a, product_valid[0] == (at_add.valid && !at_add.marker))
   `FN_ASSERT(sum_aligned_a, sum_valid[0] == (at_out.valid && !at_out.marker))
   `FN_ASSERT_HANDSHAKE(out_a, spad_valid_o, spad_ready_i, spad_o)
