@@ -232,7 +232,7 @@ Testbench          Checks
 ``tb_fn_spad``     the lane protocol, write-to-read order and bank arbitration (below)
 ``tb_fn_tensor``   every weight source, format, group and scale mode against a C model,
                    aborts and a reset in mid-work (``_long``: K = 14,336, ``_limits``:
-                   V rows and held scale reads)
+                   V rows, held scale reads and held WB streams)
 ``tb_fn_vec``      directed table function sweeps, then 160 random commands a seed
                    against a C model
 ``tb_fn_rot``      ROTATE bit for bit and 70 dB against float64 (``_abort``, ``_long``
@@ -971,17 +971,22 @@ testbench, so the CI run reports them as outside its tests
    Total   6,852/6,912 (99.1%)   2,277/2,308 (98.7%)
    ======  ====================  ====================
 
-What the subset leaves unreached falls into three groups:
+What the subset leaves unreached falls into two groups:
 
 * Code that runs but is not counted, the ``return`` items and the
   elaboration-only functions above.
 * Code that a legal command cannot reach, such as the zero-length cases of
   ``fn_dma_rd_gen`` and ``fn_dma_wr_gen`` and a copy beat of ``fn_rot_track``
   outside both passes, which decode refuses.
-* Hard cases that no test reaches: a draft depth of zero in ``fn_spec_draft``,
-  which the register port refuses, one stage of the drain's value delay
-  (``fn_tensor_drain`` line 185) and two lines of the tensor issue stage
-  (``fn_tensor_issue`` lines 258 and 259).
+
+Three cases that no test used to reach are gone. The abort of a command while
+the tensor issue stage waits for the first scale words of its WB stream is
+now driven by ``tb_fn_tensor_limits``, which holds the stream back. The
+drain's value delay is a single register, because the latencies of the
+conversion and of the scale product leave one stage between them, and an
+elaboration check stops the build if they change. The draft depth of zero in
+``fn_spec_draft``, which the register port refuses, is no longer handled, and
+an assertion checks that it never arrives.
 
 The tests aimed at hard cases count the situation they aim at from the ports
 they drive and fail when the count is zero: ``tb_fn_npu_fault_at_abort`` and

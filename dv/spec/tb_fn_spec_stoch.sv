@@ -741,7 +741,9 @@ module tb_fn_spec_stoch;
     make_case(seed, temperature);
     read_runs();
 
+    // RUN_CFG resets to depth 1 and never holds 0
     run_cfg = '0;
+    run_cfg.depth = 3'd1;
     run_start = 1'b0;
     run_stop = 1'b0;
     kv_seed_len = '0;

@@ -120,7 +120,7 @@ module fn_spec_draft
   logic settled;
 
   assign switch_now = switch_pending_q || (draft_load_done_i && !draft_load_error_i);
-  assign depth_read = depth_i == '0 ? DepthW'(1) : depth_i;
+  assign depth_read = depth_i;
   assign settled = status_i.plan == PlanIdle && !status_i.busy && !status_i.aborted
       && !status_i.squashing;
 
@@ -280,5 +280,7 @@ module fn_spec_draft
 
   `FN_ASSERT(next_after_front_a, next_active_q |-> front_active_q)
   `FN_ASSERT(chain_step_at_length_a, chain_running |-> run_position_i == draft_length_q)
+  // The register port refuses a depth of 0 and resets it to 1
+  `FN_ASSERT(depth_nonzero_a, depth_i != '0)
 
 endmodule
