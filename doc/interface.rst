@@ -165,7 +165,7 @@ Global registers
      - RUN_CFG
      - RW
      - [1:0] mode (0 target-only, 1 sequential, 2 adaptive parallel, 3
-       refused), [6:4] draft depth k, 1 to 7 (0 refused), [7] EOS enable.
+       tree), [6:4] draft depth k, 1 to 7 (0 refused), [7] EOS enable.
        Read at every step launch. Reset 0x10 (target-only, k = 1).
    * - 0x010
      - MAX_TOKENS

@@ -172,7 +172,6 @@ module tb_fn_regs;
     write(RegId, 32'h1, RespSlverr);
     write(RegMaxTokens, 32'h55, RespSlverr, 4'h3);
     read_check(RegMaxTokens, 32'h0);
-    write(RegRunCfg, 32'h13, RespSlverr);
     write(RegRunCfg, 32'h02, RespSlverr);
     write(RegHistSizeLog2, 32'd5, RespSlverr);
     write(RegPromptLen, 32'd0, RespSlverr);
@@ -181,7 +180,10 @@ module tb_fn_regs;
     write(bank(0, CtxProgBaseLo), 32'h10, RespSlverr);
     write(bank(0, CtxRotUpper), 32'h7, RespSlverr);
 
-    // Run configuration
+    // Run configuration, tree mode included
+    write(RegRunCfg, 32'h0000_0013, RespOkay);
+    read_check(RegRunCfg, 32'h13);
+    check("tree mode", 64'(run_cfg.mode), 64'(ModeTree));
     write(RegRunCfg, 32'h0000_00F2, RespOkay);
     read_check(RegRunCfg, 32'hF2);
     check("run mode", 64'(run_cfg.mode), 64'(ModeParallel));

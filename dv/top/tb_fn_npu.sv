@@ -344,7 +344,9 @@ module tb_fn_npu;
     host.read_expect(RegIrqEnable, 32'h0000_0055, 32'hFF, RespOkay, "after refused writes");
 
     host.write_ok(RegRunCfg, 32'h0000_0010);
-    host.write_expect(RegRunCfg, 32'h0000_0013, RespSlverr, '1, "mode 3");
+    host.write_ok(RegRunCfg, 32'h0000_0013);
+    host.read_expect(RegRunCfg, 32'h0000_0013, 32'hF3, RespOkay, "RUN_CFG tree mode");
+    host.write_ok(RegRunCfg, 32'h0000_0010);
     host.write_expect(RegRunCfg, 32'h0000_0001, RespSlverr, '1, "depth 0");
     host.read_expect(RegRunCfg, 32'h0000_0010, 32'hF3, RespOkay, "after refused RUN_CFG");
     host.write_expect(RegHistSizeLog2, 32'd5, RespSlverr, '1, "HIST_SIZE_LOG2 5");

@@ -229,7 +229,7 @@ module fn_regs
         RegRunCtrl, RegMaxTokens, RegEosId, RegIrqStatus, RegIrqEnable, RegCtxAbort, RegPerfCtrl:
         global_write = 1'b1;
         RegRunCfg: begin
-          global_error = wdata[1:0] == 2'd3 || write_depth == '0;
+          global_error = write_depth == '0;
           global_write = !global_error;
         end
         RegHistBaseLo: begin
