@@ -121,13 +121,12 @@ module fn_spec_draft
   // A launch of the draft takes a completed program load with it. A round leaves room in the
   // verify for the pending tokens.
   logic switch_now;
-  logic [DepthW-1:0] depth_set, depth_room, depth_read;
+  logic [DepthW-1:0] depth_room, depth_read;
   logic settled;
 
   assign switch_now = switch_pending_q || (draft_load_done_i && !draft_load_error_i);
-  assign depth_set = depth_i == '0 ? DepthW'(1) : depth_i;
   assign depth_room = DepthW'(MaxDraftDepth) - DepthW'(pending_i);
-  assign depth_read = depth_set > depth_room ? depth_room : depth_set;
+  assign depth_read = depth_i > depth_room ? depth_room : depth_i;
   assign settled = status_i.plan == PlanIdle && !status_i.busy && !status_i.aborted
       && !status_i.squashing;
 
@@ -293,5 +292,7 @@ module fn_spec_draft
 
   `FN_ASSERT(next_after_front_a, next_active_q |-> front_active_q)
   `FN_ASSERT(chain_step_at_length_a, chain_running |-> run_position_i == draft_length_q)
+  // The register port refuses a depth of 0 and resets it to 1
+  `FN_ASSERT(depth_nonzero_a, depth_i != '0)
 
 endmodule
