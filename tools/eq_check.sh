@@ -106,8 +106,17 @@ quoted_libs=$(printf "'%s', " "${libs[@]}")
 } > "$out/job.yaml"
 
 # Only exit 0 is a pass: 1 is a difference and 2 no answer within the budget.
+# OUT/verdict holds proved, different, undecided or failed, so that a caller can
+# tell a difference from a proof that never came to an answer.
 cd "$out"
 status=0
 eqcheck --config job.yaml > eq.log 2>&1 || status=$?
+case $status in
+  0) verdict=proved ;;
+  1) verdict=different ;;
+  2) verdict=undecided ;;
+  *) verdict=failed ;;
+esac
+echo "$verdict" > verdict
 grep -m1 'Verdict' eq.log || tail -n 5 eq.log
 exit $status
