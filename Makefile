@@ -13,6 +13,17 @@ UNITS ?=
 
 include tools/tools.mk
 
+# Layout platform
+# Synthesis, layout, equivalence and gate-level runs read the flow's ASAP7 platform. Without
+# FLOW_HOME in the environment (a bare shell, as in CI) we take the flow's install path on our
+# machines, but only where the platform is really there.
+FLOW_INSTALL := /opt/orfs/flow
+ifeq ($(strip $(FLOW_HOME)),)
+FLOW_HOME := $(if $(wildcard $(FLOW_INSTALL)/platforms/asap7),$(FLOW_INSTALL))
+endif
+export FLOW_HOME
+PLATFORM_FILES = $(FLOW_HOME)/Makefile $(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS) $(GATESIM_CELL_DIR)
+
 # File lists
 COMMON_LIST := rtl/fn_common.f
 MACRO_LIST := rtl/fn_macros_sim.f
@@ -58,7 +69,7 @@ RUN_TESTS = $(PYTHON) scripts/run_tests.py --jobs $(NPROC) --timeout $(TEST_TIME
   --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --random-init '$(TEST_RANDOM_INIT)'
 
 .PHONY: all ci lint model-test sample-scan test test-one test-long coverage coverage-ci formal elab elab-all synth pnr eq gatesim gatesim-top model \
-  format-check mutants mutants-ci noise-bias clean help
+  format-check mutants mutants-ci noise-bias platform-check clean help
 
 all: lint test elab
 
@@ -235,11 +246,19 @@ elab-%:
 	  echo "elab: $* clean"; \
 	else cat $(BUILD)/elab/$*.log; echo "elab: $* FAILED"; exit 1; fi
 
+# Platform check, taken first by every step that reads the platform
+platform-check:
+	@test -n "$(FLOW_HOME)" || { echo "platform: FLOW_HOME is not set and $(FLOW_INSTALL) has no platforms/asap7," \
+	  "so the ASAP7 platform was not found. Set FLOW_HOME to the layout flow's folder."; exit 1; }
+	@missing=$$(for path in $(PLATFORM_FILES); do test -e $$path || echo "  $$path"; done); \
+	test -z "$$missing" || { echo "platform: these files of the ASAP7 platform are missing (FLOW_HOME=$(FLOW_HOME)):"; \
+	  echo "$$missing"; exit 1; }
+
 # Synthesis of the whole design at the slow corner
 SYN_OUT := $(BUILD)/synth
 SYN_MACRO_LIBS ?= $(addprefix $(SYN_LIB_DIR)/,fakeram7_256x256.lib fakeram7_64x256.lib fakeregfile_128x64.lib)
 SYN_UNITS ?= fn_regs fn_sched fn_dma fn_spad fn_tensor fn_vec fn_rot fn_spec fn_fault fn_vqdec
-synth:
+synth: | platform-check
 	@mkdir -p $(SYN_OUT)
 	$(FLIST) $(PREFIX_ARGS) rtl/$(MAIN_BUILD).f -o $(SYN_OUT)/files.f
 	$(call syn_run,$(MAIN_BUILD),$(SYN_OUT)/files.f,syn/fn_npu.sdc,$(SYN_OUT),$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
@@ -252,7 +271,7 @@ synth:
 UNIT_SYN_OUT := $(BUILD)/synth
 unit_list = $(firstword $(wildcard syn/$(1)/files.f) rtl/$(1).f)
 synth-%: SYN_UNITS :=
-synth-%:
+synth-%: | platform-check
 	@mkdir -p $(UNIT_SYN_OUT)/$*
 	$(FLIST) $(PREFIX_ARGS) $(call unit_list,$*) -o $(UNIT_SYN_OUT)/$*/files.f
 	$(call syn_run,$*,$(UNIT_SYN_OUT)/$*/files.f,syn/fn_npu.sdc,$(UNIT_SYN_OUT)/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
@@ -262,7 +281,7 @@ synth-%:
 
 # A unit that misses timing in synthesis is still laid out, since layout repair may close it.
 .NOTINTERMEDIATE: netlist-%
-netlist-%:
+netlist-%: | platform-check
 	@test -f $(UNIT_SYN_OUT)/$*/$*.v || $(MAKE) --no-print-directory synth-$* \
 	  || { test -f $(UNIT_SYN_OUT)/$*/$*.v && echo "netlist: $* missed timing in synthesis"; }
 
@@ -270,10 +289,10 @@ netlist-%:
 PNR_DESIGNS ?= fn_regs fn_spec fn_fault fn_sched fn_dma fn_vqdec fn_rot fn_vec fn_spad fn_tensor
 PNR_OUT := $(BUILD)/pnr
 PNR_CORES ?= 4
-pnr: $(addprefix pnr-,$(PNR_DESIGNS))
+pnr: $(addprefix pnr-,$(PNR_DESIGNS)) | platform-check
 	$(PYTHON) scripts/layout_report.py --signoff $(addprefix $(PNR_OUT)/,$(PNR_DESIGNS))
 
-pnr-%: netlist-%
+pnr-%: netlist-% | platform-check
 	@test -f syn/$*/config.mk || { echo "pnr: no syn/$*/config.mk"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*
 	@mkdir -p $(PNR_OUT)/$*
@@ -293,7 +312,7 @@ EQ_ROUTED_UNITS ?= fn_regs fn_spec fn_fault fn_sched fn_vqdec fn_dma fn_rot
 EQ_PARTS_UNITS ?= fn_vqdec fn_dma fn_rot fn_vec fn_tensor
 EQ_OUT := $(BUILD)/eq
 EQ_MACRO_MODELS = $(shell $(FLIST) --files $(MACRO_LIST))
-eq:
+eq: | platform-check
 	@mkdir -p $(EQ_OUT)
 	@status=0; report=""; \
 	for target in $(addprefix eq-,$(EQ_UNITS)) $(addprefix eq-parts-,$(EQ_PARTS_UNITS)) \
@@ -306,11 +325,11 @@ eq:
 	printf '%s' "$$report" | tee $(EQ_OUT)/summary.txt; \
 	exit $$status
 
-eq-routed-%:
+eq-routed-%: | platform-check
 	@test -f $(PNR_OUT)/$*/results/asap7/$*/base/6_final.v || { echo "eq: no routed netlist of $*, run make pnr-$*"; exit 1; }
 	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(PNR_OUT)/$*/results/asap7/$*/base/6_final.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/routed/$*,$(EQ_MACRO_MODELS))
 
-eq-%: netlist-%
+eq-%: netlist-% | platform-check
 	$(call eq_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(UNIT_SYN_OUT)/$*/$*.v,$(UNIT_SYN_OUT)/$*/stages,$(EQ_OUT)/synth/$*,$(EQ_MACRO_MODELS))
 
 # Equivalence part by part, for a unit that is too large to prove whole. The
@@ -335,7 +354,7 @@ EQ_HINTS_fn_tensor := fn_tensor_wfetch
 EQ_PARTS_fn_spec := fn_spec_noise fn_spec_threefry fn_fp32_mul fn_fp32_add
 EQ_HINTS_fn_spec := fn_spec_noise
 eq-parts-%: SYN_UNITS = $(EQ_PARTS_$*)
-eq-parts-%:
+eq-parts-%: | platform-check
 	@test -n "$(EQ_PARTS_$*)" || { echo "eq: no parts listed for $*"; exit 1; }
 	@rm -rf $(EQ_OUT)/parts/$*
 	@mkdir -p $(EQ_OUT)/parts/$*/eq
@@ -364,7 +383,7 @@ eq-parts-%:
 
 # A mutant that synthesis settles: the unit of a mutated copy of the tree (MUTANT_TREE) is
 # synthesized in that copy, and its netlist is proved equal to the RTL of this tree
-eq-mutant-%:
+eq-mutant-%: | platform-check
 	@test -d "$(MUTANT_TREE)" || { echo "eq-mutant: give MUTANT_TREE=DIR"; exit 1; }
 	@rm -rf $(EQ_OUT)/mutant/$*
 	@mkdir -p $(EQ_OUT)/mutant/$*
@@ -379,7 +398,7 @@ GATESIM_OUT := $(BUILD)/gatesim
 GATESIM_TIMEOUT ?= 3600
 GATESIM_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATESIM_CELLS = $(sort $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v)) $(GATESIM_CELL_DIR)/empty.v
-gatesim: $(addprefix netlist-,$(GATESIM_UNITS))
+gatesim: $(addprefix netlist-,$(GATESIM_UNITS)) | platform-check
 	@mkdir -p $(GATESIM_OUT)
 	$(PYTHON) scripts/gatesim.py --out $(GATESIM_OUT) $(addprefix --cell ,$(GATESIM_CELLS)) \
 	  $(foreach unit,$(GATESIM_UNITS),$(unit)=$(UNIT_SYN_OUT)/$(unit)/$(unit).v)
@@ -389,7 +408,7 @@ gatesim: $(addprefix netlist-,$(GATESIM_UNITS))
 
 # One short decode on the whole design's netlist from make synth, from unknown state
 GATESIM_TOP_TIMEOUT ?= 14400
-gatesim-top:
+gatesim-top: | platform-check
 	@test -f $(SYN_OUT)/$(MAIN_BUILD).v || { echo "gatesim-top: no netlist $(SYN_OUT)/$(MAIN_BUILD).v, run make synth"; exit 1; }
 	@mkdir -p $(GATESIM_OUT)/top
 	$(PYTHON) scripts/gatesim.py --out $(GATESIM_OUT)/top --tests dv/gatesim/tests_top.list \

@@ -1132,6 +1132,14 @@ within 3,000 s and the routed ``fn_tensor`` none within 1,800 s. For both the
 checker could read none of the synthesis stages as hints, because the stages
 of these units are written compressed (``tools/README.rst``).
 
+Synthesis, layout, the equivalence targets and gate-level simulation read the
+ASAP7 platform of the layout flow (cell libraries, RAM macro libraries and
+cell models). Each of them first runs ``make platform-check``, which looks for
+the platform under ``FLOW_HOME`` or, when that variable is not set, at the
+flow's install path on our machines (``/opt/orfs/flow``). When neither holds
+the platform, or a file is missing, the target stops at once and names what
+it did not find.
+
 Part by part
 ~~~~~~~~~~~~
 
@@ -1246,6 +1254,12 @@ The rules that settle a row:
   ``scripts/mutants_run`` runs the seeds one at a time up to the first that
   fails, and each simulation ends at its first error. A build error or a
   wall-clock time-out does not kill.
+* A proof that cannot run (a missing tool, platform or input, or a crash)
+  ends as ``not-run``, and one without an answer as ``undecided``. Both fail
+  the run and count neither as survived nor as proved. For the rows proved by
+  ``make eq-mutant-UNIT``, ``scripts/mutants_run`` runs ``make
+  platform-check`` before the clean runs and prints its message, and those
+  proofs are then not started.
 * A row that survives needs a new check in its test, a proof of equivalence
   (the note ``equivalent: FILE``), or, for at most two rows, a waiver with its
   reason (``waived: REASON``).
