@@ -76,7 +76,7 @@ all: lint test elab
 help:
 	@echo "make lint | test [SIM=verilator] | test-one T=name | test-long | coverage | coverage-ci | formal | elab"
 	@echo "make synth | synth-UNIT | pnr | pnr-UNIT | eq | eq-UNIT | eq-routed-UNIT | eq-parts-UNIT | gatesim | gatesim-top | model"
-	@echo "make format-check | mutants UNITS=\"unit ...\" [IDS=M036-M085] | noise-bias | ci | clean"
+	@echo "make format-check | mutants UNITS=\"unit ...\" [IDS=M036-M085] | noise-bias | platform-check | ci | clean"
 	@echo "builds: $(BUILDS)"
 
 # Continuous integration: every step runs, also after a failure
