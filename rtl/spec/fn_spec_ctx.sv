@@ -173,6 +173,15 @@ module fn_spec_ctx
     if (withdraw_i && plan_q == PlanLaunch && !launch_accept_i) begin
       plan_d = PlanIdle;
     end
+
+    // Only the level-0 step of a tree reads the history as a draft step. Its read is let finish
+    // and its answer dropped, as after a fault.
+    if (withdraw_i && plan_q == PlanRead) begin
+      drop_d = 1'b1;
+      if (read_done_i) begin
+        plan_d = PlanIdle;
+      end
+    end
     if (squash_q && !abort_q && end_i) begin
       squash_d = 1'b0;
     end

@@ -301,8 +301,10 @@ module fn_spec_tree
   logic [NodeW-1:0] next_level;
 
   assign lost = level_planned_q && draft_status_i.plan == PlanIdle && !draft_status_i.busy;
-  assign drop = phase_q == TreeDraft
-      && (abort_i || draft_status_i.parked || draft_status_i.aborted || switch_pending_i || lost);
+  // A commit while the tree drafts comes from a target step that ran while the draft was down,
+  // and moves the root
+  assign drop = phase_q == TreeDraft && (abort_i || draft_status_i.parked
+      || draft_status_i.aborted || switch_pending_i || lost || commit_apply_i);
   assign fill = phase_q == TreeDraft && fill_due_q && settle_q == '0;
   assign next_level = level_q + NodeW'(1);
 
