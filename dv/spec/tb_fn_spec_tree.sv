@@ -150,6 +150,8 @@ module tb_fn_spec_tree;
 
   // Pending commit and its outcome
   int pc_kv, pc_r, pc_root;
+  int commit_model_at = -10;
+  int commit_prev_top;
   token_t pc_pending[MostPending];
   bit pc_tree;
   int expect_commit;
@@ -161,6 +163,11 @@ module tb_fn_spec_tree;
   int stat_switches, stat_eos_stops, stat_limit_stops, stat_user_stops, stat_wraps;
   int stat_changes_pending[4];
   int stat_switch_drops;
+
+  // Park of the draft once a run, after a few verifies and with tokens pending
+  int park_after;
+  int run_verifies;
+  bit run_parked;
   int stat_shapes[5];
   int stat_accepted;
 
@@ -427,6 +434,7 @@ module tb_fn_spec_tree;
           step_t expected;
           expected = expect_verify();
           stat_verifies++;
+          run_verifies++;
           if (m_r != 0) stat_pending_verifies++;
           if (step != expected) fail($sformatf("tree verify %p, expected %p", step, expected));
         end else begin
@@ -459,6 +467,14 @@ module tb_fn_spec_tree;
           end
         end
       end
+    end else if (cycle == commit_model_at + 1 && !m_switch_pending &&
+                 int'(step.position) + int'(step.tokens) > commit_prev_top) begin
+      // Launched in the cycle the commit landed, from the old root or chain, so the commit
+      // marks it stale and only its KV writes count
+      m_kind[ctx] = KindChain;
+      m_step_stale[ctx] = 1'b1;
+      read_seen = 1'b0;
+      read_index.delete();
     end else begin
       bit level_zero;
       if (run_cfg.mode == ModeTargetOnly && m_tree == TreeIdle)
@@ -755,9 +771,10 @@ module tb_fn_spec_tree;
   endfunction
 
   function automatic void model_commit();
-    bit had_pending;
+    commit_model_at = cycle;
+    commit_prev_top = top_now();
     m_kv = pc_kv;
-    m_r  = pc_r;
+    m_r = pc_r;
     for (int slot = 0; slot < pc_r; slot++) m_pending[slot] = pc_pending[slot];
     m_gen = pc_gen;
     m_c = pc_c;
@@ -769,11 +786,12 @@ module tb_fn_spec_tree;
       end
       m_stopping = 1'b1;
     end
-    if (pc_tree) m_tree = TreeIdle;
+    if (pc_tree || m_tree == TreeDrafting) m_tree = TreeIdle;
     if (m_v_known && m_v > top_now()) m_v = top_now();
     m_j = 0;
     m_round = 1'b0;
-    if (m_step_active[Draft] && m_kind[Draft] == KindChain && run_cfg.mode != ModeParallel)
+    if (m_step_active[Draft] && (m_kind[Draft] == KindChain && run_cfg.mode != ModeParallel ||
+        m_kind[Draft] == KindLevelZero || m_kind[Draft] == KindLevel))
       m_step_stale[Draft] = 1'b1;
     if (run_cfg.mode == ModeParallel) m_v_known = 1'b0;
     pc_valid = 1'b0;
@@ -1011,7 +1029,6 @@ module tb_fn_spec_tree;
   // Faults
   int abort_timer[NumCtx];
   bit abort_retry[NumCtx];
-  int park_at;
 
   function automatic void sched_kill(int ctx);
     if (s_phase[ctx] == SchedBeats || s_phase[ctx] == SchedDelay) begin
@@ -1150,7 +1167,8 @@ module tb_fn_spec_tree;
         fault_now[ctx] = 1'b0;
         due = m_active && !m_parked[ctx] && !m_abort[ctx] && squash_timer == 0 &&
             ((fault_rate != 0 && $urandom_range(fault_rate, 0) == 0 && s_phase[ctx] != SchedIdle) ||
-            (scenario == ScenarioPark && ctx == Draft && run_cycles == park_at));
+            (scenario == ScenarioPark && ctx == Draft && !run_parked &&
+             run_verifies >= park_after && m_r != 0));
         if (abort_timer[ctx] != 0) begin
           if (--abort_timer[ctx] == 0) begin
             squash_done[ctx]   <= 1'b1;
@@ -1171,6 +1189,7 @@ module tb_fn_spec_tree;
           model_abort(ctx);
           abort_timer[ctx] = $urandom_range(40, 4);
           abort_retry[ctx] = scenario == ScenarioPark ? ctx != Draft : $urandom_range(9, 0) != 0;
+          if (scenario == ScenarioPark && ctx == Draft) run_parked = 1'b1;
           stat_faults++;
         end
       end
@@ -1251,7 +1270,9 @@ module tb_fn_spec_tree;
             finish_test("tb_fn_spec_tree");
           end else begin
             start_run();
-            park_at = $urandom_range(4000, 300);
+            park_after = $urandom_range(8, 2);
+            run_verifies = 0;
+            run_parked = 1'b0;
             parked_cycles = 0;
             idle_cycles = 0;
           end
