@@ -74,12 +74,19 @@ module fn_spec_tree
   assign nodes_kept = shape_i.nodes == '0 ? NodeW'(1)
       : (shape_i.nodes > room ? room : shape_i.nodes);
 
-  always_ff @(posedge clk_i) begin
-    if (begin_i) begin
-      parent_q <= shape_i.parent;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (begin_i) begin
       for (int node = 1; node <= Nodes; node++) begin
         valid_q[node] <= NodeW'(node) <= nodes_kept;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (begin_i) begin
+      parent_q <= shape_i.parent;
       root_q <= run_i.committed;
       root_lane_q <= NodeW'(begin_tokens_i - 4'd1);
     end
