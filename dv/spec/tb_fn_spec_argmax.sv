@@ -52,10 +52,14 @@ module tb_fn_spec_argmax;
     int channel[Ranks];
   } lane_top_t;
 
-  int tie_ranks = 0;
-  int adjacent_ties = 0;
-  int zero_ties = 0;
-  int lower_after_higher = 0;
+  typedef struct {
+    int tie_ranks;
+    int adjacent_ties;
+    int zero_ties;
+    int lower_after_higher;
+  } tie_count_t;
+
+  tie_count_t ties = '{default: 0};
 
   function automatic void top_clear(ref lane_top_t top);
     top.count = 0;
@@ -68,7 +72,8 @@ module tb_fn_spec_argmax;
   endfunction
 
   // last_channel is the channel of the context's beat in the cycle before, or -1
-  function automatic void top_fold(ref lane_top_t top, input fp32_bits_t value, input int channel,
+  function automatic void top_fold(ref lane_top_t top, ref tie_count_t counts,
+                                   input fp32_bits_t value, input int channel,
                                    input int last_channel);
     int place;
     if (is_nan(value)) return;
@@ -78,10 +83,10 @@ module tb_fn_spec_argmax;
     end
     for (int rank = 0; rank < top.count; rank++) begin
       if (value_of(value) == value_of(top.value[rank]) && place < Ranks) begin
-        tie_ranks++;
-        if (top.channel[rank] == last_channel) adjacent_ties++;
-        if (value_of(value) == 0.0 && value != top.value[rank]) zero_ties++;
-        if (channel < top.channel[rank]) lower_after_higher++;
+        counts.tie_ranks++;
+        if (top.channel[rank] == last_channel) counts.adjacent_ties++;
+        if (value_of(value) == 0.0 && value != top.value[rank]) counts.zero_ties++;
+        if (channel < top.channel[rank]) counts.lower_after_higher++;
       end
     end
     if (place >= Ranks) return;
@@ -228,7 +233,7 @@ module tb_fn_spec_argmax;
       end else begin
         beat.logits[lane] = logit_for(peak[ctx][lane], wanted[ctx][lane], channel, 3);
       end
-      top_fold(model[ctx][lane], beat.logits[lane], channel, previous);
+      top_fold(model[ctx][lane], ties, beat.logits[lane], channel, previous);
     end
     last_channel[ctx] = channel;
     last_sent[ctx] = cycle;
@@ -442,24 +447,24 @@ module tb_fn_spec_argmax;
           && phase[0] == JobIdle && phase[1] == JobIdle) begin
         finished = 1'b1;
         if (results_checked == 0 || squashes == 0 || big_checked < NumCtx * big_per_ctx
-            || ranked_checked == 0 || adjacent_ties == 0 || zero_ties == 0
-            || lower_after_higher == 0 || handoff_same_cycle == 0) begin
+            || ranked_checked == 0 || ties.adjacent_ties == 0 || ties.zero_ties == 0
+            || ties.lower_after_higher == 0 || handoff_same_cycle == 0) begin
           fail($sformatf(
                "coverage: %0d results, %0d ranked, %0d squashes, %0d big results, %0d ties next to each other, %0d zero ties, %0d lower channels after higher, %0d HANDOFFs with the last beat",
                results_checked,
                ranked_checked,
                squashes,
                big_checked,
-               adjacent_ties,
-               zero_ties,
-               lower_after_higher,
+               ties.adjacent_ties,
+               ties.zero_ties,
+               ties.lower_after_higher,
                handoff_same_cycle
                ));
         end
         $display(
             "tb_fn_spec_argmax: %0d results (%0d ranked), %0d ranks, %0d ties at the ranks (%0d with the beat just before, %0d of +0 and -0 or subnormals, %0d lower channel after a higher), %0d squashes, %0d stale beats, %0d HANDOFFs with the last beat",
-            results_checked, ranked_checked, ranks_checked, tie_ranks, adjacent_ties, zero_ties,
-            lower_after_higher, squashes, stale_sent, handoff_same_cycle);
+            results_checked, ranked_checked, ranks_checked, ties.tie_ranks, ties.adjacent_ties,
+            ties.zero_ties, ties.lower_after_higher, squashes, stale_sent, handoff_same_cycle);
         if (errors == 0) $display("PASS tb_fn_spec_argmax");
         else $display("FAIL tb_fn_spec_argmax: %0d mismatches", errors);
         $finish;

@@ -680,7 +680,7 @@ module tb_fn_vec;
       ctx_cfg[context_index] = '0;
       ctx_cfg[context_index].kv_cap_log2 = 4'(cap_log2);
     end
-    return int unsigned'(position + tokens - start);
+    return 32'(position + tokens - start);
   endfunction
 
   // Target verify: r pending lanes and the root at consecutive positions from P, then node i at
