@@ -452,6 +452,7 @@ task automatic end_pulses();
   squash_done <= '0;
   hist_rsp_valid <= 1'b0;
   argmax_valid <= 1'b0;
+  load_start <= 1'b0;
   load_done <= 1'b0;
 endtask
 

@@ -202,6 +202,7 @@ module tb_fn_spec_parallel;
   // Program switch
   bit w_pending;
   bit w_race;
+  int w_load_at = -1;
   int w_verifies;
   int stat_switches, stat_races;
   int stat_dropped_switches = 0;
@@ -919,13 +920,23 @@ module tb_fn_spec_parallel;
         run_cycles++;
         if (run_cfg.mode == ModeParallel) parallel_seen = cycle;
         // A new program only after the draft has caught up with the last one and drafted
-        if (scenario == ScenarioSwitch && !w_pending && m_prompt_done &&
+        // Most loads complete a while after their start, and some at once
+        if (scenario == ScenarioSwitch && !w_pending && w_load_at < 0 && m_prompt_done &&
             stat_verifies > w_verifies + 1 && $urandom_range(
                 400, 0
             ) == 0) begin
+          if ($urandom_range(3, 0) != 0) begin
+            load_start <= 1'b1;
+            w_load_at = cycle + $urandom_range(300, 20);
+          end else begin
+            w_load_at = cycle;
+          end
+        end
+        if (w_load_at >= 0 && cycle >= w_load_at) begin
           load_done <= 1'b1;
           w_pending  = 1'b1;
           w_verifies = stat_verifies;
+          w_load_at  = -1;
         end
         // The draft plans only while it is idle in a drafting mode, so RUN_CFG written while a
         // draft step runs, or in target-only mode, is the one its next plan reads

@@ -350,21 +350,31 @@ module fn_spec
     );
   end
 
-  // History window of a pending program switch
+  // History window of a draft program switch
   logic window_request, window_busy;
   pos_t window_index;
   logic [3:0] window_count;
+  pos_t history_end;
+
+  // After the prompt the history holds c at entry Lt too
+  assign history_end = prompt_done_q ? committed_q + pos_t'(1) : prompt_len_q;
 
   fn_spec_window u_window (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .start_i         (start_ok),
       .active_i        (run_active_q && !stopping_q),
+      .load_start_i    (draft_load_start_i),
+      .load_done_i     (draft_load_done_i),
       .switch_pending_i(draft_state.switch_pending),
       .floor_i         (floor),
       .floor_valid_i   (floor_valid),
-      .limit_i         (draft_limit),
+      .history_end_i   (history_end),
       .switch_end_i    (switch_end),
+      .commit_i        (commit_apply),
+      .commit_entry_i  (record_q.entry),
+      .commit_count_i  (record_q.count),
+      .commit_tokens_i (record_q.tokens),
       .read_request_o  (window_request),
       .read_index_o    (window_index),
       .read_count_o    (window_count),

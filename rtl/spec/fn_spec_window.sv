@@ -1,9 +1,9 @@
-// History window of a pending program switch. While a switch of the draft's program is pending,
-// we read the committed entries from the window floor F onwards into sixteen slots, one per entry
-// modulo 16, ahead of the switch's catch-up step. That step then launches from the slots, so a
-// restart after a squash need not wait for the token history. The slots hold entries lo to hi - 1,
-// and each read extends hi by up to eight entries towards min(F + 16, limit), so one commit can
-// move F without leaving the window.
+// History window of a draft program switch. From the start of a program load of the draft until
+// the switch it makes is taken, we read the committed entries from the window floor F onwards
+// into sixteen slots, one per entry modulo 16, ahead of the switch's catch-up step. That step
+// then launches from the slots, so a restart after a squash need not wait for the token history.
+// The slots hold entries lo to hi - 1, each read extends hi by up to eight entries towards
+// min(F + 16, end of the history), and a commit that lands at hi adds its own tokens.
 
 `include "fn_assert.svh"
 
@@ -16,11 +16,19 @@ module fn_spec_window
 
     input logic start_i,
     input logic active_i,
+    input logic load_start_i,
+    input logic load_done_i,
     input logic switch_pending_i,
     input pos_t floor_i,
     input logic floor_valid_i,
-    input pos_t limit_i,
+    input pos_t history_end_i,
     input pos_t switch_end_i,
+
+    // Commits
+    input logic                    commit_i,
+    input pos_t                    commit_entry_i,
+    input logic   [           3:0] commit_count_i,
+    input token_t [TokenLanes-1:0] commit_tokens_i,
 
     // History reads
     output logic                    read_request_o,
@@ -38,6 +46,7 @@ module fn_spec_window
 
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+  localparam int unsigned RoomW = $clog2(DraftSlots + 1);
 
   pos_t low_d, low_q;
   pos_t high_d, high_q;
@@ -49,13 +58,30 @@ module fn_spec_window
   logic [3:0] read_count_d, read_count_q;
   pos_t read_end_d, read_end_q;
   logic [SettleW-1:0] settle_d, settle_q;
+  logic loading_q;
 
-  // Next read, three stages from the floor and the limit. A decision formed from a floor or limit
-  // that has moved since still reads committed entries only, because the limit never falls
-  // during a run, so it is taken as it is and corrected by the next one. The window itself must
-  // not move under a decision, which the settle count makes sure of.
+  // A load reads for at least one LPDDR latency, so following it from its start lets the window
+  // fill before the switch is pending, whenever the load completes
+  logic follow;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loading_q <= 1'b0;
+    end else if (load_start_i) begin
+      loading_q <= 1'b1;
+    end else if (load_done_i) begin
+      loading_q <= 1'b0;
+    end
+  end
+
+  assign follow = active_i && (switch_pending_i || loading_q);
+
+  // Next read, three stages from the floor and the end of the history. A decision formed from a
+  // floor or end that has moved since still reads committed entries only, because the end never
+  // falls during a run, so it is taken as it is and corrected by the next one. The window itself
+  // must not move under a decision, which the settle count makes sure of.
   logic wanted_a, outside_a;
-  pos_t floor_a, limit_a, window_end_a;
+  pos_t floor_a, end_a, window_end_a;
   logic wanted_b, reset_b;
   pos_t from_b, end_b;
   logic wanted_c, reset_c, ahead_c;
@@ -72,7 +98,7 @@ module fn_spec_window
       wanted_b <= 1'b0;
       wanted_c <= 1'b0;
     end else begin
-      wanted_a <= active_i && switch_pending_i && floor_valid_i;
+      wanted_a <= follow && floor_valid_i;
       wanted_b <= wanted_a;
       wanted_c <= wanted_b;
     end
@@ -81,12 +107,12 @@ module fn_spec_window
   always_ff @(posedge clk_i) begin
     outside_a <= floor_i < low_q || floor_i > high_q;
     floor_a <= floor_i;
-    limit_a <= limit_i;
+    end_a <= history_end_i;
     window_end_a <= floor_i + pos_t'(DraftSlots);
 
     reset_b <= outside_a;
     from_b <= outside_a ? floor_a : high_q;
-    end_b <= window_end_a < limit_a ? window_end_a : limit_a;
+    end_b <= window_end_a < end_a ? window_end_a : end_a;
     floor_b <= floor_a;
 
     reset_c <= reset_b;
@@ -96,10 +122,15 @@ module fn_spec_window
     floor_c <= floor_b;
   end
 
-  // Reads and the window
-  logic issue;
+  // Reads, commits and the window
+  logic issue, append;
+  logic [RoomW-1:0] room;
+  logic [3:0] append_count;
 
-  assign issue = wanted_c && ahead_c && active_i && switch_pending_i && !busy_q && settle_q == '0;
+  assign issue = wanted_c && ahead_c && follow && !busy_q && settle_q == '0;
+  assign append = commit_i && !issue && !busy_q && settle_q == '0 && commit_entry_i == high_q;
+  assign room = RoomW'(DraftSlots) - (RoomW'(high_q) - RoomW'(low_q));
+  assign append_count = RoomW'(commit_count_i) < room ? commit_count_i : 4'(room);
 
   always_comb begin
     low_d = low_q;
@@ -144,6 +175,18 @@ module fn_spec_window
         end
         high_d = read_end_q;
       end
+      settle_d = SettleW'(SettleCycles);
+    end
+
+    // Early in a run the window reaches the end of the history, and the commit's tokens are the
+    // next entries. Taking them here saves a read of what the controller has just written.
+    if (append) begin
+      for (int lane = 0; lane < TokenLanes; lane++) begin
+        if (4'(lane) < append_count) begin
+          slots_d[commit_entry_i[DraftSlotW-1:0]+DraftSlotW'(lane)] = commit_tokens_i[lane];
+        end
+      end
+      high_d   = high_q + pos_t'(append_count);
       settle_d = SettleW'(SettleCycles);
     end
 
@@ -210,5 +253,6 @@ module fn_spec_window
   `FN_ASSERT(done_only_busy_a, read_done_i |-> busy_q && !request_q)
   `FN_ASSERT(read_count_range_a,
              request_q |-> read_count_q >= 4'd1 && read_count_q <= 4'(TokenLanes))
+  `FN_ASSERT(append_not_reading_a, append |-> !read_done_i)
 
 endmodule
