@@ -479,6 +479,8 @@ Test                                Scenario
 ``tb_fn_npu_switch_verify``         the other draft model armed during verifies, with the
                                     running model's value appends held, so a squash meets the
                                     pending switch and restarts as its catch-up (below)
+``tb_fn_npu_load_restart``          a draft program load completing 0, half and one LPDDR
+                                    read latency before a rejection squash (below)
 ==================================  ===========================================================
 
 ``tb_fn_npu_reject0_inflight`` (seeds 1 to 3) holds, at each verify, the
@@ -497,6 +499,34 @@ least one squash must meet the pending switch, so its restart is the switch's
 catch-up from the window floor, fed from the history window read ahead, and
 LAST_RESTART of every squash must be at most 100. Each seed sees two such
 squashes, restarted 14 to 16 cycles after the released write response.
+
+``tb_fn_npu_load_restart`` (seeds 1 to 3, depth 2, hidden 64, one layer)
+places the completion of a draft program load just before a rejection squash.
+The random draft runs, and at a verify the testbench holds the running
+model's first value ring (so its step is still running at the commit), the
+read data of the VQ copy's program and the write response of the verify's
+history write, and then arms the VQ copy, which starts the load. Once the
+history write is out, the program is let go, and the history write is let go
+so that the squash request follows the load's completion by 0, 77 and 154
+cycles (0, half and one mean read latency) in three placements, each within
+8 cycles. The draft's held appends are let go up to 40 cycles after the squash
+request, and the random draft is armed again before the next placement. The
+memory timing is fixed during a placement. In each placement the switch must
+be pending at the squash request, the restarted step must run the VQ copy,
+LAST_RESTART must equal the testbench's own count, and both must be at most
+100. The token stream, the counts and the appends of the history-fed draft
+steps are checked as in every run of the table.
+
+Each seed places all three loads in its first three attempts, the load
+completing 5, 77 and 154 cycles before the squash request and 18 to 192
+cycles before the last write response. Every restart is 14 cycles by
+LAST_RESTART and by the testbench's count, and the restarted step asks for
+its first data 20 cycles after the last write response. A copy of the
+controller that starts the window's reads only at the load's completion, and
+ends the window at Lt instead of Lt + 1, fails the test: it restarts 304 to
+331 cycles after the last write response with the load 5 cycles before the
+squash, 138 to 167 cycles with the load 77 cycles before, and 14 cycles with
+the load 154 cycles before (seeds 1 to 3).
 
 Stochastic sampling
 ~~~~~~~~~~~~~~~~~~~
@@ -1356,10 +1386,11 @@ follow these readings:
 * The restart budget of 100 cycles holds also when the restarted step needs a
   token-history read. The only such restart is the catch-up of a pending
   draft model switch, which takes its tokens from the history window read
-  ahead from the load's completion ("Program switch" in the speculation
-  controller's page). A load that completes less than one LPDDR read latency
-  before the restart still leaves the restart waiting for that read, and no
-  test places a load there.
+  ahead from the load's start ("Program switch" in the speculation
+  controller's page). ``tb_fn_npu_load_restart`` places the load's completion
+  up to one read latency before the squash. It does not place a load whose
+  start finds the history port busy for longer than the load takes beyond one
+  read latency, which can still leave the restart waiting for the window.
 * Whether a host abort uses a retry is not stated. The tests give budgets
   that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
   accepts a park after its 256th abort with RETRY_BUDGET 255.

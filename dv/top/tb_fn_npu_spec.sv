@@ -1873,6 +1873,307 @@ module tb_fn_npu_spec;
         cycle, armed_draft, u_monitor.step_position(t), u_monitor.step_tokens(t), model);
   endtask
 
+  // A draft program load that completes just before a rejection squash. While the random draft
+  // runs a step of a verify, the VQ copy is armed with the reads of its program held, the
+  // draft's first value ring held so that its step is still running at the commit, and the
+  // write response of the commit's history write held. Once that write is out, the program is
+  // let go, and the history write follows so that the squash request comes the set distance
+  // after the load's completion. The restart is then the switch's catch-up, measured like every
+  // other restart. The random draft is armed again before the next placement. The memory latency
+  // is fixed during a placement, so the distance is met to a few cycles.
+  localparam int unsigned LoadPlacements = 3;
+  localparam int unsigned LoadPlaceSlack = 8;
+  localparam int unsigned LoadWaitLimit = 20_000;
+  localparam int LoadWriteDue = 200;
+  localparam int RandomDraft = 1;
+  localparam int VqDraft = 2;
+
+  typedef struct {
+    int distance;
+    longint load_done;
+    longint squash;
+    bit pending;
+    longint last_response;
+    int restarted;
+    int model;
+    int position;
+    longint first_request;
+    int register_count;
+    int testbench_count;
+  } load_place_t;
+
+  load_place_t load_placed[$];
+  int unsigned load_attempts = 0;
+  int unsigned load_misses = 0;
+  int load_verify = 0;
+  int load_release_lead = 5;
+  addr_t load_prog_lo = '0;
+  addr_t load_prog_hi = '0;
+  addr_t load_hist_lo = '0;
+  addr_t load_hist_hi = '0;
+
+  longint load_start_at = -1;
+  longint load_done_at = -1;
+  longint load_hist_aw_at = -1;
+  longint load_squash_at = -1;
+  bit load_squash_pending = 1'b0;
+  longint load_commit_at = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && scenario == "load_restart") begin
+      if (u_dut.prog_load_valid[1] && u_dut.prog_load_ready[1]) load_start_at = longint'(cycle);
+      if (u_dut.prog_load_done[1]) load_done_at = longint'(cycle);
+      if (lpw_req.aw_valid && lpw_rsp.aw_ready && lpw_req.aw.id.client == ClientHistory) begin
+        load_hist_aw_at = longint'(cycle);
+      end
+      if (u_dut.squash_req[1]) begin
+        load_squash_at = longint'(cycle);
+        load_squash_pending = u_dut.u_spec.draft_state.switch_pending;
+      end
+      if (u_dut.token_commit) load_commit_at = longint'(cycle);
+    end
+  end
+
+  // Program range of a draft model and the token history, from the case and the registers
+  task automatic load_ranges();
+    int fd;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] base_lo;
+    logic [31:0] base_hi;
+    logic [31:0] length;
+    logic [31:0] value;
+    fd = $fopen({case_dir, $sformatf("/draft%0d.txt", VqDraft)}, "r");
+    if (fd == 0) begin
+      fail($sformatf("no draft%0d.txt", VqDraft));
+      return;
+    end
+    base_lo = '0;
+    base_hi = '0;
+    length  = '0;
+    while ($fscanf(
+        fd, "%h %h", addr, data
+    ) == 2) begin
+      if (addr == CtxBank[1] + CtxProgBaseLo) base_lo = data;
+      if (addr == CtxBank[1] + CtxProgBaseHi) base_hi = data;
+      if (addr == CtxBank[1] + CtxProgLen) length = data;
+    end
+    $fclose(fd);
+    if (length == 0) fail("the VQ draft has no program length");
+    load_prog_lo = addr_t'({base_hi, base_lo});
+    load_prog_hi = load_prog_lo + addr_t'(length) * 16;
+    host.read_value(RegHistBaseLo, base_lo);
+    host.read_value(RegHistBaseHi, base_hi);
+    host.read_value(RegHistSizeLog2, value);
+    load_hist_lo = addr_t'({base_hi, base_lo});
+    load_hist_hi = load_hist_lo + (addr_t'(4) << value[4:0]);
+  endtask
+
+  task automatic load_hold(int model, bit hold);
+    hold_value_ring(model, hold);
+    if (hold) begin
+      u_lpddr.add_hold_range(load_prog_lo, load_prog_hi, 1'b1, 1'b0);
+      u_lpddr.add_hold_range(load_hist_lo, load_hist_hi, 1'b0, 1'b1);
+    end else begin
+      u_lpddr.release_hold_range(load_prog_lo, load_prog_hi);
+      u_lpddr.release_hold_range(load_hist_lo, load_hist_hi);
+    end
+  endtask
+
+  // Fixed latency without back-pressure or refresh. Data and responses stay out of order, so
+  // the held bursts block nothing else.
+  task automatic load_timing(bit fixed);
+    u_lpddr.set_latency(u_lpddr.MeanLatency, fixed ? 0 : u_lpddr.LatencySpread);
+    u_lpddr.set_backpressure(fixed ? 0 : u_lpddr.BackpressurePct);
+    if (fixed) u_lpddr.set_refresh(0, 0);
+    else u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+  endtask
+
+  task automatic load_wait(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      if (irq === 1'b1 && i % 16 == 0) service_irq();
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic load_restart_scenario();
+    int t;
+    int distance;
+    bit armed;
+    longint unsigned start;
+    longint unsigned released;
+    longint commits_before;
+    load_place_t place;
+    logic [31:0] value;
+    if (load_placed.size() >= LoadPlacements) return;
+    if (!target_verifying() || !draft_running()) return;
+    t = u_monitor.step_of(0);
+    if (t == load_verify) return;
+    load_verify = t;
+    if (load_prog_hi == '0) load_ranges();
+
+    // The VQ copy accepts every draft, so the random draft is armed again first
+    if (draft_model() != RandomDraft) begin
+      arm_draft(RandomDraft, armed);
+      if (armed) begin
+        $display("%0d: random draft armed again during the verify at %0d", cycle,
+                 u_monitor.step_position(t));
+      end
+      return;
+    end
+
+    // Holds, then the arm that starts the load
+    distance = int'(load_placed.size()) * int'(u_lpddr.latency_mean) / 2;
+    load_timing(1'b1);
+    load_hold(RandomDraft, 1'b1);
+    load_start_at = -1;
+    load_done_at = -1;
+    load_hist_aw_at = -1;
+    load_squash_at = -1;
+    arm_draft(VqDraft, armed);
+    if (!armed) begin
+      load_hold(RandomDraft, 1'b0);
+      load_timing(1'b0);
+      return;
+    end
+    load_attempts++;
+    start = cycle;
+
+    // The verify's history write is out and held, with the load still waiting for its program
+    while ((load_hist_aw_at < longint'(start) || load_start_at < 0) && !done &&
+           cycle - start < HoldLimit) begin
+      load_wait(4);
+    end
+    if (load_hist_aw_at < longint'(start) || load_start_at < 0 || load_done_at >= 0) begin
+      $display("%0d: load placement %0d: no history write of the verify under the hold", cycle,
+               load_attempts);
+      load_hold(RandomDraft, 1'b0);
+      load_timing(1'b0);
+      load_misses++;
+      return;
+    end
+
+    // The load completes, and the commit lands so that the squash request follows the distance
+    // later. The write's response is first given time to be due, so only the hold delays it.
+    load_wait(LoadWriteDue);
+    u_lpddr.release_hold_range(load_prog_lo, load_prog_hi);
+    released = cycle;
+    while (load_done_at < 0 && cycle - released < LoadWaitLimit) load_wait(1);
+    if (load_done_at < 0) begin
+      fail("the held draft program never loaded");
+      load_hold(RandomDraft, 1'b0);
+      load_timing(1'b0);
+      return;
+    end
+    while (longint'(cycle) < load_done_at + distance - load_release_lead) load_wait(1);
+    commits_before = load_commit_at;
+    u_lpddr.release_hold_range(load_hist_lo, load_hist_hi);
+    released = cycle;
+    while (load_squash_at < longint'(released) && !(load_commit_at != commits_before &&
+                                                     cycle > load_commit_at + 4) &&
+           cycle - released < LoadWaitLimit) begin
+      load_wait(1);
+    end
+    if (load_squash_at >= longint'(released)) begin
+      load_release_lead = int'(load_squash_at - longint'(released));
+    end
+
+    // The squashed step's appends drain it a few cycles later
+    repeat ($urandom_range(40)) @(posedge clk);
+    hold_value_ring(RandomDraft, 1'b0);
+    if (load_squash_at < longint'(released)) begin
+      $display("%0d: load placement %0d: the commit squashed nothing", cycle, load_attempts);
+      load_timing(1'b0);
+      load_misses++;
+      return;
+    end
+    place.distance = distance;
+    place.load_done = load_done_at;
+    place.squash = load_squash_at;
+    place.pending = load_squash_pending;
+    if (place.squash <= place.load_done ||
+        place.squash - place.load_done < longint'(distance) - longint'(LoadPlaceSlack) ||
+        place.squash - place.load_done > longint'(distance + LoadPlaceSlack)) begin
+      $display("%0d: load placement %0d: load done %0d cycles before the squash, aimed at %0d",
+               cycle, load_attempts, place.squash - place.load_done, distance);
+      load_timing(1'b0);
+      load_misses++;
+      return;
+    end
+
+    // Restarted step, at the ports and by LAST_RESTART
+    place.restarted = 0;
+    start = cycle;
+    while (place.restarted == 0 && !done && cycle - start < LoadWaitLimit) begin
+      int id = u_monitor.step_of(1);
+      if (id != 0 && u_monitor.step_start(id) >= place.squash) place.restarted = id;
+      else load_wait(1);
+    end
+    load_wait(200);
+    load_timing(1'b0);
+    if (place.restarted == 0) begin
+      fail($sformatf("load placement at %0d cycles: no restarted draft step", distance));
+      return;
+    end
+    place.model = u_monitor.st_model[place.restarted];
+    place.position = u_monitor.step_position(place.restarted);
+    place.last_response = u_monitor.step_previous_response(place.restarted);
+    place.first_request = u_monitor.step_start(place.restarted);
+    host.read_value(RegLastRestart, value);
+    place.register_count  = int'(value);
+    place.testbench_count = expected_restart;
+    load_placed.push_back(place);
+    $display(
+        "%0d: load done %0d cycles before the squash request (switch %s), restarted step %0d runs model %0d at %0d, LAST_RESTART %0d, testbench %0d, first data request %0d cycles after the last write response",
+        cycle, place.squash - place.load_done, place.pending ? "pending" : "not pending",
+        place.restarted, place.model, place.position, place.register_count, place.testbench_count,
+        place.first_request - place.last_response);
+  endtask
+
+  task automatic load_restart_results();
+    foreach (load_placed[i]) begin
+      load_place_t r = load_placed[i];
+      $display(
+          "MEASURE load_restart distance %0d: load done %0d cycles before the squash request and %0d before the last write response, LAST_RESTART %0d, testbench %0d, first data request %0d",
+          r.distance, r.squash - r.load_done, r.last_response - r.load_done, r.register_count,
+          r.testbench_count, r.first_request - r.last_response);
+      if (!r.pending) begin
+        fail($sformatf(
+             "load %0d cycles before the squash: no switch pending at the squash",
+             r.squash - r.load_done
+             ));
+      end
+      if (r.model != VqDraft) begin
+        fail($sformatf(
+             "restart after the load: step %0d runs model %0d, expected the new %0d",
+             r.restarted,
+             r.model,
+             VqDraft
+             ));
+      end
+      if (r.register_count != r.testbench_count) begin
+        fail($sformatf(
+             "LAST_RESTART %0d after the load, the testbench counts %0d",
+             r.register_count,
+             r.testbench_count
+             ));
+      end
+      if (r.register_count > int'(RestartBudget) || r.testbench_count > int'(RestartBudget)) begin
+        fail($sformatf(
+             "restart %0d cycles after the last write response with the load done %0d cycles before the squash, over %0d",
+             r.testbench_count,
+             r.squash - r.load_done,
+             RestartBudget
+             ));
+      end
+    end
+    $display("MEASURE load_restart %0d of %0d placements in %0d attempts, %0d missed",
+             load_placed.size(), LoadPlacements, load_attempts, load_misses);
+    if (load_placed.size() < LoadPlacements) begin
+      fail($sformatf("%0d of %0d load placements made", load_placed.size(), LoadPlacements));
+    end
+  endtask
+
   // LM head of the target at the ports: from the first request of its weight stream in a step
   // to that step's token-history write. The same case runs greedy and then stochastic from
   // reset, target-only and with fixed memory timing, so the runs differ only in the race.
@@ -2528,6 +2829,7 @@ module tb_fn_npu_spec;
         "depth_zero": depth_zero_scenario();
         "settings": settings_scenario();
         "switch_verify": switch_verify_scenario();
+        "load_restart": load_restart_scenario();
         "switch_first_launch": ;
         default: begin
           fail({"unknown scenario ", scenario});
@@ -2665,6 +2967,7 @@ module tb_fn_npu_spec;
       if (switch_squashes == 0) fail("no squash met a pending draft model switch");
       if (restarts_read == 0) fail("no restart measured after a squash");
     end
+    if (scenario == "load_restart") load_restart_results();
     if (scenario == "switch_first_launch") begin
       $display("MEASURE switch %0d runs with the ARM at its distance from the first launch",
                switch_runs);
