@@ -518,7 +518,7 @@ LAST_RESTART must equal the testbench's own count, and both must be at most
 steps are checked as in every run of the table.
 
 Each seed places all three loads in its first three attempts, the load
-completing 5, 77 and 154 cycles before the squash request and 18 to 192
+completing 5, 77 and 154 cycles before the squash request and 37 to 185
 cycles before the last write response. Every restart is 14 cycles by
 LAST_RESTART and by the testbench's count, and the restarted step asks for
 its first data 20 cycles after the last write response. A copy of the

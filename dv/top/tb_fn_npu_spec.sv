@@ -987,8 +987,29 @@ module tb_fn_npu_spec;
   int switch_first_id = 0;
   int unsigned switch_base_switches = 0;
 
-  // Register port and launch in one block, so their cycles compare exactly
+  // Events of tb_fn_npu_load_restart's placements
+  longint load_start_at = -1;
+  longint load_done_at = -1;
+  longint load_hist_aw_at = -1;
+  longint load_squash_at = -1;
+  bit load_squash_pending = 1'b0;
+  longint load_commit_at = -1;
+
+  // Register port, launch and load events in one block, so their cycles compare exactly. A block
+  // of its own would move the random seeds of every process declared after it.
   always @(posedge clk) begin
+    if (rst_n && scenario == "load_restart") begin
+      if (u_dut.prog_load_valid[1] && u_dut.prog_load_ready[1]) load_start_at = longint'(cycle);
+      if (u_dut.prog_load_done[1]) load_done_at = longint'(cycle);
+      if (lpw_req.aw_valid && lpw_rsp.aw_ready && lpw_req.aw.id.client == ClientHistory) begin
+        load_hist_aw_at = longint'(cycle);
+      end
+      if (u_dut.squash_req[1]) begin
+        load_squash_at = longint'(cycle);
+        load_squash_pending = u_dut.u_spec.draft_state.switch_pending;
+      end
+      if (u_dut.token_commit) load_commit_at = longint'(cycle);
+    end
     if (rst_n) begin
       if (lite.req.aw_valid && lite.rsp.aw_ready) begin
         if (lite.req.aw.addr == RegRunCtrl && lite.req.w.data[0]) switch_start_aw = longint'(cycle);
@@ -1911,28 +1932,6 @@ module tb_fn_npu_spec;
   addr_t load_prog_hi = '0;
   addr_t load_hist_lo = '0;
   addr_t load_hist_hi = '0;
-
-  longint load_start_at = -1;
-  longint load_done_at = -1;
-  longint load_hist_aw_at = -1;
-  longint load_squash_at = -1;
-  bit load_squash_pending = 1'b0;
-  longint load_commit_at = -1;
-
-  always @(posedge clk) begin
-    if (rst_n && scenario == "load_restart") begin
-      if (u_dut.prog_load_valid[1] && u_dut.prog_load_ready[1]) load_start_at = longint'(cycle);
-      if (u_dut.prog_load_done[1]) load_done_at = longint'(cycle);
-      if (lpw_req.aw_valid && lpw_rsp.aw_ready && lpw_req.aw.id.client == ClientHistory) begin
-        load_hist_aw_at = longint'(cycle);
-      end
-      if (u_dut.squash_req[1]) begin
-        load_squash_at = longint'(cycle);
-        load_squash_pending = u_dut.u_spec.draft_state.switch_pending;
-      end
-      if (u_dut.token_commit) load_commit_at = longint'(cycle);
-    end
-  end
 
   // Program range of a draft model and the token history, from the case and the registers
   task automatic load_ranges();
