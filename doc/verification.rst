@@ -523,9 +523,9 @@ cycles before the last write response. Every restart is 14 cycles by
 LAST_RESTART and by the testbench's count, and the restarted step asks for
 its first data 20 cycles after the last write response. A copy of the
 controller that starts the window's reads only at the load's completion, and
-ends the window at Lt instead of Lt + 1, fails the test: it restarts 304 to
-331 cycles after the last write response with the load 5 cycles before the
-squash, 138 to 167 cycles with the load 77 cycles before, and 14 cycles with
+ends the window at Lt instead of Lt + 1, fails the test: it restarts 308 to
+312 cycles after the last write response with the load 5 cycles before the
+squash, 136 to 170 cycles with the load 77 cycles before, and 14 cycles with
 the load 154 cycles before (seeds 1 to 3).
 
 Stochastic sampling
