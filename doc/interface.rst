@@ -1087,7 +1087,9 @@ faulted or parked draft or by a draft program switch keeps the pending tokens,
 and the draft catches up from its valid length by the usual rule. A tree in
 progress when the draft faults or is parked is dropped. A fault or abort in a
 draft level step relaunches the draft from its committed state and rebuilds
-the tree from level 0. A fault in the verify relaunches the verify with the
+the tree from level 0. The abort sets the draft's valid length to at most the
+root's position, as for any draft abort, so the new level-0 step computes the
+root again. A fault in the verify relaunches the verify with the
 same tree, which the controller keeps until the verify retires. Tree mode has
 no rejection squash, so the restart target applies to the squashes of the
 other modes unchanged.
