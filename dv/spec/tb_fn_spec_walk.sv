@@ -224,6 +224,17 @@ module tb_fn_spec_walk;
     end
   endfunction
 
+  task automatic drive_noise();
+    logic [$bits(walk_shape_t)-1:0] shape_bits;
+    for (int index = 0; index < $bits(shape_bits); index++) shape_bits[index] = 1'($urandom);
+    shape <= walk_shape_t'(shape_bits);
+    for (int lane = 0; lane < TokenLanes; lane++) begin
+      step_ids[lane] <= token_t'($urandom);
+      results[lane]  <= token_t'($urandom);
+    end
+    pending <= PendingW'($urandom);
+  endtask
+
   initial begin
     int runs;
     if (!$value$plusargs("cases=%d", runs)) runs = 4000;
@@ -237,16 +248,14 @@ module tb_fn_spec_walk;
     @(posedge clk);
     for (cases = 0; cases < runs; cases++) begin
       int latency;
+      @(negedge clk);
       make_case(shape_kind_e'(cases % 5));
       start <= 1'b1;
       @(posedge clk);
       start <= 1'b0;
 
-      // Inputs are taken at the start, so they may change at once
-      shape <= '0;
-      step_ids <= '0;
-      results <= '0;
-      pending <= '0;
+      // Inputs count only in the start cycle, so they carry noise in every other cycle
+      drive_noise();
       latency = 0;
       while (!done) begin
         @(posedge clk);
