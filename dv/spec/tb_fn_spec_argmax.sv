@@ -1,4 +1,5 @@
-// Argmax, top four and HANDOFF of the speculation controller, both contexts interleaved
+// Argmax, top four and HANDOFF of the speculation controller, both contexts interleaved, and the
+// step region that goes to the race with each beat
 
 module tb_fn_spec_argmax;
 
@@ -25,12 +26,22 @@ module tb_fn_spec_argmax;
   ctx_t result_ctx;
   token_t [TokenLanes-1:0] result_tokens;
   token_t [TokenLanes-1:0][Ranks-1:0] result_ranks;
+  logic [3:0] launch_tokens;
+  region_t launch_region;
+  pos_t race_entry;
+  logic [TokenLanes-1:0] race_lanes;
+  logic [TokenLanes-1:0][LaneOffsetW-1:0] race_offsets;
 
   fn_spec_argmax dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .epoch_i        (epoch),
       .clear_i        (clear),
+      .launch_tokens_i(launch_tokens),
+      .launch_region_i(launch_region),
+      .race_entry_o   (race_entry),
+      .race_lanes_o   (race_lanes),
+      .race_offsets_o (race_offsets),
       .argmax_valid_i (argmax_valid),
       .argmax_i       (argmax),
       .cmd_valid_i    (cmd_valid),
@@ -68,10 +79,12 @@ module tb_fn_spec_argmax;
   endfunction
 
   // last_channel is the channel of the context's beat in the cycle before, or -1
-  function automatic void top_fold(ref lane_top_t top, input fp32_bits_t value, input int channel,
-                                   input int last_channel);
+  // The list goes in and out by value, because Verilator takes no ref argument in a function that
+  // also counts into the testbench's variables
+  function automatic lane_top_t top_fold(lane_top_t top, fp32_bits_t value, int channel,
+                                         int last_channel);
     int place;
-    if (is_nan(value)) return;
+    if (is_nan(value)) return top;
     place = top.count;
     for (int rank = top.count - 1; rank >= 0; rank--) begin
       if (ahead_of(value, channel, top.value[rank], top.channel[rank])) place = rank;
@@ -84,7 +97,7 @@ module tb_fn_spec_argmax;
         if (channel < top.channel[rank]) lower_after_higher++;
       end
     end
-    if (place >= Ranks) return;
+    if (place >= Ranks) return top;
     for (int rank = Ranks - 1; rank > place; rank--) begin
       top.value[rank]   = top.value[rank-1];
       top.channel[rank] = top.channel[rank-1];
@@ -92,6 +105,7 @@ module tb_fn_spec_argmax;
     top.value[place]   = value;
     top.channel[place] = channel;
     if (top.count < Ranks) top.count++;
+    return top;
   endfunction
 
   // Jobs: one LM head per job, ended by a HANDOFF
@@ -134,6 +148,23 @@ module tb_fn_spec_argmax;
   int squashes = 0;
   int stale_sent = 0;
   int handoff_same_cycle = 0;
+
+  // Region side of a beat: the first entry after the base, the lanes below the token count and
+  // the lane offsets of the region given with the context's clear
+  typedef struct {
+    bit valid;
+    pos_t entry;
+    logic [TokenLanes-1:0] lanes;
+    logic [TokenLanes-1:0][LaneOffsetW-1:0] offsets;
+  } race_side_t;
+
+  race_side_t ctx_side[NumCtx];
+  int cleared_at[NumCtx];
+  race_side_t sent_side[2];
+  race_side_t next_side;
+  region_t next_region;
+  int next_tokens;
+  int sides_checked = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -228,7 +259,7 @@ module tb_fn_spec_argmax;
       end else begin
         beat.logits[lane] = logit_for(peak[ctx][lane], wanted[ctx][lane], channel, 3);
       end
-      top_fold(model[ctx][lane], beat.logits[lane], channel, previous);
+      model[ctx][lane] = top_fold(model[ctx][lane], beat.logits[lane], channel, previous);
     end
     last_channel[ctx] = channel;
     last_sent[ctx] = cycle;
@@ -310,6 +341,11 @@ module tb_fn_spec_argmax;
     epoch = '0;
     for (int ctx = 0; ctx < NumCtx; ctx++) epoch[ctx] = epoch_t'($urandom);
     clear = '0;
+    launch_tokens = '0;
+    launch_region = '0;
+    for (int ctx = 0; ctx < NumCtx; ctx++) cleared_at[ctx] = -1;
+    sent_side[0].valid = 1'b0;
+    sent_side[1].valid = 1'b0;
     argmax_valid = 1'b0;
     argmax = '0;
     cmd_valid = 1'b0;
@@ -357,6 +393,36 @@ module tb_fn_spec_argmax;
         phase[cmd_owner] = JobWait;
       end
 
+      // The region side shows two cycles after its beat was driven
+      if (sent_side[1].valid) begin
+        sides_checked++;
+        if (race_entry != sent_side[1].entry) begin
+          fail($sformatf("race entry %0d, expected %0d", race_entry, sent_side[1].entry));
+        end
+        if (race_lanes != sent_side[1].lanes) begin
+          fail($sformatf("race lanes %b, expected %b", race_lanes, sent_side[1].lanes));
+        end
+        if (race_offsets != sent_side[1].offsets) begin
+          fail($sformatf("race lane offsets %h, expected %h", race_offsets, sent_side[1].offsets));
+        end
+      end
+      sent_side[1] = sent_side[0];
+      sent_side[0].valid = 1'b0;
+
+      // A new region every cycle, which only a clear may take
+      next_region = '0;
+      next_region.base = pos_t'($urandom);
+      for (int lane = 0; lane < TokenLanes; lane++) begin
+        next_region.lane_offset[lane] = LaneOffsetW'($urandom);
+      end
+      next_tokens = $urandom_range(TokenLanes, 1);
+      launch_region <= next_region;
+      launch_tokens <= 4'(next_tokens);
+      next_side.valid   = 1'b1;
+      next_side.entry   = next_region.base + pos_t'(1);
+      next_side.offsets = next_region.lane_offset;
+      for (int lane = 0; lane < TokenLanes; lane++) next_side.lanes[lane] = lane < next_tokens;
+
       // Drive
       clear <= '0;
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
@@ -365,6 +431,8 @@ module tb_fn_spec_argmax;
             if (jobs_done[ctx] < jobs_per_ctx) begin
               start_job(ctx);
               clear[ctx] <= 1'b1;
+              ctx_side[ctx]   = next_side;
+              cleared_at[ctx] = cycle;
             end
           end
           JobRest: begin
@@ -399,6 +467,7 @@ module tb_fn_spec_argmax;
           argmax_valid <= 1'b1;
           beat = stale_beat(beat_ctx);
           argmax <= beat;
+          sent_side[0] = ctx_side[beat_ctx];
           stale_beats[beat_ctx]--;
           stale_sent++;
         end else if (!squashed[beat_ctx] && beats_left(beat_ctx)) begin
@@ -406,6 +475,10 @@ module tb_fn_spec_argmax;
           beat = next_beat(beat_ctx);
           argmax <= beat;
           sent_ctx = beat_ctx;
+          // A beat driven with its context's clear meets the old region, because the argmax
+          // takes both at the same edge
+          sent_side[0] = ctx_side[beat_ctx];
+          sent_side[0].valid = cleared_at[beat_ctx] != cycle;
         end
       end
 
@@ -443,9 +516,9 @@ module tb_fn_spec_argmax;
         finished = 1'b1;
         if (results_checked == 0 || squashes == 0 || big_checked < NumCtx * big_per_ctx
             || ranked_checked == 0 || adjacent_ties == 0 || zero_ties == 0
-            || lower_after_higher == 0 || handoff_same_cycle == 0) begin
+            || lower_after_higher == 0 || handoff_same_cycle == 0 || sides_checked == 0) begin
           fail($sformatf(
-               "coverage: %0d results, %0d ranked, %0d squashes, %0d big results, %0d ties next to each other, %0d zero ties, %0d lower channels after higher, %0d HANDOFFs with the last beat",
+               "coverage: %0d results, %0d ranked, %0d squashes, %0d big results, %0d ties next to each other, %0d zero ties, %0d lower channels after higher, %0d HANDOFFs with the last beat, %0d region sides",
                results_checked,
                ranked_checked,
                squashes,
@@ -453,13 +526,14 @@ module tb_fn_spec_argmax;
                adjacent_ties,
                zero_ties,
                lower_after_higher,
-               handoff_same_cycle
+               handoff_same_cycle,
+               sides_checked
                ));
         end
         $display(
-            "tb_fn_spec_argmax: %0d results (%0d ranked), %0d ranks, %0d ties at the ranks (%0d with the beat just before, %0d of +0 and -0 or subnormals, %0d lower channel after a higher), %0d squashes, %0d stale beats, %0d HANDOFFs with the last beat",
+            "tb_fn_spec_argmax: %0d results (%0d ranked), %0d ranks, %0d ties at the ranks (%0d with the beat just before, %0d of +0 and -0 or subnormals, %0d lower channel after a higher), %0d squashes, %0d stale beats, %0d HANDOFFs with the last beat, %0d region sides",
             results_checked, ranked_checked, ranks_checked, tie_ranks, adjacent_ties, zero_ties,
-            lower_after_higher, squashes, stale_sent, handoff_same_cycle);
+            lower_after_higher, squashes, stale_sent, handoff_same_cycle, sides_checked);
         if (errors == 0) $display("PASS tb_fn_spec_argmax");
         else $display("FAIL tb_fn_spec_argmax: %0d mismatches", errors);
         $finish;
