@@ -1226,7 +1226,7 @@ Mutants are deliberate test bugs. Each is a one-line fault in the RTL that a
 named test has to catch, and each is applied only to a copy of the tree under
 the build folder, never to ``rtl/``. ``dv/mutants.tsv`` holds one row per
 mutant with its id, unit, file, line, anchor, the old and new text, the test
-and a note, 101 rows in all. The anchor (such as ``1:7413efb2``) is a hash of
+and a note, 112 rows in all. The anchor (such as ``1:7413efb2``) is a hash of
 the line with the fewest non-blank lines on each side that set it apart from
 every other line of the same text. ``scripts/mutants_draw`` writes it, and
 ``scripts/mutants_anchor.py FILE LINE`` prints it for a row set by hand.
@@ -1239,9 +1239,12 @@ data logic, with ``shuf`` from a fixed random source (``--seed``), and gives
 each line one operator at random among those that change it: swap a
 comparison or logic operator for its partner, swap an add and a subtract, add
 one to a constant, flip a bit, invert an if, drop a not, swap a ``_d`` and a
-``_q``, or drop a reset. ``--files``, ``--exclude``, ``--skip-reset`` and
-``--match`` narrow the lines, and the commit that draws rows gives its
-options. The table is committed before any run.
+``_q``, or drop a reset. ``--files``, ``--exclude``, ``--skip-reset``, ``--match`` and ``--since``
+(only the lines added or changed since a commit) narrow the lines, and the
+commit that draws rows gives its options. The draw leaves out the continuation
+lines of an assertion and the declarations of named types, and it swaps a
+``_d`` and a ``_q`` only where the file has both. The table is committed before
+any run.
 
 The rules that settle a row:
 
@@ -1277,23 +1280,25 @@ for a unit too large for eqy.
    common  8      1           0       ``tb_fn_fifo``, ``tb_fn_fp32``, ``tb_fn_arb_rr``,
                                       ``tb_fn_ram``, ``tb_fn_fp_cvt``
    regs    8      0           1       ``tb_fn_regs``, ``tb_fn_regs_sample``
-   sched   11     3           0       ``tb_fn_sched``
-   dma     13     1           1       ``tb_fn_dma``
+   sched   12     3           0       ``tb_fn_sched``, ``tb_fn_sched_region``
+   dma     14     1           1       ``tb_fn_dma``, ``tb_fn_dma_region``
    spad    5      2           0       ``tb_fn_spad``
    tensor  11     3           0       ``tb_fn_tensor``
-   vec     10     1           0       ``tb_fn_vec``
-   spec    19     2           0       ``tb_fn_spec``, ``tb_fn_spec_parallel``,
+   vec     11     2           0       ``tb_fn_vec``, ``tb_fn_vec_region``
+   spec    27     3           0       ``tb_fn_spec``, ``tb_fn_spec_parallel``,
                                       ``tb_fn_spec_argmax``, ``tb_fn_spec_noise``,
-                                      ``tb_fn_spec_race``
+                                      ``tb_fn_spec_race``, ``tb_fn_spec_tree``,
+                                      ``tb_fn_spec_walk``, ``tb_fn_spec_argmax_ranked``,
+                                      ``tb_fn_spec_race_tree``
    fault   3      0           0       ``tb_fn_fault``
    rot     6      1           0       ``tb_fn_rot``
    vqdec   7      1           0       ``tb_fn_vqdec``
-   Total   101    15          2
+   Total   112    17          2
    ======  =====  ==========  ======  ===================================================
 
-Every other row, 84 in all, must be killed. M002, M021 and M054 are proved
-with eqy, and M018, M026, M037, M038, M046, M060, M068, M089, M092 and M096
-with SymbiYosys, most of them on the clean tree, because a mutated register
+Every other row, 93 in all, must be killed. M002, M021, M054 and M128 are
+proved with eqy, and M018, M026, M037, M038, M046, M060, M068, M089, M092,
+M096 and M118 with SymbiYosys, most of them on the clean tree, because a mutated register
 that loads itself asynchronously reads as a logic loop to the proof flow. M116
 and M117 are proved on the synthesized scratchpad (``make eq-mutant-fn_spad``,
 about a minute each). M116 forms a weight lane's answer bank as bank + 32
@@ -1304,6 +1309,21 @@ for the clean loop. An eqy proof of the whole scratchpad did not serve here,
 because one lane's partition alone took 17 GB. As a check of the method, the
 same proof run once on M015, which does change the scratchpad, ended in a
 difference.
+
+M118 to M128 are the rows of tree mode. They were drawn with ``--since``
+from the last commit before tree mode, one draw per file, over the
+controller's tree, walk, plan and commit logic, the argmax and the race, and
+the region logic of the scheduler's decode, the DMA read generator and the
+vector unit. M118 registers the lane offsets of a level step from ``level_d``
+instead of ``level_q``. The two differ only in a cycle with a begin or a fill,
+and both load the settle count, which keeps the level step from being offered
+in the next cycle. The proof shows this on ``fn_spec_tree`` alone with free
+inputs. M128 runs the loop over the two softmax partial indices one index too
+far, and the extra pass writes an entry that does not exist. Its eqy proof
+reads the parts of the vector unit as boxes, because only the top module
+changes. M120 is caught because the walk testbench drives noise on the walk's
+inputs in every cycle but the start, and M123 because the argmax testbench
+checks the region side that each beat carries to the race.
 
 M052 and M083 are waived. Each replaces ``x_d = x_q`` by ``x_d = x_d`` as the
 default of a combinational block, which keeps the value registered at the last
