@@ -11,5 +11,5 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL -I{gold}/rtl/common --top fn_spec {gold}/rtl/pkg/fn_pkg.sv {gold}/rtl/common/fn_fp_pkg.sv {gold}/rtl/pkg/fn_regs_pkg.sv {gold}/rtl/spec/fn_spec_pkg.sv {gold}/formal/mutants/fn_spec_race_free.sv {gold}/rtl/spec/fn_spec_argmax.sv {gold}/rtl/spec/fn_spec_hist.sv {gold}/rtl/spec/fn_spec_commit.sv {gold}/rtl/spec/fn_spec_plan.sv {gold}/rtl/spec/fn_spec_ctx.sv {gold}/rtl/spec/fn_spec_draft.sv {gold}/rtl/spec/fn_spec_window.sv {gold}/rtl/spec/fn_spec.sv {gold}/formal/mutants/M026_check.sv
+read_slang -DFORMAL -I{gold}/rtl/common --top fn_spec {gold}/rtl/pkg/fn_pkg.sv {gold}/rtl/common/fn_fp_pkg.sv {gold}/rtl/pkg/fn_regs_pkg.sv {gold}/rtl/spec/fn_spec_pkg.sv {gold}/formal/mutants/fn_spec_race_free.sv {gold}/rtl/spec/fn_spec_argmax.sv {gold}/rtl/spec/fn_spec_hist.sv {gold}/rtl/spec/fn_spec_walk.sv {gold}/rtl/spec/fn_spec_commit.sv {gold}/rtl/spec/fn_spec_plan.sv {gold}/rtl/spec/fn_spec_ctx.sv {gold}/rtl/spec/fn_spec_draft.sv {gold}/rtl/spec/fn_spec_window.sv {gold}/rtl/spec/fn_spec_tree.sv {gold}/rtl/spec/fn_spec.sv {gold}/formal/mutants/M026_check.sv
 prep -top fn_spec
