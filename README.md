@@ -29,8 +29,8 @@ LPDDR <-| fn_dma    | | fn_vqdec |  | fn_tensor  fn_vec  fn_rot |
 ```
 
 Every unit is built and runs at the top level. The block decodes bit-exactly
-against the reference model in target-only, sequential and adaptive parallel
-modes, and at each size limit of the specification. The design is described
+against the reference model in target-only, sequential, adaptive parallel and
+tree modes, and at each size limit of the specification. The design is described
 in the Felting-NPU interface specification, Numerics, Microarchitecture (with
 a page per unit) and Verification, all under `doc/`, and the review of the
 plan in Design review.
@@ -60,8 +60,15 @@ After release 1.0 the tree adds stochastic sampling, the first item of the
 later work. It changes the controller, the register port and the tensor
 engine's drain, and the tensor engine's weight fetch no longer keeps the
 constant low bits of its lane pointers. The controller, the register port, the
-vector unit and the tensor engine were laid out and proved again on this tree,
-and the table below gives those figures.
+vector unit and the tensor engine were laid out and proved again after it.
+
+Tree drafts, the second item, follow. The draft proposes up to seven nodes in
+a tree of at most four children per node and one target step verifies them
+all. They change the controller (tree state, path walk, pending tokens, four
+ranks in the argmax), the register port (TREE_SHAPE and RUN_CFG mode 3), and
+the scheduler, DMA and vector unit, which take each lane's position and
+visibility from the step's region. The table below says which of these units
+were laid out and proved again on this tree.
 
 ## Features
 
@@ -83,15 +90,21 @@ and the table below gives those figures.
 - Rotation unit: block floating point with 20 fraction bits, a 2^1 to 2^6
   FWHT, an order-m stage (m up to 32) from a loaded ±1 matrix, two overlapped
   passes over up to 16,384 channels and per-token INT8 quantization.
-- Speculation controller with target-only, sequential and adaptive parallel
-  drafting (draft depth 1 to 7), squash requests, KV rollback and the draft's
-  window floor on a draft model switch.
+- Speculation controller with target-only, sequential, adaptive parallel and
+  tree drafting (draft depth 1 to 7, trees of up to 7 nodes and 4 children
+  per node), squash requests, KV rollback and the draft's window floor on a
+  draft model switch.
+- Tree drafts: the draft keeps its best four tokens per lane and builds the
+  tree one level per draft step, the target verifies every node in one step
+  with a per-lane visibility of the step's KV region, and accepted tokens off
+  the main chain are carried as pending target tokens into the next step.
 - Stochastic sampling as a run setting: every token is drawn from
   softmax(x/T) by a Gumbel race with keyed noise (Threefry-2x32-20 and a
   fixed-point -ln(-ln u)) that target and draft share, so speculative decoding
   gives exactly the stream of target-only sampling in every mode.
 - Fault unit with a watchdog and a retry budget per context. An abort, squash
-  or fault restarts one context while the other keeps running.
+  or fault restarts one context while the other keeps running, and the faults
+  that a squash drops are counted per context (SQUASH_FAULTS).
 - Shadow registers armed per context, with layer, step and program classes.
 
 ## Measured results
@@ -122,6 +135,8 @@ of the requirements.
 | Mutants | every one killed, proved equivalent or waived with a reason | 101 rows: 84 killed, 15 proved equivalent, 2 waived, none open. 11 of them (M105 to M115) are in the sampling logic, 6 of those in control. M116 and M117 are two scratchpad rows that had left the table while their lines remained, now proved on the synthesized scratchpad | `make mutants-ci` |
 | CI run from a clean clone with an empty HOME | under 60 minutes on this machine | 27 minutes 46 seconds: lint 35 s, model tests 45 s, 237 test runs 794 s, elab 1 s, proofs 63 s, mutants 323 s, biased noise 30 s, coverage 368 s | `.ci/run` (`make ci`) |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
+| Restart after a rejection just after a draft program load, adaptive parallel mode, the load completing 5, 77 and 154 cycles before the squash request | within 100 cycles of the last write response | 14 cycles by LAST_RESTART, equal to the testbench's own count, in each placement, and the restarted draft's first read 20 cycles after the last write response (seeds 1 to 3) | `make test` (`tb_fn_npu_load_restart`) |
+| Faults that meet a squash, counted per context | SQUASH_FAULTS equals the faults dropped | 32 failing draft reads over 2 squashes per seed counted for the draft, 0 for the target, both 0 after PERF_CTRL clear (seeds 1 to 3) | `make test` (`tb_fn_npu_squash_fault`) |
 | Restart after a rejection in stochastic mode | within 100 cycles of the last write response | 20 cycles after the last write response at the ports in each held squash, at most 42 by LAST_RESTART after every squash of the stochastic runs | `make test` (`tb_fn_npu_stoch_restart`, `tb_fn_npu_stoch_*`) |
 | LM head cycles, stochastic against greedy, same layer (vocabulary 4,096, hidden 512) | at most 1% more | 74,779 against 74,698 cycles over three steps (0.11% more) | `make test` (`tb_fn_npu_stoch_lm_head`) |
 | Acceptance at T = 1 against the coupling's exact value | within the coupling's expectation | VQ copy 9 of 9 (coupling 1.0000); random draft 4 of 14 in sequential mode against 3.90 ± 1.98 expected, 11 of 28 against 11.21 ± 2.59 in the 40-token run | `make test` (`tb_fn_npu_stoch_seq_vq`, `tb_fn_npu_stoch_seq_random`), `make test-long` (`tb_fn_npu_stoch_seq_random_long`) |
@@ -143,7 +158,9 @@ of the requirements.
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 1,644 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
-| Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +69.4 ps, 335,137 cells and 54,751 um², against the tensor engine's 79,165 um² | `make synth-fn_vec` |
+| Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +110.9 ps, 336,175 cells and 54,863 um² with the region softmax, against the tensor engine's 79,165 um² | `make synth-fn_vec` |
+| Softmax over tree regions, four region slots of one position at two rows per cycle | bit-exact | bit-exact to the C model over 204 commands per seed (seeds 1 to 3), and one verify case of 440 values equal to the Python model | `make test` (`tb_fn_vec_region`) |
+| Draft LM head with four ranks per lane, 4,096 channels back to back, first beat to HANDOFF completion | at most 1% more cycles than a greedy one | 4,100 cycles greedy and 4,129 stochastic, one cycle more than the argmax of one rank (0.02%) | `make test` (`tb_fn_spec_race_lm_head`) |
 | Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. On this tree, with stochastic sampling: -103.6 ps over 17 endpoints (vector lanes 15, the tensor engine's weight fetch 1, the controller's noise 1), 1,704,140 cells, 934,054 um², 11.5 GB, layout estimate met with 268 ps. A run before the weight fetch change gave -78.2 ps over 2 endpoints | `make synth` |
 
 ## Known issues
@@ -162,15 +179,13 @@ reads.
 | Gate-level simulation covers little of the whole design | only one short decode (two tokens, one layer of hidden 64) runs on the whole netlist, and the routed netlists are not simulated |
 | Layout power is not that of a test | the figures use the flow's default switching activity |
 | `make coverage` not run to its end | an instrumented decoding run takes over 35 minutes at `-O0`, so CI measures a subset without the top-level decoding, rotation, speculative and rate runs and their two cover points ("Coverage in CI" in Verification) |
-| Code no test reaches | `fn_tensor_drain` line 185, `fn_tensor_issue` lines 258 and 259, and the depth zero case of `fn_spec_draft`, which the register port never passes on |
-| Restart just after a draft program load | a squash that meets a pending draft model switch restarts as the switch's catch-up, fed from a history window read ahead from the load's completion (14 to 16 cycles in `tb_fn_npu_switch_verify`). A load that completes less than one LPDDR read latency before the restart still leaves it waiting for that read, over the 100-cycle budget, and no test places a load there |
 | Noise generator above its budget | the race runs five Threefry evaluations a beat, not four, because the eight consecutive entries of a beat fall into five counters when the first is odd and a beat carries one channel ("Sampling" in Numerics) |
-| Faults that meet a squash are invisible to the host | they carry the squashed epoch and are dropped like every old-epoch error, and the fault unit counts them but no register shows the count (`tb_fn_sched_squash_fault`) |
 | Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25 ("Rate" in Rotation unit) |
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in Draft decompressor) |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set, and the tests use 2, 62 and 66 |
 | Vector unit area above the aim of half the tensor engine's | the two FP32 multipliers of each lane are the largest part of the unit (`make synth-fn_vec`) |
-| Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault and runs on far slower, so the run can pass its time-out. The same seeds pass when run again |
+| Simulator internal fault in `tb_fn_dma` | now and then the simulator has stopped `tb_fn_dma` with an internal fault and run on far slower, so the run could pass its time-out. It did not recur in about 300 runs under heavy load, CPU quotas and each part of the testbench alone, so the case could not be reduced and the testbench is unchanged (Team tools, `tools/README.rst`) |
+| Restart after a draft load that starts while the token-history port is busy | no test places it. If the history window's first read waits at the load's start for an access that outlasts the load by more than one read latency, the switch's catch-up after a squash can still wait for that read ("Program switch" in Speculation controller) |
 
 ## Building and testing
 
@@ -183,8 +198,19 @@ make ci
 It runs `make lint`, `make model-test`, `make test`, `make elab`, `make
 formal`, `make mutants-ci`, `make noise-bias` and `make coverage-ci`, each also after an earlier
 one has failed, and prints a line per step. `.ci/run` first installs NumPy,
-ml-dtypes and pytest for the reference model into `build/venv`. The other
-targets:
+ml-dtypes and pytest for the reference model into `build/venv`.
+
+CI runs `.ci/run` in a fresh clone with a bare environment, in which only
+`PATH`, an empty `HOME` and `CI=true` can be relied on. The tools are found on
+`PATH` (the team tools listed in `tools/`, Verilator, slang, Verible,
+SymbiYosys, eqy and Rumur). The steps that read the ASAP7 platform of the
+layout flow (synthesis, layout, the equivalence targets, gate-level simulation
+and the scratchpad mutants proved by `make eq-mutant-fn_spad` in `make
+mutants-ci`) take it from `FLOW_HOME`, or from the flow's install path
+`/opt/orfs/flow` when `FLOW_HOME` is not set. Each of them first runs `make
+platform-check`, which stops with a message naming what is missing, and a
+mutant proof that could not run is listed as not run and fails the step. The
+other targets:
 
 | Target | What it does |
 |---|---|
