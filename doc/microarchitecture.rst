@@ -343,13 +343,14 @@ hold uncertainty, and the same port budget:
      - Minimum (hold)
    * - Input delay
      - 0.30 T, 781.2 ps
-     - 0.05 T, 130.2 ps
+     - 0.05 T plus the launch insertion L: 160.2 ps (L = 30 ps), 380.2 ps in
+       the scratchpad (L = 250 ps)
    * - Output delay
      - 0.30 T, 781.2 ps
      - 0.02 T, 52.1 ps
    * - Output delay of the driving unit plus input delay of the receiving unit
      - 0.60 T, 1,562.4 ps
-     - 0.07 T, 182.3 ps
+     - 0.07 T plus L
 
 A unit may spend the period less the delay on its side of a port, 1,822.8 ps
 after its last flop or before its first one. On a path between two units the
@@ -358,11 +359,30 @@ receiving unit's input delay for the driving unit's logic, so the two budgets
 add to 0.60 of the period and leave 0.40 (1,041.6 ps) for the wires between
 units and for either side running past its share. The budgets do not bound a
 path whose two halves both use their full 1,822.8 ps, which is why ``make
-synth`` times the whole design with every path between units as it is. For
-hold, a unit counts on at least 130.2 ps of delay in front of its inputs and
-52.1 ps behind its outputs, 182.3 ps together across a boundary against the
-20 ps of hold uncertainty. Inputs are driven by
-a ``BUFx2`` cell and outputs carry 2 fF.
+synth`` times the whole design with every path between units as it is.
+Inputs are driven by a ``BUFx2`` cell and outputs carry 2 fF.
+
+For hold, the clock at a unit's own flops is propagated from the clock tree,
+but the port delays are given against the clock at the unit's ``clk_i`` pin.
+The flops that drive a unit's inputs sit in another unit and get the clock
+through a tree of their own. We take the block's tree to be balanced at the
+flops of every unit, so the launching flops see the clock about as late as the
+receiving unit's own earliest flop. The minimum input delay therefore adds
+that insertion, L, to the 0.05 T of logic behind the launching flop. L is the
+earliest clock arrival at a flop of the unit at BC, rounded down, which holds
+at WC too because every insertion is longer there. The setup budget leaves L
+out, so setup is timed as before. Without L a unit with a deep tree
+has to delay every input bit by its whole insertion, which is what stopped the
+first reduced scratchpad layout (see "Layout" in the scratchpad's page).
+
+Every unit takes L = 30 ps, the earliest arrival at BC in ``fn_fault``, the
+smallest unit and so the shallowest tree. The scratchpad takes L = 250 ps: its
+first reduced layout had the clock at its request stage flops 470 ps after the
+pin at WC, and ASAP7 buffers take about 0.55 times as long at BC, which gives
+about 260 ps there. ``scripts/layout_report.py`` prints the earliest and latest
+arrival at a sink for each corner, and a layout is only valid if its earliest
+arrival at BC is at least L. ``syn/fn_npu.sdc`` keeps 0.05 T, because synthesis
+times setup only, with ideal clocks.
 
 Synthesis leaves the reset net without buffers, so the SDC cuts the paths from
 ``rst_ni`` and only the data pins are timed up to placement. A hook of the

@@ -39,6 +39,19 @@ def endpoint_slacks(path):
     return slacks
 
 
+def clock_latency(path):
+    """Earliest and latest clock arrival at a sink, rising edge (report_clock_latency)."""
+    in_rise = False
+    for line in read(path):
+        text = line.strip()
+        if text == "rise -> rise":
+            in_rise = True
+        match = re.match(rf"^({NUMBER})\s+({NUMBER}) latency$", text)
+        if in_rise and match:
+            return float(match.group(1)), float(match.group(2))
+    raise ReportError(f"{path}: no rising clock latency")
+
+
 def power(path, corner):
     """Total power of one corner from the final report, in watts."""
     lines = read(path)
@@ -89,6 +102,7 @@ def design(run):
                 raise ReportError(f"{prefix}_failing.rpt: lists a path that meets timing")
             figures[corner, side] = (min(worst), sum(failing), len(failing))
         figures[corner, "power"] = power(os.path.join(reports, "6_finish.rpt"), corner)
+        figures[corner, "clock"] = clock_latency(os.path.join(reports, f"signoff_{corner}_clock.rpt"))
 
     cells, macros, area, utilization = metrics(
         os.path.join(logs, "6_report.json"),
@@ -107,7 +121,7 @@ def main():
         return 2
     status = 0
     header = (f"{'design':<10} {'corner':<6} {'setup ws':>9} {'setup tns':>11} {'fail':>6} "
-              f"{'hold ws':>8} {'hold tns':>10} {'fail':>6} {'power mW':>9} "
+              f"{'hold ws':>8} {'hold tns':>10} {'fail':>6} {'clock':>13} {'power mW':>9} "
               f"{'cells':>9} {'macros':>6} {'area um2':>10} {'util %':>6} {'drc':>5}")
     print(header)
     for run in runs:
@@ -118,17 +132,20 @@ def main():
             status = 1
             continue
         for corner in CORNERS:
-            setup, hold = figures[corner, "setup"], figures[corner, "hold"]
+            setup, hold, clock = figures[corner, "setup"], figures[corner, "hold"], figures[corner, "clock"]
             if signoff and (setup[0] < 0 or hold[0] < 0 or figures["drc"] > 0):
                 status = 1
             print(f"{figures['design']:<10} {corner:<6} {setup[0]:9.1f} {setup[1]:11.1f} {setup[2]:6d} "
-                  f"{hold[0]:8.1f} {hold[1]:10.1f} {hold[2]:6d} {figures[corner, 'power'] * 1e3:9.2f} "
+                  f"{hold[0]:8.1f} {hold[1]:10.1f} {hold[2]:6d} {clock[0]:6.1f} {clock[1]:6.1f} "
+                  f"{figures[corner, 'power'] * 1e3:9.2f} "
                   f"{figures['cells']:9d} {figures['macros']:6d} {figures['area']:10.0f} "
                   f"{figures['utilization'] * 100:6.1f} {figures['drc']:5d}")
     if signoff:
-        print("times in ps; a negative slack, a DRC fault, a missing report or an unparsed line fails")
+        print("times in ps, clock is the earliest and latest arrival at a sink; "
+              "a negative slack, a DRC fault, a missing report or an unparsed line fails")
     else:
-        print("times in ps; a missing report or an unparsed line fails")
+        print("times in ps, clock is the earliest and latest arrival at a sink; "
+              "a missing report or an unparsed line fails")
     return status
 
 

@@ -8,4 +8,7 @@ foreach corner $::env(CORNERS) {
     report_checks -corner $corner -path_delay $delay -format end \
       -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1 > ${prefix}_failing.rpt
   }
+
+  # Clock insertion, against the launch insertion that the SDC gives the inputs
+  report_clock_latency -clock clk_i -corner $corner > $::env(REPORTS_DIR)/signoff_${corner}_clock.rpt
 }
