@@ -1,0 +1,115 @@
+# Bank placement of the reduced scratchpad
+#
+# The 80 banks stand in ten groups of eight, five groups across and two high,
+# with a street between the two rows. A group is two columns of four macros
+# whose pin edges face a channel between them, so the request stages, arbiters
+# and selects of those banks can sit in the channel. From left to right the
+# group columns hold WB half 0, WB half 1, the KVB (context 0 above, context 1
+# below) and the TB in two columns of 16 banks. Every macro is put where its
+# M4 pins lie on M4 tracks and its pin edge on an M5 track, as for the drain
+# RAMs of the tensor engine.
+
+# Channel width of each group column and the street between the rows, in um
+set channels {60 60 60 100 100}
+set street 60.0
+
+# Banks of each group column, top group first
+set regions {
+  {{32 33 34 35 36 37 38 39} {40 41 42 43 44 45 46 47}}
+  {{48 49 50 51 52 53 54 55} {56 57 58 59 60 61 62 63}}
+  {{64 65 66 67 68 69 70 71} {72 73 74 75 76 77 78 79}}
+  {{0 1 2 3 4 5 6 7} {8 9 10 11 12 13 14 15}}
+  {{16 17 18 19 20 21 22 23} {24 25 26 27 28 29 30 31}}
+}
+
+set block [ord::get_db_block]
+set tech [[ord::get_db] getTech]
+set dbu [$block getDbUnitsPerMicron]
+
+# Smallest value from start on, at which value + offset lies on a track
+proc on_track {start offset grid} {
+  set origin [lindex $grid 0]
+  set step [expr {[lindex $grid 1] - $origin}]
+  set miss [expr {($start + $offset - $origin) % $step}]
+  if {$miss < 0} {
+    set miss [expr {$miss + $step}]
+  }
+  if {$miss == 0} {
+    return $start
+  }
+  return [expr {$start + $step - $miss}]
+}
+
+# One macro per bank, found by the bank index in its name
+set banks [dict create]
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  if {![regexp {g_bank\\?\[([0-9]+)\\?\]} [$inst getName] -> bank]} {
+    error "macros.tcl: no bank index in [$inst getName]"
+  }
+  if {[dict exists $banks $bank]} {
+    error "macros.tcl: two macros in bank $bank"
+  }
+  dict set banks $bank $inst
+}
+if {[dict size $banks] != 80} {
+  error "macros.tcl: expected 80 bank macros, found [dict size $banks]"
+}
+
+# Pin offsets of the master, in R0 and mirrored
+set master [[dict get $banks 0] getMaster]
+set width [$master getWidth]
+set height [$master getHeight]
+set pin_box [lindex [[lindex [[$master findMTerm {rd_out[0]}] getMPins] 0] getGeometry] 0]
+set pin_layer [[$pin_box getTechLayer] getName]
+set pin_x_r0 [expr {([$pin_box xMin] + [$pin_box xMax]) / 2}]
+set pin_x_my [expr {$width - $pin_x_r0}]
+set pin_y [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
+
+set horizontal_grid [[$block findTrackGrid [$tech findLayer $pin_layer]] getGridY]
+set vertical_grid [[$block findTrackGrid [$tech findLayer M5]] getGridX]
+
+# Array size, centred in the core
+set column_height [expr {4 * $height}]
+set array_width 0
+foreach channel $channels {
+  set array_width [expr {$array_width + 2 * $width + round($channel * $dbu)}]
+}
+set array_height [expr {2 * $column_height + round($street * $dbu)}]
+set core [$block getCoreArea]
+if {$array_width > [$core dx] || $array_height > [$core dy]} {
+  error "macros.tcl: the array needs [expr {$array_width / $dbu}] by\
+    [expr {$array_height / $dbu}] um, more than the core"
+}
+set left [expr {[$core xMin] + ([$core dx] - $array_width) / 2}]
+set bottom [expr {[$core yMin] + ([$core dy] - $array_height) / 2}]
+set rows_y [list [expr {$bottom + $column_height + round($street * $dbu)}] $bottom]
+
+proc place_bank {inst x y orient} {
+  global dbu
+  place_macro -macro_name [$inst getName] -orientation $orient -exact \
+    -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]]
+  $inst setPlacementStatus FIRM
+}
+
+# Each group: the left column mirrored with its pins on the right edge, the
+# right column in R0 with its pins on the left edge, four macros high
+set x $left
+foreach channel $channels region $regions {
+  set left_x [on_track $x $pin_x_my $vertical_grid]
+  set right_x [on_track [expr {$left_x + $width + round($channel * $dbu)}] $pin_x_r0 $vertical_grid]
+  foreach group $region row_y $rows_y {
+    set y [on_track $row_y $pin_y $horizontal_grid]
+    for {set level 0} {$level < 4} {incr level} {
+      place_bank [dict get $banks [lindex $group $level]] $left_x $y MY
+      place_bank [dict get $banks [lindex $group [expr {$level + 4}]]] $right_x $y R0
+      set y [on_track [expr {$y + $height}] $pin_y $horizontal_grid]
+    }
+  }
+  puts [format "macros.tcl: banks %s to %s in columns at x %.3f and %.3f, channel %.3f um" \
+    [lindex $region 0 0] [lindex $region 1 end] [expr {double($left_x) / $dbu}] \
+    [expr {double($right_x) / $dbu}] [expr {double($right_x - $left_x - $width) / $dbu}]]
+  set x [expr {$right_x + $width}]
+}
