@@ -496,10 +496,12 @@ the same logic stopped in global routing with 16,267 tracks over 115%.
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
 1,141 um, was stopped in global placement for lack of time and memory. A
 layout-only top with one macro per bank (``make pnr-fn_spad_reduced``, 80
-macros) keeps every bank, lane, request stage and arbiter, but its hold repair
-at the lane inputs stopped at the buffer limit and its global routing was
-stopped with 1.4 million tracks of overflow, so no routed netlist exists
-("Layout" in the scratchpad's page).
+macros) keeps every bank, lane, request stage and arbiter. Its second run,
+with the banks placed in groups around channels and the inputs timed against
+the launching side's clock, met setup and hold after clock tree synthesis but
+stopped in global routing with 843,597 tracks of overflow, on the answer
+selects of the weight lanes and the TB write data, so no routed netlist
+exists ("Layout" in the scratchpad's page).
 
 The four drain RAMs of ``fn_tensor`` are placed by a script
 (``syn/fn_tensor/macros.tcl``, run as ``MACRO_PLACEMENT_TCL``) instead of the

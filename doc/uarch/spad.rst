@@ -226,11 +226,13 @@ do different work (14 and 16 steps), and its cycles are compared per step.
 Layout
 ------
 
-The full scratchpad (``make pnr-fn_spad``) has not been laid out. Its first
-run placed the 224 macros on a die of 1,141 um square (50% utilization) in
-12 minutes and was stopped 25 minutes into global placement, at 5.4 GB, with
-the shared machine at a load of 45 to 56 and 2 GB of memory left. At that
-rate it could not have been routed within the time we had.
+The scratchpad has not reached GDS, at full size or reduced. The full
+scratchpad (``make pnr-fn_spad``) was tried once. It placed the 224 macros on
+a die of 1,141 um square (50% utilization) in 12 minutes and was stopped 25
+minutes into global placement, at 5.4 GB, with the shared machine at a load of
+45 to 56 and 2 GB of memory left. It has not been run again, because the
+reduced top below does not route and the full size has the same crossbar
+around more macros.
 
 We lay out a reduced scratchpad instead (``make pnr-fn_spad_reduced``). Its
 top in ``syn/fn_spad_reduced`` sets the ``BANK_DEPTH_MAX`` parameter of
@@ -240,41 +242,92 @@ and a WB or KVB bank half of its 512, and the rows above 256 alias. Every
 bank, lane, request stage and arbiter, and the write data and answer selects,
 are those of the product. Only the row bits above the eighth and the select
 between the macros of a bank are gone. The product's default keeps the full
-depth, and nothing outside layout sets the parameter.
+depth, and nothing outside layout sets the parameter. Synthesis gives 137,317
+cells, 9,186 of them registers, and 239,455 um² with the macros, with 405 ps
+to spare at the slow corner. The synthesized netlist is proved equal to its RTL
+in 950 s (``make eq-fn_spad_reduced``).
 
-The reduced scratchpad has not reached GDS either. Its run was stopped in
-global routing, 60 minutes in, and the table gives how far it got.
+Floorplan
+~~~~~~~~~
 
-.. list-table:: ``make pnr-fn_spad_reduced``, first run
+The banks are placed by ``syn/fn_spad_reduced/macros.tcl`` in ten groups of
+eight, five across and two high, with a street of 60 um between the rows. A
+group is two columns of four macros, the left one mirrored, so both pin edges
+face a channel between them and the stages, arbiters and selects of those
+banks can sit there. From left to right the group columns hold WB half 0, WB
+half 1, the KVB (context 0 above, context 1 below), TB banks 0 to 15 and TB
+banks 16 to 31. The WB and KVB channels are 60 um wide and the TB channels
+100 um, because a TB bank takes the write data of nine lanes. Rows stop 10 um
+short of the pin edges (``MACRO_ROWS_HALO_X``) and every macro sits with its
+pins on tracks, as for the tensor engine's drain RAMs. The core is 798 by
+822 um at 37% utilization, which leaves about 40 um around the array.
+
+Results
+~~~~~~~
+
+The second run of the reduced top, with this floorplan and the input hold
+budget of "Layout" in Microarchitecture, stopped in global routing.
+
+.. list-table:: ``make pnr-fn_spad_reduced``
    :header-rows: 1
 
    * - Step
-     - Result
-   * - Synthesis, slow corner
-     - 137,317 cells, 9,186 registers, 239,455 um² with the macros, 405 ps
-       to spare, no failing endpoint
-   * - Floorplan
-     - die of 699 um square, 53% utilization after clock tree synthesis
-   * - Clock tree synthesis, WC
-     - setup met with 2.5 ps to spare. Hold is not met: repair stopped at its
-       buffer limit after 54,380 hold buffers, with 5,550 endpoints still
-       short and the worst at -306 ps
-   * - Global routing
-     - the first routes are 2,795,056 tracks short on 1,162,776 gcell edges.
-       After 14 rounds of rerouting and 30 minutes they are still 1,435,310
-       tracks short on 969,712 edges, and the run was stopped
+     - First run (macro placer, 699 um die)
+     - Second run (bank groups, 800 by 824 um die)
+   * - Clock tree
+     - 470 to 790 ps at WC
+     - 789 to 852 ps at WC and 482 to 550 ps at BC, after placement
+   * - Hold repair after clock tree synthesis
+     - stopped at its buffer limit after 54,380 buffers, 5,550 endpoints
+       short, worst -306 ps
+     - met with 40,886 buffers (20 ps in hand)
+   * - Worst slack after clock tree synthesis (setup WC, BC; hold WC, BC)
+     - setup +2.5 ps at WC, hold -306 ps
+     - +3.1 ps, +762.4 ps; +116.9 ps, +20.1 ps
+   * - Global routing, first routes
+     - 2,795,056 tracks over on 1,162,776 gcell edges
+     - 2,507,494 tracks over on 825,544 gcell edges
+   * - Global routing, last round
+     - 1,435,310 tracks over on 969,712 edges after 14 rounds, stopped
+     - 843,597 tracks over on 570,993 edges after 10 rounds, the limit set
+       in ``config.mk``. 17% of the die is above what detailed routing can
+       fill, at worst 284% near (620, 325) um
 
-The hold faults are on the lane inputs. The clock reaches the request stage
-flops 470 to 790 ps after the clock port, while the constraints give the
-inputs a hold delay of 0.05 of the period against an ideal clock, so every
-input bit needs about 650 ps of buffers. The congestion comes from the
-crossbar. Every TB bank takes the write data of nine lanes and every WB or
-KVB bank that of the two DMA lanes, and every read lane selects a 256-bit
-answer among 32 or 48 banks, all between macros that block M1 to M4. No
-routed netlist was written, so there is no DRC count, sign-off timing or
-proof of the routed netlist (``make eq-routed-fn_spad_reduced``). The
-synthesized netlist of the reduced top was proved equal to its RTL in 950 s
-(``make eq-fn_spad_reduced``).
+Hold closed because the inputs are now timed against the launching side's
+clock. The 40,886 buffers that remain make up the difference between the
+clock at the flops (482 ps at BC and 789 ps at WC, at the least) and the
+250 ps that the constraints take for the launching side, which was set from
+the first run before this tree existed. With the tree of this run, L could be
+480 ps, and most of those buffers would go.
+
+The overflow is the crossbar. Nearly all of the 20,000 worst gcell edges in
+``congestion.rpt`` lie on two spots:
+
+* About two thirds are in and above the lower group of WB half 1: vertically
+  in its channel and horizontally in the street above it. Those wires carry
+  WB and KVB read data into the answer selects of the four tensor weight
+  lanes, where 48 banks of 256 bits meet four 256-bit answers. Of the
+  overflow there, the WB read data is about two fifths, the select's own
+  inner nets under a third and the KVB read data an eighth. The rest is
+  answers on their way to the output pins and DMA write data.
+* About a quarter are in the group of TB banks 16 to 31, horizontally across
+  its macro columns and the street. Half of that is the write data of the
+  nine write lanes on the way to the TB banks' write selects, and a third is
+  TB read data on the way to the answers of the eight TB read lanes.
+
+The router also reports a hard cut. 11,439 nets have to cross the line
+x = 590 um, between the two TB group columns, where two macro columns stand
+back to back and leave only M6 above them, the street and the margins, and
+it counts 11,437 tracks there. So this floorplan cannot be routed whatever the
+router does. The TB needs all nine write buses at every one of its banks and
+all 32 banks at each of eight answer selects, and the ring banks need all 48 at
+each of four, so any arrangement of single-port banks with one select per lane
+has to carry several times 256 bits across every boundary between bank groups.
+The choice of the crossbar's structure (selects split per bank group, fewer
+wide answer selects, or the TB and ring regions laid out as separate blocks)
+is left open. No routed netlist was written, so there is no DRC count,
+sign-off timing or proof of the routed netlist, and ``make
+eq-routed-fn_spad_reduced`` fails for lack of the netlist.
 
 Checks
 ------
