@@ -425,26 +425,26 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - Area (um²)
      - Utilization
    * - ``fn_sched``
-     - 190.0, 726.6
-     - 13.7, 7.2
-     - 24.40, 33.80
-     - 119,338
-     - 37,378
-     - 43.5%
+     - 196.6, 769.1
+     - 41.3, 8.8
+     - 23.80, 32.80
+     - 115,956
+     - 37,039
+     - 43.1%
    * - ``fn_spec``
-     - 415.3, 1,230.6
-     - 29.9, 4.4
+     - 413.9, 1,281.0
+     - 29.7, 4.4
      - 109.00, 182.00
-     - 169,091
-     - 22,275
-     - 48.1%
+     - 167,988
+     - 22,179
+     - 47.9%
    * - ``fn_regs``
-     - 490.0, 749.0
-     - 57.3, 15.3
-     - 7.37, 11.90
-     - 57,793
-     - 8,322
-     - 34.5%
+     - 600.4, 810.0
+     - 57.7, 15.5
+     - 7.35, 11.90
+     - 57,078
+     - 8,269
+     - 34.3%
    * - ``fn_fault``
      - 700.4, 848.1
      - 60.0, 17.2
@@ -453,19 +453,19 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 220
      - 56.1%
    * - ``fn_vqdec``
-     - 788.1, 1,323.7
-     - 57.9, 3.1
+     - 841.5, 1,346.5
+     - 61.7, 6.7
      - 134.00, 140.00
-     - 84,999
-     - 26,210
-     - 43.5%
+     - 84,106
+     - 26,032
+     - 43.2%
    * - ``fn_dma``
-     - 257.3, 691.5
-     - 38.7, 8.6
-     - 59.60, 74.80
-     - 141,607
-     - 22,607
-     - 29.6%
+     - 409.8, 749.4
+     - 41.7, 7.8
+     - 58.70, 73.30
+     - 134,963
+     - 21,718
+     - 28.5%
    * - ``fn_vec``
      - 232.8, 803.8
      - 48.2, 14.0
@@ -489,7 +489,16 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 56.0%
 
 Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault. ``fn_rot``
+endpoint, reset recovery and removal included, and no DRC fault. The rows of
+``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec`` and
+``fn_dma`` come from layouts with the launch insertion in the input budget,
+and their routed netlists are proved again (``make eq-routed-UNIT``). The
+earliest clock arrival at BC in those layouts is 34.3, 132.3, 132.0, 62.0,
+141.3 and 149.1 ps, all above L = 30 ps. ``fn_rot``, ``fn_vec`` and
+``fn_tensor`` were not laid out again, because each takes far longer than the
+time we had on the shared machine. A larger minimum input delay only relaxes input
+hold and leaves setup as it was, so their rows, measured against 0.05 T,
+still hold under the new budget. ``fn_rot``
 is placed at 35% core utilization. At 40%, which had routed before, a run of
 the same logic stopped in global routing with 16,267 tracks over 115%.
 
