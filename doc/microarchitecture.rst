@@ -508,7 +508,7 @@ layout-only top with one macro per bank (``make pnr-fn_spad_reduced``, 80
 macros) keeps every bank, lane, request stage and arbiter. Its second run,
 with the banks placed in groups around channels and the inputs timed against
 the launching side's clock, met setup and hold after clock tree synthesis but
-stopped in global routing with 843,597 tracks of overflow, on the answer
+stopped in global routing with 822,431 tracks of overflow, on the answer
 selects of the weight lanes and the TB write data, so no routed netlist
 exists ("Layout" in the scratchpad's page).
 

@@ -276,7 +276,7 @@ budget of "Layout" in Microarchitecture, stopped in global routing.
      - Second run (bank groups, 800 by 824 um die)
    * - Clock tree
      - 470 to 790 ps at WC
-     - 789 to 852 ps at WC and 482 to 550 ps at BC, after placement
+     - 789 to 852 ps at WC and 482 to 550 ps at BC, with placement parasitics
    * - Hold repair after clock tree synthesis
      - stopped at its buffer limit after 54,380 buffers, 5,550 endpoints
        short, worst -306 ps
@@ -289,19 +289,20 @@ budget of "Layout" in Microarchitecture, stopped in global routing.
      - 2,507,494 tracks over on 825,544 gcell edges
    * - Global routing, last round
      - 1,435,310 tracks over on 969,712 edges after 14 rounds, stopped
-     - 843,597 tracks over on 570,993 edges after 10 rounds, the limit set
-       in ``config.mk``. 17% of the die is above what detailed routing can
-       fill, at worst 284% near (620, 325) um
+     - 822,431 tracks over when rerouting ended at the limit of 10 rounds
+       set in ``config.mk`` (843,597 on 570,993 edges after the eighth).
+       17% of the die is above what detailed routing can fill, at worst 284%
+       near (620, 325) um
 
 Hold closed because the inputs are now timed against the launching side's
 clock. The 40,886 buffers that remain make up the difference between the
 clock at the flops (482 ps at BC and 789 ps at WC, at the least) and the
 250 ps that the constraints take for the launching side, which was set from
-the first run before this tree existed. With the tree of this run, L could be
-480 ps, and most of those buffers would go.
+the first run before this tree existed. By the tree of this run, L would be
+480 ps.
 
-The overflow is the crossbar. Nearly all of the 20,000 worst gcell edges in
-``congestion.rpt`` lie on two spots:
+The overflow is the crossbar. ``congestion.rpt`` lists the 20,000 worst of
+the overflowing gcell edges, and nearly all of them lie on two spots:
 
 * About two thirds are in and above the lower group of WB half 1: vertically
   in its channel and horizontally in the street above it. Those wires carry
@@ -317,9 +318,9 @@ The overflow is the crossbar. Nearly all of the 20,000 worst gcell edges in
 
 The router also reports a hard cut. 11,439 nets have to cross the line
 x = 590 um, between the two TB group columns, where two macro columns stand
-back to back and leave only M6 above them, the street and the margins, and
-it counts 11,437 tracks there. So this floorplan cannot be routed whatever the
-router does. The TB needs all nine write buses at every one of its banks and
+back to back, so wires can cross only on M6 above the macros, in the street
+and in the margins. The router counts 11,437 tracks there. So this floorplan
+cannot be routed whatever the router does. The TB needs all nine write buses at every one of its banks and
 all 32 banks at each of eight answer selects, and the ring banks need all 48 at
 each of four, so any arrangement of single-port banks with one select per lane
 has to carry several times 256 bits across every boundary between bank groups.
