@@ -496,11 +496,12 @@ and their routed netlists are proved again (``make eq-routed-UNIT``). The
 earliest clock arrival at BC in those layouts is 34.3, 132.3, 132.0, 62.0,
 141.3 and 149.1 ps, all above L = 30 ps. ``fn_rot``, ``fn_vec`` and
 ``fn_tensor`` were not laid out again, because each takes far longer than the
-time we had on the shared machine. A larger minimum input delay only relaxes input
-hold and leaves setup as it was, so their rows, measured against 0.05 T,
-still hold under the new budget. ``fn_rot``
-is placed at 35% core utilization. At 40%, which had routed before, a run of
-the same logic stopped in global routing with 16,267 tracks over 115%.
+time we had on the shared machine. A larger minimum input delay only relaxes
+input hold and leaves setup as it was, so their rows, measured against 0.05 T,
+still hold under the new budget. ``fn_rot`` is placed at 35% core utilization.
+At 40%, which had routed before, a run of the same logic stopped in global
+routing with 16,267 tracks over 115%.
+
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
 1,141 um, was stopped in global placement for lack of time and memory. A

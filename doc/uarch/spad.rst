@@ -316,19 +316,19 @@ the overflowing gcell edges, and nearly all of them lie on two spots:
   nine write lanes on the way to the TB banks' write selects, and a third is
   TB read data on the way to the answers of the eight TB read lanes.
 
-The router also reports a hard cut. 11,439 nets have to cross the line
-x = 590 um, between the two TB group columns, where two macro columns stand
-back to back, so wires can cross only on M6 above the macros, in the street
-and in the margins. The router counts 11,437 tracks there. So this floorplan
-cannot be routed whatever the router does. The TB needs all nine write buses at every one of its banks and
-all 32 banks at each of eight answer selects, and the ring banks need all 48 at
-each of four, so any arrangement of single-port banks with one select per lane
-has to carry several times 256 bits across every boundary between bank groups.
-The choice of the crossbar's structure (selects split per bank group, fewer
-wide answer selects, or the TB and ring regions laid out as separate blocks)
-is left open. No routed netlist was written, so there is no DRC count,
-sign-off timing or proof of the routed netlist, and ``make
-eq-routed-fn_spad_reduced`` fails for lack of the netlist.
+The router also reports a hard cut. 11,439 nets have to cross the line x = 590
+um, between the two TB group columns, where two macro columns stand back to
+back, so wires can cross only on M6 above the macros, in the street and in the
+margins. The router counts 11,437 tracks there. So this floorplan cannot be
+routed whatever the router does. The TB needs all nine write buses at every
+one of its banks and all 32 banks at each of eight answer selects, and the
+ring banks need all 48 at each of four, so any arrangement of single-port
+banks with one select per lane has to carry several times 256 bits across
+every boundary between bank groups. The choice of the crossbar's structure
+(selects split per bank group, fewer wide answer selects, or the TB and ring
+regions laid out as separate blocks) is left open. No routed netlist was
+written, so there is no DRC count, sign-off timing or proof of the routed
+netlist, and ``make eq-routed-fn_spad_reduced`` fails for lack of the netlist.
 
 Checks
 ------
