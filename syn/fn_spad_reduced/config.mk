@@ -3,9 +3,8 @@ include $(dir $(DESIGN_CONFIG))../fn_spad/config.mk
 export DESIGN_NAME = fn_spad_reduced
 export DESIGN_NICKNAME = fn_spad_reduced
 
-# The banks stand in regular groups around channels (macros.tcl). The core is
-# sized for the array with 40 um around it, which leaves the channels mostly
-# empty: the stages, arbiters and selects take about 16,000 um² of 240,000.
+# Banks in groups around channels. The utilization leaves about 40 um around
+# the array, and the channels hold the 16,000 um² of logic with room to spare.
 export CORE_UTILIZATION = 37
 export CORE_ASPECT_RATIO = 1.03
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl

@@ -1,19 +1,13 @@
 # Bank placement of the reduced scratchpad
-#
-# The 80 banks stand in ten groups of eight, five groups across and two high,
-# with a street between the two rows. A group is two columns of four macros
-# whose pin edges face a channel between them, so the request stages, arbiters
-# and selects of those banks can sit in the channel. From left to right the
-# group columns hold WB half 0, WB half 1, the KVB (context 0 above, context 1
-# below) and the TB in two columns of 16 banks. Every macro is put where its
-# M4 pins lie on M4 tracks and its pin edge on an M5 track, as for the drain
-# RAMs of the tensor engine.
 
 # Channel width of each group column and the street between the rows, in um
 set channels {60 60 60 100 100}
 set street 60.0
 
-# Banks of each group column, top group first
+# Banks of each group column, top group first: WB half 0, WB half 1, the KVB
+# (context 0 above) and the TB in two columns. A group is two columns of four
+# macros with their pin edges facing a channel, where the stages, arbiters and
+# selects of those banks can sit.
 set regions {
   {{32 33 34 35 36 37 38 39} {40 41 42 43 44 45 46 47}}
   {{48 49 50 51 52 53 54 55} {56 57 58 59 60 61 62 63}}
@@ -95,7 +89,8 @@ proc place_bank {inst x y orient} {
 }
 
 # Each group: the left column mirrored with its pins on the right edge, the
-# right column in R0 with its pins on the left edge, four macros high
+# right column in R0 with its pins on the left edge. Pins sit on M4 tracks and
+# the pin edge on an M5 track, or the router leaves shorts at the pin edges.
 set x $left
 foreach channel $channels region $regions {
   set left_x [on_track $x $pin_x_my $vertical_grid]
