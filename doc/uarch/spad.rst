@@ -245,7 +245,7 @@ between the macros of a bank are gone. The product's default keeps the full
 depth, and nothing outside layout sets the parameter. Synthesis gives 137,317
 cells, 9,186 of them registers, and 239,455 um² with the macros, with 405 ps
 to spare at the slow corner. The synthesized netlist is proved equal to its RTL
-in 950 s (``make eq-fn_spad_reduced``).
+(``make eq-fn_spad_reduced``, 63 s).
 
 Floorplan
 ~~~~~~~~~
