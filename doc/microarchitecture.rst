@@ -343,13 +343,14 @@ hold uncertainty, and the same port budget:
      - Minimum (hold)
    * - Input delay
      - 0.30 T, 781.2 ps
-     - 0.05 T, 130.2 ps
+     - 0.05 T plus the launch insertion L: 160.2 ps (L = 30 ps), 380.2 ps in
+       the scratchpad (L = 250 ps)
    * - Output delay
      - 0.30 T, 781.2 ps
      - 0.02 T, 52.1 ps
    * - Output delay of the driving unit plus input delay of the receiving unit
      - 0.60 T, 1,562.4 ps
-     - 0.07 T, 182.3 ps
+     - 0.07 T plus L
 
 A unit may spend the period less the delay on its side of a port, 1,822.8 ps
 after its last flop or before its first one. On a path between two units the
@@ -358,11 +359,30 @@ receiving unit's input delay for the driving unit's logic, so the two budgets
 add to 0.60 of the period and leave 0.40 (1,041.6 ps) for the wires between
 units and for either side running past its share. The budgets do not bound a
 path whose two halves both use their full 1,822.8 ps, which is why ``make
-synth`` times the whole design with every path between units as it is. For
-hold, a unit counts on at least 130.2 ps of delay in front of its inputs and
-52.1 ps behind its outputs, 182.3 ps together across a boundary against the
-20 ps of hold uncertainty. Inputs are driven by
-a ``BUFx2`` cell and outputs carry 2 fF.
+synth`` times the whole design with every path between units as it is.
+Inputs are driven by a ``BUFx2`` cell and outputs carry 2 fF.
+
+For hold, the clock at a unit's own flops is propagated from the clock tree,
+but the port delays are given against the clock at the unit's ``clk_i`` pin.
+The flops that drive a unit's inputs sit in another unit and get the clock
+through a tree of their own. We take the block's tree to be balanced at the
+flops of every unit, so the launching flops see the clock about as late as the
+receiving unit's own earliest flop. The minimum input delay therefore adds
+that insertion, L, to the 0.05 T of logic behind the launching flop. L is the
+earliest clock arrival at a flop of the unit at BC, rounded down, which holds
+at WC too because every insertion is longer there. The setup budget leaves L
+out, so setup is timed as before. Without L a unit with a deep tree
+has to delay every input bit by its whole insertion, which is what stopped the
+first reduced scratchpad layout (see "Layout" in the scratchpad's page).
+
+Every unit takes L = 30 ps, the earliest arrival at BC in ``fn_fault``, the
+smallest unit and so the shallowest tree. The scratchpad takes L = 250 ps: its
+first reduced layout had the clock at its request stage flops 470 ps after the
+pin at WC, and ASAP7 buffers take about 0.55 times as long at BC, which gives
+about 260 ps there. ``scripts/layout_report.py`` prints the earliest and latest
+arrival at a sink for each corner, and a layout is only valid if its earliest
+arrival at BC is at least L. ``syn/fn_npu.sdc`` keeps 0.05 T, because synthesis
+times setup only, with ideal clocks.
 
 Synthesis leaves the reset net without buffers, so the SDC cuts the paths from
 ``rst_ni`` and only the data pins are timed up to placement. A hook of the
@@ -405,26 +425,26 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - Area (um²)
      - Utilization
    * - ``fn_sched``
-     - 190.0, 726.6
-     - 13.7, 7.2
-     - 24.40, 33.80
-     - 119,338
-     - 37,378
-     - 43.5%
+     - 196.6, 769.1
+     - 41.3, 8.8
+     - 23.80, 32.80
+     - 115,956
+     - 37,039
+     - 43.1%
    * - ``fn_spec``
-     - 415.3, 1,230.6
-     - 29.9, 4.4
+     - 413.9, 1,281.0
+     - 29.7, 4.4
      - 109.00, 182.00
-     - 169,091
-     - 22,275
-     - 48.1%
+     - 167,988
+     - 22,179
+     - 47.9%
    * - ``fn_regs``
-     - 490.0, 749.0
-     - 57.3, 15.3
-     - 7.37, 11.90
-     - 57,793
-     - 8,322
-     - 34.5%
+     - 600.4, 810.0
+     - 57.7, 15.5
+     - 7.35, 11.90
+     - 57,078
+     - 8,269
+     - 34.3%
    * - ``fn_fault``
      - 700.4, 848.1
      - 60.0, 17.2
@@ -433,19 +453,19 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 220
      - 56.1%
    * - ``fn_vqdec``
-     - 788.1, 1,323.7
-     - 57.9, 3.1
+     - 841.5, 1,346.5
+     - 61.7, 6.7
      - 134.00, 140.00
-     - 84,999
-     - 26,210
-     - 43.5%
+     - 84,106
+     - 26,032
+     - 43.2%
    * - ``fn_dma``
-     - 257.3, 691.5
-     - 38.7, 8.6
-     - 59.60, 74.80
-     - 141,607
-     - 22,607
-     - 29.6%
+     - 409.8, 749.4
+     - 41.7, 7.8
+     - 58.70, 73.30
+     - 134,963
+     - 21,718
+     - 28.5%
    * - ``fn_vec``
      - 232.8, 803.8
      - 48.2, 14.0
@@ -469,17 +489,29 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 56.0%
 
 Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault. ``fn_rot``
-is placed at 35% core utilization. At 40%, which had routed before, a run of
-the same logic stopped in global routing with 16,267 tracks over 115%.
+endpoint, reset recovery and removal included, and no DRC fault. The rows of
+``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec`` and
+``fn_dma`` come from layouts with the launch insertion in the input budget,
+and their routed netlists are proved again (``make eq-routed-UNIT``). The
+earliest clock arrival at BC in those layouts is 34.3, 132.3, 132.0, 62.0,
+141.3 and 149.1 ps, all above L = 30 ps. ``fn_rot``, ``fn_vec`` and
+``fn_tensor`` were not laid out again, because each takes far longer than the
+time we had on the shared machine. A larger minimum input delay only relaxes
+input hold and leaves setup as it was, so their rows, measured against 0.05 T,
+still hold under the new budget. ``fn_rot`` is placed at 35% core utilization.
+At 40%, which had routed before, a run of the same logic stopped in global
+routing with 16,267 tracks over 115%.
+
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
 1,141 um, was stopped in global placement for lack of time and memory. A
 layout-only top with one macro per bank (``make pnr-fn_spad_reduced``, 80
-macros) keeps every bank, lane, request stage and arbiter, but its hold repair
-at the lane inputs stopped at the buffer limit and its global routing was
-stopped with 1.4 million tracks of overflow, so no routed netlist exists
-("Layout" in the scratchpad's page).
+macros) keeps every bank, lane, request stage and arbiter. Its second run,
+with the banks placed in groups around channels and the inputs timed against
+the launching side's clock, met setup and hold after clock tree synthesis but
+stopped in global routing with 822,431 tracks of overflow, on the answer
+selects of the weight lanes and the TB write data, so no routed netlist
+exists ("Layout" in the scratchpad's page).
 
 The four drain RAMs of ``fn_tensor`` are placed by a script
 (``syn/fn_tensor/macros.tcl``, run as ``MACRO_PLACEMENT_TCL``) instead of the
