@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and saw only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second reading of the
-plan added cases S1 to S5, and cases V1 to V4 concern stochastic mode. Every
+plan added cases S1 to S5, cases V1 to V4 concern stochastic mode and cases
+T1 to T4 tree drafts. Every
 case below changed the design, and each row names the test or run that covers
 it. "Not yet covered" means no test in the
 suite exercises the case yet.
@@ -277,3 +278,56 @@ suite exercises the case yet.
      - ``tb_fn_npu_stoch_axi_error_draft_write`` (SLVERR on a draft KV
        append while the target verifies in stochastic mode: only the draft
        faults, and the stream equals target-only sampling)
+   * - T1
+     - Parents [0, 1, 0, 3, 4, 5, 6] with the root at slot and position
+       1000. The target accepts nodes 3, 4 and 5, so its KV length becomes
+       1001 and the bonus sits at 1004. The draft is then parked and the run
+       goes target-only: a step of the bonus at slot 1004 reads the rejected
+       nodes 1 and 2 at slots 1001 and 1002 and node 3 computed at position
+       1001. A host switch to sequential mode at depth 7 would need 11 lanes.
+     - high
+     - Pending tokens are target state in every mode. Every target step leads
+       with the committed tokens past the target's KV length, and the next
+       step's drafts are capped at 7 - r (chain depth min(k, 7 - r), tree
+       trimmed to the nodes numbered at most 7 - r). Leaving tree mode keeps
+       them, and the draft catches up from the root's slot + 1.
+     - ``tb_fn_npu_tree_leave_target``, ``tb_fn_npu_tree_leave_seq7``,
+       ``tb_fn_npu_tree_leave_parallel``, ``tb_fn_npu_tree_leave_park``,
+       ``tb_fn_npu_tree_leave_switch`` (tree mode left with tokens pending,
+       stream and counts equal to the model, rejected KV reads monitored),
+       ``tb_fn_spec_tree_changes``, ``tb_fn_spec_tree_park``
+   * - T2
+     - Old root at 500, accepted path at 501 to 503, new root at 504 with
+       B = 504. The lane at position 501 sees slots 502 and 503 appended in
+       the same step, and those wrong draft entries stay below the draft's
+       KV length, so acceptance drifts from the reference model.
+     - medium
+     - The level-0 step is a chain step (B = P, lower-triangular visibility,
+       consecutive positions). B is the root's slot only from level 1 on.
+     - ACCEPTED and REJECTED equal the model's counts exactly in every tree
+       run with a deterministic mode (``tb_fn_npu_tree_deep_coarse``,
+       ``tb_fn_npu_tree_random_shapes``, ``tb_fn_npu_tree_side_random``,
+       ``tb_fn_npu_tree_figure_accept``), and ``tb_fn_spec_tree`` checks every
+       launch's region
+   * - T3
+     - Nodes 1 to 4 are children of the root at slots R + 1 to R + 4, all at
+       position R + 1. For the lane of a child of node 1, node 1's term and
+       three zeros go into one partial sum in two consecutive cycles, and an
+       add pipeline without an interlock drops node 1's term.
+     - medium
+     - For each lane a position contributes one term, its visible entry or
+       zero, in position order. Region slots of one position are selected,
+       never added to each other.
+     - ``tb_fn_vec_region`` (regions with four slots of one position at two
+       rows per cycle, bit-exact to the C model), ``tb_fn_npu_tree_wide_vq``
+   * - T4
+     - The host switches the draft model after the level-1 step. The level-2
+       step of the new model attends to the old model's level-0 and level-1
+       entries. The stream stays exact but acceptance is wrong.
+     - low
+     - Shape, mode and draft program are read at a tree's level-0 step and
+       held until its verify retires.
+     - ``tb_fn_npu_tree_switch_mid_tree``, ``tb_fn_npu_tree_shape_mid_tree``,
+       ``tb_fn_npu_tree_run_cfg_mid_tree`` (changes written between level
+       steps take effect at the next tree, counts equal to the model),
+       ``tb_fn_spec_tree_switch``
