@@ -131,6 +131,29 @@ module fn_npu_monitor
   longint st_last_aw[int];
   longint st_last_w[int];
 
+  // Tree steps: the region each launch carried, from the testbench's view of the launch. A
+  // step whose region is the chain region is judged as every chain step.
+  typedef struct {
+    int p;
+    int n;
+    int floor;
+    int base;
+    int root;
+    int lane_pos[8];
+    int slot_pos[8];
+    bit [7:0] visible[8];
+    int tokens[8];
+  } region_t;
+  region_t launched[2];
+  bit launch_tree[2] = '{1'b0, 1'b0};
+  region_t st_region[int];
+  int st_tree[int];
+  int st_rope[int][$];
+  int tree_serial[2] = '{0, 0};
+  int tree_slots[$];
+  int unsigned tree_steps[2] = '{0, 0};
+  longint unsigned tree_slots_checked = 0;
+
   // Writes in flight
   typedef struct {
     int ctx;
@@ -174,6 +197,8 @@ module fn_npu_monitor
     token_at.delete();
     floor_of.delete();
     reject_from.delete();
+    tree_slots.delete();
+    launch_tree = '{1'b0, 1'b0};
   endtask
 
   task automatic expect_token(int token);
@@ -372,6 +397,35 @@ module fn_npu_monitor
     return last;
   endfunction
 
+  function automatic bit is_tree(int id);
+    return st_region.exists(id);
+  endfunction
+
+  // Called at every launch handshake. Lane i of a step at slot P appends slot P + i, and the
+  // region gives each lane's position and what the region slots hold.
+  function automatic void note_launch(int ctx, fn_pkg::step_t step);
+    region_t r;
+    bit chain;
+    r.p = int'(step.position);
+    r.n = int'(step.tokens);
+    r.floor = int'(step.floor);
+    r.base = int'(step.region.base);
+    r.root = ctx == 0 ? history_last - r.p : -1;
+    chain = r.base == r.p;
+    for (int i = 0; i < 8; i++) begin
+      r.lane_pos[i] = r.base + int'(step.region.lane_offset[i]);
+      r.slot_pos[i] = r.base + int'(step.region.slot_offset[i]);
+      r.visible[i]  = step.region.visible[i];
+      r.tokens[i]   = int'(step.token_ids[i]);
+      if (i < r.n) begin
+        if (step.region.lane_offset[i] != 3'(i) || step.region.slot_offset[i] != 3'(i)) chain = 0;
+        for (int j = 0; j < r.n; j++) if (r.visible[i][j] != (j <= i)) chain = 1'b0;
+      end
+    end
+    launched[ctx] = r;
+    launch_tree[ctx] = !chain;
+  endfunction
+
   // The step ids go on, but no step is open, as after a reset in the middle of a run
   function automatic void forget_steps();
     current_step = '{0, 0};
@@ -418,9 +472,19 @@ module fn_npu_monitor
     st_last_b[id] = -1;
     st_writes[id] = 0;
     steps_seen[ctx]++;
+    st_rope[id] = {};
+    if (launch_tree[ctx]) begin
+      st_region[id] = launched[ctx];
+      tree_steps[ctx]++;
+    end else begin
+      tree_serial[ctx]++;
+    end
+    launch_tree[ctx] = 1'b0;
+    st_tree[id] = tree_serial[ctx];
   endfunction
 
   function automatic void note_rope(int id, int position);
+    st_rope[id].push_back(position);
     if (st_pos_count[id] == 0 || position < st_pos_min[id]) st_pos_min[id] = position;
     if (position > st_pos_max[id]) st_pos_max[id] = position;
     st_pos_count[id]++;
@@ -455,7 +519,9 @@ module fn_npu_monitor
     int span = m_cap[m] - int'(SpareSlots);
     if (st_final[id]) return;
     st_final[id] = 1'b1;
-    if (st_pos_count[id] == 0) begin
+    if (is_tree(id)) begin
+      finalize_tree_step(id);
+    end else if (st_pos_count[id] == 0) begin
       violation("step", $sformatf(
                 "context %0d step %0d touches its KV rings before its positions", ctx, id));
       st_p[id] = 0;
@@ -507,14 +573,152 @@ module fn_npu_monitor
     end
     st_floor[id] = floor_of.exists(key) ? floor_of[key] : 0;
 
+    // A chain step of the draft ends the tree before it, whose entries are never read again
+    if (ctx == 1 && !is_tree(id)) begin
+      foreach (tree_slots[i]) begin
+        if (slot_step[tree_slots[i]] >= 0 && is_tree(
+                slot_step[tree_slots[i]]
+            ) && slot_rejected[tree_slots[i]] < 0)
+          slot_rejected[tree_slots[i]] = longint'(st_start[id]);
+      end
+      tree_slots.delete();
+    end
+
     // One-token steps carry their token, judged against the committed history
-    if (st_n[id] == 1 && st_tokens[id] == 1) begin
+    if (st_n[id] == 1 && st_tokens[id] == 1 && !is_tree(id)) begin
       token_at[key][st_p[id]] = st_token[id];
       if (history.exists(st_p[id]) && history[st_p[id]] != st_token[id]) begin
         reject(ctx, m, st_p[id], cycle);
       end
     end
-    if (st_p[id] + st_n[id] - 1 > max_position[ctx]) max_position[ctx] = st_p[id] + st_n[id] - 1;
+    if (is_tree(id)) begin
+      for (int i = 0; i < st_n[id]; i++)
+      if (st_region[id].lane_pos[i] > max_position[ctx])
+        max_position[ctx] = st_region[id].lane_pos[i];
+    end else if (st_p[id] + st_n[id] - 1 > max_position[ctx]) begin
+      max_position[ctx] = st_p[id] + st_n[id] - 1;
+    end
+  endfunction
+
+  // GATHER by position reads one table row for each lane's position
+  function automatic void finalize_tree_step(int id);
+    region_t r = st_region[id];
+    int want[$];
+    int seen[$];
+    st_p[id] = r.p;
+    st_n[id] = r.n;
+    for (int i = 0; i < r.n; i++) want.push_back(r.lane_pos[i]);
+    seen = st_rope[id];
+    want.sort();
+    seen.sort();
+    if (want != seen) begin
+      string text = "";
+      foreach (seen[i]) text = {text, $sformatf(" %0d", seen[i])};
+      text = {text, " for"};
+      foreach (want[i]) text = {text, $sformatf(" %0d", want[i])};
+      violation(
+          "tree positions", $sformatf(
+          "context %0d tree step %0d at slot %0d gathers positions%s", st_ctx[id], id, r.p, text));
+    end
+  endfunction
+
+  // Window of a tree step: [max(F, p_min - W + 1), P + n) in slots
+  function automatic int tree_window_start(int id);
+    int m = st_model[id];
+    int span = m_cap[m] - int'(SpareSlots);
+    int low = st_region[id].lane_pos[0];
+    int start;
+    for (int i = 1; i < st_n[id]; i++)
+    if (st_region[id].lane_pos[i] < low) low = st_region[id].lane_pos[i];
+    start = low - span + 1;
+    if (start < st_floor[id]) start = st_floor[id];
+    if (start < 0) start = 0;
+    return start;
+  endfunction
+
+  // Position that slot u of the window must hold: below the base, the committed prefix at the
+  // slot equal to its position, and from the base on the region slot's position
+  function automatic int tree_slot_position(int id, int u);
+    region_t r = st_region[id];
+    return u < r.base ? u : r.slot_pos[u-r.base];
+  endfunction
+
+  // Region slots below the step's own appends hold entries of its own tree, of the same context
+  function automatic bit tree_slot_ok(int ctx, int id, int m, int ring, int slot, int u,
+                                      addr_t addr);
+    int k = m_slot_base[m] + ring * m_cap[m] + slot;
+    int q = tree_slot_position(id, u);
+    int writer = slot_step[k];
+    tree_slots_checked++;
+    if (u < st_region[id].base) return slot_ok(ctx, id, m, ring, slot, q, addr);
+    if (u >= st_p[id]) begin
+      if (writer != id || slot_pos[k] != q) begin
+        violation("own append", $sformatf(
+                  "context %0d tree step %0d reads slot %0d (ring %0d, 0x%010h) for position %0d before its own append",
+                  ctx,
+                  id,
+                  u,
+                  ring,
+                  addr,
+                  q
+                  ));
+        return 1'b0;
+      end
+      return 1'b1;
+    end
+    if (writer <= 0 || !st_ctx.exists(
+            writer
+        ) || st_ctx[writer] != ctx || st_tree[writer] != st_tree[id] || slot_pos[k] != q) begin
+      violation("tree entry", $sformatf(
+                "context %0d tree step %0d reads region slot %0d (ring %0d, 0x%010h) for position %0d, which holds %s",
+                ctx,
+                id,
+                u,
+                ring,
+                addr,
+                q,
+                slot_pos[k] < 0 ? "no valid entry" : $sformatf(
+                    "position %0d of step %0d, tree %0d against %0d",
+                    slot_pos[k],
+                    writer,
+                    writer > 0 && st_tree.exists(
+                        writer
+                    ) ? st_tree[writer] : -1,
+                    st_tree[id]
+                )
+                ));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Slots [lo, hi) of a model's rings rejected from cycle when
+  function automatic void reject_slots(int model, int lo, int hi, longint unsigned when);
+    for (int u = lo; u < hi; u++) begin
+      for (int r = 0; r < int'(m_rings[model]); r++) begin
+        int k = m_slot_base[model] + r * m_cap[model] + ((u % m_cap[model]) + m_cap[model]) %
+            m_cap[model];
+        if (slot_rejected[k] < 0) slot_rejected[k] = longint'(when);
+      end
+    end
+  endfunction
+
+  // KV length after a tree verify: the root, then the main-chain nodes whose tokens the history
+  // holds at their positions. Its other lanes' slots hold entries that are never read again.
+  function automatic int tree_kv_length(int id);
+    region_t r = st_region[id];
+    int root;
+    int m = 0;
+    if (r.root < 0 || r.root >= r.n) return -1;
+    root = r.lane_pos[r.root];
+    for (int j = 1; r.root + j < r.n; j++) begin
+      if (r.lane_pos[r.root+j] != root + j || !history.exists(
+              root + j
+          ) || history[root+j] != r.tokens[r.root+j])
+        break;
+      m = j;
+    end
+    return root + 1 + m;
   endfunction
 
   // Commits reject the target's unverified entries and the draft's entries whose tokens differ
@@ -523,7 +727,20 @@ module fn_npu_monitor
     int id = current_step[0];
     committed = length;
     commits++;
-    if (id != 0 && st_final[id] && st_model[id] >= 0 && st_p[id] + st_n[id] - 1 >= length &&
+    if (id != 0 && is_tree(id) && st_final[id] && st_model[id] >= 0) begin
+      int kv = tree_kv_length(id);
+      if (kv < 0) begin
+        violation("tree verify", $sformatf(
+                  "target tree step %0d at slot %0d has no root lane (history ends at %0d)",
+                  id,
+                  st_p[id],
+                  st_region[id].root + st_p[id]
+                  ));
+      end else begin
+        reject(0, st_model[id], kv, when);
+        reject_slots(st_model[id], kv, st_p[id] + st_n[id], when);
+      end
+    end else if (id != 0 && st_final[id] && st_model[id] >= 0 && st_p[id] + st_n[id] - 1 >= length &&
         st_p[id] < length) begin
       reject(0, st_model[id], length, when);
     end
@@ -551,6 +768,7 @@ module fn_npu_monitor
     int start = st_p[id] - span + 1;
     if (start < st_floor[id]) start = st_floor[id];
     if (start < 0) start = 0;
+    if (is_tree(id)) start = tree_window_start(id);
     return (q >= start) ? q : -1;
   endfunction
 
@@ -563,6 +781,7 @@ module fn_npu_monitor
     int covered;
     if (start < st_floor[id]) start = st_floor[id];
     if (start < 0) start = 0;
+    if (is_tree(id)) start = tree_window_start(id);
     covered = ((st_p[id] + st_n[id] - start + 127) / 128) * 128;
     if (covered >= capacity) return 1'b1;
     for (int s = first; s < first + 32 && s < capacity; s++) begin
@@ -664,7 +883,8 @@ module fn_npu_monitor
           int q = window_position(id, s);
           if (q < 0) continue;
           held++;
-          void'(slot_ok(ctx, id, m, ring, s, q, addr));
+          if (is_tree(id)) void'(tree_slot_ok(ctx, id, m, ring, s, q, addr));
+          else void'(slot_ok(ctx, id, m, ring, s, q, addr));
         end
         if (held == 0 && !in_tile_rows(id, first)) begin
           violation("K beat outside window", $sformatf(
@@ -690,6 +910,8 @@ module fn_npu_monitor
                     slot,
                     addr
                     ));
+        end else if (is_tree(id)) begin
+          void'(tree_slot_ok(ctx, id, m, ring, slot, q, addr));
         end else begin
           void'(slot_ok(ctx, id, m, ring, slot, q, addr));
         end
@@ -849,7 +1071,10 @@ module fn_npu_monitor
             int'((in_ring + b) / m_head_dim[m]);
         p = st_p[id] + (((slot - st_p[id]) % m_cap[m]) + m_cap[m]) % m_cap[m];
         kv_write_bytes++;
-        if (p >= st_p[id] + st_n[id]) begin
+        if (is_tree(id) && p < st_p[id] + st_n[id]) begin
+          if (entry.ctx == 1) tree_slots.push_back(m_slot_base[m] + ring * m_cap[m] + slot);
+          p = st_region[id].lane_pos[p-st_p[id]];
+        end else if (p >= st_p[id] + st_n[id]) begin
           violation("append outside positions", $sformatf(
                     "context %0d step %0d writes slot %0d (0x%010h) outside its positions %0d to %0d",
                     entry.ctx,
@@ -973,10 +1198,10 @@ module fn_npu_monitor
     foreach (kind_count[kind])
     $display("%s: %0d violations of kind %s", Name, kind_count[kind], kind);
     $display(
-        "%s: %0d target and %0d draft steps, %0d commits, %0d tokens checked, %0d KV read beats (%0d slots), %0d KV bytes appended, %0d rejections, %0d model switches, last positions %0d and %0d, %0d violations",
-        Name, steps_seen[0], steps_seen[1], commits, tokens_checked, kv_read_beats,
-        kv_slots_checked, kv_write_bytes, rejections, switches, max_position[0], max_position[1],
-        violations);
+        "%s: %0d target and %0d draft steps (%0d and %0d of them tree steps), %0d commits, %0d tokens checked, %0d KV read beats (%0d slots), %0d KV bytes appended, %0d rejections, %0d model switches, last positions %0d and %0d, %0d violations",
+        Name, steps_seen[0], steps_seen[1], tree_steps[0], tree_steps[1], commits, tokens_checked,
+        kv_read_beats, kv_slots_checked, kv_write_bytes, rejections, switches, max_position[0],
+        max_position[1], violations);
   endfunction
 
 endmodule
