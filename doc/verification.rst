@@ -185,7 +185,8 @@ below them writes them again.
        append, with its write answered. A K beat must hold a window position
        or lie within the window's tile rows. A V row must be a window
        position. A step that runs another draft model's tables must start at
-       F = max(0, Lt - W).
+       F = max(0, Lt - W). Tree steps follow their launch's region
+       (see `Tree runs`_).
    * - A squash never lets a write of discarded work land after the restart.
      - Every data write of a step has its response before the same context's
        next step asks for data.
@@ -790,6 +791,138 @@ the verified positions). All three pass. The random changes run 223,000 to
 cycles (598 s) with LAST_RESTART at most 30, and the 40-token run accepted 11
 of 28 drafts (0.393) against 11.21 with a standard deviation of 2.59 (0.400)
 from the coupling.
+
+Tree runs
+~~~~~~~~~
+
+``tb_fn_npu_tree`` runs tree-mode cases of ``gen_case.py --mode=3`` with the
+memory timing, refresh and port monitor of the other speculative runs. Tree
+runs are deterministic, so besides the token stream (target-only decoding or
+sampling) every launch is compared with the model's ``launches.txt``: its
+context, slot P, lane count, floor, region (base, lane offsets, the slot
+offsets and visibility rows of the used region slots) and token ids. A
+relaunch after a fault may repeat one of the last twelve launches of its
+context, and at done each context must have reached the model's last launch.
+ACCEPTED and REJECTED must equal the run model's counts exactly, and so must
+SQUASHES and STEPS in runs without faults.
+
+The testbench also derives the tree counts of ``expect.txt`` from the launches
+and the token history, independently of the model, and each must equal the
+model's:
+
+================  ==========================================================================
+Count             Taken at the ports as
+================  ==========================================================================
+``pending``       at each target step, the history index of its next input minus P
+``verifies``      target steps with lanes past the next input
+``trees``         such verifies whose tree started (first draft launch after the previous
+                  target step) while RUN_CFG held mode 3
+``trimmed``       tree verifies whose TREE_SHAPE, latched at the tree's start, has more than
+                  7 - r nodes
+``offchain``      accepted path nodes off the main chain, walking each verify from the root
+                  by the committed history, the parents taken from the visibility rows
+``pending_end``   prompt + GENERATED - 1 - COMMITTED at done
+================  ==========================================================================
+
+At the same time every tree verify must carry min(n, 7 - r) nodes, the next
+target step must start at root + 1 + m with a - m pending tokens (a path
+nodes, m of them on the main chain), and, where no draft fault came between,
+a tree of height h must have taken h draft steps (its level-0 step and one
+level step per level after it). ``tb_fn_npu_tree_replay`` feeds the model's
+launches and history through the same code without the design and checks
+that the derived counts and the accepted and rejected totals come out as the
+model's, so a count that differs in a design run points at the design.
+
+The monitor learns the region of every step from the launch. A step whose
+region is the chain region is judged as before. A tree step's GATHER must
+read exactly its lanes' positions, its window is [max(F, p_min - W + 1),
+P + n) in slots, a slot below the base must hold the committed entry at its
+own position, a region slot below P must hold the entry that the same draft
+tree appended there with the position of the region's slot offset, and a
+slot from P on must be the step's own append with its lane's position. When
+a tree verify commits, every slot past root + m of the verify is rejected,
+and a chain step of the draft rejects every slot that the level steps before
+it appended, because the draft never reuses its tree entries.
+
+All runs use hidden 64, one layer and an FFN of 448.
+
+=========================================  ====================================================
+Test                                       Checks
+=========================================  ====================================================
+``tb_fn_npu_tree_shape_registers``         TREE_SHAPE reset value, four legal shapes read
+                                           back (fields above n as written), seven refused
+                                           writes each (n = 0, a parent at or above its
+                                           index, five children) with the shape kept, and
+                                           bits outside the fields dropped
+``tb_fn_npu_tree_replay``, ``_side``,      the port-level counts against the model's on
+``_stoch``                                 random shapes, the side shape and stochastic
+                                           cases, without the design
+``tb_fn_npu_tree_chain_equal``             the chain shape and sequential mode at depth 7 on
+                                           one case with the coarse draft: streams, and the
+                                           same ACCEPTED, REJECTED, SQUASHES, STEPS and
+                                           verifies
+``tb_fn_npu_tree_wide_vq``                 four children of the root, the VQ copy
+``tb_fn_npu_tree_deep_coarse``             the deep shape with the coarse draft, with
+                                           off-chain acceptances, pending tokens, a trimmed
+                                           tree and the draft steps of every tree
+``tb_fn_npu_tree_side_vq``                 side nodes with children, the VQ copy, with
+                                           off-chain acceptances, pending tokens and trimmed
+                                           trees
+``tb_fn_npu_tree_side_random``             the side shape with the random draft
+``tb_fn_npu_tree_random_shapes``           random legal shapes (seeds 1 to 3) with the
+                                           coarse draft
+``tb_fn_npu_tree_stoch_*``                 stochastic runs: deep with the VQ copy, side with
+                                           the coarse draft at 1/T = 2, wide with the random
+                                           draft
+``tb_fn_npu_tree_leave_target``,           a host write to target-only, sequential at depth
+``_seq7``, ``_parallel``                   7 and adaptive parallel mode at round 1, after a
+                                           verify that left a token pending, which the next
+                                           target step must lead with
+``tb_fn_npu_tree_leave_switch``            a draft model switch at round 1 with a token
+                                           pending
+``tb_fn_npu_tree_leave_park``              RETRY_BUDGET 1 and NMS SLVERRs from the draft's
+                                           first launch after a verify that left tokens
+                                           pending: the draft parks, the next target step
+                                           leads with them and no later target step carries
+                                           drafts
+``tb_fn_npu_tree_shape_mid_tree``,         TREE_SHAPE, a draft model switch, and RUN_CFG to
+``_switch_mid_tree``,                      sequential at depth 7, each written between two
+``_run_cfg_mid_tree``                      level steps of round 1's tree, which must match
+                                           the model's change at round 2
+``tb_fn_npu_tree_wrap_kv64``               KV_CAP_LOG2 6 from position 57, both rings past 64
+``tb_fn_npu_tree_axi_error_level``         SLVERR on the draft's codebook reads in a level
+                                           step: the draft relaunches with a chain step and
+                                           rebuilds the tree
+``tb_fn_npu_tree_axi_error_verify``        SLVERR on a target weight read in a tree verify:
+                                           the relaunch carries the same tree
+``tb_fn_npu_tree_random_changes``,         ``tb_fn_npu_spec`` scenario random with
+``_stoch_random_changes``                  ``+tree``: tree mode among the random modes and a
+                                           random legal TREE_SHAPE in every fourth
+                                           configuration change
+=========================================  ====================================================
+
+Three figures are measured by their own tests, which fail when the target is
+missed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Measured
+     - Target
+   * - ``tb_fn_npu_tree_figure_verify``
+     - cycles from the launch of an 8-lane target step at the prompt's end to
+       its history write, deep 7-node tree against sequential mode at depth 7,
+       fixed memory timing
+     - within 1%
+   * - ``tb_fn_npu_tree_figure_height``
+     - draft steps of every tree against its height, shape 0.1.2.3.4.1.0
+       (height 5)
+     - equal
+   * - ``tb_fn_npu_tree_figure_accept``
+     - accepted tokens per verify with the coarse draft, deep 7-node tree
+       against the chain shape
+     - the tree above the chain, both as the model
 
 Limit sizes
 ~~~~~~~~~~~

@@ -457,6 +457,34 @@ module tb_fn_npu_spec;
     return switch_arms != 0 && u_monitor.switches == switches_at_arm;
   endfunction
 
+  // With +tree, tree mode joins the random modes and every fourth configuration change writes a
+  // random legal TREE_SHAPE instead
+  bit tree_changes = 1'b0;
+  int unsigned shape_changes = 0;
+  int unsigned tree_mode_writes = 0;
+
+  function automatic logic [31:0] random_shape();
+    logic [31:0] shape;
+    int children[8];
+    int n = $urandom_range(7, 1);
+    shape = 32'(n);
+    foreach (children[i]) children[i] = 0;
+    children[0] = 1;
+    for (int i = 2; i <= n; i++) begin
+      int parent;
+      do parent = $urandom_range(i - 1); while (children[parent] >= 4);
+      children[parent]++;
+      shape[4*i+:3] = 3'(parent);
+    end
+    return shape;
+  endfunction
+
+  // Launch regions for the monitor, which judges the reads of tree steps by them
+  always @(posedge clk) begin
+    if (rst_n && u_dut.launch_valid && u_dut.launch_ready)
+      u_monitor.note_launch(int'(u_dut.launch.ctx), u_dut.launch.step);
+  end
+
   task automatic random_scenario();
     int pick;
     bit armed;
@@ -470,13 +498,21 @@ module tb_fn_npu_spec;
 
     // The first change arms the other draft model, so that a switch reaches the ports early
     if (switch_arms == 0) pick = 4;
-    if (pick < 4) begin
+    if (tree_changes && pick == 3) begin
+      logic [31:0] shape = random_shape();
+      host.write_ok(RegTreeShape, shape);
+      host.read_expect(RegTreeShape, shape, '1, RespOkay, "TREE_SHAPE read back during the run");
+      shape_changes++;
+      $display("%0d: TREE_SHAPE 0x%08h", cycle, shape);
+    end else if (pick < 4) begin
       // While an armed draft model has not reached the ports, only the modes that run the draft,
       // so that the switch is taken before the run ends
-      int mode = switch_waiting() ? $urandom_range(2, 1) : $urandom_range(2);
+      int last = tree_changes ? 3 : 2;
+      int mode = switch_waiting() ? $urandom_range(last, 1) : $urandom_range(last);
       int depth = $urandom_range(7, 1);
       host.write_ok(RegRunCfg, mode | depth << 4);
       config_changes++;
+      if (mode == 3) tree_mode_writes++;
       $display("%0d: RUN_CFG mode %0d depth %0d", cycle, mode, depth);
     end else if (pick < 6) begin
       arm_draft(3 - armed_draft, armed);
@@ -2505,6 +2541,7 @@ module tb_fn_npu_spec;
     if (scenario == "random") begin
       fault_expected = '{1'b1, 1'b1};
       armed_draft = 1;
+      tree_changes = $test$plusargs("tree");
     end
     if (scenario == "switch_first_launch") begin
       switch_scenario();
@@ -2679,6 +2716,14 @@ module tb_fn_npu_spec;
           faults[1]);
       if (faults[0] + faults[1] == 0) fail("no fault in the random run");
       if (u_monitor.switches == 0) fail("no draft model switch reached the ports");
+      if (tree_changes) begin
+        $display(
+            "MEASURE random_tree %0d RUN_CFG writes of tree mode, %0d TREE_SHAPE writes, %0d target and %0d draft tree steps",
+            tree_mode_writes, shape_changes, u_monitor.tree_steps[0], u_monitor.tree_steps[1]);
+        if (tree_mode_writes == 0 || shape_changes == 0)
+          fail("no tree mode or no TREE_SHAPE write among the random changes");
+        if (u_monitor.tree_steps[0] == 0) fail("no tree verify in the random run");
+      end
     end
   endtask
 
