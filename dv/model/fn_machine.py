@@ -117,6 +117,18 @@ class Region:
     def lane_positions(self, lanes=8):
         return [self.base + self.lane_offset[lane] for lane in range(lanes)]
 
+    def packed(self):
+        """The region as fn_pkg's region_t bits: base, then the offsets and the visibility rows
+        of lanes 7 down to 0."""
+        value = self.base & 0xFFFF_FFFF
+        for offsets in (self.lane_offset, self.slot_offset):
+            for lane in range(7, -1, -1):
+                value = value << 3 | offsets[lane]
+        for lane in range(7, -1, -1):
+            row = self.visible[lane]
+            value = value << 8 | sum(int(bit) << slot for slot, bit in enumerate(row))
+        return value
+
 
 class Step:
     def __init__(self, tokens, position, floor, region=None):
@@ -140,8 +152,8 @@ class Machine:
         self.argmax = [self._argmax_clear(), self._argmax_clear()]
         # Best four channels of each lane at the last HANDOFF of each context, best first
         self.ranks = [None, None]
-        # Race of stochastic mode, shared by both contexts: race(logits, position) gives the keys
-        # of an OUT_ARGMAX matmul whose lane 0 is at position. None is greedy decoding.
+        # Race of stochastic mode, shared by both contexts: race(logits, positions) gives the
+        # keys of an OUT_ARGMAX matmul whose lanes are at positions. None is greedy decoding.
         self.race = None
         # Logits of each context's last OUT_ARGMAX matmul, rows by lane
         self.logits = [None, None]
