@@ -196,7 +196,9 @@ module tb_fn_npu_tree;
         l.tokens[i] = -1;
       end
       if (l.tree) begin
+        // The packed region_t that may follow the rows gives nothing more
         void'($fscanf(fd, "%d %s %s %s %s", l.base, lanes, slots, rows, key));
+        if (key != "tokens") void'($fscanf(fd, "%s", key));
         for (int i = 0; i < 8; i++) begin
           l.lane_offset[i] = hex_digit(lanes[i]);
           l.slot_offset[i] = hex_digit(slots[i]);
@@ -349,6 +351,7 @@ module tb_fn_npu_tree;
     int accepted;
     int main;
     bit walked;
+    bit cut;
   } verify_t;
   verify_t target_steps[$];
   bit tree_started = 1'b0;
@@ -398,9 +401,13 @@ module tb_fn_npu_tree;
     int depth = 1;
     v.accepted = 0;
     v.main = 0;
+    v.cut = 1'b0;
     forever begin
       int next = -1;
-      if (!u_monitor.history.exists(v.root + depth)) break;
+      if (!u_monitor.history.exists(v.root + depth)) begin
+        v.cut = 1'b1;
+        break;
+      end
       for (int i = v.root_lane + 1; i < v.l.n; i++) begin
         if (parent_lane(
                 v.l, v.root_lane, i
@@ -426,6 +433,21 @@ module tb_fn_npu_tree;
     walk(v);
     target_steps[index] = v;
     if (v.tree_mode) count[CountOffchain] += v.accepted - v.main;
+  endfunction
+
+  // A run's last verify may have path nodes past MAX_TOKENS, which ACCEPTED and the off-chain
+  // count take but the history does not show, so its nodes left unwalked are a tolerance
+  function automatic int cut_slack();
+    verify_t v;
+    if (target_steps.size() == 0) return 0;
+    v = target_steps[$];
+    if (!v.walked || !v.cut) return 0;
+    return v.l.n - v.root_lane - 1 - v.accepted;
+  endfunction
+
+  function automatic bit count_matches(int i, int value, int expected);
+    if (i == CountOffchain) return value <= expected && expected <= value + cut_slack();
+    return value == expected;
   endfunction
 
   function automatic void on_target_launch(launch_t l, int history);
@@ -1005,7 +1027,7 @@ module tb_fn_npu_tree;
     count[CountPendingEnd] = int'(prompt_len + generated) - 1 - int'(committed);
     for (int i = 0; i < int'(TreeCounts); i++) begin
       if (expected_tree[i] < 0 || parked) continue;
-      if (count[i] != expected_tree[i]) begin
+      if (!count_matches(i, count[i], expected_tree[i])) begin
         fail($sformatf(
              "%s %0d at the ports in the %s, the run model gives %0d",
              TreeCountName[i],
@@ -1181,7 +1203,7 @@ module tb_fn_npu_tree;
     // take it from COMMITTED and GENERATED
     for (int i = 0; i < int'(TreeCounts); i++) begin
       if (i == CountPendingEnd) continue;
-      if (expected_tree[i] >= 0 && count[i] != expected_tree[i]) begin
+      if (expected_tree[i] >= 0 && !count_matches(i, count[i], expected_tree[i])) begin
         fail($sformatf(
              "replay: %s %0d, the run model gives %0d", TreeCountName[i], count[i], expected_tree[i]
              ));
@@ -1195,7 +1217,8 @@ module tb_fn_npu_tree;
         accepted += target_steps[i].accepted;
         rejected += target_steps[i].l.n - target_steps[i].root_lane - 1 - target_steps[i].accepted;
       end
-      if (accepted != expected_run_counts[0] || rejected != expected_run_counts[1]) begin
+      if (accepted > expected_run_counts[0] || expected_run_counts[0] > accepted + cut_slack() ||
+          accepted + rejected != expected_run_counts[0] + expected_run_counts[1]) begin
         fail($sformatf(
              "replay: %0d accepted and %0d rejected, the run model gives %0d and %0d",
              accepted,
