@@ -570,6 +570,17 @@ module tb_fn_npu_tree;
 
   int unsigned launches_seen[2] = '{0, 0};
   int level_launches = 0;
+  bit draft_in_level = 1'b0;
+  int unsigned level_aborts = 0;
+  int unsigned draft_aborts = 0;
+
+  // Aborts of the draft, and whether a level step was running at each
+  always @(posedge clk) begin
+    if (rst_n && u_dut.abort[1]) begin
+      draft_aborts++;
+      if (draft_in_level) level_aborts++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && u_dut.launch_valid && u_dut.launch_ready) begin
@@ -587,6 +598,7 @@ module tb_fn_npu_tree;
       if (ctx == 0) on_target_launch(s.l, s.history);
       else begin
         on_draft_launch(s.l);
+        draft_in_level = is_level(s.l);
         if (is_level(s.l)) level_launches++;
       end
     end
@@ -828,6 +840,9 @@ module tb_fn_npu_tree;
       return;
     end
     if (which == "level") begin
+      $display("MEASURE error_level: %0d draft aborts, %0d of them in a level step", draft_aborts,
+               level_aborts);
+      if (level_aborts == 0) fail("no draft abort came in a level step");
       if (is_level(seen_launches[next].l)) begin
         fail($sformatf(
              "draft relaunched after a level-step fault with level step %s",
