@@ -901,6 +901,11 @@ Test                                       Checks
                                            configuration change
 =========================================  ====================================================
 
+Two longer runs are in ``dv/tests_long.list``:
+``tb_fn_npu_tree_random_shapes_more`` (random shapes, seeds 4 to 8, 30 tokens)
+and ``tb_fn_npu_tree_stoch_random_changes_more`` (the random changes with tree
+mode, seeds 3 to 6, 30 tokens).
+
 Three figures are measured by their own tests, which fail when the target is
 missed:
 

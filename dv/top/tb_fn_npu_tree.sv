@@ -1036,12 +1036,13 @@ module tb_fn_npu_tree;
       end
     end
 
-    // Tree counts at the ports against the model's
+    // Tree counts at the ports against the model's, except after adaptive parallel rounds,
+    // where the model gives no ACCEPTED because the steps depend on timing
     host.read_value(RegCommitted, committed);
     host.read_value(RegGenerated, generated);
     count[CountPendingEnd] = int'(prompt_len + generated) - 1 - int'(committed);
     for (int i = 0; i < int'(TreeCounts); i++) begin
-      if (expected_tree[i] < 0 || parked) continue;
+      if (expected_tree[i] < 0 || parked || expected_run_counts[0] < 0) continue;
       if (!count_matches(i, count[i], expected_tree[i])) begin
         fail($sformatf(
              "%s %0d at the ports in the %s, the run model gives %0d",
