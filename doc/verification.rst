@@ -233,7 +233,7 @@ Testbench          Checks
 ``tb_fn_spad``     the lane protocol, write-to-read order and bank arbitration (below)
 ``tb_fn_tensor``   every weight source, format, group and scale mode against a C model,
                    aborts and a reset in mid-work (``_long``: K = 14,336, ``_limits``:
-                   V rows and held scale reads)
+                   V rows, held scale reads and held WB streams)
 ``tb_fn_vec``      directed table function sweeps, then 160 random commands a seed
                    against a C model
 ``tb_fn_rot``      ROTATE bit for bit and 70 dB against float64 (``_abort``, ``_long``
@@ -425,7 +425,8 @@ Test                                       Case
 ``tb_fn_npu_retry_park``                   an error with RETRY_BUDGET 0 parks the draft
 ``tb_fn_npu_sq01_epoch_alias``             a read held over 255 aborts until the epoch wraps
 ``tb_fn_npu_sq02_write_drain``             a store's B held 200 cycles after the abort
-``tb_fn_npu_sq03_stale_error``             an old-epoch SLVERR records nothing
+``tb_fn_npu_sq03_stale_error``             an old-epoch SLVERR records nothing and counts
+                                           once in SQUASH_FAULTS
 ``tb_fn_npu_sq03_merge``                   an SLVERR 0 to 7 cycles after an abort
 ``tb_fn_npu_sq04_prog_load``               a program load across an abort, and ``_error``
 ``tb_fn_npu_sq05_store_load``              a load waiting on a store reads the new data
@@ -469,6 +470,8 @@ Test                                Scenario
 ``tb_fn_npu_parallel_wrap_kv64``    all-accept runs that wrap a 64-slot ring from position 57
 ``tb_fn_npu_reject0_inflight``      a rejection at position 0 with draft reads and writes
                                     outstanding (below)
+``tb_fn_npu_squash_fault``          the same, with SLVERR on the draft reads held at each
+                                    squash request (below)
 ``tb_fn_npu_restart_target``        the draft's appends of head 0 held until it squashes
 ``tb_fn_npu_axi_error_*``           SLVERR on one context while the other verifies or drafts
 ``tb_fn_npu_random_changes``        mode, depth and draft model changed at random from START
@@ -490,6 +493,13 @@ draft outstanding. The verify must keep no draft token, the restarted step
 must start at its position + 1 with the model's appends, no write of the
 squashed step may follow its first issue, and the step must ask for data
 within 100 cycles of the last write response.
+
+``tb_fn_npu_squash_fault`` (seeds 1 to 3) runs the same holds, and in the
+cycle of each squash request of the draft turns every held NMS burst of the
+draft that has sent no beat into an SLVERR. These errors come back after the
+squash with the old epoch, so the run must end with no fault recorded,
+SQUASH_FAULTS of the draft must equal the number of bursts turned, that of the
+target must read 0, and both must read 0 after PERF_CTRL bit 0.
 
 ``tb_fn_npu_switch_verify`` (seeds 1 to 3, depth 3, hidden 64, one layer)
 arms the other draft model in every verify until a squash has met a pending
@@ -1099,17 +1109,22 @@ testbench, so the CI run reports them as outside its tests
    Total   6,852/6,912 (99.1%)   2,277/2,308 (98.7%)
    ======  ====================  ====================
 
-What the subset leaves unreached falls into three groups:
+What the subset leaves unreached falls into two groups:
 
 * Code that runs but is not counted, the ``return`` items and the
   elaboration-only functions above.
 * Code that a legal command cannot reach, such as the zero-length cases of
   ``fn_dma_rd_gen`` and ``fn_dma_wr_gen`` and a copy beat of ``fn_rot_track``
   outside both passes, which decode refuses.
-* Hard cases that no test reaches: a draft depth of zero in ``fn_spec_draft``,
-  which the register port refuses, one stage of the drain's value delay
-  (``fn_tensor_drain`` line 185) and two lines of the tensor issue stage
-  (``fn_tensor_issue`` lines 258 and 259).
+
+Three cases that no test used to reach are gone. The abort of a command while
+the tensor issue stage waits for the first scale words of its WB stream is
+now driven by ``tb_fn_tensor_limits``, which holds the stream back. The
+drain's value delay is a single register, because the latencies of the
+conversion and of the scale product leave one stage between them, and an
+elaboration check stops the build if they change. The draft depth of zero in
+``fn_spec_draft``, which the register port refuses, is no longer handled, and
+an assertion checks that it never arrives.
 
 The tests aimed at hard cases count the situation they aim at from the ports
 they drive and fail when the count is zero: ``tb_fn_npu_fault_at_abort`` and
@@ -1273,6 +1288,14 @@ within 3,000 s and the routed ``fn_tensor`` none within 1,800 s. For both the
 checker could read none of the synthesis stages as hints, because the stages
 of these units are written compressed (``tools/README.rst``).
 
+Synthesis, layout, the equivalence targets and gate-level simulation read the
+ASAP7 platform of the layout flow (cell libraries, RAM macro libraries and
+cell models). Each of them first runs ``make platform-check``, which looks for
+the platform under ``FLOW_HOME`` or, when that variable is not set, at the
+flow's install path on our machines (``/opt/orfs/flow``). When neither holds
+the platform, or a file is missing, the target stops at once and names what
+it did not find.
+
 Part by part
 ~~~~~~~~~~~~
 
@@ -1387,6 +1410,12 @@ The rules that settle a row:
   ``scripts/mutants_run`` runs the seeds one at a time up to the first that
   fails, and each simulation ends at its first error. A build error or a
   wall-clock time-out does not kill.
+* A proof that cannot run (a missing tool, platform or input, or a crash)
+  ends as ``not-run``, and one without an answer as ``undecided``. Both fail
+  the run and count neither as survived nor as proved. For the rows proved by
+  ``make eq-mutant-UNIT``, ``scripts/mutants_run`` runs ``make
+  platform-check`` before the clean runs and prints its message, and those
+  proofs are then not started.
 * A row that survives needs a new check in its test, a proof of equivalence
   (the note ``equivalent: FILE``), or, for at most two rows, a waiver with its
   reason (``waived: REASON``).
