@@ -825,8 +825,8 @@ Count             Taken at the ports as
 ================  ==========================================================================
 ``pending``       at each target step, the history index of its next input minus P
 ``verifies``      target steps with lanes past the next input
-``trees``         such verifies whose tree started (first draft launch after the previous
-                  target step) while RUN_CFG held mode 3
+``trees``         such verifies whose tree started (its level-0 step, the last chain step of
+                  the draft before them) while RUN_CFG held mode 3
 ``trimmed``       tree verifies whose TREE_SHAPE, latched at the tree's start, has more than
                   7 - r nodes
 ``offchain``      accepted path nodes off the main chain, walking each verify from the root
@@ -869,8 +869,7 @@ Test                                       Checks
                                            cases, without the design
 ``tb_fn_npu_tree_chain_equal``             the chain shape and sequential mode at depth 7 on
                                            one case with the coarse draft: streams, and the
-                                           same ACCEPTED, REJECTED, SQUASHES, STEPS and
-                                           verifies
+                                           same ACCEPTED, REJECTED and verifies
 ``tb_fn_npu_tree_wide_vq``                 four children of the root, the VQ copy
 ``tb_fn_npu_tree_deep_coarse``             the deep shape with the coarse draft, with
                                            off-chain acceptances, pending tokens, a trimmed

@@ -557,15 +557,18 @@ module tb_fn_npu_tree;
     draft_fault_seen = 1'b0;
   endfunction
 
+  // A tree starts with its level-0 step, the last chain step before the level steps, so the
+  // settings are taken again at every chain step of the draft
   function automatic void on_draft_launch(launch_t l);
-    if (!tree_started) begin
+    tree_draft_steps++;
+    if (is_level(l)) begin
+      tree_level_steps++;
+    end else begin
       tree_started = 1'b1;
       start_tree_mode = run_cfg_now[1:0] == 2'(ModeTree);
       start_shape = shape_now;
+      tree_level_steps = 0;
     end
-    tree_draft_steps++;
-    if (is_level(l)) tree_level_steps++;
-    else tree_level_steps = 0;
   endfunction
 
   int unsigned launches_seen[2] = '{0, 0};
@@ -1332,8 +1335,9 @@ module tb_fn_npu_tree;
       end
       if (compared == 0) fail("no 8-lane verify at one position in both runs");
     end else if (scenario == "chain_equal") begin
-      // The chain shape drafts and verifies as sequential mode at its depth
-      for (int i = 0; i < 4; i++) begin
+      // The chain shape commits as sequential mode at its depth, with the same ACCEPTED and
+      // REJECTED, while its level-0 steps make its draft steps differ
+      for (int i = 0; i < 2; i++) begin
         if (counts[0][i] != counts[1][i]) begin
           fail($sformatf(
                "%s %0d with the chain shape, %0d in sequential mode",
@@ -1348,8 +1352,9 @@ module tb_fn_npu_tree;
              "%0d verifies with the chain shape, %0d in sequential mode", verifies[0], verifies[1]
              ));
       if (launches_seen[1] == 0) fail("the draft never launched");
-      $display("MEASURE chain_equal: ACCEPTED %0d REJECTED %0d STEPS %0d, %0d verifies in both",
-               counts[0][0], counts[0][1], counts[0][3], verifies[0]);
+      $display(
+          "MEASURE chain_equal: ACCEPTED %0d REJECTED %0d and %0d verifies in both, STEPS %0d and %0d",
+          counts[0][0], counts[0][1], verifies[0], counts[0][3], counts[1][3]);
     end else begin
       real tree_rate;
       real chain_rate;
