@@ -900,8 +900,12 @@ Test                                       Checks
                                            the model's change at round 2
 ``tb_fn_npu_tree_wrap_kv64``               KV_CAP_LOG2 6 from position 57, both rings past 64
 ``tb_fn_npu_tree_axi_error_level``         SLVERR on the draft's codebook reads in a level
-                                           step: the draft relaunches with a chain step and
-                                           rebuilds the tree
+                                           step: the abort comes in the level step, the draft
+                                           relaunches with a chain step and trees are
+                                           verified again. The target goes on target-only
+                                           while the draft is faulted, so from the fault on
+                                           the steps depend on timing and only the stream
+                                           and the port-level rules are checked
 ``tb_fn_npu_tree_axi_error_verify``        SLVERR on a target weight read in a tree verify:
                                            the relaunch carries the same tree
 ``tb_fn_npu_tree_random_changes``,         ``tb_fn_npu_spec`` scenario random with

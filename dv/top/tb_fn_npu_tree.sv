@@ -173,6 +173,7 @@ module tb_fn_npu_tree;
     launch_t l;
     foreach (model_launches[c]) model_launches[c].delete();
     model_order.delete();
+    launches_known = 1'b0;
     fd = $fopen({case_dir, "/launches.txt"}, "r");
     if (fd == 0) return;
     launches_known = 1'b1;
@@ -577,11 +578,21 @@ module tb_fn_npu_tree;
   int unsigned level_aborts = 0;
   int unsigned draft_aborts = 0;
 
-  // Aborts of the draft, and whether a level step was running at each
+  // Aborts of the draft, and whether a level step was running at each. A faulted draft leaves
+  // the run in target-only mode until its relaunch, so from the first fault on the steps depend
+  // on timing and only the stream and the port-level rules are checked.
+  bit timed_steps = 1'b0;
+  int trees_at_fault = -1;
+
   always @(posedge clk) begin
     if (rst_n && u_dut.abort[1]) begin
       draft_aborts++;
       if (draft_in_level) level_aborts++;
+      if (scenario == "error_level" && !timed_steps) begin
+        timed_steps = 1'b1;
+        compare_launches = 1'b0;
+        trees_at_fault = count[CountTrees];
+      end
     end
   end
 
@@ -846,6 +857,7 @@ module tb_fn_npu_tree;
       $display("MEASURE error_level: %0d draft aborts, %0d of them in a level step", draft_aborts,
                level_aborts);
       if (level_aborts == 0) fail("no draft abort came in a level step");
+      if (count[CountTrees] <= trees_at_fault) fail("no tree verified after the level-step fault");
       if (is_level(seen_launches[next].l)) begin
         fail($sformatf(
              "draft relaunched after a level-step fault with level step %s",
@@ -1026,7 +1038,7 @@ module tb_fn_npu_tree;
 
     // Counters: ACCEPTED and REJECTED always as the model's, SQUASHES and STEPS without faults
     for (int i = 0; i < 4; i++) begin
-      if (expected_run_counts[i] < 0 || parked) continue;
+      if (expected_run_counts[i] < 0 || parked || timed_steps) continue;
       if (i >= 2 && faulted) continue;
       if (run_counts[i] != 32'(expected_run_counts[i])) begin
         fail($sformatf(
@@ -1045,7 +1057,7 @@ module tb_fn_npu_tree;
     host.read_value(RegGenerated, generated);
     count[CountPendingEnd] = int'(prompt_len + generated) - 1 - int'(committed);
     for (int i = 0; i < int'(TreeCounts); i++) begin
-      if (expected_tree[i] < 0 || parked || expected_run_counts[0] < 0) continue;
+      if (expected_tree[i] < 0 || parked || timed_steps || expected_run_counts[0] < 0) continue;
       if (!count_matches(i, count[i], expected_tree[i])) begin
         fail($sformatf(
              "%s %0d at the ports in the %s, the run model gives %0d",
@@ -1272,6 +1284,15 @@ module tb_fn_npu_tree;
     seen_launches.delete();
     target_steps.delete();
     launch_index = '{0, 0};
+    launch_rewinds = 0;
+    launches_seen = '{0, 0};
+    level_launches = 0;
+    target_retries = 0;
+    height_checked = 0;
+    height_errors = 0;
+    draft_steps_total = 0;
+    heights_total = 0;
+    kv_length_checked = 0;
     count = '{0, 0, 0, 0, 0, 0};
     tree_started = 1'b0;
     tree_draft_steps = 0;
