@@ -457,8 +457,8 @@ module tb_fn_npu_spec;
     return switch_arms != 0 && u_monitor.switches == switches_at_arm;
   endfunction
 
-  // With +tree, tree mode joins the random modes and every fourth configuration change writes a
-  // random legal TREE_SHAPE instead
+  // With +tree, tree mode joins the random modes, every write of it comes with a random legal
+  // TREE_SHAPE, and every fourth configuration change writes only a new shape
   bit tree_changes = 1'b0;
   int unsigned shape_changes = 0;
   int unsigned tree_mode_writes = 0;
@@ -512,8 +512,17 @@ module tb_fn_npu_spec;
       int depth = $urandom_range(7, 1);
       host.write_ok(RegRunCfg, mode | depth << 4);
       config_changes++;
-      if (mode == 3) tree_mode_writes++;
       $display("%0d: RUN_CFG mode %0d depth %0d", cycle, mode, depth);
+
+      // Each entry to tree mode brings a new shape, so that the run sees trees beside the reset
+      // shape of one node
+      if (mode == 3) begin
+        logic [31:0] shape = random_shape();
+        tree_mode_writes++;
+        host.write_ok(RegTreeShape, shape);
+        shape_changes++;
+        $display("%0d: TREE_SHAPE 0x%08h", cycle, shape);
+      end
     end else if (pick < 6) begin
       arm_draft(3 - armed_draft, armed);
       if (armed) begin
