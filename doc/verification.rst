@@ -909,9 +909,12 @@ Test                                       Checks
 ``tb_fn_npu_tree_axi_error_verify``        SLVERR on a target weight read in a tree verify:
                                            the relaunch carries the same tree
 ``tb_fn_npu_tree_random_changes``,         ``tb_fn_npu_spec`` scenario random with
-``_stoch_random_changes``                  ``+tree``: tree mode among the random modes, each
-                                           write of it with a random legal TREE_SHAPE, and a
-                                           shape alone in every fourth configuration change
+``_stoch_random_changes``                  ``+tree``: tree mode among the random modes and a
+                                           random legal TREE_SHAPE in every fourth
+                                           configuration change. The stochastic run uses
+                                           ``+tree_weighted``, which picks tree mode in half
+                                           of the RUN_CFG writes, each with a new shape, and
+                                           changes every 15,000 to 50,000 cycles
 =========================================  ====================================================
 
 Two longer runs are in ``dv/tests_long.list``:

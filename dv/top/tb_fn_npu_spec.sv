@@ -457,9 +457,11 @@ module tb_fn_npu_spec;
     return switch_arms != 0 && u_monitor.switches == switches_at_arm;
   endfunction
 
-  // With +tree, tree mode joins the random modes, every write of it comes with a random legal
-  // TREE_SHAPE, and every fourth configuration change writes only a new shape
+  // With +tree, tree mode joins the random modes and every fourth configuration change writes a
+  // random legal TREE_SHAPE instead. +tree_weighted also picks tree mode in half of the RUN_CFG
+  // writes and gives each of them a new shape, so that the run sees trees of many shapes.
   bit tree_changes = 1'b0;
+  bit tree_weighted = 1'b0;
   int unsigned shape_changes = 0;
   int unsigned tree_mode_writes = 0;
 
@@ -510,15 +512,14 @@ module tb_fn_npu_spec;
       int last = tree_changes ? 3 : 2;
       int mode = switch_waiting() ? $urandom_range(last, 1) : $urandom_range(last);
       int depth = $urandom_range(7, 1);
+      if (tree_weighted && $urandom_range(1) == 1) mode = 3;
       host.write_ok(RegRunCfg, mode | depth << 4);
       config_changes++;
       $display("%0d: RUN_CFG mode %0d depth %0d", cycle, mode, depth);
 
-      // Each entry to tree mode brings a new shape, so that the run sees trees beside the reset
-      // shape of one node
-      if (mode == 3) begin
+      if (mode == 3) tree_mode_writes++;
+      if (mode == 3 && tree_weighted) begin
         logic [31:0] shape = random_shape();
-        tree_mode_writes++;
         host.write_ok(RegTreeShape, shape);
         shape_changes++;
         $display("%0d: TREE_SHAPE 0x%08h", cycle, shape);
@@ -2589,7 +2590,8 @@ module tb_fn_npu_spec;
     if (scenario == "random") begin
       fault_expected = '{1'b1, 1'b1};
       armed_draft = 1;
-      tree_changes = $test$plusargs("tree");
+      tree_changes = $test$plusargs("tree") || $test$plusargs("tree_weighted");
+      tree_weighted = $test$plusargs("tree_weighted");
     end
     if (scenario == "switch_first_launch") begin
       switch_scenario();

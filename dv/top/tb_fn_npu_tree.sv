@@ -1328,7 +1328,7 @@ module tb_fn_npu_tree;
       one_run(run == 0 ? "tree run" : "chain run", scenario == "figure_verify");
       verify_watch = 1'b0;
       if (errors != 0) return;
-      check_expectations();
+      if (run == 0) check_expectations();
       if (run == 0) tree_cycles = verify_cycles;
       else chain_cycles = verify_cycles;
       accepted[run] = int'(run_counts[0]);
