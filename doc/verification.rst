@@ -914,7 +914,8 @@ Test                                       Checks
                                            configuration change. The stochastic run uses
                                            ``+tree_weighted``, which picks tree mode in half
                                            of the RUN_CFG writes, each with a new shape, and
-                                           changes every 15,000 to 50,000 cycles
+                                           changes every 10,000 to 40,000 cycles, with
+                                           tree mode entered at the second change
 =========================================  ====================================================
 
 Two longer runs are in ``dv/tests_long.list``:

@@ -498,8 +498,10 @@ module tb_fn_npu_spec;
     // Every fault reruns a step, so each context gets a few errors and then configuration changes
     if (pick >= 6 && injected[pick>=8?0 : 1] >= ErrorsPerContext) pick = 0;
 
-    // The first change arms the other draft model, so that a switch reaches the ports early
+    // The first change arms the other draft model, so that a switch reaches the ports early. A
+    // weighted tree run enters tree mode at the second change.
     if (switch_arms == 0) pick = 4;
+    else if (tree_weighted && tree_mode_writes == 0) pick = 0;
     if (tree_changes && pick == 3) begin
       logic [31:0] shape = random_shape();
       host.write_ok(RegTreeShape, shape);
@@ -512,7 +514,7 @@ module tb_fn_npu_spec;
       int last = tree_changes ? 3 : 2;
       int mode = switch_waiting() ? $urandom_range(last, 1) : $urandom_range(last);
       int depth = $urandom_range(7, 1);
-      if (tree_weighted && $urandom_range(1) == 1) mode = 3;
+      if (tree_weighted && ($urandom_range(1) == 1 || tree_mode_writes == 0)) mode = 3;
       host.write_ok(RegRunCfg, mode | depth << 4);
       config_changes++;
       $display("%0d: RUN_CFG mode %0d depth %0d", cycle, mode, depth);
