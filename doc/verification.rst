@@ -918,6 +918,34 @@ Test                                       Checks
                                            tree mode entered at the second change
 =========================================  ====================================================
 
+Every run of the table passes on its seeds except two, which are listed in
+``dv/known_issues.list``. In ``tb_fn_npu_tree_switch_mid_tree`` the draft model
+switch written between two level steps is taken at the next level step: the
+draft starts the new model's catch-up from position 0 inside the tree instead
+of finishing the tree with the old model, so the launches, ACCEPTED and
+REJECTED differ from the model while the stream is right. Seed 1 of
+``tb_fn_npu_tree_random_changes`` fires the controller's assertion
+``front_at_lt_a`` from cycle 217,130, just after a change from tree mode to
+adaptive parallel mode and a draft model switch armed. The other runs decode
+6 to 16 tokens in 71,023 to 746,192 cycles a run. ``tb_fn_npu_tree_side_vq``
+sees 4 off-chain acceptances, 3 pending lanes and 3 trimmed trees,
+``tb_fn_npu_tree_leave_park`` parks the draft with one token pending, and the
+retried verify of ``tb_fn_npu_tree_axi_error_verify`` repeats its tree with
+the model's counts.
+
+=============================  =============================================  ==============
+Figure                         Measured                                       Target
+=============================  =============================================  ==============
+Tree verify against a chain    7,680 against 7,691 cycles at position 5,      within 1%
+                               0.9986 (``tb_fn_npu_tree_figure_verify``)
+Draft steps of a tree          15 for 3 trees of height 5                     h a tree
+                               (``tb_fn_npu_tree_figure_height``), and h in
+                               every tree of the other runs
+Accepted tokens a verify       0.700 (7 over 10) for the deep tree, 0.333 (4  tree above
+                               over 12) for the chain, both as the model      chain
+                               (``tb_fn_npu_tree_figure_accept``)
+=============================  =============================================  ==============
+
 Two longer runs are in ``dv/tests_long.list``:
 ``tb_fn_npu_tree_random_shapes_more`` (random shapes, seeds 4 to 8, 30 tokens)
 and ``tb_fn_npu_tree_stoch_random_changes_more`` (the random changes with tree
