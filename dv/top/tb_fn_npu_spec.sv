@@ -502,6 +502,13 @@ module tb_fn_npu_spec;
     // weighted tree run enters tree mode at the second change.
     if (switch_arms == 0) pick = 4;
     else if (tree_weighted && tree_mode_writes == 0) pick = 0;
+    else if (tree_weighted && u_monitor.switches == 0 && switch_arms < 4) begin
+      // An arm taken at the draft's first launch shows no switch, so the weighted run arms again
+      // until one is seen
+      logic [31:0] arm;
+      host.read_value(CtxBank[1] + CtxArm, arm);
+      if (!arm[0]) pick = 4;
+    end
     if (tree_changes && pick == 3) begin
       logic [31:0] shape = random_shape();
       host.write_ok(RegTreeShape, shape);
@@ -2628,7 +2635,20 @@ module tb_fn_npu_spec;
 
     // Results
     if (abandoned) return;
-    host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
+
+    // A run that ends in tree mode may end with up to six accepted tokens pending, which the
+    // history holds and COMMITTED, the target's KV length, does not
+    if (tree_changes) begin
+      host.read_value(RegCommitted, value);
+      if (value > expected_committed || value + 6 < expected_committed) begin
+        fail($sformatf(
+             "COMMITTED %0d at done, the history holds %0d entries", value, expected_committed + 1
+             ));
+      end
+      $display("MEASURE random_tree %0d tokens pending at done", expected_committed - value);
+    end else begin
+      host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
+    end
     host.read_expect(RegGenerated, expected_generated, '1, RespOkay, "GENERATED at done");
     host.read_expect(RegStatus, 32'h2, 32'h3, RespOkay, "STATUS at done");
     if (u_lpddr.compare_image({case_dir, "/history.img"}) != 0) begin
