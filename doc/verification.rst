@@ -949,7 +949,10 @@ Accepted tokens a verify       0.700 (7 over 10) for the deep tree, 0.333 (4  tr
 Two longer runs are in ``dv/tests_long.list``:
 ``tb_fn_npu_tree_random_shapes_more`` (random shapes, seeds 4 to 8, 30 tokens)
 and ``tb_fn_npu_tree_stoch_random_changes_more`` (the random changes with tree
-mode, seeds 3 to 6, 30 tokens).
+mode, seeds 3 to 6, 30 tokens). Both pass. The random shapes decode 30 tokens
+in 383,755 to 798,429 cycles with the model's counts, up to 7 off-chain
+acceptances and 3 trimmed trees a seed, and the random changes run 5 to 13
+target tree steps a seed.
 
 Three figures are measured by their own tests, which fail when the target is
 missed:
