@@ -948,15 +948,14 @@ Test                                       Checks
                                            tree mode entered at the second change
 =========================================  ====================================================
 
-Every run of the table passes on its seeds except two, which are listed in
-``dv/known_issues.list``. In ``tb_fn_npu_tree_switch_mid_tree`` the draft model
-switch written between two level steps is taken at the next level step: the
-draft starts the new model's catch-up from position 0 inside the tree instead
-of finishing the tree with the old model, so the launches, ACCEPTED and
-REJECTED differ from the model while the stream is right. Seed 1 of
-``tb_fn_npu_tree_random_changes`` fires the controller's assertion
-``front_at_lt_a`` from cycle 217,130, just after a change from tree mode to
-adaptive parallel mode and a draft model switch armed. The other runs decode
+Every run of the table passes on its seeds. In
+``tb_fn_npu_tree_switch_mid_tree`` the draft model switch written after the
+level-1 step of round 1's tree waits for that tree's verify, and the 38
+launches, ACCEPTED and REJECTED equal the model's (16 tokens in 287,755
+cycles). In seed 1 of ``tb_fn_npu_tree_random_changes`` a draft model switch
+completes during the level-1 step of a tree, after a change from tree mode to
+adaptive parallel mode, and the tree runs its level-2 step and its verify with
+the old program before the switch is taken. The other runs decode
 6 to 16 tokens in 71,023 to 746,192 cycles a run. ``tb_fn_npu_tree_side_vq``
 sees 4 off-chain acceptances, 3 pending lanes and 3 trimmed trees,
 ``tb_fn_npu_tree_leave_park`` parks the draft with one token pending, and the

@@ -43,6 +43,7 @@ module fn_npu
   logic [NumCtx-1:0] layer_marker;
   logic [NumCtx-1:0] step_start;
   logic [NumCtx-1:0] bank_switch;
+  logic [NumCtx-1:0] bank_hold;
   logic [NumCtx-1:0] prog_load_valid;
   logic [NumCtx-1:0] prog_load_ready;
   prog_load_t [NumCtx-1:0] prog_load;
@@ -238,6 +239,7 @@ module fn_npu
       .prog_load_error_o(prog_load_error),
       .bank_valid_o     (bank_valid),
       .active_bank_o    (active_bank),
+      .bank_hold_i      (bank_hold),
       .prog_rd_valid_o  (prog_rd_valid),
       .prog_rd_ready_i  (prog_rd_ready),
       .prog_rd_o        (prog_rd),
@@ -461,6 +463,7 @@ module fn_npu
       .draft_load_done_i (prog_load_done[1]),
       .draft_load_error_i(prog_load_error[1]),
       .draft_cap_log2_i  (kv_cap_next[1]),
+      .bank_hold_o       (bank_hold),
       .launch_valid_o    (launch_valid),
       .launch_ready_i    (launch_ready),
       .launch_o          (launch),

@@ -282,6 +282,10 @@ the cycle after they accept a command. The ports below were added to the agreed 
    * - Port
      - Direction
      - Meaning
+   * - ``bank_hold_i``
+     - in, ``[NumCtx]``
+     - with a launch of the context, the launch keeps the running bank and leaves a bank switch
+       pending
    * - ``squash_epoch_i``
      - in, ``epoch_t [NumCtx]``
      - epoch of the step that a squash request is meant for
@@ -301,15 +305,23 @@ the cycle after they accept a command. The ports below were added to the agreed 
 ``bank_valid_o`` is high when the bank that the next launch will run is valid, which includes a
 completed load waiting for its bank switch, so START can be taken after the first load.
 
-A completed load keeps its bank switch pending until the next launch of the context, and the
-bank it names is the one that launch runs. A load fills the bank that the next launch leaves idle:
-the other bank when no switch is pending, and otherwise the bank the context ran last, which runs
-nothing until that launch. This happens when a program armed while the context is idle (before
-START or while parked) has been taken and a second program is armed before the context's next
-launch, for example after START and before the draft's first launch. A launch during the second
-load runs the first program and the launch after the second load runs the second. A launch after
-both loads have completed runs the second program, and the first is never run. A failed second
-load leaves the first switch pending.
+A completed load keeps its bank switch pending until the next launch of the context that is not
+held, and the bank it names is the one that launch runs. The controller holds every launch of the
+draft while a tree is in progress (``bank_hold_i``), so the level steps of a tree run the program
+its level-0 step ran, and the switch waits for the first draft step after the tree's verify.
+
+A load fills the bank that the next launch leaves idle: the other bank when no switch is pending,
+and otherwise the bank the context ran last, which runs nothing until that launch. This happens
+when a program armed while the context is idle (before START or while parked) has been taken and a
+second program is armed before the context's next launch, for example after START and before the
+draft's first launch. A launch during the second load runs the first program and the launch after
+the second load runs the second. A launch after both loads have completed runs the second
+program, and the first is never run. A failed second load leaves the first switch pending.
+
+A held launch never meets such a load. The register port accepts a second program arm only after
+it has taken the first, which happens at the bank switch or while the context is idle, and then no
+tree holds the bank: a parked draft has dropped its tree, and START ends any tree that a stopped
+run left.
 
 Verification
 ------------
@@ -322,7 +334,8 @@ own counter matrix, the CMP order rule and the stream pairing. It also checks EN
 counters at END, squashes and aborts at every cycle of the first sixteen after a launch and at random
 points (merged requests, old-epoch requests, old completions arriving after the restart), a load
 into the idle bank during a step, a second load while a loaded bank waits for its launch (with a
-launch during the second load and one after both loads), a failed load, and one program per fault
+launch during the second load and one after both loads), two held launches after a load, which
+must run the old program without a bank switch, and the launch after them, which must switch, a failed load, and one program per fault
 cause 1 to 8. For every VECTOR function, and for TRANSPOSE and COPY every element
 type and direction, it puts each operand the function uses so that its last row ends at
 TB_WIN_LIMIT, which must run, and one word further, which must fault with cause 4 at index 0, while

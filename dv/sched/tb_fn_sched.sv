@@ -22,7 +22,7 @@ module tb_fn_sched;
   logic [NumCtx-1:0] layer_marker, step_start, bank_switch;
   logic [NumCtx-1:0] prog_load_valid, prog_load_ready, prog_load_done, prog_load_error;
   prog_load_t [NumCtx-1:0] prog_load;
-  logic [NumCtx-1:0] bank_valid, active_bank;
+  logic [NumCtx-1:0] bank_valid, active_bank, bank_hold;
   logic prog_rd_valid, prog_rd_ready, prog_data_valid;
   prog_rd_req_t prog_rd;
   prog_data_t   prog_data;
@@ -69,6 +69,7 @@ module tb_fn_sched;
       .prog_load_error_o(prog_load_error),
       .bank_valid_o     (bank_valid),
       .active_bank_o    (active_bank),
+      .bank_hold_i      (bank_hold),
       .prog_rd_valid_o  (prog_rd_valid),
       .prog_rd_ready_i  (prog_rd_ready),
       .prog_rd_o        (prog_rd),
@@ -228,6 +229,11 @@ module tb_fn_sched;
   logic [InstrW-1:0] running_program[NumCtx][$];
   logic [InstrW-1:0] loaded_program[NumCtx][$];
   logic switch_expected[NumCtx];
+  // Held launches keep the running bank and leave a loaded one waiting. The directed case sets
+  // hold_next, and other launches are held at random while no switch waits, which must not matter.
+  logic switch_held[NumCtx];
+  bit hold_next[NumCtx];
+  int held_switches = 0;
 
   // Program memory and the fetch model
   word_t program_memory[ext_addr_t];
@@ -531,11 +537,18 @@ module tb_fn_sched;
 
         // Layer and step markers drive the active set
         if (step_start[c]) begin
-          if (bank_switch[c] != switch_expected[c]) begin
+          if (bank_switch[c] != (switch_expected[c] && !switch_held[c])) begin
             fail($sformatf(
-                 "ctx %0d bank switch %0b, expected %0b", c, bank_switch[c], switch_expected[c]));
+                 "ctx %0d bank switch %0b, expected %0b (held %0b)",
+                 c,
+                 bank_switch[c],
+                 switch_expected[c],
+                 switch_held[c]
+                 ));
           end
-          switch_expected[c] = 1'b0;
+          if (switch_held[c]) held_switches++;
+          else switch_expected[c] = 1'b0;
+          switch_held[c] = 1'b0;
           markers[c] = 0;
           cfg[c] <= pending_cfg[c];
         end else if (bank_switch[c]) begin
@@ -854,14 +867,17 @@ module tb_fn_sched;
     if (lowest_position(s) != longint'(s.position)) moved_windows++;
     launch_lock.get(1);
     while (draining[c] || running[c]) @(posedge clk);
-    if (switch_expected[c]) running_program[c] = loaded_program[c];
+    switch_held[c] = switch_expected[c] && hold_next[c];
+    if (switch_expected[c] && !hold_next[c]) running_program[c] = loaded_program[c];
     model.run(running_program[c], pending_cfg[c], s, stop_index);
     for (int q = 0; q < NumQueues; q++) expected[c][q] = model.commands[q];
     launch_request[c] <= 1'b1;
+    bank_hold[c] <= hold_next[c] || (!switch_expected[c] && $urandom_range(3, 0) == 0);
     launch.ctx <= ctx_t'(c);
     launch.step <= s;
     do @(posedge clk); while (!launch_ready);
     launch_request[c] <= 1'b0;
+    bank_hold[c] <= 1'b0;
     running[c] = 1'b1;
     tail_armed[c] = 1'b1;
     first_pending[c] = 1'b1;
@@ -1496,6 +1512,7 @@ module tb_fn_sched;
     prog_data_valid = 1'b0;
     prog_data = '0;
     launch_request = '0;
+    bank_hold = '0;
     launch = '0;
     squash_req = '0;
     host_abort = '0;
@@ -1535,6 +1552,8 @@ module tb_fn_sched;
       pending_abort[c] = 1'b0;
       model_fault[c] = 1'b0;
       switch_expected[c] = 1'b0;
+      switch_held[c] = 1'b0;
+      hold_next[c] = 1'b0;
       load_error_armed[c] = 1'b0;
       markers[c] = 0;
       streams[c] = '{default: 0};
@@ -1646,6 +1665,21 @@ module tb_fn_sched;
       load_program(1, second_words, 40'hB_0000, second_words.size(), 1'b0);
       run_step(1);
     end
+
+    // Held launches, as in a tree of the draft, run the old program and keep the loaded bank
+    // waiting, and the first launch that is not held takes it
+    random_program(1, 30, words);
+    load_program(1, words, 40'hC_0000, words.size(), 1'b0);
+    hold_next[1] = 1'b1;
+    run_step(1);
+    run_step(1);
+    hold_next[1] = 1'b0;
+    if (!bank_valid[1] || !switch_expected[1])
+      fail("ctx 1 loaded bank not waiting after held launches");
+    run_step(1);
+    if (switch_expected[1]) fail("ctx 1 loaded bank not taken by the launch after the held ones");
+    if (held_switches != 2)
+      fail($sformatf("%0d held launches with a bank waiting, expected 2", held_switches));
 
     // A failed load leaves the running program in place
     random_program(0, 20, words);

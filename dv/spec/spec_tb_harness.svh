@@ -47,6 +47,7 @@ logic [NumCtx-1:0][31:0] kv_len;
 logic token_commit;
 logic [3:0] accepted, rejected;
 logic squash_event;
+logic [NumCtx-1:0] bank_hold;
 
 fn_spec dut (
     .clk_i             (clk),
@@ -60,6 +61,7 @@ fn_spec dut (
     .draft_load_done_i (load_done),
     .draft_load_error_i(load_error),
     .draft_cap_log2_i  (cap_log2_in),
+    .bank_hold_o       (bank_hold),
     .launch_valid_o    (launch_valid),
     .launch_ready_i    (launch_ready),
     .launch_o          (launch),

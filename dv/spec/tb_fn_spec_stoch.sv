@@ -59,6 +59,7 @@ module tb_fn_spec_stoch;
       .draft_load_done_i (1'b0),
       .draft_load_error_i(1'b0),
       .draft_cap_log2_i  (4'd8),
+      .bank_hold_o       (),
       .launch_valid_o    (launch_valid),
       .launch_ready_i    (launch_ready),
       .launch_o          (launch),

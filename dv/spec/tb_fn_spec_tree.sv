@@ -162,7 +162,7 @@ module tb_fn_spec_tree;
   int stat_catch_up, stat_chain_verifies, stat_target_only_pending, stat_hist_errors;
   int stat_switches, stat_eos_stops, stat_limit_stops, stat_user_stops, stat_wraps;
   int stat_changes_pending[4];
-  int stat_switch_drops;
+  int stat_switch_held, stat_held_levels, stat_held_roots;
 
   // Park of the draft once a run, after a few verifies and with tokens pending
   int park_after;
@@ -488,7 +488,22 @@ module tb_fn_spec_tree;
       end
       read_seen = 1'b0;
       read_index.delete();
-      if (m_switch_pending) begin
+      // A tree keeps the running program, so its steps are held, and every other draft step is
+      // not. A switch that completes during a tree waits for its verify to commit. The switch's
+      // catch-up reads from the history window and can end at the root like a level-0 step, so
+      // with a switch waiting the hold tells the two apart. A wrong choice shows in the steps after.
+      if (m_switch_pending && m_tree == TreeIdle && !bank_hold[Draft]) level_zero = 1'b0;
+      if (bank_hold[Draft] != (level_zero || m_tree == TreeDrafting))
+        fail($sformatf(
+             "draft launch with the bank hold %0b, tree %s, level-0 step %0b",
+             bank_hold[Draft],
+             m_tree.name(),
+             level_zero
+             ));
+      if (m_switch_pending && (level_zero || m_tree == TreeDrafting)) stat_held_levels++;
+      if (m_switch_pending && level_zero) stat_held_roots++;
+      if (m_switch_pending && m_tree == TreeVerify) fail("draft launch during a tree verify");
+      if (m_switch_pending && !level_zero && m_tree == TreeIdle) begin
         // A switch takes a launch of its own from the new floor
         int window, floor;
         window = (1 << cap_log2) - 16;
@@ -861,6 +876,7 @@ module tb_fn_spec_tree;
       if (m_prompt_done) begin
         read_seen = 1'b1;
         read_index.push_back(index);
+        host_at_root_read(index, count);
       end
       for (int lane = 0; lane < 8; lane++)
       h_rsp.data[lane] = lane < count ? memory[(index+lane)&ring_mask()] : $urandom;
@@ -885,6 +901,7 @@ module tb_fn_spec_tree;
   int change_step;
   bit load_busy;
   int load_timer;
+  bit load_start_due;
   spec_mode_e change_from;
   bit change_watch;
 
@@ -909,8 +926,8 @@ module tb_fn_spec_tree;
       end
       ScenarioSwitch: begin
         if (!load_busy && $urandom_range(2, 0) == 0) begin
-          load_start <= 1'b1;
-          load_busy  = 1'b1;
+          load_start_due = 1'b1;
+          load_busy = 1'b1;
           load_timer = $urandom_range(8, 2);
         end
       end
@@ -926,9 +943,21 @@ module tb_fn_spec_tree;
     if (m_kind[Draft] != KindLevelZero && m_kind[Draft] != KindLevel) return;
     if ((m_kind[Draft] == KindLevelZero ? 0 : t_level) + 1 >= t_height()) return;
     if ($urandom_range(3, 0) != 0) return;
-    load_start <= 1'b1;
-    load_busy  = 1'b1;
+    load_start_due = 1'b1;
+    load_busy = 1'b1;
     load_timer = $urandom_range(6, 1);
+  endfunction
+
+  // A program load that completes while the history read of a level-0 step is out, after the
+  // tree has started and before its level-0 step launches. Only a level-0 read ends at the root.
+  function automatic void host_at_root_read(int index, int count);
+    if (scenario != ScenarioSwitch || load_busy || m_switch_pending || m_tree != TreeIdle) return;
+    if (run_cfg.mode != ModeTree || ((index + count - 1) & ring_mask()) != (top_now() & ring_mask()))
+      return;
+    if ($urandom_range(2, 0) != 0) return;
+    load_start_due = 1'b1;
+    load_busy = 1'b1;
+    load_timer = 2;
   endfunction
 
   // Back to tree mode after a while in another mode
@@ -979,6 +1008,7 @@ module tb_fn_spec_tree;
     change_step = $urandom_range(2, 0);
     change_watch = 1'b0;
     load_busy = 1'b0;
+    load_start_due = 1'b0;
     seed_history();
   endfunction
 
@@ -1063,7 +1093,9 @@ module tb_fn_spec_tree;
     abort_timer = '{0, 0};
     squash_timer = 0;
     stat_changes_pending = '{0, 0, 0, 0};
-    stat_switch_drops = 0;
+    stat_switch_held = 0;
+    stat_held_levels = 0;
+    stat_held_roots = 0;
     stat_shapes = '{0, 0, 0, 0, 0};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1131,7 +1163,8 @@ module tb_fn_spec_tree;
       end
 
       end_pulses();
-      load_start <= 1'b0;
+      load_start <= load_start_due;
+      load_start_due = 1'b0;
 
       // A squash stops the draft step in flight, or is dropped when its END went out
       if (squash_req[Draft] && s_phase[Draft] != SchedIdle && abort_timer[Draft] == 0) begin
@@ -1150,15 +1183,13 @@ module tb_fn_spec_tree;
         retry_allowed[Draft] <= 1'b1;
       end
 
-      // Program load of the draft. One that completes while the tree is drafting drops it.
+      // Program load of the draft. One that completes during a tree waits for its verify to
+      // commit.
       if (load_busy && --load_timer == 0) begin
         load_done <= 1'b1;
         load_busy = 1'b0;
         m_switch_pending = 1'b1;
-        if (m_tree == TreeDrafting) begin
-          m_tree = TreeIdle;
-          stat_switch_drops++;
-        end
+        if (m_tree == TreeDrafting) stat_switch_held++;
       end
 
       // Faults
@@ -1263,9 +1294,12 @@ module tb_fn_spec_tree;
               fail("coverage: a mode change with pending tokens missing");
             if (scenario == ScenarioPark && (stat_parks == 0 || stat_target_only_pending == 0))
               fail("coverage: no park or no target-only step with pending tokens");
-            $display("tb_fn_spec_tree: %0d trees dropped by a program switch", stat_switch_drops);
-            if (scenario == ScenarioSwitch && (stat_switches == 0 || stat_switch_drops == 0))
-              fail("coverage: no switch, or none that dropped a tree");
+            $display(
+                "tb_fn_spec_tree: %0d switches completed while a tree drafted, %0d tree steps launched with a switch waiting, %0d of them level-0 steps",
+                stat_switch_held, stat_held_levels, stat_held_roots);
+            if (scenario == ScenarioSwitch && (stat_switches == 0 || stat_held_levels == 0 ||
+                stat_held_roots == 0))
+              fail("coverage: no switch, or none that waited for a tree from its level-0 step");
             if (scenario == ScenarioFaults && stat_faults == 0) fail("coverage: no fault");
             finish_test("tb_fn_spec_tree");
           end else begin

@@ -21,6 +21,7 @@ module fn_sched_banks
     input  prog_data_t   prog_data_i,
 
     input  logic [NumCtx-1:0]               launch_i,
+    input  logic [NumCtx-1:0]               hold_i,
     output logic [NumCtx-1:0]               bank_switch_o,
     output logic [NumCtx-1:0]               bank_valid_o,
     output logic [NumCtx-1:0]               active_bank_o,

@@ -26,6 +26,7 @@ module fn_sched
     output logic [NumCtx-1:0] prog_load_error_o,
     output logic [NumCtx-1:0] bank_valid_o,  // active bank of the context is valid
     output logic [NumCtx-1:0] active_bank_o,
+    input logic [NumCtx-1:0] bank_hold_i,  // with the launch: keep the running bank
 
     // Program fetch through the DMA (program client, exempt from epochs)
     output logic         prog_rd_valid_o,
@@ -134,6 +135,7 @@ module fn_sched
       .prog_data_valid_i(prog_data_valid_i),
       .prog_data_i      (prog_data_i),
       .launch_i         (launch_taken),
+      .hold_i           (bank_hold_i),
       .bank_switch_o    (bank_switch_o),
       .bank_valid_o     (bank_valid_o),
       .active_bank_o    (active_bank_o),

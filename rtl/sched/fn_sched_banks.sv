@@ -1,7 +1,7 @@
 // Program banks of both contexts and their background loads. Each context has two banks of 512
 // words of two instructions, and a load fills the bank that the next launch will not run, which
-// becomes the running one at the first launch after the load has completed without error. Fetch
-// reads only the running bank, so a load and a fetch never meet on one RAM.
+// becomes the running one at the first launch that is not held after the load has completed
+// without error. Fetch reads only the running bank, so a load and a fetch never meet on one RAM.
 
 `include "fn_assert.svh"
 
@@ -26,6 +26,7 @@ module fn_sched_banks
     input  prog_data_t   prog_data_i,
 
     input  logic [NumCtx-1:0]               launch_i,
+    input  logic [NumCtx-1:0]               hold_i,
     output logic [NumCtx-1:0]               bank_switch_o,
     output logic [NumCtx-1:0]               bank_valid_o,
     output logic [NumCtx-1:0]               active_bank_o,
@@ -100,8 +101,9 @@ module fn_sched_banks
     switch_d = '0;
 
     for (int c = 0; c < NumCtx; c++) begin
-      // Bank switch at launch, to the bank that completed its load last
-      if (launch_i[c] && switch_pending_q[c]) begin
+      // Bank switch at launch, to the bank that completed its load last. A held launch, such as
+      // a level step of a tree in progress, runs the old bank and leaves the switch pending.
+      if (launch_i[c] && !hold_i[c] && switch_pending_q[c]) begin
         active_d[c] = switch_bank_q[c];
         switch_pending_d[c] = 1'b0;
         switch_d[c] = 1'b1;

@@ -30,6 +30,9 @@ module fn_spec
     input logic       draft_load_error_i,
     input logic [3:0] draft_cap_log2_i,
 
+    // Launches of a tree in progress keep the running bank
+    output logic [NumCtx-1:0] bank_hold_o,
+
     // Launch and retire
     output logic    launch_valid_o,
     input  logic    launch_ready_i,
@@ -511,6 +514,7 @@ module fn_spec
       .ahead_i           (ahead),
       .launch_i          (launch_taken[Draft]),
       .launch_switch_i   (plan_info[Draft].switch_bank),
+      .bank_hold_i       (tree_plan.active),
       .launch_position_i (plan_step[Draft].position),
       .launch_floor_i    (plan_step[Draft].floor),
       .floor_i           (floor),
@@ -535,27 +539,29 @@ module fn_spec
 
   // Tree of tree mode
   fn_spec_tree u_tree (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (start_ok),
-      .shape_i         (run_cfg_i.tree_shape),
-      .run_i           (run_state),
-      .draft_floor_i   (draft_state.floor),
-      .begin_i         (plan[Draft].read && plan[Draft].info.tree),
-      .begin_tokens_i  (plan[Draft].step.tokens),
-      .level_plan_i    (plan[Draft].launch && plan[Draft].info.tree),
-      .draft_status_i  (status[Draft]),
-      .abort_i         (fault_abort_i[Draft]),
-      .switch_pending_i(draft_state.switch_pending),
-      .retire_i        (retire[Draft]),
-      .run_info_i      (run_info[Draft]),
-      .result_valid_i  (result_valid && result_ctx == ctx_t'(Draft)),
-      .ranks_i         (result_ranks),
-      .commit_apply_i  (commit_apply),
-      .commit_tree_i   (record_q.tree),
-      .plan_o          (tree_plan),
-      .shape_o         (tree_shape)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_ok),
+      .shape_i       (run_cfg_i.tree_shape),
+      .run_i         (run_state),
+      .draft_floor_i (draft_state.floor),
+      .begin_i       (plan[Draft].read && plan[Draft].info.tree),
+      .begin_tokens_i(plan[Draft].step.tokens),
+      .level_plan_i  (plan[Draft].launch && plan[Draft].info.tree),
+      .draft_status_i(status[Draft]),
+      .abort_i       (fault_abort_i[Draft]),
+      .retire_i      (retire[Draft]),
+      .run_info_i    (run_info[Draft]),
+      .result_valid_i(result_valid && result_ctx == ctx_t'(Draft)),
+      .ranks_i       (result_ranks),
+      .commit_apply_i(commit_apply),
+      .commit_tree_i (record_q.tree),
+      .plan_o        (tree_plan),
+      .shape_o       (tree_shape)
   );
+
+  assign bank_hold_o[Target] = 1'b0;
+  assign bank_hold_o[Draft]  = tree_plan.active;
 
   // Next state
   always_comb begin

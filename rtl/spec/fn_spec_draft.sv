@@ -31,6 +31,7 @@ module fn_spec_draft
     input logic       [AheadW-1:0] ahead_i,
     input logic                    launch_i,
     input logic                    launch_switch_i,
+    input logic                    bank_hold_i,
     input pos_t                    launch_position_i,
     input pos_t                    launch_floor_i,
     input pos_t                    floor_i,
@@ -118,12 +119,13 @@ module fn_spec_draft
     end
   end
 
-  // A launch of the draft takes a completed program load with it. A round leaves room in the
-  // verify for the pending tokens.
-  logic switch_now;
+  // A launch of the draft takes a completed program load with it, unless a tree in progress holds
+  // the running bank. A round leaves room in the verify for the pending tokens.
+  logic switch_launch, switch_now;
   logic [DepthW-1:0] depth_room, depth_read;
   logic settled;
 
+  assign switch_launch = launch_i && !bank_hold_i;
   assign switch_now = switch_pending_q || (draft_load_done_i && !draft_load_error_i);
   assign depth_room = DepthW'(MaxDraftDepth) - DepthW'(pending_i);
   assign depth_read = depth_i > depth_room ? depth_room : depth_i;
@@ -163,10 +165,10 @@ module fn_spec_draft
     if (draft_load_done_i && !draft_load_error_i) begin
       switch_pending_d = 1'b1;
     end
-    if (draft_load_start_i || launch_i) begin
+    if (draft_load_start_i || switch_launch) begin
       switch_pending_d = 1'b0;
     end
-    if (launch_i && !launch_switch_i && switch_now) begin
+    if (switch_launch && !launch_switch_i && switch_now) begin
       draft_stale_d = 1'b1;
       floor_due_d   = 1'b1;
     end
@@ -291,6 +293,7 @@ module fn_spec_draft
   assign chain_running = status_i.busy && draft_chain_step && !draft_stale_q;
 
   `FN_ASSERT(next_after_front_a, next_active_q |-> front_active_q)
+  `FN_ASSERT(switch_not_held_a, launch_i && launch_switch_i |-> !bank_hold_i)
   `FN_ASSERT(chain_step_at_length_a, chain_running |-> run_position_i == draft_length_q)
   // The register port refuses a depth of 0 and resets it to 1
   `FN_ASSERT(depth_nonzero_a, depth_i != '0)

@@ -31,7 +31,6 @@ module fn_spec_tree
     input ctx_step_state_t                                       draft_status_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                                  abort_i,
-    input logic                                                  switch_pending_i,
     input logic                                                  retire_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input step_info_t                                            run_info_i,
@@ -309,9 +308,10 @@ module fn_spec_tree
 
   assign lost = level_planned_q && draft_status_i.plan == PlanIdle && !draft_status_i.busy;
   // A commit while the tree drafts comes from a target step that ran while the draft was down,
-  // and moves the root
+  // and moves the root. A pending program switch does not drop the tree, which keeps the old
+  // program until its verify commits.
   assign drop = phase_q == TreeDraft && (abort_i || draft_status_i.parked
-      || draft_status_i.aborted || switch_pending_i || lost || commit_apply_i);
+      || draft_status_i.aborted || lost || commit_apply_i);
   assign fill = phase_q == TreeDraft && fill_due_q && settle_q == '0;
   assign next_level = level_q + NodeW'(1);
 
