@@ -136,7 +136,7 @@ of the requirements.
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.8% of branches over the CI subset (total 99.1% and 98.7%), and every test plan cover point of the subset is hit | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 101 rows: 84 killed, 15 proved equivalent, 2 waived, none open. 11 of them (M105 to M115) are in the sampling logic, 6 of those in control. M116 and M117 are two scratchpad rows that had left the table while their lines remained, now proved on the synthesized scratchpad | `make mutants-ci` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 112 rows: 93 killed, 17 proved equivalent, 2 waived, none open. 11 of them (M118 to M128) are in the tree logic (9 killed, 2 proved), 11 (M105 to M115) in the sampling logic | `make mutants-ci` |
 | CI run from a clean clone with an empty HOME | under 60 minutes on this machine | 27 minutes 46 seconds: lint 35 s, model tests 45 s, 237 test runs 794 s, elab 1 s, proofs 63 s, mutants 323 s, biased noise 30 s, coverage 368 s | `.ci/run` (`make ci`) |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
 | Restart after a rejection just after a draft program load, adaptive parallel mode, the load completing 5, 77 and 154 cycles before the squash request | within 100 cycles of the last write response | 14 cycles by LAST_RESTART, equal to the testbench's own count, in each placement, and the restarted draft's first read 20 cycles after the last write response (seeds 1 to 3) | `make test` (`tb_fn_npu_load_restart`) |
@@ -165,6 +165,11 @@ of the requirements.
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +110.9 ps, 336,175 cells and 54,863 um² with the region softmax, against the tensor engine's 79,165 um² | `make synth-fn_vec` |
 | Softmax over tree regions, four region slots of one position at two rows per cycle | bit-exact | bit-exact to the C model over 204 commands per seed (seeds 1 to 3), and one verify case of 440 values equal to the Python model | `make test` (`tb_fn_vec_region`) |
 | Draft LM head with four ranks per lane, 4,096 channels back to back, first beat to HANDOFF completion | at most 1% more cycles than a greedy one | 4,100 cycles greedy and 4,129 stochastic, one cycle more than the argmax of one rank (0.02%) | `make test` (`tb_fn_spec_race_lm_head`) |
+| Tree drafts, token stream against target-only decoding (greedy) or sampling (stochastic) with the same seed: chain, wide, deep with side leaves, side nodes with children and random shapes, with the VQ, random and coarse drafts | bit-exact, the three invariant monitors on | bit-exact in every tree run, 6 to 16 tokens a run in 71,023 to 746,192 cycles. The chain shape commits as sequential mode does. `tb_fn_npu_tree_side_vq` sees 4 off-chain acceptances, 3 pending lanes and 3 trimmed trees | `make test` (`tb_fn_npu_tree_*`) |
+| Draft acceptance in tree mode against the reference model | equal, run by run | ACCEPTED and REJECTED equal the model's counts in every tree run, the retried verify after an AXI error included | `make test` (`tb_fn_npu_tree_*`) |
+| Verify of a 7-node tree against an 8-token chain verify, same position | within 1% | 7,680 against 7,691 cycles at position 5 (0.14% fewer) | `make test` (`tb_fn_npu_tree_figure_verify`) |
+| Draft steps of a tree of height h | h | 15 draft steps for 3 trees of height 5, and h for every tree of the other tree runs | `make test` (`tb_fn_npu_tree_figure_height`) |
+| Accepted tokens per verify, 7-node tree against 7-node chain, with the coarse VQ draft | tree above chain, both equal to the model | 0.700 (7 over 10 verifies) for the deep tree against 0.333 (4 over 12) for the chain, both equal to the model's counts | `make test` (`tb_fn_npu_tree_figure_accept`) |
 | Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. On this tree, with stochastic sampling: -103.6 ps over 17 endpoints (vector lanes 15, the tensor engine's weight fetch 1, the controller's noise 1), 1,704,140 cells, 934,054 um², 11.5 GB, layout estimate met with 268 ps. A run before the weight fetch change gave -78.2 ps over 2 endpoints | `make synth` |
 
 ## Known issues
