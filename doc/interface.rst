@@ -1072,10 +1072,10 @@ The draft builds the tree level by level:
 * The draft's argmax keeps the best four entries of each lane, largest first
   and on a tie the lower channel index first, of the logits in greedy mode and
   of the race keys in stochastic mode. A node with b children gets the ranks 0
-  to b - 1 in index order. The ranks start as -inf with channel 0 at step
-  start, like the argmax, so they are distinct tokens whenever at least four
-  channels of the lane are greater than -inf, which holds for every finite
-  logit vector of four or more entries.
+  to b - 1 in index order. A channel whose logit is a NaN never takes a rank,
+  and any other channel, -inf included, takes a rank that is still empty. A
+  rank that stays empty reads as channel 0, so the ranks are distinct tokens
+  whenever at least four logits of the lane are not NaN.
 
 The target then verifies the tree in one step whose lanes are the pending
 tokens (below), the root and the nodes 1 to n in index order. With T(x) the

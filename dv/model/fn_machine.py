@@ -501,12 +501,14 @@ class Machine:
                 state["key"][lane] = column[best]
                 state["value"][lane] = logits[best, lane]
                 state["index"][lane] = best
-            state["top"][lane] = top_four(state["top"][lane], column)
+            state["top"][lane] = top_four(state["top"][lane], column, np.isnan(logits[:, lane]))
 
     def op_handoff(self, ctx, ins, regs, step, streams, handoffs, pc):
         state = self.argmax[ctx]
         handoffs.append([int(index) for index in state["index"]])
-        self.ranks[ctx] = [[index for _, index in lane] for lane in state["top"]]
+        # A rank that no channel took reads as channel 0
+        self.ranks[ctx] = [[index for _, index in lane] + [0] * (4 - len(lane))
+                           for lane in state["top"]]
         self.argmax[ctx] = self._argmax_clear()
 
     def op_vector(self, ctx, ins, regs, step, streams, handoffs, pc):
@@ -526,9 +528,10 @@ class Machine:
         fn_vector.quantize_to(self, ins["dest"], rotated)
 
 
-def top_four(kept, keys):
-    """A lane's best four (key, channel) pairs after the keys of one more matmul."""
-    order = np.argsort(-keys, kind="stable")[:4]
+def top_four(kept, keys, nan):
+    """A lane's best four (key, channel) pairs after the keys of one more matmul. A channel
+    whose logit is a NaN never takes a rank, and every other one, -inf included, can."""
+    order = [index for index in np.argsort(-keys, kind="stable") if not nan[index]][:4]
     merged = list(kept) + [(float(keys[index]), int(index)) for index in order]
     merged.sort(key=lambda pair: (-pair[0], pair[1]))
     return merged[:4]

@@ -107,12 +107,16 @@ def test_top_four_is_largest_first_with_ties_to_the_lower_channel():
     logits[:, 0] = [1, 3, 3, -0.0, 0.0, 3, np.nan, 2, 3]
     logits[:, 1] = [-0.0, 0.0, -1, -1, np.nan, -0.0, -2, -3, -4]
     logits[:, 2] = [np.nan] * 9
+    logits[:, 4] = [np.nan, np.nan, np.nan, -np.inf] + [np.nan] * 5
+    logits[:, 5] = [np.nan, 5, np.nan, np.nan, 7] + [np.nan] * 4
     machine.fold_argmax(0, logits)
     machine.op_handoff(0, None, None, None, None, [], 0)
     assert machine.ranks[0][0] == [1, 2, 5, 8]
     assert machine.ranks[0][1] == [0, 1, 5, 2], "+0 and -0 are equal"
-    assert machine.ranks[0][2] == [0, 1, 2, 3], "a NaN is never greater"
+    assert machine.ranks[0][2] == [0, 0, 0, 0], "a NaN never takes a rank"
     assert machine.ranks[0][3] == [0, 1, 2, 3]
+    assert machine.ranks[0][4] == [3, 0, 0, 0], "-inf takes an empty rank"
+    assert machine.ranks[0][5] == [4, 1, 0, 0], "empty ranks read as channel 0"
 
 
 def test_top_four_of_race_keys_uses_each_lane_position():
