@@ -162,10 +162,10 @@ placement and routing have to repair.
      - Area (um²)
      - Worst slack (ps)
      - Failing endpoints
-   * - ``make synth MAIN_BUILD=fn_regs SYN_UNITS=``
-     - 41,865
-     - 7,189
-     - 273.9
+   * - ``make synth-fn_regs``
+     - 42,454
+     - 7,295
+     - 206.8
      - 0
    * - ``make synth MAIN_BUILD=fn_sched SYN_UNITS=``
      - 79,821
@@ -403,7 +403,7 @@ called from ``syn/layout.mk``). The units with many RAMs (``fn_vqdec``,
 ``fn_vec``, ``fn_rot`` and ``fn_spad``) repair hold with 20 ps in hand
 (``HOLD_SLACK_MARGIN``), because detailed routing takes a few picoseconds from
 the RAM write data pins after hold repair. ``fn_regs`` and ``fn_dma`` need
-5,739 and 9,527 port pins, which set their die size, so their utilization is
+5,877 and 9,527 port pins, which set their die size, so their utilization is
 lower than elsewhere.
 
 ``scripts/layout_report.py`` reads the reports of each run and prints the
@@ -439,11 +439,11 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 22,179
      - 47.9%
    * - ``fn_regs``
-     - 600.4, 810.0
-     - 57.7, 15.5
-     - 7.35, 11.90
-     - 57,078
-     - 8,269
+     - 625.3, 849.7
+     - 58.8, 15.6
+     - 7.44, 12.10
+     - 57,371
+     - 8,325
      - 34.3%
    * - ``fn_fault``
      - 700.4, 848.1
@@ -493,8 +493,9 @@ endpoint, reset recovery and removal included, and no DRC fault. The rows of
 ``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec`` and
 ``fn_dma`` come from layouts with the launch insertion in the input budget,
 and their routed netlists are proved again (``make eq-routed-UNIT``). The
-earliest clock arrival at BC in those layouts is 34.3, 132.3, 132.0, 62.0,
-141.3 and 149.1 ps, all above L = 30 ps. ``fn_rot``, ``fn_vec`` and
+earliest clock arrival at BC in those layouts is 34.3, 125.3, 132.0, 62.0,
+141.3 and 149.1 ps, all above L = 30 ps. The row of ``fn_regs`` is of the
+RTL with tree drafts. ``fn_rot``, ``fn_vec`` and
 ``fn_tensor`` were not laid out again, because each takes far longer than the
 time we had on the shared machine. A larger minimum input delay only relaxes
 input hold and leaves setup as it was, so their rows, measured against 0.05 T,
