@@ -446,11 +446,11 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 8,325
      - 34.3%
    * - ``fn_fault``
-     - 700.4, 848.1
-     - 60.0, 17.2
-     - 0.23, 0.38
-     - 1,817
-     - 220
+     - 659.5, 835.1
+     - 61.8, 17.8
+     - 0.20, 0.32
+     - 1,676
+     - 202
      - 56.1%
    * - ``fn_vqdec``
      - 841.5, 1,346.5
@@ -493,9 +493,9 @@ endpoint, reset recovery and removal included, and no DRC fault. The rows of
 ``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec`` and
 ``fn_dma`` come from layouts with the launch insertion in the input budget,
 and their routed netlists are proved again (``make eq-routed-UNIT``). The
-earliest clock arrival at BC in those layouts is 34.3, 125.3, 132.0, 62.0,
-141.3 and 149.1 ps, all above L = 30 ps. The row of ``fn_regs`` is of the
-RTL with tree drafts. ``fn_rot``, ``fn_vec`` and
+earliest clock arrival at BC in those layouts is 34.6, 125.3, 132.0, 62.0,
+141.3 and 149.1 ps, all above L = 30 ps. The rows of ``fn_regs`` and ``fn_fault``
+are of the RTL with tree drafts. ``fn_rot``, ``fn_vec`` and
 ``fn_tensor`` were not laid out again, because each takes far longer than the
 time we had on the shared machine. A larger minimum input delay only relaxes
 input hold and leaves setup as it was, so their rows, measured against 0.05 T,
