@@ -182,10 +182,10 @@ placement and routing have to repair.
      - 640,016
      - 364
      - 0
-   * - ``make synth MAIN_BUILD=fn_vqdec SYN_UNITS=``
-     - 54,915
-     - 23,836
-     - 260
+   * - ``make synth-fn_vqdec``
+     - 54,123
+     - 23,854
+     - 272.7
      - 0
    * - ``make synth-fn_tensor``
      - 519,379
@@ -453,12 +453,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 202
      - 56.1%
    * - ``fn_vqdec``
-     - 841.5, 1,346.5
-     - 61.7, 6.7
-     - 134.00, 140.00
-     - 84,106
-     - 26,032
-     - 43.2%
+     - 691.8, 1,285.0
+     - 60.1, 12.9
+     - 134.00, 141.00
+     - 84,206
+     - 26,245
+     - 43.5%
    * - ``fn_dma``
      - 409.8, 749.4
      - 41.7, 7.8
@@ -494,8 +494,10 @@ endpoint, reset recovery and removal included, and no DRC fault. The rows of
 ``fn_dma`` come from layouts with the launch insertion in the input budget,
 and their routed netlists are proved again (``make eq-routed-UNIT``). The
 earliest clock arrival at BC in those layouts is 34.6, 125.3, 132.0, 62.0,
-141.3 and 149.1 ps, all above L = 30 ps. The rows of ``fn_regs`` and ``fn_fault``
-are of the RTL with tree drafts. ``fn_rot``, ``fn_vec`` and
+157.0 and 149.1 ps, all above L = 30 ps. The rows of ``fn_regs``, ``fn_fault`` and
+``fn_vqdec`` are of the RTL with tree drafts. In the ``fn_vqdec`` layout one
+hold buffer drives a slew of 326.6 ps, 6.6 ps over the limit of 320 ps, and
+the timing above is computed with that slew. ``fn_rot``, ``fn_vec`` and
 ``fn_tensor`` were not laid out again, because each takes far longer than the
 time we had on the shared machine. A larger minimum input delay only relaxes
 input hold and leaves setup as it was, so their rows, measured against 0.05 T,

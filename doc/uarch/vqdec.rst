@@ -245,11 +245,11 @@ Timing and area
 ---------------
 
 Synthesized alone at the slow corner with the top-level constraints (``make
-synth MAIN_BUILD=fn_vqdec SYN_UNITS=``), the unit has 54,915 cells, 14,601 of
-them registers, and 23,836 um² with its 56 register files (32 lane RAMs,
-sixteen for the index FIFO and eight for the codebook FIFO). It meets the
-2.6 ns clock before any repair, with a worst slack of 260 ps and no failing
-endpoint, and by its estimate of the layout with 400 ps to spare.
+synth-fn_vqdec``), the unit has 54,123 cells, 14,602 of them registers, and
+23,854 um² with its 56 register files (32 lane RAMs, sixteen for the index
+FIFO and eight for the codebook FIFO). It meets the 2.6 ns clock before any
+repair, with a worst slack of 272.7 ps and no failing endpoint, and by its
+estimate of the layout with 358 ps to spare.
 
 Synthesis leaves the buffering of a heavy net to layout, so a register or a
 decision that drives many pins is slow in its report even where the logic
