@@ -172,10 +172,10 @@ placement and routing have to repair.
      - 34,096
      - 249
      - 0
-   * - ``make synth MAIN_BUILD=fn_dma SYN_UNITS=``
-     - 96,408
-     - 18,636
-     - 158
+   * - ``make synth-fn_dma``
+     - 98,794
+     - 19,066
+     - 97.9
      - 0
    * - ``make synth MAIN_BUILD=fn_spad SYN_UNITS=``
      - 172,952
@@ -403,7 +403,7 @@ called from ``syn/layout.mk``). The units with many RAMs (``fn_vqdec``,
 ``fn_vec``, ``fn_rot`` and ``fn_spad``) repair hold with 20 ps in hand
 (``HOLD_SLACK_MARGIN``), because detailed routing takes a few picoseconds from
 the RAM write data pins after hold repair. ``fn_regs`` and ``fn_dma`` need
-5,877 and 9,527 port pins, which set their die size, so their utilization is
+5,877 and 9,820 port pins, which set their die size, so their utilization is
 lower than elsewhere.
 
 ``scripts/layout_report.py`` reads the reports of each run and prints the
@@ -460,12 +460,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 26,245
      - 43.5%
    * - ``fn_dma``
-     - 409.8, 749.4
-     - 41.7, 7.8
-     - 58.70, 73.30
-     - 134,963
-     - 21,718
-     - 28.5%
+     - 87.3, 718.0
+     - 38.8, 6.3
+     - 59.50, 74.70
+     - 141,883
+     - 22,493
+     - 29.4%
    * - ``fn_vec``
      - 232.8, 803.8
      - 48.2, 14.0
@@ -494,16 +494,19 @@ endpoint, reset recovery and removal included, and no DRC fault. The rows of
 ``fn_dma`` come from layouts with the launch insertion in the input budget,
 and their routed netlists are proved again (``make eq-routed-UNIT``). The
 earliest clock arrival at BC in those layouts is 34.6, 125.3, 132.0, 62.0,
-157.0 and 149.1 ps, all above L = 30 ps. The rows of ``fn_regs``, ``fn_fault`` and
-``fn_vqdec`` are of the RTL with tree drafts. In the ``fn_vqdec`` layout one
-hold buffer drives a slew of 326.6 ps, 6.6 ps over the limit of 320 ps, and
-the timing above is computed with that slew. ``fn_rot``, ``fn_vec`` and
-``fn_tensor`` were not laid out again, because each takes far longer than the
-time we had on the shared machine. A larger minimum input delay only relaxes
-input hold and leaves setup as it was, so their rows, measured against 0.05 T,
-still hold under the new budget. ``fn_rot`` is placed at 35% core utilization.
-At 40%, which had routed before, a run of the same logic stopped in global
-routing with 16,267 tracks over 115%.
+157.0 and 177.0 ps, all above L = 30 ps. The rows of ``fn_regs``,
+``fn_fault``, ``fn_vqdec`` and ``fn_dma`` are of the RTL with tree drafts. The
+setup slack of ``fn_dma`` at WC fell from 409.8 ps to 87.3 ps, and its worst
+path now ends at the register that starts the KV window at the lowest lane
+position (``lift_q`` of a read generator), which came with the tree drafts. In
+the ``fn_vqdec`` layout one hold buffer drives a slew of 326.6 ps, 6.6 ps over
+the limit of 320 ps, and the timing above is computed with that slew.
+``fn_rot``, ``fn_vec`` and ``fn_tensor`` were not laid out again, because each
+takes far longer than the time we had on the shared machine. A larger minimum
+input delay only relaxes input hold and leaves setup as it was, so their rows,
+measured against 0.05 T, still hold under the new budget. ``fn_rot`` is placed
+at 35% core utilization. At 40%, which had routed before, a run of the same
+logic stopped in global routing with 16,267 tracks over 115%.
 
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of

@@ -7,6 +7,6 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
 export ADDITIONAL_LEFS = $(call FAKERAM_LEF,fakeregfile_128x64)
 export ADDITIONAL_LIBS = $(call FAKERAM_LIB,fakeregfile_128x64)
 
-# The die holds the 9,527 port pins only below 30% utilization
+# The die holds the 9,820 port pins only below 30% utilization
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.60
