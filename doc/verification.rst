@@ -1149,41 +1149,47 @@ Coverage in CI
 
 ``make coverage-ci`` measures the tests and seeds of ``dv/coverage_ci.list``
 with the same checks, as the last step of ``make ci``. The list holds one seed
-of every unit testbench test, the register and reset tests of ``tb_fn_npu``
-and every test of the abort testbench, 74 runs in all. The decoding,
-rotation, speculative and rate runs are left to ``make coverage``, because an
-instrumented decoding run takes more than half an hour at ``-O0`` and each of
-their testbenches adds a build of 10 to 17 minutes. ``cp_all_accept_ring_wrap``
+of every unit testbench test, except those of the controller's sampling
+testbench and the LM head measurement, the register and reset tests of
+``tb_fn_npu`` and every test of the abort testbench, 86 runs in all. The
+decoding, tree, rotation, speculative and rate runs are left to ``make
+coverage``, because an instrumented decoding run takes more than half an hour
+at ``-O0`` and each of their testbenches adds a build of 10 to 17 minutes. ``cp_all_accept_ring_wrap``
 and ``cp_reject_pos0_inflight`` are reached only by the speculative
 testbench, so the CI run reports them as outside its tests
 (``COVERAGE_CI_OUTSIDE``).
 
-.. table:: Coverage per unit (``make coverage-ci``, 74 runs)
+.. table:: Coverage per unit (``make coverage-ci``, 86 runs)
 
    ======  ====================  ====================
    Unit    Lines                 Branches
    ======  ====================  ====================
    common  415/431 (96.3%)       127/130 (97.7%)
-   dma     1,137/1,149 (99.0%)   332/339 (97.9%)
-   fault   96/96 (100.0%)        18/18 (100.0%)
-   regs    476/483 (98.6%)       226/228 (99.1%)
+   dma     1,149/1,161 (99.0%)   334/341 (97.9%)
+   fault   97/97 (100.0%)        18/18 (100.0%)
+   regs    515/522 (98.7%)       236/238 (99.2%)
    rot     527/527 (100.0%)      219/220 (99.5%)
-   sched   835/846 (98.7%)       243/251 (96.8%)
+   sched   850/861 (98.7%)       247/255 (96.9%)
    spad    67/67 (100.0%)        22/22 (100.0%)
-   spec    991/993 (99.8%)       295/296 (99.7%)
-   tensor  728/731 (99.6%)       217/217 (100.0%)
-   vec     980/983 (99.7%)       343/346 (99.1%)
-   vqdec   600/606 (99.0%)       235/241 (97.5%)
-   Total   6,852/6,912 (99.1%)   2,277/2,308 (98.7%)
+   spec    1,400/1,406 (99.6%)   418/422 (99.1%)
+   tensor  729/729 (100.0%)      217/217 (100.0%)
+   vec     1,026/1,029 (99.7%)   357/360 (99.2%)
+   vqdec   601/607 (99.0%)       235/241 (97.5%)
+   Total   7,376/7,437 (99.2%)   2,430/2,464 (98.6%)
    ======  ====================  ====================
 
-What the subset leaves unreached falls into two groups:
+What the subset leaves unreached falls into three groups:
 
 * Code that runs but is not counted, the ``return`` items and the
   elaboration-only functions above.
 * Code that a legal command cannot reach, such as the zero-length cases of
   ``fn_dma_rd_gen`` and ``fn_dma_wr_gen`` and a copy beat of ``fn_rot_track``
   outside both passes, which decode refuses.
+* Code that the design can reach but no test of the subset does. In
+  ``fn_spec_ctx`` (lines 179 to 182) a commit withdraws the level-0 step of a
+  tree whose history read is out. This needs a target-only step, run while the
+  draft was down, to commit just as the recovered draft starts its tree, and
+  no seed of ``tb_fn_spec_tree`` places it.
 
 Three cases that no test used to reach are gone. The abort of a command while
 the tensor issue stage waits for the first scale words of its WB stream is
