@@ -134,9 +134,9 @@ of the requirements.
 | KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
-| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.8% of branches over the CI subset (total 99.1% and 98.7%), and every test plan cover point of the subset is hit | `make coverage-ci` |
+| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.9% of branches over the CI subset of 86 runs (total 99.2% and 98.6%), and every test plan cover point of the subset is hit | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 101 rows: 84 killed, 15 proved equivalent, 2 waived, none open. 11 of them (M105 to M115) are in the sampling logic, 6 of those in control. M116 and M117 are two scratchpad rows that had left the table while their lines remained, now proved on the synthesized scratchpad | `make mutants-ci` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 112 rows: 93 killed, 17 proved equivalent, 2 waived, none open. 11 of them (M118 to M128) are in the tree logic (9 killed, 2 proved), 11 (M105 to M115) in the sampling logic | `make mutants-ci` |
 | CI run from a clean clone with an empty HOME | under 60 minutes on this machine | 27 minutes 46 seconds: lint 35 s, model tests 45 s, 237 test runs 794 s, elab 1 s, proofs 63 s, mutants 323 s, biased noise 30 s, coverage 368 s | `.ci/run` (`make ci`) |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
 | Restart after a rejection just after a draft program load, adaptive parallel mode, the load completing 5, 77 and 154 cycles before the squash request | within 100 cycles of the last write response | 14 cycles by LAST_RESTART, equal to the testbench's own count, in each placement, and the restarted draft's first read 20 cycles after the last write response (seeds 1 to 3) | `make test` (`tb_fn_npu_load_restart`) |
@@ -149,22 +149,27 @@ of the requirements.
 | Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 190.0 ps (WC) and 726.6 ps (BC), hold slack 13.7 ps (WC) and 7.2 ps (BC), 0 DRC faults, 119,338 cells, 37,378 um² | `make pnr-fn_sched` |
 | Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 415.3 ps (WC) and 1,230.6 ps (BC), hold slack 29.9 ps (WC) and 4.4 ps (BC), 0 DRC faults, 169,091 cells, 22,275 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
-| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 490.0 ps (WC) and 749.0 ps (BC), hold slack 57.3 ps (WC) and 15.3 ps (BC), 0 DRC faults, 57,793 cells, 8,322 um², with the run-settings group | `make pnr-fn_regs` |
-| Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 700.4 ps (WC) and 848.1 ps (BC), hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults, 1,817 cells, 220 um² | `make pnr-fn_fault` |
-| Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 788.1 ps (WC) and 1,323.7 ps (BC), hold slack 57.9 ps (WC) and 3.1 ps (BC), 0 DRC faults, 84,999 cells, 26,210 um² | `make pnr-fn_vqdec` |
-| Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 257.3 ps (WC) and 691.5 ps (BC), hold slack 38.7 ps (WC) and 8.6 ps (BC), 0 DRC faults, 141,607 cells, 22,607 um² | `make pnr-fn_dma` |
+| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with TREE_SHAPE and SQUASH_FAULTS: setup slack 625.3 ps (WC) and 849.7 ps (BC), hold slack 58.8 ps (WC) and 15.6 ps (BC), 0 DRC faults, 57,371 cells, 8,325 um² | `make pnr-fn_regs` |
+| Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the dropped faults counted per context: setup slack 659.5 ps (WC) and 835.1 ps (BC), hold slack 61.8 ps (WC) and 17.8 ps (BC), 0 DRC faults, 1,676 cells, 202 um² | `make pnr-fn_fault` |
+| Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the stale errors reported per context: setup slack 691.8 ps (WC) and 1,285.0 ps (BC), hold slack 60.1 ps (WC) and 12.9 ps (BC), 0 DRC faults, 84,206 cells, 26,245 um². One hold buffer's output slew is 6.6 ps over the 320 ps limit | `make pnr-fn_vqdec` |
+| Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the gather by lane position and the KV window from the lowest lane position: setup slack 87.3 ps (WC) and 718.0 ps (BC), hold slack 38.8 ps (WC) and 6.3 ps (BC), 0 DRC faults, 141,883 cells, 22,493 um². The worst path at WC ends at the KV window's new start register in a read generator | `make pnr-fn_dma` |
 | Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 232.8 ps (WC) and 803.8 ps (BC), hold slack 48.2 ps (WC) and 14.0 ps (BC), 0 DRC faults, 420,251 cells, 61,335 um² | `make pnr-fn_vec` |
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 325.4 ps (WC) and 666.6 ps (BC), hold slack 33.3 ps (WC) and 12.8 ps (BC), 0 DRC faults, 354,353 cells, 63,497 um², at 35% core utilization. At 40% the run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 328.2 ps (WC) and 1,007.8 ps (BC), hold slack 52.4 ps (WC) and 8.6 ps (BC), 0 DRC faults, 646,209 cells, 88,549 um², with the drain RAMs placed by script | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
 | Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, 156 s) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (25 s, with the run-settings group), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` (221 s) and `fn_rot` (130 s) proved, `fn_vec` no answer within 3,000 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (5 s), `fn_regs` (36 s), `fn_vqdec` (33 s) and `fn_dma` (54 s) proved on this tree, `fn_sched` proved, `fn_spec` (221 s) and `fn_rot` (130 s) proved, `fn_vec` no answer within 3,000 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 1,644 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +110.9 ps, 336,175 cells and 54,863 um² with the region softmax, against the tensor engine's 79,165 um² | `make synth-fn_vec` |
 | Softmax over tree regions, four region slots of one position at two rows per cycle | bit-exact | bit-exact to the C model over 204 commands per seed (seeds 1 to 3), and one verify case of 440 values equal to the Python model | `make test` (`tb_fn_vec_region`) |
 | Draft LM head with four ranks per lane, 4,096 channels back to back, first beat to HANDOFF completion | at most 1% more cycles than a greedy one | 4,100 cycles greedy and 4,129 stochastic, one cycle more than the argmax of one rank (0.02%) | `make test` (`tb_fn_spec_race_lm_head`) |
+| Tree drafts, token stream against target-only decoding (greedy) or sampling (stochastic) with the same seed: chain, wide, deep with side leaves, side nodes with children and random shapes, with the VQ, random and coarse drafts | bit-exact, the three invariant monitors on | bit-exact in every tree run, 6 to 16 tokens a run in 71,023 to 746,192 cycles. The chain shape commits as sequential mode does. `tb_fn_npu_tree_side_vq` sees 4 off-chain acceptances, 3 pending lanes and 3 trimmed trees | `make test` (`tb_fn_npu_tree_*`) |
+| Draft acceptance in tree mode against the reference model | equal, run by run | ACCEPTED, REJECTED and the tree counts taken at the ports (verifies, trees, trimmed trees, off-chain acceptances, pending tokens) equal the model's in every tree run whose steps do not depend on timing, the retried verify after an AXI error included. After an AXI error in a level step and in the random-change runs only the stream and the port rules are checked | `make test` (`tb_fn_npu_tree_*`) |
+| Verify of a 7-node tree against an 8-token chain verify, same position | within 1% | 7,680 against 7,691 cycles at position 5 (0.14% fewer) | `make test` (`tb_fn_npu_tree_figure_verify`) |
+| Draft steps of a tree of height h | h | 15 draft steps for 3 trees of height 5, and h for every tree of the other tree runs | `make test` (`tb_fn_npu_tree_figure_height`) |
+| Accepted tokens per verify, 7-node tree against 7-node chain, with the coarse VQ draft | tree above chain, both equal to the model | 0.700 (7 over 10 verifies) for the deep tree against 0.333 (4 over 12) for the chain, both equal to the model's counts | `make test` (`tb_fn_npu_tree_figure_accept`) |
 | Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. On this tree, with stochastic sampling: -103.6 ps over 17 endpoints (vector lanes 15, the tensor engine's weight fetch 1, the controller's noise 1), 1,704,140 cells, 934,054 um², 11.5 GB, layout estimate met with 268 ps. A run before the weight fetch change gave -78.2 ps over 2 endpoints | `make synth` |
 
 ## Known issues
