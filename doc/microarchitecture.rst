@@ -167,10 +167,10 @@ placement and routing have to repair.
      - 7,295
      - 206.8
      - 0
-   * - ``make synth MAIN_BUILD=fn_sched SYN_UNITS=``
-     - 79,821
-     - 34,096
-     - 249
+   * - ``make synth-fn_sched``
+     - 80,473
+     - 34,325
+     - 206.5
      - 0
    * - ``make synth-fn_dma``
      - 98,794
@@ -425,12 +425,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - Area (um²)
      - Utilization
    * - ``fn_sched``
-     - 196.6, 769.1
-     - 41.3, 8.8
-     - 23.80, 32.80
-     - 115,956
-     - 37,039
-     - 43.1%
+     - 160.5, 766.5
+     - 19.4, 6.1
+     - 24.50, 33.80
+     - 120,346
+     - 37,821
+     - 43.7%
    * - ``fn_spec``
      - 413.9, 1,281.0
      - 29.7, 4.4
@@ -493,13 +493,16 @@ endpoint, reset recovery and removal included, and no DRC fault. The rows of
 ``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec`` and
 ``fn_dma`` come from layouts with the launch insertion in the input budget,
 and their routed netlists are proved again (``make eq-routed-UNIT``). The
-earliest clock arrival at BC in those layouts is 34.6, 125.3, 132.0, 62.0,
+earliest clock arrival at BC in those layouts is 34.6, 125.3, 132.0, 102.5,
 157.0 and 177.0 ps, all above L = 30 ps. The rows of ``fn_regs``,
-``fn_fault``, ``fn_vqdec`` and ``fn_dma`` are of the RTL with tree drafts. The
+``fn_fault``, ``fn_vqdec``, ``fn_dma`` and ``fn_sched`` are of the RTL with
+tree drafts, and that of ``fn_sched`` also has the bank hold input. The
 setup slack of ``fn_dma`` at WC fell from 409.8 ps to 87.3 ps, and its worst
 path now ends at the register that starts the KV window at the lowest lane
-position (``lift_q`` of a read generator), which came with the tree drafts. In
-the ``fn_vqdec`` layout one hold buffer drives a slew of 326.6 ps, 6.6 ps over
+position (``lift_q`` of a read generator), which came with the tree drafts.
+The setup slack of ``fn_sched`` at WC fell from 196.6 ps to 160.5 ps, on a
+path from the D2 register of the decoder to a base register in fetch. In the
+``fn_vqdec`` layout one hold buffer drives a slew of 326.6 ps, 6.6 ps over
 the limit of 320 ps, and the timing above is computed with that slew.
 ``fn_rot``, ``fn_vec`` and ``fn_tensor`` were not laid out again, because each
 takes far longer than the time we had on the shared machine. A larger minimum
