@@ -1106,10 +1106,12 @@ unless it was a tree verify. The drafts that the next target step carries are
 capped at 7 - r: a chain round drafts min(k, 7 - r) tokens, and a tree keeps
 only the nodes numbered at most 7 - r, which is always a legal tree.
 
-The draft's own tree entries are never reused. Level steps from level 1 on do
-not advance the draft's valid length, which stays at root + 1 after the
-level-0 step retires, after the verify and on any exit from tree mode. Its
-next level-0 step recomputes the accepted path as catch-up tokens.
+The draft's own tree entries are never reused. A tree starts from the root,
+so a draft chain above it is dropped when the level-0 step is planned, and a
+valid length above the root is set to the root's position. Level steps from
+level 1 on do not advance the draft's valid length, which stays at root + 1
+after the level-0 step retires, after the verify and on any exit from tree
+mode. Its next level-0 step recomputes the accepted path as catch-up tokens.
 
 Entering tree mode from adaptive parallel mode squashes the concurrent draft
 as a switch to sequential mode does. Leaving tree mode by a host write, by a

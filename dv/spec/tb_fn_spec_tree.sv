@@ -162,6 +162,8 @@ module tb_fn_spec_tree;
   int stat_catch_up, stat_chain_verifies, stat_target_only_pending, stat_hist_errors;
   int stat_switches, stat_eos_stops, stat_limit_stops, stat_user_stops, stat_wraps;
   int stat_changes_pending[4];
+  int stat_lost_roots, stat_lost_above;
+  bit chain_above_due;
   int stat_switch_held, stat_held_levels, stat_held_roots;
 
   // Park of the draft once a run, after a few verifies and with tokens pending
@@ -521,6 +523,13 @@ module tb_fn_spec_tree;
         m_v_known = 1'b1;
       end else if (level_zero) begin
         m_kind[ctx] = KindLevelZero;
+        chain_above_due = 1'b0;
+        if (int'(kv_len[Draft]) > top_now())
+          fail($sformatf(
+               "draft valid length %0d above the root %0d at a level-0 launch",
+               kv_len[Draft],
+               top_now()
+               ));
         stat_trees++;
         if (run_cfg.mode != ModeTree) fail("level-0 step outside tree mode");
         if (m_tree != TreeIdle) fail("level-0 step inside a tree");
@@ -877,6 +886,7 @@ module tb_fn_spec_tree;
         read_seen = 1'b1;
         read_index.push_back(index);
         host_at_root_read(index, count);
+        lose_root_read(index, count);
       end
       for (int lane = 0; lane < 8; lane++)
       h_rsp.data[lane] = lane < count ? memory[(index+lane)&ring_mask()] : $urandom;
@@ -960,6 +970,45 @@ module tb_fn_spec_tree;
     load_timer = 2;
   endfunction
 
+  // Tree mode in the middle of a sequential round, so the draft has drafted above c when the
+  // tree starts and its level-0 step carries the root alone
+  function automatic void host_in_round();
+    if (scenario != ScenarioChanges || run_cfg.mode != ModeSequential) return;
+    if (m_kind[Draft] != KindChain) return;
+    if ($urandom_range(3, 0) != 0) return;
+    run_cfg.mode = ModeTree;
+    new_shape();
+    chain_above_due = 1'b1;
+  endfunction
+
+  // A failed history read of a level-0 step that carries the root alone, with the mode changed
+  // to sequential or adaptive parallel mode while it is out. The tree is lost before its level-0
+  // step launches, and the next plan follows the new mode. Such a step starts above the chain of
+  // a round that tree mode cut short, or at a valid length equal to the root. The model follows a
+  // sequential round only from a known valid length.
+  function automatic void lose_root_read(int index, int count);
+    if (scenario != ScenarioChanges || run_cfg.mode != ModeTree || m_tree != TreeIdle) return;
+    if (count != 1 || index != (top_now() & ring_mask()) || $urandom_range(2, 0) != 0) return;
+    // The tree drops the chain above c when its level-0 step is planned, and the valid length
+    // with it, so a tree lost before that step launches leaves no draft above c
+    if (int'(kv_len[Draft]) > top_now())
+      fail($sformatf(
+           "draft valid length %0d above the root %0d at a level-0 read", kv_len[Draft], top_now()
+           ));
+    h_rsp.error = 1'b1;
+    void'(read_index.pop_back());
+    read_seen = read_index.size() != 0;
+    stat_lost_roots++;
+    if (chain_above_due) stat_lost_above++;
+    chain_above_due = 1'b0;
+    run_cfg.mode = m_v_known && $urandom_range(1, 0) ? ModeSequential : ModeParallel;
+    run_cfg.depth = run_cfg.mode == ModeSequential ? 3'd7 : 3'($urandom_range(7, 1));
+    from_parallel = 1'b0;
+    if (m_v_known && m_v > top_now()) m_v = top_now();
+    m_round = 1'b0;
+    m_j = 0;
+  endfunction
+
   // Back to tree mode after a while in another mode
   function automatic void host_at_target(step_t step);
     if (scenario != ScenarioChanges || run_cfg.mode == ModeTree) return;
@@ -1009,6 +1058,7 @@ module tb_fn_spec_tree;
     change_watch = 1'b0;
     load_busy = 1'b0;
     load_start_due = 1'b0;
+    chain_above_due = 1'b0;
     seed_history();
   endfunction
 
@@ -1096,6 +1146,8 @@ module tb_fn_spec_tree;
     stat_switch_held = 0;
     stat_held_levels = 0;
     stat_held_roots = 0;
+    stat_lost_roots = 0;
+    stat_lost_above = 0;
     stat_shapes = '{0, 0, 0, 0, 0};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1122,8 +1174,10 @@ module tb_fn_spec_tree;
           fail("launch while the scheduler still runs the context");
         sched_start(int'(launch.ctx), launch.step, 12);
         if (verify_tree) host_at_verify();
-        else if (launch.ctx == ctx_t'(Draft)) host_at_level();
-        else if (launch.ctx == ctx_t'(Target) && m_prompt_done) host_at_target(launch.step);
+        else if (launch.ctx == ctx_t'(Draft)) begin
+          host_at_level();
+          host_in_round();
+        end else if (launch.ctx == ctx_t'(Target) && m_prompt_done) host_at_target(launch.step);
       end
 
       take_handshakes();
@@ -1292,6 +1346,11 @@ module tb_fn_spec_tree;
                 stat_changes_pending[ModeSequential] == 0 ||
                 stat_changes_pending[ModeParallel] == 0))
               fail("coverage: a mode change with pending tokens missing");
+            $display(
+                "tb_fn_spec_tree: %0d level-0 reads of the root alone failed with the mode changed, %0d of them above a chain",
+                stat_lost_roots, stat_lost_above);
+            if (scenario == ScenarioChanges && stat_lost_above == 0)
+              fail("coverage: no failed level-0 read above a chain");
             if (scenario == ScenarioPark && (stat_parks == 0 || stat_target_only_pending == 0))
               fail("coverage: no park or no target-only step with pending tokens");
             $display(

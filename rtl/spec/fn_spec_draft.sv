@@ -173,10 +173,16 @@ module fn_spec_draft
       floor_due_d   = 1'b1;
     end
 
-    // A tree starts from the root, so a chain drafted above it is dropped
+    // A tree starts from the root, so a chain drafted above it is dropped, and the valid length
+    // goes back to the root with it at the level-0 plan. A tree lost before its level-0 step
+    // retires, by a failed history read, then leaves nothing above c for the chain rules of
+    // whatever mode comes next, which plan from c only when no round is open.
     if ((plan_read_i || plan_launch_i) && plan_tree_i) begin
       front_active_d = 1'b0;
       next_active_d  = 1'b0;
+    end
+    if (plan_read_i && plan_tree_i && limit_below_length) begin
+      draft_length_d = limit_i;
     end
 
     // Retirement. Level steps past level 0 append above the valid length and never raise it.

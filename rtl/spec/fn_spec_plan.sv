@@ -333,8 +333,10 @@ module fn_spec_plan
   `FN_ASSERT(to_committed_current_a, gaps_valid |-> to_committed_q == to_committed_d)
   `FN_ASSERT(to_prompt_end_current_a, gaps_valid |-> to_prompt_end_q == to_prompt_end_d)
   `FN_ASSERT(chain_bound_a, gaps_valid && chain |-> ahead_q < AheadW'(DraftSlots))
+  // Outside a tree the draft is above c only in an open round. A tree holds V at the root plus
+  // one from its level-0 step to its verify, whose commit puts c at or above it.
   `FN_ASSERT(front_at_lt_a,
-             gaps_valid && chain && !draft_i.front_active && !tree_mode |-> ahead_q == '0)
+             gaps_valid && chain && !draft_i.front_active && !tree_i.active |-> ahead_q == '0)
   `FN_ASSERT(switch_catch_up_a, draft_i.switch_pending && floor_valid |-> switch_gap.ahead)
   `FN_ASSERT(
       draft_only_drafting_a,
