@@ -307,6 +307,17 @@ spare. A run of the tree before the weight fetch kept only its row pointers
 gave -78.2 ps over 2 endpoints, which shows again how far the slack before
 repair moves between runs.
 
+With tree drafts the whole design has 1,739,191 cells, of them 345,150
+registers, and 939,843 um², and the controller grows to 187,973 cells. The
+worst slack is -81.2 ps over 32 endpoints: 30 in the scheduler and 2 in the
+vector lanes (the reciprocal's delta, -20.0 ps, and a carry-save register of
+the second multiplier, -1.0 ps). The scheduler's paths run from a read
+pointer of a draft queue through the issue select to the storage of the
+target's completion queue, and two of their nets drive 186 and 179 loads
+before repair. The scheduler synthesized alone meets the clock with 206.5 ps
+to spare and after layout with 160.5 ps. The layout estimate of the whole
+design meets the clock with 275 ps to spare (``make synth``).
+
 The vector unit's table functions work in fixed point ("Table functions" in
 the vector unit's numerics). Their multipliers are only as wide as the error
 budget needs (the widest is 24 x 25, the reduced argument times ln 2 / 64 in
