@@ -467,12 +467,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 21,718
      - 28.5%
    * - ``fn_vec``
-     - 232.8, 803.8
-     - 48.2, 14.0
-     - 206.00, 307.00
-     - 420,251
-     - 61,335
-     - 56.1%
+     - 327.0, 804.3
+     - 39.1, 13.3
+     - 112.00, 148.00
+     - 410,549
+     - 60,646
+     - 55.4%
    * - ``fn_rot``
      - 325.4, 666.6
      - 33.3, 12.8
@@ -490,15 +490,15 @@ test, and the cell count includes tap cells, buffers and the clock tree.
 
 Every unit in the table meets the clock at both corners with no failing
 endpoint, reset recovery and removal included, and no DRC fault. The rows of
-``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec`` and
-``fn_dma`` come from layouts with the launch insertion in the input budget,
-and their routed netlists are proved again (``make eq-routed-UNIT``). The
-earliest clock arrival at BC in those layouts is 34.3, 132.3, 132.0, 62.0,
-141.3 and 149.1 ps, all above L = 30 ps. ``fn_rot``, ``fn_vec`` and
-``fn_tensor`` were not laid out again, because each takes far longer than the
-time we had on the shared machine. A larger minimum input delay only relaxes
-input hold and leaves setup as it was, so their rows, measured against 0.05 T,
-still hold under the new budget. ``fn_rot`` is placed at 35% core utilization.
+``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec``,
+``fn_dma`` and ``fn_vec`` come from layouts with the launch insertion in the
+input budget, and the routed netlists of the first six are proved again
+(``make eq-routed-UNIT``). The earliest clock arrival at BC in those layouts is
+34.3, 132.3, 132.0, 62.0, 141.3, 149.1 and 230.8 ps, all above L = 30 ps.
+``fn_rot`` and ``fn_tensor`` were not laid out again, because each takes far
+longer than the time we had on the shared machine. A larger minimum input
+delay only relaxes input hold and leaves setup as it was, so their rows,
+measured against 0.05 T, still hold under the new budget. ``fn_rot`` is placed at 35% core utilization.
 At 40%, which had routed before, a run of the same logic stopped in global
 routing with 16,267 tracks over 115%.
 

@@ -266,8 +266,11 @@ Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
 336,175 cells, 58,983 of them registers, and 54,863 um². It meets the clock
 with 111 ps to spare and no failing endpoint. The latest endpoints are the
 reciprocal's Y and D in the lanes, then exp's U C1, and no path of the
-softmax region is among them. The routed figures and the equivalence proofs below were measured
-before the region was added and have not been repeated since.
+softmax region is among them.
+
+The layout below is of the same RTL, region included, with the input hold
+budget that counts the launching side's clock insertion ("Layout" in
+Microarchitecture).
 
 .. list-table:: ``make pnr-fn_vec``, routed, 2.6 ns
    :header-rows: 1
@@ -278,31 +281,35 @@ before the region was added and have not been repeated since.
      - Failing endpoints
      - Power (mW)
    * - WC
-     - 232.8
-     - 48.2
+     - 327.0
+     - 39.1
      - 0
-     - 206
+     - 112
    * - BC
-     - 803.8
-     - 14.0
+     - 804.3
+     - 13.3
      - 0
-     - 307
+     - 148
 
-The routed unit has 420,251 cells and 25 macros in 61,335 um² (56.1%
+The routed unit has 410,549 cells and 25 macros in 60,646 um² (55.4%
 utilization), and the router reports no DRC fault. Power is at the flow's
 default switching activity, not that of a test. The worst setup endpoint at WC
-is the reciprocal's Y (``y_q``) in lane 11, and the worst hold endpoint at BC
-is a write data pin of the feed's delay RAM.
+is the controller's lowest lane offset (``min_offset_q``), and the worst hold
+endpoint at BC is a write data pin of the feed's delay RAM. The earliest clock
+arrival at a sink is 230.8 ps at BC, above the 30 ps that the input budget
+assumes. The target took 18 minutes with its synthesis on the shared machine
+(11 minutes of layout) and 5.3 GB at most.
 
 The equivalence of the synthesized netlist is proved part by part
-(``make eq-parts-fn_vec EQ_BUDGET=600``). All 53 modules of the netlist with
+(``make eq-parts-fn_vec EQ_BUDGET=600``), on the RTL before the region was
+added, and has not been repeated since. All 53 modules of the netlist with
 the parts kept are proved: every copy of the FP32 operators and conversions,
 both copies of the reciprocal, the other parts and the top with its parts as
 boxes. The proofs took 95 s in all, the longest being the transpose with 16 s,
 and the target took 156 s with its synthesis.
 
-The routed netlist is not proved. ``make eq-routed-fn_vec EQ_BUDGET=1500``
-ended without an answer when its budget ran out, which fails the target. The
+The routed netlist is not proved, and its proof was not run on this layout.
+On an earlier layout ``make eq-routed-fn_vec EQ_BUDGET=1500`` ended without an answer when its budget ran out, which fails the target. The
 checker could read none of the synthesis stages that guide it ("Notes" in
 "Team tools"), so it searched without them. For that reason ``fn_vec``
 stays out of ``EQ_ROUTED_UNITS``.

@@ -44,7 +44,9 @@ settings, and `make synth` times the paths between units at full size. Every
 unit is laid out against one port budget: 0.30 T on inputs and outputs for
 setup, and for hold 0.05 T plus the launching side's clock insertion on inputs
 (30 ps, 250 ps in the scratchpad) and 0.02 T on outputs ("Layout" in
-Microarchitecture). Nine of
+Microarchitecture). The layouts of `fn_rot` and `fn_tensor` in the table below
+predate the launch insertion and were timed with 0.05 T alone on inputs for
+hold. The other seven units that reached GDS were laid out again with it. Nine of
 the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`, `fn_vqdec`,
 `fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`) reached GDS and meet 2.6 ns at WC
 and BC with no DRC fault. The scratchpad `fn_spad` was not laid out, at full
@@ -153,7 +155,7 @@ of the requirements.
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 700.4 ps (WC) and 848.1 ps (BC), hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults, 1,817 cells, 220 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 788.1 ps (WC) and 1,323.7 ps (BC), hold slack 57.9 ps (WC) and 3.1 ps (BC), 0 DRC faults, 84,999 cells, 26,210 um² | `make pnr-fn_vqdec` |
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 257.3 ps (WC) and 691.5 ps (BC), hold slack 38.7 ps (WC) and 8.6 ps (BC), 0 DRC faults, 141,607 cells, 22,607 um² | `make pnr-fn_dma` |
-| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 232.8 ps (WC) and 803.8 ps (BC), hold slack 48.2 ps (WC) and 14.0 ps (BC), 0 DRC faults, 420,251 cells, 61,335 um² | `make pnr-fn_vec` |
+| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the region softmax and the launch insertion in the input budget: setup slack 327.0 ps (WC) and 804.3 ps (BC), hold slack 39.1 ps (WC) and 13.3 ps (BC), 0 DRC faults, 410,549 cells, 60,646 um², 18 minutes with synthesis | `make pnr-fn_vec` |
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 325.4 ps (WC) and 666.6 ps (BC), hold slack 33.3 ps (WC) and 12.8 ps (BC), 0 DRC faults, 354,353 cells, 63,497 um², at 35% core utilization. At 40% the run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 328.2 ps (WC) and 1,007.8 ps (BC), hold slack 52.4 ps (WC) and 8.6 ps (BC), 0 DRC faults, 646,209 cells, 88,549 um², with the drain RAMs placed by script | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
