@@ -481,24 +481,23 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 63,497
      - 40.2%
    * - ``fn_tensor``
-     - 328.2, 1,007.8
-     - 52.4, 8.6
-     - 92.80, 146.00
-     - 646,209
-     - 88,549
-     - 56.0%
+     - 174.2, 920.7
+     - 45.0, 6.8
+     - 99.70, 157.00
+     - 647,925
+     - 89,015
+     - 56.3%
 
 Every unit in the table meets the clock at both corners with no failing
 endpoint, reset recovery and removal included, and no DRC fault. The rows of
 ``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec``,
-``fn_dma`` and ``fn_vec`` come from layouts with the launch insertion in the
-input budget, and the routed netlists of the first six are proved again
-(``make eq-routed-UNIT``). The earliest clock arrival at BC in those layouts is
-34.3, 132.3, 132.0, 62.0, 141.3, 149.1 and 230.8 ps, all above L = 30 ps.
-``fn_rot`` and ``fn_tensor`` were not laid out again, because each takes far
-longer than the time we had on the shared machine. A larger minimum input
-delay only relaxes input hold and leaves setup as it was, so their rows,
-measured against 0.05 T, still hold under the new budget. ``fn_rot`` is placed at 35% core utilization.
+``fn_dma``, ``fn_vec`` and ``fn_tensor`` come from layouts with the launch
+insertion in the input budget, and the routed netlists of the first six are
+proved again (``make eq-routed-UNIT``). The earliest clock arrival at BC in
+those layouts is 34.3, 132.3, 132.0, 62.0, 141.3, 149.1, 230.8 and 266.0 ps,
+all above L = 30 ps. ``fn_rot`` was not laid out again. A larger minimum input
+delay only relaxes input hold and leaves setup as it was, so its row,
+measured against 0.05 T, still holds under the new budget. ``fn_rot`` is placed at 35% core utilization.
 At 40%, which had routed before, a run of the same logic stopped in global
 routing with 16,267 tracks over 115%.
 

@@ -1382,7 +1382,7 @@ from the same RTL and script and differ only in the boundaries that synthesis
 may optimize across.
 
 The MAC array of ``fn_tensor`` is proved as one MAC cell (``fn_tensor_mac``,
-5 s) and the array's wiring with the 1,024 cells as boxes (23 s). One part
+1 s) and the array's wiring with the 1,024 cells as boxes (3 s). One part
 has no answer within 600 s, so ``make eq`` fails: ``fn_tensor_wfetch`` ends
 without finding a relation between the registers of the two sides, also with
 the stages of its own synthesis as hints (``EQ_HINTS_fn_tensor``). The netlist

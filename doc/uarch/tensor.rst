@@ -259,6 +259,14 @@ hold is repaired with 20 ps in hand, as in the other units with RAMs.
 Results
 -------
 
+The synthesis, layout and part-by-part proof figures below are of the RTL
+with the drain's value delay as one register. The layout times input hold
+against the launching side's clock insertion ("Layout" in Microarchitecture).
+Its worst setup path at WC ends at the write lane's valid output
+(``spad_w_valid_o``), and its worst hold endpoint at BC is a write data pin of
+a partial sum RAM. ``make pnr-fn_tensor`` took 12 minutes with its synthesis
+on the shared machine and 7.9 GB at most.
+
 .. list-table::
    :header-rows: 1
 
@@ -273,30 +281,33 @@ Results
      - 0.8554
      - ``make test-one T=tb_fn_npu_perf_verify_layer``
    * - Synthesis at the slow corner, 2,604 ps clock
-     - 519,379 cells, 113,283 of them registers, area 79,165 um\ :sup:`2`,
-       worst slack 122 ps before layout repair and 267 ps by the layout
+     - 518,653 cells, 113,283 of them registers, area 79,063 um\ :sup:`2`,
+       worst slack 81 ps before layout repair and 231 ps by the layout
        estimate
      - ``make synth-fn_tensor``
    * - Layout at 2,604 ps, WC (slow cells, 0.63 V, 100 °C)
-     - setup worst slack 328.2 ps, hold 52.4 ps, no failing endpoint,
-       92.8 mW
+     - setup worst slack 174.2 ps, hold 45.0 ps, no failing endpoint,
+       99.7 mW
      - ``make pnr-fn_tensor``
    * - Layout at 2,604 ps, BC (fast cells, 0.77 V, 25 °C)
-     - setup worst slack 1,007.8 ps, hold 8.6 ps, no failing endpoint,
-       146.0 mW
+     - setup worst slack 920.7 ps, hold 6.8 ps, no failing endpoint,
+       157.0 mW
      - ``make pnr-fn_tensor``
    * - Layout size and routing
-     - 646,209 cells with the four RAMs, 88,549 um\ :sup:`2`, 56.0%
-       utilization, no DRC fault
+     - 647,925 cells with the four RAMs, 89,015 um\ :sup:`2`, 56.3%
+       utilization, no DRC fault, earliest clock arrival at BC 266.0 ps
      - ``make pnr-fn_tensor``
    * - Equivalence part by part, 600 s a part
      - 48 of the 49 modules of the kept-hierarchy netlist proved, the MAC
-       cell, the array with the cells as boxes and the top among them. The
-       weight fetch gave no answer within the budget, with the hints of its
-       own synthesis, so the unit is not proved.
+       cell (1 s), the array with the cells as boxes (3 s), the drain (3 s)
+       and the top (4 s) among them. The weight fetch gave no answer within
+       the budget, with the hints of its own synthesis (its search for a
+       relation between the registers used up its share at 501 s), so the
+       unit is not proved. The target took 625 s with its two synthesis runs.
      - ``make eq-parts-fn_tensor EQ_BUDGET=600``
    * - Equivalence of the routed netlist with the RTL, 1,800 s
-     - no answer within the budget, so not proved
+     - no answer within the budget on an earlier layout, so not proved, and
+       not run on the layout above
      - ``make eq-routed-fn_tensor EQ_BUDGET=1800``
    * - Testbench, three random seeds, the limits suite and the long run
      - pass
