@@ -159,7 +159,7 @@ of the requirements.
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 325.4 ps (WC) and 666.6 ps (BC), hold slack 33.3 ps (WC) and 12.8 ps (BC), 0 DRC faults, 354,353 cells, 63,497 um², at 35% core utilization. At 40% the run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the drain's value delay as one register and the launch insertion in the input budget: setup slack 174.2 ps (WC) and 920.7 ps (BC), hold slack 45.0 ps (WC) and 6.8 ps (BC), 0 DRC faults, 647,925 cells, 89,015 um², with the drain RAMs placed by script, 12 minutes with synthesis | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, 156 s) proved in every part, `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, 156 s, before the region softmax) proved in every part, `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
 | Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (25 s, with the run-settings group), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` (221 s) and `fn_rot` (130 s) proved, `fn_vec` no answer within 3,000 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 1,644 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
