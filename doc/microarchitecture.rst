@@ -474,12 +474,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 60,646
      - 55.4%
    * - ``fn_rot``
-     - 325.4, 666.6
-     - 33.3, 12.8
-     - 199.00, 231.00
-     - 354,353
-     - 63,497
-     - 40.2%
+     - 263.9, 721.7
+     - 41.1, 12.8
+     - 200.00, 234.00
+     - 349,821
+     - 63,425
+     - 40.1%
    * - ``fn_tensor``
      - 174.2, 920.7
      - 45.0, 6.8
@@ -489,15 +489,14 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 56.3%
 
 Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault. The rows of
-``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec``,
-``fn_dma``, ``fn_vec`` and ``fn_tensor`` come from layouts with the launch
-insertion in the input budget, and the routed netlists of the first six are
-proved again (``make eq-routed-UNIT``). The earliest clock arrival at BC in
-those layouts is 34.3, 132.3, 132.0, 62.0, 141.3, 149.1, 230.8 and 266.0 ps,
-all above L = 30 ps. ``fn_rot`` was not laid out again. A larger minimum input
-delay only relaxes input hold and leaves setup as it was, so its row,
-measured against 0.05 T, still holds under the new budget. ``fn_rot`` is placed at 35% core utilization.
+endpoint, reset recovery and removal included, and no DRC fault. Every row
+comes from a layout with the launch insertion in the input budget, and the
+routed netlists of all but ``fn_vec`` and ``fn_tensor`` are proved again
+(``make eq-routed-UNIT``). The earliest clock arrival at BC is 34.3 ps in
+``fn_fault``, 132.3 ps in ``fn_regs``, 132.0 ps in ``fn_spec``, 62.0 ps in
+``fn_sched``, 141.3 ps in ``fn_vqdec``, 149.1 ps in ``fn_dma``, 230.8 ps in
+``fn_vec``, 199.9 ps in ``fn_rot`` and 266.0 ps in ``fn_tensor``, all above
+L = 30 ps. ``fn_rot`` is placed at 35% core utilization.
 At 40%, which had routed before, a run of the same logic stopped in global
 routing with 16,267 tracks over 115%.
 

@@ -1351,7 +1351,7 @@ Unit           Whole (``eq-UNIT``)   Parts (``eq-parts-UNIT``)   Routed (``eq-ro
 
 The synthesized rotation, vector and tensor units (250,000 to 540,000 cells)
 are proved part by part only, with ``EQ_BUDGET=600``. The routed ``fn_rot`` is
-proved whole in 130 s. The routed ``fn_vec`` had no answer
+proved whole in 170 s, without hints. The routed ``fn_vec`` had no answer
 within 3,000 s and the routed ``fn_tensor`` none within 1,800 s. For both the
 checker could read none of the synthesis stages as hints, because the stages
 of these units are written compressed (``tools/README.rst``).

@@ -157,6 +157,44 @@ runs of 29-bit values needs them. The buffer's address and write-enable
 registers drive all its macro columns, so they load every cycle and have
 nothing in front of them.
 
+Laid out alone (``make pnr-fn_rot``), with the input hold budget that counts
+the launching side's clock insertion ("Layout" in Microarchitecture), the unit
+meets the clock at both corners.
+
+.. list-table:: ``make pnr-fn_rot``, routed, 2.6 ns
+   :header-rows: 1
+
+   * - Corner
+     - Setup worst slack (ps)
+     - Hold worst slack (ps)
+     - Failing endpoints
+     - Power (mW)
+   * - WC
+     - 263.9
+     - 41.1
+     - 0
+     - 200
+   * - BC
+     - 721.7
+     - 12.8
+     - 0
+     - 234
+
+The routed unit has 349,821 cells and 67 macros in 63,425 um² (40.1%
+utilization, from 35% core utilization), and the router reports no DRC fault.
+Power is at the flow's default switching activity. The worst setup endpoint at
+WC is in the reciprocal of the scale pipeline (``u_scale.u_rcp.delta_q``), and
+the worst hold endpoints are FWHT stage registers. The earliest clock arrival
+at a sink is 199.9 ps at BC, above the 30 ps that the input budget assumes.
+The target took 12 minutes with its synthesis and 4.9 GB at most. Synthesized
+alone (``make synth-fn_rot``), the unit has 245,217 cells and 86.8 ps of slack
+before layout repair.
+
+The routed netlist of this layout is proved equal to the RTL (``make
+eq-routed-fn_rot``) in 164 s of the checker's time and 170 s for the target.
+The checker read none of the synthesis stages, which are written compressed
+("Notes" in "Team tools"), so it proved the netlist without hints.
+
 Abort
 -----
 

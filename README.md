@@ -44,12 +44,11 @@ settings, and `make synth` times the paths between units at full size. Every
 unit is laid out against one port budget: 0.30 T on inputs and outputs for
 setup, and for hold 0.05 T plus the launching side's clock insertion on inputs
 (30 ps, 250 ps in the scratchpad) and 0.02 T on outputs ("Layout" in
-Microarchitecture). The layout of `fn_rot` in the table below
-predates the launch insertion and was timed with 0.05 T alone on inputs for
-hold. The other eight units that reached GDS were laid out again with it. Nine of
+Microarchitecture). Nine of
 the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`, `fn_vqdec`,
 `fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`) reached GDS and meet 2.6 ns at WC
-and BC with no DRC fault. The scratchpad `fn_spad` was not laid out, at full
+and BC with no DRC fault. All nine were laid out with the launch insertion in
+the input budget, `fn_vec`, `fn_tensor` and `fn_rot` last, on this tree. The scratchpad `fn_spad` was not laid out, at full
 size or reduced, and no whole-block layout was made. Every unit's synthesized
 netlist is proved equal to its RTL, whole or part by part, except one part of
 the tensor engine (`fn_tensor_wfetch`) and the controller `fn_spec`, whose
@@ -156,11 +155,11 @@ of the requirements.
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 788.1 ps (WC) and 1,323.7 ps (BC), hold slack 57.9 ps (WC) and 3.1 ps (BC), 0 DRC faults, 84,999 cells, 26,210 um² | `make pnr-fn_vqdec` |
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 257.3 ps (WC) and 691.5 ps (BC), hold slack 38.7 ps (WC) and 8.6 ps (BC), 0 DRC faults, 141,607 cells, 22,607 um² | `make pnr-fn_dma` |
 | Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the region softmax and the launch insertion in the input budget: setup slack 327.0 ps (WC) and 804.3 ps (BC), hold slack 39.1 ps (WC) and 13.3 ps (BC), 0 DRC faults, 410,549 cells, 60,646 um², 18 minutes with synthesis | `make pnr-fn_vec` |
-| Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 325.4 ps (WC) and 666.6 ps (BC), hold slack 33.3 ps (WC) and 12.8 ps (BC), 0 DRC faults, 354,353 cells, 63,497 um², at 35% core utilization. At 40% the run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
+| Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the launch insertion in the input budget: setup slack 263.9 ps (WC) and 721.7 ps (BC), hold slack 41.1 ps (WC) and 12.8 ps (BC), 0 DRC faults, 349,821 cells, 63,425 um², at 35% core utilization, 12 minutes with synthesis. At 40% an earlier run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the drain's value delay as one register and the launch insertion in the input budget: setup slack 174.2 ps (WC) and 920.7 ps (BC), hold slack 45.0 ps (WC) and 6.8 ps (BC), 0 DRC faults, 647,925 cells, 89,015 um², with the drain RAMs placed by script, 12 minutes with synthesis | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
 | Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, 156 s, before the region softmax) proved in every part, `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (25 s, with the run-settings group), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` (221 s) and `fn_rot` (130 s) proved, `fn_vec` no answer within 3,000 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (25 s, with the run-settings group), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` (221 s) and `fn_rot` (170 s, on its layout with the launch insertion) proved, `fn_vec` no answer within 3,000 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 1,644 to 185,254 cycles checked per unit | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
