@@ -478,49 +478,48 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 22,493
      - 29.4%
    * - ``fn_vec``
-     - 232.8, 803.8
-     - 48.2, 14.0
-     - 206.00, 307.00
-     - 420,251
-     - 61,335
-     - 56.1%
+     - 327.0, 804.3
+     - 39.1, 13.3
+     - 112.00, 148.00
+     - 410,549
+     - 60,646
+     - 55.4%
    * - ``fn_rot``
-     - 325.4, 666.6
-     - 33.3, 12.8
-     - 199.00, 231.00
-     - 354,353
-     - 63,497
-     - 40.2%
+     - 263.9, 721.7
+     - 41.1, 12.8
+     - 200.00, 234.00
+     - 349,821
+     - 63,425
+     - 40.1%
    * - ``fn_tensor``
-     - 328.2, 1,007.8
-     - 52.4, 8.6
-     - 92.80, 146.00
-     - 646,209
-     - 88,549
-     - 56.0%
+     - 174.2, 920.7
+     - 45.0, 6.8
+     - 99.70, 157.00
+     - 647,925
+     - 89,015
+     - 56.3%
 
 Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault. The rows of
-``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec`` and
-``fn_dma`` come from layouts with the launch insertion in the input budget,
-and their routed netlists are proved again (``make eq-routed-UNIT``). The
-earliest clock arrival at BC in those layouts is 34.6, 125.3, 132.0, 102.5,
-157.0 and 177.0 ps, all above L = 30 ps. The rows of ``fn_regs``,
-``fn_fault``, ``fn_vqdec``, ``fn_dma`` and ``fn_sched`` are of the RTL with
-tree drafts, and that of ``fn_sched`` also has the bank hold input. The
-setup slack of ``fn_dma`` at WC fell from 409.8 ps to 87.3 ps, and its worst
-path now ends at the register that starts the KV window at the lowest lane
-position (``lift_q`` of a read generator), which came with the tree drafts.
-The setup slack of ``fn_sched`` at WC fell from 196.6 ps to 160.5 ps, on a
-path from the D2 register of the decoder to a base register in fetch. In the
+endpoint, reset recovery and removal included, and no DRC fault. Every row
+comes from a layout with the launch insertion in the input budget, and the
+routed netlists of all but ``fn_vec`` and ``fn_tensor`` are proved again
+(``make eq-routed-UNIT``). The earliest clock arrival at BC is 34.6 ps in
+``fn_fault``, 125.3 ps in ``fn_regs``, 132.0 ps in ``fn_spec``, 102.5 ps in
+``fn_sched``, 157.0 ps in ``fn_vqdec``, 177.0 ps in ``fn_dma``, 230.8 ps in
+``fn_vec``, 199.9 ps in ``fn_rot`` and 266.0 ps in ``fn_tensor``, all above
+L = 30 ps. The rows of ``fn_regs``, ``fn_fault``, ``fn_vqdec``, ``fn_dma``,
+``fn_sched``, ``fn_vec`` and ``fn_tensor`` are of the RTL with tree drafts,
+and that of ``fn_sched`` also has the bank hold input. The setup slack of
+``fn_dma`` at WC fell from 409.8 ps to 87.3 ps, and its worst path now ends
+at the register that starts the KV window at the lowest lane position
+(``lift_q`` of a read generator), which came with the tree drafts. The setup
+slack of ``fn_sched`` at WC fell from 196.6 ps to 160.5 ps, on a path from
+the D2 register of the decoder to a base register in fetch. In the
 ``fn_vqdec`` layout one hold buffer drives a slew of 326.6 ps, 6.6 ps over
 the limit of 320 ps, and the timing above is computed with that slew.
-``fn_rot``, ``fn_vec`` and ``fn_tensor`` were not laid out again, because each
-takes far longer than the time we had on the shared machine. A larger minimum
-input delay only relaxes input hold and leaves setup as it was, so their rows,
-measured against 0.05 T, still hold under the new budget. ``fn_rot`` is placed
-at 35% core utilization. At 40%, which had routed before, a run of the same
-logic stopped in global routing with 16,267 tracks over 115%.
+``fn_rot`` is placed at 35% core utilization. At 40%, which had routed
+before, a run of the same logic stopped in global routing with 16,267 tracks
+over 115%.
 
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of

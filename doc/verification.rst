@@ -1356,7 +1356,7 @@ Unit           Whole (``eq-UNIT``)   Parts (``eq-parts-UNIT``)   Routed (``eq-ro
 
 The synthesized rotation, vector and tensor units (250,000 to 540,000 cells)
 are proved part by part only, with ``EQ_BUDGET=600``. The routed ``fn_rot`` is
-proved whole in 130 s. The routed ``fn_vec`` had no answer
+proved whole in 170 s, without hints. The routed ``fn_vec`` had no answer
 within 3,000 s and the routed ``fn_tensor`` none within 1,800 s. For both the
 checker could read none of the synthesis stages as hints, because the stages
 of these units are written compressed (``tools/README.rst``).
@@ -1387,7 +1387,7 @@ from the same RTL and script and differ only in the boundaries that synthesis
 may optimize across.
 
 The MAC array of ``fn_tensor`` is proved as one MAC cell (``fn_tensor_mac``,
-5 s) and the array's wiring with the 1,024 cells as boxes (23 s). One part
+1 s) and the array's wiring with the 1,024 cells as boxes (3 s). One part
 has no answer within 600 s, so ``make eq`` fails: ``fn_tensor_wfetch`` ends
 without finding a relation between the registers of the two sides, also with
 the stages of its own synthesis as hints (``EQ_HINTS_fn_tensor``). The netlist
