@@ -308,11 +308,12 @@ the top with its parts as boxes. The proofs took 168 s in all, the longest
 being the transpose with 32 s, and the target took 4 minutes with its
 synthesis.
 
-The routed netlist is not proved, and its proof was not run on this layout.
-On an earlier layout ``make eq-routed-fn_vec EQ_BUDGET=1500`` ended without
-an answer when its budget ran out, which fails the target. The checker could read none of the synthesis stages that guide it ("Notes" in
-"Team tools"), so it searched without them. For that reason ``fn_vec``
-stays out of ``EQ_ROUTED_UNITS``.
+The routed netlist is not proved, and its proof was not run on this layout. On
+an earlier layout ``make eq-routed-fn_vec EQ_BUDGET=1500`` ended without an
+answer when its budget ran out, which fails the target. The checker could read
+none of the synthesis stages that guide it ("Notes" in "Team tools"), so it
+searched without them. For that reason ``fn_vec`` stays out of
+``EQ_ROUTED_UNITS``.
 
 Verification
 ------------
