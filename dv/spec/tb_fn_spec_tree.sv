@@ -34,10 +34,13 @@ module tb_fn_spec_tree;
   int parked_cycles;
   bit from_parallel;
   int stop_deadline;
+  bit run_must_end;
+  int run_tokens;
   int hist_error_percent;
 
-  // The draft's ranks reach the tree through the argmax's rank port. Only rank 0 comes from the
-  // argmax itself so far, so the whole port is driven from the draft model here.
+  // The draft's ranks reach the tree through the argmax's rank port. The scheduler model's beats
+  // place only the wanted token on top, below which the argmax ranks random logits, so the port
+  // is driven from the draft model here. The argmax's own ranks are checked in its testbench.
   token_t [TokenLanes-1:0][TreeMaxChildren-1:0] tb_ranks;
 
   initial begin
@@ -161,6 +164,7 @@ module tb_fn_spec_tree;
   int stat_off_chain, stat_pending_verifies, stat_trimmed, stat_faults, stat_parks;
   int stat_catch_up, stat_chain_verifies, stat_target_only_pending, stat_hist_errors;
   int stat_switches, stat_eos_stops, stat_limit_stops, stat_user_stops, stat_wraps;
+  int stat_park_stops;
   int stat_changes_pending[4];
   int stat_lost_roots, stat_lost_above;
   bit chain_above_due;
@@ -1060,6 +1064,24 @@ module tb_fn_spec_tree;
     load_start_due = 1'b0;
     chain_above_due = 1'b0;
     seed_history();
+    set_deadline();
+  endfunction
+
+  // The stream is fixed by the prompt, so the tokens a run generates before MAX_TOKENS or the
+  // first EOS are known at its start. The deadline allows each token of the run and of the prompt
+  // 16 x (vocabulary + 64) cycles, twice the slowest rate seen in these runs. A run with neither
+  // end condition within 4,000 tokens is stopped by STOP at a fixed deadline instead.
+  function automatic void set_deadline();
+    run_tokens   = 0;
+    run_must_end = 1'b0;
+    while (!run_must_end && run_tokens < 4000) begin
+      run_tokens++;
+      run_must_end = run_cfg.max_tokens != 0 && run_tokens == int'(run_cfg.max_tokens);
+      if (run_cfg.eos_enable && stream_at(prompt_len - 1 + run_tokens) == run_cfg.eos_id)
+        run_must_end = 1'b1;
+    end
+    stop_deadline = run_must_end ? 50000 + (run_tokens + prompt_len) * 16 * (vocabulary + 64)
+        : 200000;
   endfunction
 
   function automatic void model_start();
@@ -1095,6 +1117,9 @@ module tb_fn_spec_tree;
       fail($sformatf("COMMITTED %0d at the end, expected %0d", committed, m_kv));
     if (generated != 32'(m_gen))
       fail($sformatf("GENERATED %0d at the end, expected %0d", generated, m_gen));
+    if (!m_stop_written && m_gen != run_tokens)
+      fail($sformatf(
+           "run ended after %0d tokens, MAX_TOKENS and the first EOS give %0d", m_gen, run_tokens));
     if (m_gen != 0) begin
       for (int entry = prompt_len; entry <= top_now(); entry++) begin
         if (entry >= top_now() - ring_mask() && token_t'(memory[entry&ring_mask()]) != stream_at(
@@ -1133,7 +1158,6 @@ module tb_fn_spec_tree;
     endcase
     fault_rate = scenario == ScenarioFaults ? 600 : 0;
     hist_error_percent = scenario == ScenarioFaults ? 4 : 0;
-    stop_deadline = 200000;
     drive_idle(6);
     m_active = 1'b0;
     m_abort = '{0, 0};
@@ -1148,6 +1172,7 @@ module tb_fn_spec_tree;
     stat_held_roots = 0;
     stat_lost_roots = 0;
     stat_lost_above = 0;
+    stat_park_stops = 0;
     stat_shapes = '{0, 0, 0, 0, 0};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1303,8 +1328,38 @@ module tb_fn_spec_tree;
       if (m_active) begin
         run_cycles++;
         if (m_parked[Target] && !m_stopping) parked_cycles++;
-        if (run_cycles == stop_deadline || parked_cycles == 200) begin
-          if (!m_stopping) stat_user_stops++;
+        else parked_cycles = 0;
+        // STOP ends a run with the target parked, and one with neither MAX_TOKENS nor an EOS
+        // that can come. Any other run must end by itself well before the deadline.
+        if (parked_cycles == 200) begin
+          stat_park_stops++;
+          run_stop <= 1'b1;
+          m_stopping = 1'b1;
+          m_stop_written = 1'b1;
+          m_late_launches = '{1, 1};
+        end
+        if (run_cycles == stop_deadline) begin
+          if (m_stopping && !m_stop_written)
+            fail($sformatf(
+                 "run %0d reached its end condition and was still active after %0d cycles",
+                 run_index,
+                 run_cycles
+                 ));
+          else if (!m_stopping && run_must_end)
+            fail($sformatf(
+                 "run %0d did not end within its deadline of %0d cycles: last commit %0d cycles ago, COMMITTED %0d, GENERATED %0d of %0d, mode %s, tree %s, target %s, draft %s",
+                 run_index,
+                 run_cycles,
+                 cycle - commit_model_at,
+                 committed,
+                 generated,
+                 run_tokens,
+                 run_cfg.mode.name(),
+                 m_tree.name(),
+                 ctx_state[Target].name(),
+                 ctx_state[Draft].name()
+                 ));
+          else if (!m_stopping) stat_user_stops++;
           run_stop <= 1'b1;
           m_stopping = 1'b1;
           m_stop_written = 1'b1;
@@ -1337,8 +1392,9 @@ module tb_fn_spec_tree;
                 "tb_fn_spec_tree: exits with pending tokens to target-only %0d, sequential %0d, parallel %0d",
                 stat_changes_pending[ModeTargetOnly], stat_changes_pending[ModeSequential],
                 stat_changes_pending[ModeParallel]);
-            $display("tb_fn_spec_tree: stops by EOS %0d, by limit %0d, by STOP %0d",
-                     stat_eos_stops, stat_limit_stops, stat_user_stops);
+            $display(
+                "tb_fn_spec_tree: stops by EOS %0d, by limit %0d, by STOP with the target parked %0d, by STOP without an end condition %0d",
+                stat_eos_stops, stat_limit_stops, stat_park_stops, stat_user_stops);
             if (stat_verifies == 0 || stat_off_chain == 0 || stat_pending_verifies == 0)
               fail("coverage: no tree verify, off-chain path or verify with pending tokens");
             if (scenario == ScenarioShapes && stat_trimmed == 0) fail("coverage: no trimmed tree");
