@@ -18,7 +18,8 @@ module tb_fn_spec_tree;
     ScenarioChanges,
     ScenarioPark,
     ScenarioSwitch,
-    ScenarioFaults
+    ScenarioFaults,
+    ScenarioWithdraw
   } scenario_e;
 
   typedef enum {
@@ -176,6 +177,35 @@ module tb_fn_spec_tree;
   bit run_parked;
   int stat_shapes[5];
   int stat_accepted;
+
+  // Withdrawal of a level-0 step by the commit of a target-only step. The draft faults during
+  // a tree, and the target plans a target-only step whose launch is held back. A program load
+  // makes the history window read, and that read is held as well, so the level-0 read that the
+  // draft plans once it recovers queues behind it. The target's step then runs, and the window
+  // read is answered only once the commit waits for the port, so the commit write goes first and
+  // withdraws the level-0 step before its read is issued. The next draft launch must be the
+  // level-0 step of the new root, and the load completes after it.
+  typedef enum {
+    WithdrawIdle,
+    WithdrawWindow,
+    WithdrawRecover,
+    WithdrawTarget,
+    WithdrawCommit,
+    WithdrawAfter,
+    WithdrawDone
+  } withdraw_e;
+
+  localparam int HeldCycles = 1_000_000;
+
+  withdraw_e w_phase;
+  bit w_tried;
+  int w_after;
+  int w_timer;
+  int w_release;
+  bit w_hold_launch;
+  bit w_window_held;
+  int w_old_root, w_new_root;
+  int stat_withdraw_tries, stat_withdraw_missed, stat_withdrawn_reads, stat_withdraw_restarts;
 
   function automatic int top_now();
     return m_kv + m_r;
@@ -620,6 +650,7 @@ module tb_fn_spec_tree;
               draft_rank(lane_position(step, lane), step.token_ids[lane], rank) : '0;
         end
       end
+      if (w_phase == WithdrawAfter) check_after_withdraw(step);
     end
     m_step_active[ctx] = 1'b1;
     m_step[ctx] = step;
@@ -830,6 +861,12 @@ module tb_fn_spec_tree;
     e_gen = m_gen;
     e_accepted = pc_depth != 0 ? pc_accepted : 0;
     e_rejected = pc_depth != 0 ? pc_depth - pc_accepted : 0;
+    if (w_phase == WithdrawCommit) begin
+      w_old_root = commit_prev_top;
+      w_new_root = top_now();
+      w_phase = WithdrawAfter;
+      w_timer = 0;
+    end
   endfunction
 
   function automatic void model_abort(int ctx);
@@ -866,6 +903,10 @@ module tb_fn_spec_tree;
     h_last_end = index + count;
     h_busy = 1'b1;
     h_timer = $urandom_range(20, 1);
+    if (w_phase == WithdrawWindow && !request.write && !w_window_held) begin
+      h_timer = HeldCycles;
+      w_window_held = 1'b1;
+    end
     h_rsp = '0;
     h_rsp.write = request.write;
     h_rsp.error = $urandom_range(99, 0) < hist_error_percent;
@@ -1063,6 +1104,9 @@ module tb_fn_spec_tree;
     load_busy = 1'b0;
     load_start_due = 1'b0;
     chain_above_due = 1'b0;
+    w_phase = WithdrawIdle;
+    w_tried = 1'b0;
+    w_after = scenario == ScenarioWithdraw ? $urandom_range(6, 1) : 0;
     seed_history();
     set_deadline();
   endfunction
@@ -1146,6 +1190,104 @@ module tb_fn_spec_tree;
   // Squash of a draft step in flight after a parallel verify
   int squash_timer;
 
+  // Withdrawal scenario
+  task automatic host_withdraw(inout bit fault_draft);
+    if (w_timer != 0 && --w_timer == 0) withdraw_give_up();
+
+    case (w_phase)
+      WithdrawIdle: begin
+        if (m_active && !m_stopping && m_prompt_done && run_cfg.mode == ModeTree && !w_tried &&
+            run_verifies >= w_after && m_tree == TreeDrafting && m_step_active[Draft] &&
+            (m_kind[Draft] == KindLevelZero || m_kind[Draft] == KindLevel) &&
+            !m_step_active[Target] && !pc_valid && !commit_due && expect_commit == 0 &&
+            abort_timer[Target] == 0 && abort_timer[Draft] == 0 && squash_timer == 0 &&
+            !load_busy && !m_switch_pending && (!run_must_end || m_gen + 2 < run_tokens)) begin
+          fault_draft = 1'b1;
+          fault_abort[Draft] <= 1'b1;
+          epoch[Draft] <= epoch[Draft] + epoch_t'(1);
+          if (cmd_valid && !cmd_ready && s_cmd_owner == Draft) cmd_valid <= 1'b0;
+          sched_kill(Draft);
+          model_abort(Draft);
+          abort_timer[Draft] = HeldCycles;
+          abort_retry[Draft] = 1'b1;
+          stat_faults++;
+          load_start_due = 1'b1;
+          load_busy = 1'b1;
+          load_timer = HeldCycles;
+          w_hold_launch = 1'b1;
+          w_window_held = 1'b0;
+          w_tried = 1'b1;
+          w_phase = WithdrawWindow;
+          w_timer = 400;
+          stat_withdraw_tries++;
+        end
+      end
+
+      // Window read held and the target-only step offered: the draft recovers
+      WithdrawWindow: begin
+        if (w_window_held && launch_valid && launch.ctx == ctx_t'(Target)) begin
+          abort_timer[Draft] = 1;
+          w_phase = WithdrawRecover;
+          w_timer = 100;
+        end
+      end
+
+      // The draft has planned its level-0 read: the target's step may launch
+      WithdrawRecover: begin
+        if (!m_abort[Draft] && ctx_state[Draft] == CtxRunning) begin
+          w_hold_launch = 1'b0;
+          w_release = 0;
+          w_phase = WithdrawTarget;
+          w_timer = 4000;
+        end
+      end
+
+      // The step retired and its commit waits for the port: the window read is answered
+      WithdrawTarget: begin
+        if (pc_valid && w_release == 0) w_release = 20;
+        if (w_release != 0 && --w_release == 0) begin
+          h_timer = 1;
+          w_phase = WithdrawCommit;
+          w_timer = 4000;
+        end
+      end
+
+      WithdrawAfter: begin
+        if (m_stopping) withdraw_give_up();
+      end
+
+      default: ;
+    endcase
+  endtask
+
+  // The first draft launch after the commit
+  function automatic void check_after_withdraw(step_t step);
+    if (int'(step.position) + int'(step.tokens) - 1 == w_old_root)
+      fail($sformatf(
+           "the level-0 step of root %0d was launched after the commit withdrew it", w_old_root));
+    else if (m_kind[Draft] != KindLevelZero || t_root != w_new_root)
+      fail($sformatf(
+           "first draft step after the withdrawal: %0d lanes at %0d, expected the level-0 step of root %0d",
+           step.tokens,
+           step.position,
+           w_new_root
+           ));
+    else stat_withdraw_restarts++;
+    w_phase = WithdrawDone;
+    load_timer = $urandom_range(40, 1);
+  endfunction
+
+  // Everything held is let go, and the load completes
+  function automatic void withdraw_give_up();
+    if (w_phase != WithdrawAfter) stat_withdraw_missed++;
+    if (m_abort[Draft] && abort_timer[Draft] > 1) abort_timer[Draft] = 1;
+    if (h_busy && h_timer > 1) h_timer = 1;
+    w_hold_launch = 1'b0;
+    if (load_busy) load_timer = 1;
+    w_phase = WithdrawDone;
+    w_timer = 0;
+  endfunction
+
   initial begin
     if (!$value$plusargs("runs=%d", runs)) runs = 12;
     if (!$value$plusargs("scenario=%s", scenario_name)) scenario_name = "shapes";
@@ -1154,6 +1296,7 @@ module tb_fn_spec_tree;
       "park": scenario = ScenarioPark;
       "switch": scenario = ScenarioSwitch;
       "faults": scenario = ScenarioFaults;
+      "withdraw": scenario = ScenarioWithdraw;
       default: scenario = ScenarioShapes;
     endcase
     fault_rate = scenario == ScenarioFaults ? 600 : 0;
@@ -1173,6 +1316,12 @@ module tb_fn_spec_tree;
     stat_lost_roots = 0;
     stat_lost_above = 0;
     stat_park_stops = 0;
+    stat_withdraw_tries = 0;
+    stat_withdraw_missed = 0;
+    stat_withdrawn_reads = 0;
+    stat_withdraw_restarts = 0;
+    w_phase = WithdrawIdle;
+    w_hold_launch = 1'b0;
     stat_shapes = '{0, 0, 0, 0, 0};
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1303,6 +1452,7 @@ module tb_fn_spec_tree;
           stat_faults++;
         end
       end
+      if (scenario == ScenarioWithdraw) host_withdraw(fault_now[Draft]);
 
       issue_end(1'b0, retired);
 
@@ -1324,6 +1474,7 @@ module tb_fn_spec_tree;
       end
 
       drive_ready();
+      if (w_hold_launch) launch_ready <= 1'b0;
 
       if (m_active) begin
         run_cycles++;
@@ -1369,7 +1520,8 @@ module tb_fn_spec_tree;
           fail("run did not end after STOP");
           finished = 1'b1;
         end
-      end else if (abort_timer[0] == 0 && abort_timer[1] == 0 && !h_busy && squash_timer == 0) begin
+      end else if (abort_timer[0] == 0 && abort_timer[1] == 0 && !h_busy && squash_timer == 0 &&
+                   !load_busy) begin
         idle_cycles++;
         if (idle_cycles == 30) begin
           if (run_index == runs) begin
@@ -1416,6 +1568,13 @@ module tb_fn_spec_tree;
                 stat_held_roots == 0))
               fail("coverage: no switch, or none that waited for a tree from its level-0 step");
             if (scenario == ScenarioFaults && stat_faults == 0) fail("coverage: no fault");
+            $display(
+                "tb_fn_spec_tree: %0d level-0 reads withdrawn by a commit, %0d trees started again from the new root, %0d of %0d set-ups missed",
+                stat_withdrawn_reads, stat_withdraw_restarts, stat_withdraw_missed,
+                stat_withdraw_tries);
+            if (scenario == ScenarioWithdraw && (stat_withdrawn_reads == 0 ||
+                stat_withdraw_restarts == 0))
+              fail("coverage: no level-0 read withdrawn by a commit, or no tree started after one");
             finish_test("tb_fn_spec_tree");
           end else begin
             start_run();
@@ -1428,6 +1587,13 @@ module tb_fn_spec_tree;
         end
       end
     end
+  end
+
+  // A commit that withdraws the draft's level-0 step while its history read is still out
+  always @(posedge clk) begin
+    if (rst_n && dut.g_ctx[Draft].u_ctx.withdraw_i &&
+        dut.g_ctx[Draft].u_ctx.plan_q == fn_spec_pkg::PlanRead)
+      stat_withdrawn_reads++;
   end
 
 endmodule
