@@ -1106,12 +1106,19 @@ unless it was a tree verify. The drafts that the next target step carries are
 capped at 7 - r: a chain round drafts min(k, 7 - r) tokens, and a tree keeps
 only the nodes numbered at most 7 - r, which is always a legal tree.
 
-The draft's own tree entries are never reused. A tree starts from the root,
-so a draft chain above it is dropped when the level-0 step is planned, and a
-valid length above the root is set to the root's position. Level steps from
-level 1 on do not advance the draft's valid length, which stays at root + 1
-after the level-0 step retires, after the verify and on any exit from tree
-mode. Its next level-0 step recomputes the accepted path as catch-up tokens.
+The draft's own tree entries are never reused. A tree starts from the root, so
+a draft chain above it is dropped when the level-0 step is planned, and a
+valid length above the root is set to the root's position. The level-0 step
+sets the draft's valid length to root + 1 when it retires, and level steps
+from level 1 on do not advance it. Unless the draft is aborted, the valid
+length is still root + 1 after the verify commits, whatever mode comes next,
+because the commit places the next input at root + 1 or above. A program
+switch that waited for the tree then sets it to F with its catch-up. A draft
+abort or park at any point of a tree, its verify included, leaves the valid
+length at most at the root's position, as every draft abort does. So does a
+tree that is lost by a failed history read of its level-0 step, or dropped by
+the commit of a target step that ran while the draft was down. The next
+level-0 step recomputes the accepted path as catch-up tokens.
 
 Entering tree mode from adaptive parallel mode squashes the concurrent draft
 as a switch to sequential mode does. Leaving tree mode by a host write, by a
@@ -1119,12 +1126,10 @@ faulted or parked draft or by a draft program switch keeps the pending tokens,
 and the draft catches up from its valid length by the usual rule. A tree in
 progress when the draft faults or is parked is dropped. A fault or abort in a
 draft level step relaunches the draft from its committed state and rebuilds
-the tree from level 0. The abort sets the draft's valid length to at most the
-root's position, as for any draft abort, so the new level-0 step computes the
-root again. A fault in the verify relaunches the verify with the
-same tree, which the controller keeps until the verify retires. Tree mode has
-no rejection squash, so the restart target applies to the squashes of the
-other modes unchanged.
+the tree from level 0, whose new level-0 step computes the root again. A fault
+in the verify relaunches the verify with the same tree, which the controller
+keeps until the verify retires. Tree mode has no rejection squash, so the
+restart target applies to the squashes of the other modes unchanged.
 
 Step region
 ~~~~~~~~~~~

@@ -244,7 +244,12 @@ Testbench          Checks
                    and history client (``_big_vocab``, ``_mode_change``, ``_zero_commit``,
                    ``_planned_read_abort``)
 ``tb_fn_spec_*``   ``_parallel``: adaptive parallel runs against the run model, squash
-                   requests, faults, switches and changes, ``_argmax``: argmax and HANDOFF
+                   requests, faults, switches and changes, ``_argmax``: argmax and HANDOFF,
+                   ``_tree``: tree runs against a model of the tree rules with mode
+                   changes, parks, switches, faults and a level-0 read withdrawn by a
+                   commit (``_withdraw``), where every run that MAX_TOKENS or an EOS of
+                   its stream can end must end by itself within a deadline sized from
+                   its tokens, with the token count they allow
 ``tb_fn_fault``    random events from every source against a cycle model of the unit
 =================  ========================================================================
 
@@ -1150,7 +1155,7 @@ Coverage in CI
 with the same checks, as the last step of ``make ci``. The list holds one seed
 of every unit testbench test, except those of the controller's sampling
 testbench and the LM head measurement, the register and reset tests of
-``tb_fn_npu`` and every test of the abort testbench, 86 runs in all. The
+``tb_fn_npu`` and every test of the abort testbench, 87 runs in all. The
 decoding, tree, rotation, speculative and rate runs are left to ``make
 coverage``, because an instrumented decoding run takes more than half an hour
 at ``-O0`` and each of their testbenches adds a build of 10 to 17 minutes. ``cp_all_accept_ring_wrap``
@@ -1177,27 +1182,36 @@ testbench, so the CI run reports them as outside its tests
    Total   7,376/7,437 (99.2%)   2,430/2,464 (98.6%)
    ======  ====================  ====================
 
-What the subset leaves unreached falls into three groups:
+The table was measured before ``tb_fn_spec_tree_withdraw`` joined the list,
+and ``make coverage-ci`` has not been run again since. An instrumented run of
+that test and ``tb_fn_spec_tree`` alone (``make coverage`` with a
+``COVERAGE_PICK`` list of the two, seed 1 each) reaches lines 180 and 181 of
+``fn_spec_ctx``, which the table counts as missed.
+
+What the subset leaves unreached falls into two groups:
 
 * Code that runs but is not counted, the ``return`` items and the
   elaboration-only functions above.
-* Code that a legal command cannot reach, such as the zero-length cases of
+* Code that no legal input can reach, such as the zero-length cases of
   ``fn_dma_rd_gen`` and ``fn_dma_wr_gen`` and a copy beat of ``fn_rot_track``
-  outside both passes, which decode refuses.
-* Code that the design can reach but no test of the subset does. In
-  ``fn_spec_ctx`` (lines 179 to 182) a commit withdraws the level-0 step of a
-  tree whose history read is out. This needs a target-only step, run while the
-  draft was down, to commit just as the recovered draft starts its tree, and
-  no seed of ``tb_fn_spec_tree`` places it.
+  outside both passes, which decode refuses. Line 182 of ``fn_spec_ctx``, with
+  the branch at line 181, is of this kind too. It drops the plan of a level-0
+  read whose answer arrives in the very cycle in which a commit withdraws its
+  step, but a commit lands on the answer of its own history write, and the
+  history client has only one access out at a time, so the two never meet.
 
-Three cases that no test used to reach are gone. The abort of a command while
-the tensor issue stage waits for the first scale words of its WB stream is
-now driven by ``tb_fn_tensor_limits``, which holds the stream back. The
-drain's value delay is a single register, because the latencies of the
-conversion and of the scale product leave one stage between them, and an
-elaboration check stops the build if they change. The draft depth of zero in
-``fn_spec_draft``, which the register port refuses, is no longer handled, and
-an assertion checks that it never arrives.
+Four cases that no test used to reach are gone. The abort of a command while
+the tensor issue stage waits for the first scale words of its WB stream is now
+driven by ``tb_fn_tensor_limits``, which holds the stream back. The drain's
+value delay is a single register, because the latencies of the conversion and
+of the scale product leave one stage between them, and an elaboration check
+stops the build if they change. The draft depth of zero in ``fn_spec_draft``,
+which the register port refuses, is no longer handled, and an assertion checks
+that it never arrives. A commit that withdraws the level-0 step of a tree
+whose history read has not gone out (``fn_spec_ctx``, lines 180 and 181) needs
+a target-only step, run while the draft was down, to commit just as the
+recovered draft starts its tree. ``tb_fn_spec_tree_withdraw`` holds the
+target's launch and a history window read back to place it.
 
 The tests aimed at hard cases count the situation they aim at from the ports
 they drive and fail when the count is zero: ``tb_fn_npu_fault_at_abort`` and
@@ -1206,8 +1220,10 @@ they drive and fail when the count is zero: ``tb_fn_npu_fault_at_abort`` and
 depth 0 during a run), ``tb_fn_tensor_limits``, ``tb_fn_rot_held_writes``,
 ``tb_fn_npu_rotate_busy``, ``tb_fn_sched_region`` (steps whose region moves
 the window start) and ``tb_fn_vec_region`` (regions with four slots of one
-position). ``make coverage`` over the whole list has not been
-run to its end.
+position). ``tb_fn_spec_tree_withdraw`` counts its case inside the controller,
+as the commits that find the draft's level-0 read still planned, and fails
+when there was none or no tree started again from the new root after one.
+``make coverage`` over the whole list has not been run to its end.
 
 Formal proofs
 -------------
