@@ -1194,11 +1194,7 @@ What the subset leaves unreached falls into two groups:
   elaboration-only functions above.
 * Code that no legal input can reach, such as the zero-length cases of
   ``fn_dma_rd_gen`` and ``fn_dma_wr_gen`` and a copy beat of ``fn_rot_track``
-  outside both passes, which decode refuses. Line 182 of ``fn_spec_ctx``, with
-  the branch at line 181, is of this kind too. It drops the plan of a level-0
-  read whose answer arrives in the very cycle in which a commit withdraws its
-  step, but a commit lands on the answer of its own history write, and the
-  history client has only one access out at a time, so the two never meet.
+  outside both passes, which decode refuses.
 
 Four cases that no test used to reach are gone. The abort of a command while
 the tensor issue stage waits for the first scale words of its WB stream is now

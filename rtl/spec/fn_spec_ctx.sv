@@ -178,9 +178,6 @@ module fn_spec_ctx
     // and its answer dropped, as after a fault.
     if (withdraw_i && plan_q == PlanRead) begin
       drop_d = 1'b1;
-      if (read_done_i) begin
-        plan_d = PlanIdle;
-      end
     end
     if (squash_q && !abort_q && end_i) begin
       squash_d = 1'b0;
@@ -284,6 +281,8 @@ module fn_spec_ctx
   `FN_ASSERT(launch_only_planned_a, launch_accept_i |-> plan_q == PlanLaunch && !busy_q)
   `FN_ASSERT(read_issued_only_requested_a, read_issued_i |-> read_request_o)
   `FN_ASSERT(read_done_only_reading_a, read_done_i |-> plan_q == PlanRead)
+  // A withdrawing commit holds the history port, which has one access out at a time
+  `FN_ASSERT(withdraw_not_read_done_a, withdraw_i |-> !read_done_i)
   `FN_ASSERT(squash_only_idle_plan_a, squash_q |-> plan_q == PlanIdle && !busy_q)
   `FN_ASSERT(squash_not_reading_a, squash_i |-> plan_q != PlanRead)
   `FN_ASSERT_KNOWN(end_known_a, end_i)
