@@ -172,6 +172,11 @@ placement and routing have to repair.
      - 34,325
      - 206.5
      - 0
+   * - ``make synth-fn_spec``
+     - 188,261
+     - 26,369
+     - 173.9
+     - 0
    * - ``make synth-fn_dma``
      - 98,794
      - 19,066
@@ -432,11 +437,11 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 37,821
      - 43.7%
    * - ``fn_spec``
-     - 413.9, 1,281.0
-     - 29.7, 4.4
-     - 109.00, 182.00
-     - 167,988
-     - 22,179
+     - 442.5, 1,265.7
+     - 26.8, 4.3
+     - 115.00, 192.00
+     - 210,765
+     - 28,061
      - 47.9%
    * - ``fn_regs``
      - 625.3, 849.7
@@ -493,12 +498,13 @@ endpoint, reset recovery and removal included, and no DRC fault. The rows of
 ``fn_fault``, ``fn_regs``, ``fn_spec``, ``fn_sched``, ``fn_vqdec`` and
 ``fn_dma`` come from layouts with the launch insertion in the input budget,
 and their routed netlists are proved again (``make eq-routed-UNIT``). The
-earliest clock arrival at BC in those layouts is 34.6, 125.3, 132.0, 102.5,
-157.0 and 177.0 ps, all above L = 30 ps. The rows of ``fn_regs``,
-``fn_fault``, ``fn_vqdec``, ``fn_dma`` and ``fn_sched`` are of the RTL with
-tree drafts, and that of ``fn_sched`` also has the bank hold input. The
-setup slack of ``fn_dma`` at WC fell from 409.8 ps to 87.3 ps, and its worst
-path now ends at the register that starts the KV window at the lowest lane
+earliest clock arrival at BC in those layouts is 34.6, 125.3, 147.0, 102.5,
+157.0 and 177.0 ps, all above L = 30 ps. These six rows are of the RTL with
+tree drafts, and that of ``fn_sched`` also has the bank hold input. Since its
+layout before the tree drafts, ``fn_spec`` grew from 167,988 to 210,765 cells
+and from 22,179 to 28,061 um², and its worst setup path at WC ends in a
+Threefry stage of the race. The setup slack of ``fn_dma`` at WC fell from
+409.8 ps to 87.3 ps, and its worst path now ends at the register that starts the KV window at the lowest lane
 position (``lift_q`` of a read generator), which came with the tree drafts.
 The setup slack of ``fn_sched`` at WC fell from 196.6 ps to 160.5 ps, on a
 path from the D2 register of the decoder to a base register in fetch. In the

@@ -50,12 +50,11 @@ the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`, `fn_vqdec`,
 and BC with no DRC fault. The scratchpad `fn_spad` was not laid out, at full
 size or reduced, and no whole-block layout was made. Every unit's synthesized
 netlist is proved equal to its RTL, whole or part by part, except one part of
-the tensor engine (`fn_tensor_wfetch`) and the controller `fn_spec`, whose
-proof predates its history window. The proofs of the units whose logic did not
-change since (`fn_fault`, `fn_sched`, `fn_dma`, `fn_vqdec`, `fn_spad`,
-`fn_rot`) were made before the known-value checks gained their lane inputs,
-which only assertions read. The routed netlists of `fn_fault`, `fn_regs`,
-`fn_sched`, `fn_vqdec` and `fn_dma` are proved, and those of `fn_spec`,
+the tensor engine (`fn_tensor_wfetch`). The proofs of the units whose logic
+did not change since (`fn_fault`, `fn_sched`, `fn_dma`, `fn_vqdec`,
+`fn_spad`, `fn_rot`) were made before the known-value checks gained their
+lane inputs, which only assertions read. The routed netlists of `fn_fault`, `fn_regs`,
+`fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spec` are proved, and those of
 `fn_vec`, `fn_rot` and `fn_tensor` are not. The whole-design
 synthesis misses the clock before layout repair. The known issues below give
 each miss with its reason.
@@ -148,7 +147,7 @@ of the requirements.
 | Acceptance at the controller against the exact coupling probability | within three standard deviations | 0.71539 over 34,349 trials against 0.71685 (0.6 standard deviations) | `make test` (`tb_fn_spec_stoch_accept`) |
 | Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the tree drafts and the bank hold: setup slack 160.5 ps (WC) and 766.5 ps (BC), hold slack 19.4 ps (WC) and 6.1 ps (BC), 0 DRC faults, 120,346 cells, 37,821 um² | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 415.3 ps (WC) and 1,230.6 ps (BC), hold slack 29.9 ps (WC) and 4.4 ps (BC), 0 DRC faults, 169,091 cells, 22,275 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
+| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the tree drafts: setup slack 442.5 ps (WC) and 1,265.7 ps (BC), hold slack 26.8 ps (WC) and 4.3 ps (BC), 0 DRC faults, 210,765 cells, 28,061 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with TREE_SHAPE and SQUASH_FAULTS: setup slack 625.3 ps (WC) and 849.7 ps (BC), hold slack 58.8 ps (WC) and 15.6 ps (BC), 0 DRC faults, 57,371 cells, 8,325 um² | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the dropped faults counted per context: setup slack 659.5 ps (WC) and 835.1 ps (BC), hold slack 61.8 ps (WC) and 17.8 ps (BC), 0 DRC faults, 1,676 cells, 202 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the stale errors reported per context: setup slack 691.8 ps (WC) and 1,285.0 ps (BC), hold slack 60.1 ps (WC) and 12.9 ps (BC), 0 DRC faults, 84,206 cells, 26,245 um². One hold buffer's output slew is 6.6 ps over the 320 ps limit | `make pnr-fn_vqdec` |
@@ -157,9 +156,9 @@ of the requirements.
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 325.4 ps (WC) and 666.6 ps (BC), hold slack 33.3 ps (WC) and 12.8 ps (BC), 0 DRC faults, 354,353 cells, 63,497 um², at 35% core utilization. At 40% the run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 328.2 ps (WC) and 1,007.8 ps (BC), hold slack 52.4 ps (WC) and 8.6 ps (BC), 0 DRC faults, 646,209 cells, 88,549 um², with the drain RAMs placed by script | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_vqdec`, `fn_dma` and `fn_spad` proved, and `fn_sched` on this tree (52 s). Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, 156 s) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (5 s), `fn_regs` (36 s), `fn_vqdec` (33 s), `fn_dma` (54 s) and `fn_sched` (49 s) proved on this tree, `fn_spec` (221 s) and `fn_rot` (130 s) proved, `fn_vec` no answer within 3,000 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
-| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 1,644 to 185,254 cycles checked per unit. `fn_sched` passes again on this tree (64,718 cycles) | `make gatesim` (`GATESIM_UNITS=fn_sched` on this tree) |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_regs`, `fn_vqdec`, `fn_dma` and `fn_spad` proved, and `fn_sched` (52 s) and `fn_spec` (480 s) on this tree. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, 156 s) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (5 s), `fn_regs` (36 s), `fn_vqdec` (33 s), `fn_dma` (54 s), `fn_sched` (49 s) and `fn_spec` (630 s) proved on this tree, `fn_rot` (130 s) proved, `fn_vec` no answer within 3,000 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
+| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on this tree, seed 1: `fn_sched` 64,718 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` (run as `GATESIM_UNITS=fn_sched` and `GATESIM_UNITS="fn_spec fn_regs fn_fault fn_vqdec"`) |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +110.9 ps, 336,175 cells and 54,863 um² with the region softmax, against the tensor engine's 79,165 um² | `make synth-fn_vec` |
