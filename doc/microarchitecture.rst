@@ -172,6 +172,11 @@ placement and routing have to repair.
      - 34,325
      - 206.5
      - 0
+   * - ``make synth-fn_spec``
+     - 188,176
+     - 26,369
+     - 166.3
+     - 0
    * - ``make synth-fn_dma``
      - 98,794
      - 19,066
@@ -443,12 +448,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 37,821
      - 43.7%
    * - ``fn_spec``
-     - 413.9, 1,281.0
-     - 29.7, 4.4
-     - 109.00, 182.00
-     - 167,988
-     - 22,179
-     - 47.9%
+     - 405.5, 1,228.9
+     - 36.4, 4.8
+     - 111.00, 186.00
+     - 212,882
+     - 28,248
+     - 48.2%
    * - ``fn_regs``
      - 625.3, 849.7
      - 58.8, 15.6
@@ -504,17 +509,19 @@ endpoint, reset recovery and removal included, and no DRC fault. Every row
 comes from a layout with the launch insertion in the input budget, and the
 routed netlists of all but ``fn_vec`` and ``fn_tensor`` are proved again
 (``make eq-routed-UNIT``). The earliest clock arrival at BC is 34.6 ps in
-``fn_fault``, 125.3 ps in ``fn_regs``, 132.0 ps in ``fn_spec``, 102.5 ps in
+``fn_fault``, 125.3 ps in ``fn_regs``, 153.0 ps in ``fn_spec``, 102.5 ps in
 ``fn_sched``, 157.0 ps in ``fn_vqdec``, 177.0 ps in ``fn_dma``, 230.8 ps in
 ``fn_vec``, 199.9 ps in ``fn_rot`` and 266.0 ps in ``fn_tensor``, all above
-L = 30 ps. The rows of ``fn_regs``, ``fn_fault``, ``fn_vqdec``, ``fn_dma``,
-``fn_sched``, ``fn_vec`` and ``fn_tensor`` are of the RTL with tree drafts,
-and that of ``fn_sched`` also has the bank hold input. The setup slack of
-``fn_dma`` at WC fell from 409.8 ps to 87.3 ps, and its worst path now ends
-at the register that starts the KV window at the lowest lane position
-(``lift_q`` of a read generator), which came with the tree drafts. The setup
-slack of ``fn_sched`` at WC fell from 196.6 ps to 160.5 ps, on a path from
-the D2 register of the decoder to a base register in fetch. In the
+L = 30 ps. The rows of ``fn_regs``, ``fn_fault``, ``fn_spec``, ``fn_vqdec``,
+``fn_dma``, ``fn_sched``, ``fn_vec`` and ``fn_tensor`` are of the RTL with
+tree drafts, and that of ``fn_sched`` also has the bank hold input. Since its
+layout before the tree drafts, ``fn_spec`` grew from 167,988 to 212,882 cells
+and from 22,179 to 28,248 um². The setup slack of ``fn_dma`` at WC fell from
+409.8 ps to 87.3 ps, and its worst path now ends at the register that starts
+the KV window at the lowest lane position (``lift_q`` of a read generator),
+which came with the tree drafts. The setup slack of ``fn_sched`` at WC fell
+from 196.6 ps to 160.5 ps, on a path from the D2 register of the decoder to a
+base register in fetch. In the
 ``fn_vqdec`` layout one hold buffer drives a slew of 326.6 ps, 6.6 ps over
 the limit of 320 ps, and the timing above is computed with that slew.
 ``fn_rot`` is placed at 35% core utilization. At 40%, which had routed

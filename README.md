@@ -38,42 +38,33 @@ plan in Design review.
 ## Release 1.0
 
 Release 1.0 is commit `96125f7b322d` on main, the block without stochastic
-sampling, on which `.ci/run` passes from a clean clone. `fn_npu` holds no logic of its own beyond a few gates between unit
-ports, so the release is laid out unit by unit from one set of shared layout
-settings, and `make synth` times the paths between units at full size. Every
-unit is laid out against one port budget: 0.30 T on inputs and outputs for
-setup, and for hold 0.05 T plus the launching side's clock insertion on inputs
-(30 ps, 250 ps in the scratchpad) and 0.02 T on outputs ("Layout" in
-Microarchitecture). Nine of
-the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`, `fn_vqdec`,
-`fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`) reached GDS and meet 2.6 ns at WC
-and BC with no DRC fault. All nine were laid out with the launch insertion in
-the input budget, `fn_vec`, `fn_tensor` and `fn_rot` last, on this tree. The scratchpad `fn_spad` was not laid out, at full
-size or reduced, and no whole-block layout was made. Every unit's synthesized
-netlist is proved equal to its RTL, whole or part by part, except one part of
-the tensor engine (`fn_tensor_wfetch`) and the controller `fn_spec`, whose
-proof predates its history window. The proofs of the units whose logic did not
-change since (`fn_fault`, `fn_sched`, `fn_dma`, `fn_vqdec`, `fn_spad`,
-`fn_rot`) were made before the known-value checks gained their lane inputs,
+sampling, on which `.ci/run` passes from a clean clone. After it the tree adds
+stochastic sampling, the first item of the later work, and then tree drafts,
+the second. The draft proposes up to seven nodes in a tree of at most four
+children per node and one target step verifies them all. Tree drafts change
+the controller (tree state, path walk, pending tokens, four ranks in the
+argmax), the register port (TREE_SHAPE and RUN_CFG mode 3), the scheduler
+(program bank held through a tree), and the DMA and vector unit, which take
+each lane's position and visibility from the step's region.
+
+`fn_npu` holds no logic of its own beyond a few gates between unit ports, so
+the block is laid out unit by unit from one set of shared layout settings, and
+`make synth` times the paths between units at full size. Every unit is laid
+out against one port budget: 0.30 T on inputs and outputs for setup, and for
+hold 0.05 T plus the launching side's clock insertion on inputs (30 ps, 250 ps
+in the scratchpad) and 0.02 T on outputs ("Layout" in Microarchitecture). On
+this tree nine of the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`,
+`fn_vqdec`, `fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`) reach GDS and meet
+2.6 ns at WC and BC with no DRC fault. The scratchpad `fn_spad` was not laid
+out, at full size or reduced, and no whole-block layout was made. Every unit's
+synthesized netlist is proved equal to its RTL, whole or part by part, except
+one part of the tensor engine (`fn_tensor_wfetch`), and the proof of `fn_spad`
+at full size was made before the known-value checks gained their lane inputs,
 which only assertions read. The routed netlists of `fn_fault`, `fn_regs`,
-`fn_sched`, `fn_vqdec` and `fn_dma` are proved, and those of `fn_spec`,
-`fn_vec`, `fn_rot` and `fn_tensor` are not. The whole-design
-synthesis misses the clock before layout repair. The known issues below give
-each miss with its reason.
-
-After release 1.0 the tree adds stochastic sampling, the first item of the
-later work. It changes the controller, the register port and the tensor
-engine's drain, and the tensor engine's weight fetch no longer keeps the
-constant low bits of its lane pointers. The controller, the register port, the
-vector unit and the tensor engine were laid out and proved again after it.
-
-Tree drafts, the second item, follow. The draft proposes up to seven nodes in
-a tree of at most four children per node and one target step verifies them
-all. They change the controller (tree state, path walk, pending tokens, four
-ranks in the argmax), the register port (TREE_SHAPE and RUN_CFG mode 3), and
-the scheduler, DMA and vector unit, which take each lane's position and
-visibility from the step's region. The table below says which of these units
-were laid out and proved again on this tree.
+`fn_sched`, `fn_vqdec`, `fn_dma`, `fn_spec` and `fn_rot` are proved, and
+those of `fn_vec` and `fn_tensor` are not. The whole-design synthesis misses
+the clock before layout repair. The known issues below give each miss with
+its reason.
 
 ## Features
 
@@ -149,7 +140,7 @@ of the requirements.
 | Acceptance at the controller against the exact coupling probability | within three standard deviations | 0.71539 over 34,349 trials against 0.71685 (0.6 standard deviations) | `make test` (`tb_fn_spec_stoch_accept`) |
 | Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the tree drafts and the bank hold: setup slack 160.5 ps (WC) and 766.5 ps (BC), hold slack 19.4 ps (WC) and 6.1 ps (BC), 0 DRC faults, 120,346 cells, 37,821 um² | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 415.3 ps (WC) and 1,230.6 ps (BC), hold slack 29.9 ps (WC) and 4.4 ps (BC), 0 DRC faults, 169,091 cells, 22,275 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
+| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the tree drafts: setup slack 405.5 ps (WC) and 1,228.9 ps (BC), hold slack 36.4 ps (WC) and 4.8 ps (BC), 0 DRC faults, 212,882 cells, 28,248 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with TREE_SHAPE and SQUASH_FAULTS: setup slack 625.3 ps (WC) and 849.7 ps (BC), hold slack 58.8 ps (WC) and 15.6 ps (BC), 0 DRC faults, 57,371 cells, 8,325 um² | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the dropped faults counted per context: setup slack 659.5 ps (WC) and 835.1 ps (BC), hold slack 61.8 ps (WC) and 17.8 ps (BC), 0 DRC faults, 1,676 cells, 202 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the stale errors reported per context: setup slack 691.8 ps (WC) and 1,285.0 ps (BC), hold slack 60.1 ps (WC) and 12.9 ps (BC), 0 DRC faults, 84,206 cells, 26,245 um². One hold buffer's output slew is 6.6 ps over the 320 ps limit | `make pnr-fn_vqdec` |
@@ -158,9 +149,9 @@ of the requirements.
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the launch insertion in the input budget: setup slack 263.9 ps (WC) and 721.7 ps (BC), hold slack 41.1 ps (WC) and 12.8 ps (BC), 0 DRC faults, 349,821 cells, 63,425 um², at 35% core utilization, 12 minutes with synthesis. At 40% an earlier run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the drain's value delay as one register and the launch insertion in the input budget: setup slack 174.2 ps (WC) and 920.7 ps (BC), hold slack 45.0 ps (WC) and 6.8 ps (BC), 0 DRC faults, 647,925 cells, 89,015 um², with the drain RAMs placed by script, 12 minutes with synthesis | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_vqdec`, `fn_dma` and `fn_spad` proved, and `fn_sched` on this tree (52 s). Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4) and `fn_rot` (75) proved in every part, `fn_vec` in all 53 with the region softmax (168 s of proofs, 4 minutes with its synthesis), `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (5 s), `fn_regs` (36 s), `fn_vqdec` (33 s), `fn_dma` (54 s) and `fn_sched` (49 s) proved on this tree, `fn_spec` (221 s) proved, `fn_rot` (170 s, on its layout with the launch insertion) proved, `fn_vec` no answer within 3,000 s and `fn_tensor` none within 1,800 s, both on earlier layouts and not run on the current ones | `make eq-routed-UNIT` |
-| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 1,644 to 185,254 cycles checked per unit. `fn_sched` passes again on this tree (64,718 cycles) | `make gatesim` (`GATESIM_UNITS=fn_sched` on this tree) |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_regs`, `fn_vqdec`, `fn_dma` and `fn_spad` proved, and `fn_sched` (52 s) and `fn_spec` (402 s) on this tree. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4) and `fn_rot` (75) proved in every part, `fn_vec` in all 53 with the region softmax (168 s of proofs, 4 minutes with its synthesis), `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (5 s), `fn_regs` (36 s), `fn_vqdec` (33 s), `fn_dma` (54 s), `fn_sched` (49 s) and `fn_spec` (416 s) proved on this tree, `fn_rot` (170 s, on its layout with the launch insertion) proved, `fn_vec` no answer within 3,000 s and `fn_tensor` none within 1,800 s, both on earlier layouts and not run on the current ones | `make eq-routed-UNIT` |
+| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on this tree, seed 1: `fn_sched` 64,718 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +110.9 ps, 336,175 cells and 54,863 um² with the region softmax, against the tensor engine's 79,165 um² | `make synth-fn_vec` |
