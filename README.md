@@ -35,7 +35,7 @@ in the Felting-NPU interface specification, Numerics, Microarchitecture (with
 a page per unit) and Verification, all under `doc/`, and the review of the
 plan in Design review.
 
-## Release 1.0
+## Releases and sign-off
 
 Release 1.0 is commit `96125f7b322d` on main, the block without stochastic
 sampling, on which `.ci/run` passes from a clean clone. After it the tree adds
