@@ -165,7 +165,7 @@ Global registers
      - RUN_CFG
      - RW
      - [1:0] mode (0 target-only, 1 sequential, 2 adaptive parallel, 3
-       refused), [6:4] draft depth k, 1 to 7 (0 refused), [7] EOS enable.
+       tree), [6:4] draft depth k, 1 to 7 (0 refused), [7] EOS enable.
        Read at every step launch. Reset 0x10 (target-only, k = 1).
    * - 0x010
      - MAX_TOKENS
@@ -249,6 +249,12 @@ Global registers
      - RW, stopped only
      - 1/T as FP32. Only a positive normal number (bit 31 clear, exponent
        field 1 to 254) is taken, others are refused. Reset 0x3F800000 (1.0).
+   * - 0x0B0
+     - TREE_SHAPE
+     - RW
+     - [2:0] node count n, 1 to 7, [4i+2:4i] parent of node i for i = 1 to
+       7. Other bits are ignored on write and read as zero. Reset 0x00000001
+       (n = 1, every parent 0). See `Tree shape`_.
 
 The performance counters count while the run is active and not frozen:
 CYCLES every cycle, MAC_BUSY every cycle in which the tensor engine adds
@@ -260,6 +266,24 @@ every squash request of the speculation controller (faults and host aborts
 are not counted) and STEPS every retired step. Only reset and PERF_CTRL bit 0
 clear them, so a new run's START does not, and a run's counts are the
 difference across it.
+
+Tree shape
+~~~~~~~~~~
+
+TREE_SHAPE gives the shape of the draft tree for tree mode. Node 0 is the
+tree's root and nodes 1 to n are its draft tokens, each numbered after its
+parent, so a parent always has a smaller number than its children. The
+speculation controller reads the register at the start of each tree, and the
+host can write it at any time, also during a run.
+
+A write is refused with SLVERR, and the old shape kept, when n is 0, when a
+node i with i <= n has a parent of i or more, or when a node has more than four
+children among nodes 1 to n. The parent fields of nodes above n are neither
+checked nor used, and read back as written. For example, 0x11100007 (nodes 1
+to 4 under the root, nodes 5 to 7 under node 1) is taken, while 0x00000005
+(five children of the root) is refused, and so is 0x00000011 (node 1 its own
+parent). 0x00000003 is taken although nodes 4 to 7 name the root too, because
+only nodes 1 to 3 are in use.
 
 Context registers
 ~~~~~~~~~~~~~~~~~
@@ -345,6 +369,12 @@ column says when a shadow register takes effect (see `Arming`_).
        its four queues are empty, [22:19] queue empty: bit 19 + q set while
        queue q (0 LD, 1 DWL, 2 CMP, 3 ST) holds no instruction. Reset
        0x007C0000. See `Drain status`_.
+   * - 0x088
+     - SQUASH_FAULTS
+     - RO
+     - [15:0] faults of the context dropped for an old epoch, saturating at
+       65,535. Reset 0. Cleared only by reset and PERF_CTRL bit 0, and not
+       stopped by the freeze bit. See `Faults`_.
    * - 0x090
      - ROT_N
      - step
@@ -1042,10 +1072,10 @@ The draft builds the tree level by level:
 * The draft's argmax keeps the best four entries of each lane, largest first
   and on a tie the lower channel index first, of the logits in greedy mode and
   of the race keys in stochastic mode. A node with b children gets the ranks 0
-  to b - 1 in index order. The ranks start as -inf with channel 0 at step
-  start, like the argmax, so they are distinct tokens whenever at least four
-  channels of the lane are greater than -inf, which holds for every finite
-  logit vector of four or more entries.
+  to b - 1 in index order. A channel whose logit is a NaN never takes a rank,
+  and any other channel, -inf included, takes a rank that is still empty. A
+  rank that stays empty reads as channel 0, so the ranks are distinct tokens
+  whenever at least four logits of the lane are not NaN.
 
 The target then verifies the tree in one step whose lanes are the pending
 tokens (below), the root and the nodes 1 to n in index order. With T(x) the
@@ -1076,10 +1106,19 @@ unless it was a tree verify. The drafts that the next target step carries are
 capped at 7 - r: a chain round drafts min(k, 7 - r) tokens, and a tree keeps
 only the nodes numbered at most 7 - r, which is always a legal tree.
 
-The draft's own tree entries are never reused. Level steps from level 1 on do
-not advance the draft's valid length, which stays at root + 1 after the
-level-0 step retires, after the verify and on any exit from tree mode. Its
-next level-0 step recomputes the accepted path as catch-up tokens.
+The draft's own tree entries are never reused. A tree starts from the root, so
+a draft chain above it is dropped when the level-0 step is planned, and a
+valid length above the root is set to the root's position. The level-0 step
+sets the draft's valid length to root + 1 when it retires, and level steps
+from level 1 on do not advance it. Unless the draft is aborted, the valid
+length is still root + 1 after the verify commits, whatever mode comes next,
+because the commit places the next input at root + 1 or above. A program
+switch that waited for the tree then sets it to F with its catch-up. A draft
+abort or park at any point of a tree, its verify included, leaves the valid
+length at most at the root's position, as every draft abort does. So does a
+tree that is lost by a failed history read of its level-0 step, or dropped by
+the commit of a target step that ran while the draft was down. The next
+level-0 step recomputes the accepted path as catch-up tokens.
 
 Entering tree mode from adaptive parallel mode squashes the concurrent draft
 as a switch to sequential mode does. Leaving tree mode by a host write, by a
@@ -1087,12 +1126,10 @@ faulted or parked draft or by a draft program switch keeps the pending tokens,
 and the draft catches up from its valid length by the usual rule. A tree in
 progress when the draft faults or is parked is dropped. A fault or abort in a
 draft level step relaunches the draft from its committed state and rebuilds
-the tree from level 0. The abort sets the draft's valid length to at most the
-root's position, as for any draft abort, so the new level-0 step computes the
-root again. A fault in the verify relaunches the verify with the
-same tree, which the controller keeps until the verify retires. Tree mode has
-no rejection squash, so the restart target applies to the squashes of the
-other modes unchanged.
+the tree from level 0, whose new level-0 step computes the root again. A fault
+in the verify relaunches the verify with the same tree, which the controller
+keeps until the verify retires. Tree mode has no rejection squash, so the
+restart target applies to the squashes of the other modes unchanged.
 
 Step region
 ~~~~~~~~~~~
@@ -1197,6 +1234,18 @@ fails is issued again, and a failed history write faults the target with cause
 counts cycles in which it has work queued or issued but neither issues nor
 completes anything, and faults the context when the count reaches WDOG_LIMIT.
 
+A fault that meets a squash or abort of its context carries the old epoch and
+is dropped like every old-epoch error, so it records nothing and aborts
+nothing. SQUASH_FAULTS of the context counts these dropped faults. Every
+error response to a data read or write of the context, and every fault of the
+scheduler, the DMA or the decompressor, that arrives with an old epoch adds
+one. A burst counts once, however many of its beats carry the error. For
+example, a draft read that is answered with SLVERR after a rejection squash of
+its step adds one to the draft's SQUASH_FAULTS and leaves its FAULT_INFO alone.
+Unlike the performance counters the count goes on while no run is active or
+PERF_CTRL bit 1 (freeze) is set, because a dropped error can still arrive after
+the run has ended.
+
 Meeting points
 --------------
 
@@ -1236,4 +1285,4 @@ Meeting points
    * - squash and fault of one context
      - in one cycle or during the squash
      - one abort. The fault belongs to the squashed epoch, so it is dropped
-       like every old-epoch error and only counted inside the fault unit
+       like every old-epoch error and counted in SQUASH_FAULTS

@@ -162,30 +162,35 @@ placement and routing have to repair.
      - Area (um²)
      - Worst slack (ps)
      - Failing endpoints
-   * - ``make synth MAIN_BUILD=fn_regs SYN_UNITS=``
-     - 41,865
-     - 7,189
-     - 273.9
+   * - ``make synth-fn_regs``
+     - 42,454
+     - 7,295
+     - 206.8
      - 0
-   * - ``make synth MAIN_BUILD=fn_sched SYN_UNITS=``
-     - 79,821
-     - 34,096
-     - 249
+   * - ``make synth-fn_sched``
+     - 80,473
+     - 34,325
+     - 206.5
      - 0
-   * - ``make synth MAIN_BUILD=fn_dma SYN_UNITS=``
-     - 96,408
-     - 18,636
-     - 158
+   * - ``make synth-fn_spec``
+     - 188,176
+     - 26,369
+     - 166.3
+     - 0
+   * - ``make synth-fn_dma``
+     - 98,794
+     - 19,066
+     - 97.9
      - 0
    * - ``make synth MAIN_BUILD=fn_spad SYN_UNITS=``
      - 172,952
      - 640,016
      - 364
      - 0
-   * - ``make synth MAIN_BUILD=fn_vqdec SYN_UNITS=``
-     - 54,915
-     - 23,836
-     - 260
+   * - ``make synth-fn_vqdec``
+     - 54,123
+     - 23,854
+     - 272.7
      - 0
    * - ``make synth-fn_tensor``
      - 519,379
@@ -307,6 +312,17 @@ spare. A run of the tree before the weight fetch kept only its row pointers
 gave -78.2 ps over 2 endpoints, which shows again how far the slack before
 repair moves between runs.
 
+With tree drafts the whole design has 1,739,191 cells, of them 345,150
+registers, and 939,843 um², and the controller grows to 187,973 cells. The
+worst slack is -81.2 ps over 32 endpoints: 30 in the scheduler and 2 in the
+vector lanes (the reciprocal's delta, -20.0 ps, and a carry-save register of
+the second multiplier, -1.0 ps). The scheduler's paths run from a read
+pointer of a draft queue through the issue select to the storage of the
+target's completion queue, and two of their nets drive 186 and 179 loads
+before repair. The scheduler synthesized alone meets the clock with 206.5 ps
+to spare and after layout with 160.5 ps. The layout estimate of the whole
+design meets the clock with 275 ps to spare (``make synth``).
+
 The vector unit's table functions work in fixed point ("Table functions" in
 the vector unit's numerics). Their multipliers are only as wide as the error
 budget needs (the widest is 24 x 25, the reduced argument times ln 2 / 64 in
@@ -343,13 +359,14 @@ hold uncertainty, and the same port budget:
      - Minimum (hold)
    * - Input delay
      - 0.30 T, 781.2 ps
-     - 0.05 T, 130.2 ps
+     - 0.05 T plus the launch insertion L: 160.2 ps (L = 30 ps), 380.2 ps in
+       the scratchpad (L = 250 ps)
    * - Output delay
      - 0.30 T, 781.2 ps
      - 0.02 T, 52.1 ps
    * - Output delay of the driving unit plus input delay of the receiving unit
      - 0.60 T, 1,562.4 ps
-     - 0.07 T, 182.3 ps
+     - 0.07 T plus L
 
 A unit may spend the period less the delay on its side of a port, 1,822.8 ps
 after its last flop or before its first one. On a path between two units the
@@ -358,11 +375,30 @@ receiving unit's input delay for the driving unit's logic, so the two budgets
 add to 0.60 of the period and leave 0.40 (1,041.6 ps) for the wires between
 units and for either side running past its share. The budgets do not bound a
 path whose two halves both use their full 1,822.8 ps, which is why ``make
-synth`` times the whole design with every path between units as it is. For
-hold, a unit counts on at least 130.2 ps of delay in front of its inputs and
-52.1 ps behind its outputs, 182.3 ps together across a boundary against the
-20 ps of hold uncertainty. Inputs are driven by
-a ``BUFx2`` cell and outputs carry 2 fF.
+synth`` times the whole design with every path between units as it is.
+Inputs are driven by a ``BUFx2`` cell and outputs carry 2 fF.
+
+For hold, the clock at a unit's own flops is propagated from the clock tree,
+but the port delays are given against the clock at the unit's ``clk_i`` pin.
+The flops that drive a unit's inputs sit in another unit and get the clock
+through a tree of their own. We take the block's tree to be balanced at the
+flops of every unit, so the launching flops see the clock about as late as the
+receiving unit's own earliest flop. The minimum input delay therefore adds
+that insertion, L, to the 0.05 T of logic behind the launching flop. L is the
+earliest clock arrival at a flop of the unit at BC, rounded down, which holds
+at WC too because every insertion is longer there. The setup budget leaves L
+out, so setup is timed as before. Without L a unit with a deep tree
+has to delay every input bit by its whole insertion, which is what stopped the
+first reduced scratchpad layout (see "Layout" in the scratchpad's page).
+
+Every unit takes L = 30 ps, the earliest arrival at BC in ``fn_fault``, the
+smallest unit and so the shallowest tree. The scratchpad takes L = 250 ps: its
+first reduced layout had the clock at its request stage flops 470 ps after the
+pin at WC, and ASAP7 buffers take about 0.55 times as long at BC, which gives
+about 260 ps there. ``scripts/layout_report.py`` prints the earliest and latest
+arrival at a sink for each corner, and a layout is only valid if its earliest
+arrival at BC is at least L. ``syn/fn_npu.sdc`` keeps 0.05 T, because synthesis
+times setup only, with ideal clocks.
 
 Synthesis leaves the reset net without buffers, so the SDC cuts the paths from
 ``rst_ni`` and only the data pins are timed up to placement. A hook of the
@@ -383,7 +419,7 @@ called from ``syn/layout.mk``). The units with many RAMs (``fn_vqdec``,
 ``fn_vec``, ``fn_rot`` and ``fn_spad``) repair hold with 20 ps in hand
 (``HOLD_SLACK_MARGIN``), because detailed routing takes a few picoseconds from
 the RAM write data pins after hold repair. ``fn_regs`` and ``fn_dma`` need
-5,739 and 9,527 port pins, which set their die size, so their utilization is
+5,877 and 9,820 port pins, which set their die size, so their utilization is
 lower than elsewhere.
 
 ``scripts/layout_report.py`` reads the reports of each run and prints the
@@ -405,81 +441,103 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - Area (um²)
      - Utilization
    * - ``fn_sched``
-     - 190.0, 726.6
-     - 13.7, 7.2
-     - 24.40, 33.80
-     - 119,338
-     - 37,378
-     - 43.5%
+     - 160.5, 766.5
+     - 19.4, 6.1
+     - 24.50, 33.80
+     - 120,346
+     - 37,821
+     - 43.7%
    * - ``fn_spec``
-     - 415.3, 1,230.6
-     - 29.9, 4.4
-     - 109.00, 182.00
-     - 169,091
-     - 22,275
-     - 48.1%
+     - 405.5, 1,228.9
+     - 36.4, 4.8
+     - 111.00, 186.00
+     - 212,882
+     - 28,248
+     - 48.2%
    * - ``fn_regs``
-     - 490.0, 749.0
-     - 57.3, 15.3
-     - 7.37, 11.90
-     - 57,793
-     - 8,322
-     - 34.5%
+     - 625.3, 849.7
+     - 58.8, 15.6
+     - 7.44, 12.10
+     - 57,371
+     - 8,325
+     - 34.3%
    * - ``fn_fault``
-     - 700.4, 848.1
-     - 60.0, 17.2
-     - 0.23, 0.38
-     - 1,817
-     - 220
+     - 659.5, 835.1
+     - 61.8, 17.8
+     - 0.20, 0.32
+     - 1,676
+     - 202
      - 56.1%
    * - ``fn_vqdec``
-     - 788.1, 1,323.7
-     - 57.9, 3.1
-     - 134.00, 140.00
-     - 84,999
-     - 26,210
+     - 691.8, 1,285.0
+     - 60.1, 12.9
+     - 134.00, 141.00
+     - 84,206
+     - 26,245
      - 43.5%
    * - ``fn_dma``
-     - 257.3, 691.5
-     - 38.7, 8.6
-     - 59.60, 74.80
-     - 141,607
-     - 22,607
-     - 29.6%
+     - 87.3, 718.0
+     - 38.8, 6.3
+     - 59.50, 74.70
+     - 141,883
+     - 22,493
+     - 29.4%
    * - ``fn_vec``
-     - 232.8, 803.8
-     - 48.2, 14.0
-     - 206.00, 307.00
-     - 420,251
-     - 61,335
-     - 56.1%
+     - 327.0, 804.3
+     - 39.1, 13.3
+     - 112.00, 148.00
+     - 410,549
+     - 60,646
+     - 55.4%
    * - ``fn_rot``
-     - 325.4, 666.6
-     - 33.3, 12.8
-     - 199.00, 231.00
-     - 354,353
-     - 63,497
-     - 40.2%
+     - 263.9, 721.7
+     - 41.1, 12.8
+     - 200.00, 234.00
+     - 349,821
+     - 63,425
+     - 40.1%
    * - ``fn_tensor``
-     - 328.2, 1,007.8
-     - 52.4, 8.6
-     - 92.80, 146.00
-     - 646,209
-     - 88,549
-     - 56.0%
+     - 174.2, 920.7
+     - 45.0, 6.8
+     - 99.70, 157.00
+     - 647,925
+     - 89,015
+     - 56.3%
 
 Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault. ``fn_rot``
-is placed at 35% core utilization. At 40%, which had routed before, a run of
-the same logic stopped in global routing with 16,267 tracks over 115%.
+endpoint, reset recovery and removal included, and no DRC fault. Every row
+comes from a layout with the launch insertion in the input budget, and the
+routed netlists of all but ``fn_vec`` and ``fn_tensor`` are proved again
+(``make eq-routed-UNIT``). The earliest clock arrival at BC is 34.6 ps in
+``fn_fault``, 125.3 ps in ``fn_regs``, 153.0 ps in ``fn_spec``, 102.5 ps in
+``fn_sched``, 157.0 ps in ``fn_vqdec``, 177.0 ps in ``fn_dma``, 230.8 ps in
+``fn_vec``, 199.9 ps in ``fn_rot`` and 266.0 ps in ``fn_tensor``, all above
+L = 30 ps. The rows of ``fn_regs``, ``fn_fault``, ``fn_spec``, ``fn_vqdec``,
+``fn_dma``, ``fn_sched``, ``fn_vec`` and ``fn_tensor`` are of the RTL with
+tree drafts, and that of ``fn_sched`` also has the bank hold input. Since its
+layout before the tree drafts, ``fn_spec`` grew from 167,988 to 212,882 cells
+and from 22,179 to 28,248 um². The setup slack of ``fn_dma`` at WC fell from
+409.8 ps to 87.3 ps, and its worst path now ends at the register that starts
+the KV window at the lowest lane position (``lift_q`` of a read generator),
+which came with the tree drafts. The setup slack of ``fn_sched`` at WC fell
+from 196.6 ps to 160.5 ps, on a path from the D2 register of the decoder to a
+base register in fetch. In the
+``fn_vqdec`` layout one hold buffer drives a slew of 326.6 ps, 6.6 ps over
+the limit of 320 ps, and the timing above is computed with that slew.
+``fn_rot`` is placed at 35% core utilization. At 40%, which had routed
+before, a run of the same logic stopped in global routing with 16,267 tracks
+over 115%.
+
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
 1,141 um, was stopped in global placement for lack of time and memory. A
 layout-only top with one macro per bank (``make pnr-fn_spad_reduced``, 80
-macros) keeps every bank, lane, request stage and arbiter, but its hold repair
-at the lane inputs stopped at the buffer limit and its global routing was
-stopped with 1.4 million tracks of overflow, so no routed netlist exists
-("Layout" in the scratchpad's page).
+macros) keeps every bank, lane, request stage and arbiter. Its second run,
+with the banks placed in groups around channels and the inputs timed against
+the launching side's clock, met setup and hold after clock tree synthesis but
+stopped in global routing with 822,431 tracks of overflow, on the answer
+selects of the weight lanes and the TB write data, so no routed netlist
+exists ("Layout" in the scratchpad's page).
 
 The four drain RAMs of ``fn_tensor`` are placed by a script
 (``syn/fn_tensor/macros.tcl``, run as ``MACRO_PLACEMENT_TCL``) instead of the

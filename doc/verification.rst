@@ -185,7 +185,8 @@ below them writes them again.
        append, with its write answered. A K beat must hold a window position
        or lie within the window's tile rows. A V row must be a window
        position. A step that runs another draft model's tables must start at
-       F = max(0, Lt - W).
+       F = max(0, Lt - W). Tree steps follow their launch's region
+       (see `Tree runs`_).
    * - A squash never lets a write of discarded work land after the restart.
      - Every data write of a step has its response before the same context's
        next step asks for data.
@@ -220,7 +221,8 @@ Testbench          Checks
                    the arbiter and the reset synchronizer
 ``tb_fn_ram``      the RAM wrappers in flops and in tiled macros
 ``tb_fn_regs``     access rules, arming classes, program-set activation, the counters and
-                   the restart meter
+                   the restart meter (``_tree``: every TREE_SHAPE refusal and read-back
+                   against a model of the rules)
 ``tb_fn_sched``    random programs against a reference interpreter, squashes and aborts
                    in every cycle after a launch, the program banks, fault causes 1 to 8,
                    the TB window of every VECTOR function (``_squash_fault``: a fault
@@ -231,7 +233,7 @@ Testbench          Checks
 ``tb_fn_spad``     the lane protocol, write-to-read order and bank arbitration (below)
 ``tb_fn_tensor``   every weight source, format, group and scale mode against a C model,
                    aborts and a reset in mid-work (``_long``: K = 14,336, ``_limits``:
-                   V rows and held scale reads)
+                   V rows, held scale reads and held WB streams)
 ``tb_fn_vec``      directed table function sweeps, then 160 random commands a seed
                    against a C model
 ``tb_fn_rot``      ROTATE bit for bit and 70 dB against float64 (``_abort``, ``_long``
@@ -242,7 +244,12 @@ Testbench          Checks
                    and history client (``_big_vocab``, ``_mode_change``, ``_zero_commit``,
                    ``_planned_read_abort``)
 ``tb_fn_spec_*``   ``_parallel``: adaptive parallel runs against the run model, squash
-                   requests, faults, switches and changes, ``_argmax``: argmax and HANDOFF
+                   requests, faults, switches and changes, ``_argmax``: argmax and HANDOFF,
+                   ``_tree``: tree runs against a model of the tree rules with mode
+                   changes, parks, switches, faults and a level-0 read withdrawn by a
+                   commit (``_withdraw``), where every run that MAX_TOKENS or an EOS of
+                   its stream can end must end by itself within a deadline sized from
+                   its tokens, with the token count they allow
 ``tb_fn_fault``    random events from every source against a cycle model of the unit
 =================  ========================================================================
 
@@ -423,7 +430,8 @@ Test                                       Case
 ``tb_fn_npu_retry_park``                   an error with RETRY_BUDGET 0 parks the draft
 ``tb_fn_npu_sq01_epoch_alias``             a read held over 255 aborts until the epoch wraps
 ``tb_fn_npu_sq02_write_drain``             a store's B held 200 cycles after the abort
-``tb_fn_npu_sq03_stale_error``             an old-epoch SLVERR records nothing
+``tb_fn_npu_sq03_stale_error``             an old-epoch SLVERR records nothing and counts
+                                           once in SQUASH_FAULTS
 ``tb_fn_npu_sq03_merge``                   an SLVERR 0 to 7 cycles after an abort
 ``tb_fn_npu_sq04_prog_load``               a program load across an abort, and ``_error``
 ``tb_fn_npu_sq05_store_load``              a load waiting on a store reads the new data
@@ -467,6 +475,8 @@ Test                                Scenario
 ``tb_fn_npu_parallel_wrap_kv64``    all-accept runs that wrap a 64-slot ring from position 57
 ``tb_fn_npu_reject0_inflight``      a rejection at position 0 with draft reads and writes
                                     outstanding (below)
+``tb_fn_npu_squash_fault``          the same, with SLVERR on the draft reads held at each
+                                    squash request (below)
 ``tb_fn_npu_restart_target``        the draft's appends of head 0 held until it squashes
 ``tb_fn_npu_axi_error_*``           SLVERR on one context while the other verifies or drafts
 ``tb_fn_npu_random_changes``        mode, depth and draft model changed at random from START
@@ -479,6 +489,8 @@ Test                                Scenario
 ``tb_fn_npu_switch_verify``         the other draft model armed during verifies, with the
                                     running model's value appends held, so a squash meets the
                                     pending switch and restarts as its catch-up (below)
+``tb_fn_npu_load_restart``          a draft program load completing 0, half and one LPDDR
+                                    read latency before a rejection squash (below)
 ==================================  ===========================================================
 
 ``tb_fn_npu_reject0_inflight`` (seeds 1 to 3) holds, at each verify, the
@@ -489,6 +501,13 @@ must start at its position + 1 with the model's appends, no write of the
 squashed step may follow its first issue, and the step must ask for data
 within 100 cycles of the last write response.
 
+``tb_fn_npu_squash_fault`` (seeds 1 to 3) runs the same holds, and in the
+cycle of each squash request of the draft turns every held NMS burst of the
+draft that has sent no beat into an SLVERR. These errors come back after the
+squash with the old epoch, so the run must end with no fault recorded,
+SQUASH_FAULTS of the draft must equal the number of bursts turned, that of the
+target must read 0, and both must read 0 after PERF_CTRL bit 0.
+
 ``tb_fn_npu_switch_verify`` (seeds 1 to 3, depth 3, hidden 64, one layer)
 arms the other draft model in every verify until a squash has met a pending
 switch, and holds the write responses of the running model's first value ring
@@ -497,6 +516,34 @@ least one squash must meet the pending switch, so its restart is the switch's
 catch-up from the window floor, fed from the history window read ahead, and
 LAST_RESTART of every squash must be at most 100. Each seed sees two such
 squashes, restarted 14 to 16 cycles after the released write response.
+
+``tb_fn_npu_load_restart`` (seeds 1 to 3, depth 2, hidden 64, one layer)
+places the completion of a draft program load just before a rejection squash.
+The random draft runs, and at a verify the testbench holds the running
+model's first value ring (so its step is still running at the commit), the
+read data of the VQ copy's program and the write response of the verify's
+history write, and then arms the VQ copy, which starts the load. Once the
+history write is out, the program is let go, and the history write is let go
+so that the squash request follows the load's completion by 0, 77 and 154
+cycles (0, half and one mean read latency) in three placements, each within
+8 cycles. The draft's held appends are let go up to 40 cycles after the squash
+request, and the random draft is armed again before the next placement. The
+memory timing is fixed during a placement. In each placement the switch must
+be pending at the squash request, the restarted step must run the VQ copy,
+LAST_RESTART must equal the testbench's own count, and both must be at most
+100. The token stream, the counts and the appends of the history-fed draft
+steps are checked as in every run of the table.
+
+Each seed places all three loads in its first three attempts, the load
+completing 5, 77 and 154 cycles before the squash request and 37 to 185
+cycles before the last write response. Every restart is 14 cycles by
+LAST_RESTART and by the testbench's count, and the restarted step asks for
+its first data 20 cycles after the last write response. A copy of the
+controller that starts the window's reads only at the load's completion, and
+ends the window at Lt instead of Lt + 1, fails the test: it restarts 308 to
+312 cycles after the last write response with the load 5 cycles before the
+squash, 136 to 170 cycles with the load 77 cycles before, and 14 cycles with
+the load 154 cycles before (seeds 1 to 3).
 
 Stochastic sampling
 ~~~~~~~~~~~~~~~~~~~
@@ -790,6 +837,180 @@ cycles (598 s) with LAST_RESTART at most 30, and the 40-token run accepted 11
 of 28 drafts (0.393) against 11.21 with a standard deviation of 2.59 (0.400)
 from the coupling.
 
+Tree runs
+~~~~~~~~~
+
+``tb_fn_npu_tree`` runs tree-mode cases of ``gen_case.py --mode=3`` with the
+memory timing, refresh and port monitor of the other speculative runs. Tree
+runs are deterministic, so besides the token stream (target-only decoding or
+sampling) every launch is compared with the model's ``launches.txt``: its
+context, slot P, lane count, floor, region (base, lane offsets, the slot
+offsets and visibility rows of the used region slots) and token ids. A
+relaunch after a fault may repeat one of the last twelve launches of its
+context, and at done each context must have reached the model's last launch.
+ACCEPTED and REJECTED must equal the run model's counts exactly, and so must
+SQUASHES and STEPS in runs without faults.
+
+The testbench also derives the tree counts of ``expect.txt`` from the launches
+and the token history, independently of the model, and each must equal the
+model's:
+
+================  ==========================================================================
+Count             Taken at the ports as
+================  ==========================================================================
+``pending``       at each target step, the history index of its next input minus P
+``verifies``      target steps with lanes past the next input
+``trees``         such verifies whose tree started (its level-0 step, the last chain step of
+                  the draft before them) while RUN_CFG held mode 3
+``trimmed``       tree verifies whose TREE_SHAPE, latched at the tree's start, has more than
+                  7 - r nodes
+``offchain``      accepted path nodes off the main chain, walking each verify from the root
+                  by the committed history, the parents taken from the visibility rows
+``pending_end``   prompt + GENERATED - 1 - COMMITTED at done
+================  ==========================================================================
+
+At the same time every tree verify must carry min(n, 7 - r) nodes, the next
+target step must start at root + 1 + m with a - m pending tokens (a path
+nodes, m of them on the main chain), and, where no draft fault came between,
+a tree of height h must have taken h draft steps (its level-0 step and one
+level step per level after it). ``tb_fn_npu_tree_replay`` feeds the model's
+launches and history through the same code without the design and checks
+that the derived counts and the accepted and rejected totals come out as the
+model's, so a count that differs in a design run points at the design.
+
+The monitor learns the region of every step from the launch. A step whose
+region is the chain region is judged as before. A tree step's GATHER must
+read exactly its lanes' positions, its window is [max(F, p_min - W + 1),
+P + n) in slots, a slot below the base must hold the committed entry at its
+own position, a region slot below P must hold the entry that the same draft
+tree appended there with the position of the region's slot offset, and a
+slot from P on must be the step's own append with its lane's position. When
+a tree verify commits, every slot past root + m of the verify is rejected,
+and a chain step of the draft rejects every slot that the level steps before
+it appended, because the draft never reuses its tree entries.
+
+All runs use hidden 64, one layer and an FFN of 448.
+
+=========================================  ====================================================
+Test                                       Checks
+=========================================  ====================================================
+``tb_fn_npu_tree_shape_registers``         TREE_SHAPE reset value, four legal shapes read
+                                           back (fields above n as written), seven refused
+                                           writes each (n = 0, a parent at or above its
+                                           index, five children) with the shape kept, and
+                                           bits outside the fields dropped
+``tb_fn_npu_tree_replay``, ``_side``,      the port-level counts against the model's on
+``_stoch``                                 random shapes, the side shape and stochastic
+                                           cases, without the design
+``tb_fn_npu_tree_chain_equal``             the chain shape and sequential mode at depth 7 on
+                                           one case with the coarse draft: streams, and the
+                                           same ACCEPTED, REJECTED and verifies
+``tb_fn_npu_tree_wide_vq``                 four children of the root, the VQ copy
+``tb_fn_npu_tree_deep_coarse``             the deep shape with the coarse draft, with
+                                           off-chain acceptances, pending tokens, a trimmed
+                                           tree and the draft steps of every tree
+``tb_fn_npu_tree_side_vq``                 side nodes with children, the VQ copy, with
+                                           off-chain acceptances, pending tokens and trimmed
+                                           trees
+``tb_fn_npu_tree_side_random``             the side shape with the random draft
+``tb_fn_npu_tree_random_shapes``           random legal shapes (seeds 1 to 3) with the
+                                           coarse draft
+``tb_fn_npu_tree_stoch_*``                 stochastic runs: deep with the VQ copy, side with
+                                           the coarse draft at 1/T = 2, wide with the random
+                                           draft
+``tb_fn_npu_tree_leave_target``,           a host write to target-only, sequential at depth
+``_seq7``, ``_parallel``                   7 and adaptive parallel mode at round 1, after a
+                                           verify that left a token pending, which the next
+                                           target step must lead with
+``tb_fn_npu_tree_leave_switch``            a draft model switch at round 1 with a token
+                                           pending
+``tb_fn_npu_tree_leave_park``              RETRY_BUDGET 1 and NMS SLVERRs from the draft's
+                                           first launch after a verify that left tokens
+                                           pending: the draft parks, the next target step
+                                           leads with them and no later target step carries
+                                           drafts
+``tb_fn_npu_tree_shape_mid_tree``,         TREE_SHAPE, a draft model switch, and RUN_CFG to
+``_switch_mid_tree``,                      sequential at depth 7, each written between two
+``_run_cfg_mid_tree``                      level steps of round 1's tree, which must match
+                                           the model's change at round 2
+``tb_fn_npu_tree_wrap_kv64``               KV_CAP_LOG2 6 from position 57, both rings past 64
+``tb_fn_npu_tree_axi_error_level``         SLVERR on the draft's codebook reads in a level
+                                           step: the abort comes in the level step, the draft
+                                           relaunches with a chain step and trees are
+                                           verified again. The target goes on target-only
+                                           while the draft is faulted, so from the fault on
+                                           the steps depend on timing and only the stream
+                                           and the port-level rules are checked
+``tb_fn_npu_tree_axi_error_verify``        SLVERR on a target weight read in a tree verify:
+                                           the relaunch carries the same tree
+``tb_fn_npu_tree_random_changes``,         ``tb_fn_npu_spec`` scenario random with
+``_stoch_random_changes``                  ``+tree``: tree mode among the random modes and a
+                                           random legal TREE_SHAPE in every fourth
+                                           configuration change. The stochastic run uses
+                                           ``+tree_weighted``, which picks tree mode in half
+                                           of the RUN_CFG writes, each with a new shape, and
+                                           changes every 10,000 to 40,000 cycles, with
+                                           tree mode entered at the second change
+=========================================  ====================================================
+
+Every run of the table passes on its seeds. In
+``tb_fn_npu_tree_switch_mid_tree`` the draft model switch written after the
+level-1 step of round 1's tree waits for that tree's verify, and the 38
+launches, ACCEPTED and REJECTED equal the model's (16 tokens in 287,755
+cycles). In seed 1 of ``tb_fn_npu_tree_random_changes`` a draft model switch
+completes during the level-1 step of a tree, after a change from tree mode to
+adaptive parallel mode, and the tree runs its level-2 step and its verify with
+the old program before the switch is taken. The other runs decode
+6 to 16 tokens in 71,023 to 746,192 cycles a run. ``tb_fn_npu_tree_side_vq``
+sees 4 off-chain acceptances, 3 pending lanes and 3 trimmed trees,
+``tb_fn_npu_tree_leave_park`` parks the draft with one token pending, and the
+retried verify of ``tb_fn_npu_tree_axi_error_verify`` repeats its tree with
+the model's counts.
+
+=============================  =============================================  ==============
+Figure                         Measured                                       Target
+=============================  =============================================  ==============
+Tree verify against a chain    7,680 against 7,691 cycles at position 5,      within 1%
+                               0.9986 (``tb_fn_npu_tree_figure_verify``)
+Draft steps of a tree          15 for 3 trees of height 5                     h a tree
+                               (``tb_fn_npu_tree_figure_height``), and h in
+                               every tree of the other runs
+Accepted tokens a verify       0.700 (7 over 10) for the deep tree, 0.333 (4  tree above
+                               over 12) for the chain, both as the model      chain
+                               (``tb_fn_npu_tree_figure_accept``)
+=============================  =============================================  ==============
+
+Two longer runs are in ``dv/tests_long.list``:
+``tb_fn_npu_tree_random_shapes_more`` (random shapes, seeds 4 to 8, 30 tokens)
+and ``tb_fn_npu_tree_stoch_random_changes_more`` (the random changes with tree
+mode, seeds 3 to 6, 30 tokens). Both pass. The random shapes decode 30 tokens
+in 383,755 to 798,429 cycles with the model's counts, up to 7 off-chain
+acceptances and 3 trimmed trees a seed, and the random changes run 5 to 13
+target tree steps a seed.
+
+Three figures are measured by their own tests, which fail when the target is
+missed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Measured
+     - Target
+   * - ``tb_fn_npu_tree_figure_verify``
+     - cycles from the launch of an 8-lane target step at the prompt's end to
+       its history write, deep 7-node tree against sequential mode at depth 7,
+       fixed memory timing
+     - within 1%
+   * - ``tb_fn_npu_tree_figure_height``
+     - draft steps of every tree against its height, shape 0.1.2.3.4.1.0
+       (height 5)
+     - equal
+   * - ``tb_fn_npu_tree_figure_accept``
+     - accepted tokens per verify with the coarse draft, deep 7-node tree
+       against the chain shape
+     - the tree above the chain, both as the model
+
 Limit sizes
 ~~~~~~~~~~~
 
@@ -932,53 +1153,73 @@ Coverage in CI
 
 ``make coverage-ci`` measures the tests and seeds of ``dv/coverage_ci.list``
 with the same checks, as the last step of ``make ci``. The list holds one seed
-of every unit testbench test, the register and reset tests of ``tb_fn_npu``
-and every test of the abort testbench, 74 runs in all. The decoding,
-rotation, speculative and rate runs are left to ``make coverage``, because an
-instrumented decoding run takes more than half an hour at ``-O0`` and each of
-their testbenches adds a build of 10 to 17 minutes. ``cp_all_accept_ring_wrap``
+of every unit testbench test, except those of the controller's sampling
+testbench and the LM head measurement, the register and reset tests of
+``tb_fn_npu`` and every test of the abort testbench, 87 runs in all. The
+decoding, tree, rotation, speculative and rate runs are left to ``make
+coverage``, because an instrumented decoding run takes more than half an hour
+at ``-O0`` and each of their testbenches adds a build of 10 to 17 minutes. ``cp_all_accept_ring_wrap``
 and ``cp_reject_pos0_inflight`` are reached only by the speculative
 testbench, so the CI run reports them as outside its tests
 (``COVERAGE_CI_OUTSIDE``).
 
-.. table:: Coverage per unit (``make coverage-ci``, 74 runs)
+.. table:: Coverage per unit (``make coverage-ci``, 86 runs)
 
    ======  ====================  ====================
    Unit    Lines                 Branches
    ======  ====================  ====================
    common  415/431 (96.3%)       127/130 (97.7%)
-   dma     1,137/1,149 (99.0%)   332/339 (97.9%)
-   fault   96/96 (100.0%)        18/18 (100.0%)
-   regs    476/483 (98.6%)       226/228 (99.1%)
+   dma     1,149/1,161 (99.0%)   334/341 (97.9%)
+   fault   97/97 (100.0%)        18/18 (100.0%)
+   regs    515/522 (98.7%)       236/238 (99.2%)
    rot     527/527 (100.0%)      219/220 (99.5%)
-   sched   835/846 (98.7%)       243/251 (96.8%)
+   sched   850/861 (98.7%)       247/255 (96.9%)
    spad    67/67 (100.0%)        22/22 (100.0%)
-   spec    991/993 (99.8%)       295/296 (99.7%)
-   tensor  728/731 (99.6%)       217/217 (100.0%)
-   vec     980/983 (99.7%)       343/346 (99.1%)
-   vqdec   600/606 (99.0%)       235/241 (97.5%)
-   Total   6,852/6,912 (99.1%)   2,277/2,308 (98.7%)
+   spec    1,400/1,406 (99.6%)   418/422 (99.1%)
+   tensor  729/729 (100.0%)      217/217 (100.0%)
+   vec     1,026/1,029 (99.7%)   357/360 (99.2%)
+   vqdec   601/607 (99.0%)       235/241 (97.5%)
+   Total   7,376/7,437 (99.2%)   2,430/2,464 (98.6%)
    ======  ====================  ====================
 
-What the subset leaves unreached falls into three groups:
+The table was measured before ``tb_fn_spec_tree_withdraw`` joined the list,
+and ``make coverage-ci`` has not been run again since. An instrumented run of
+that test and ``tb_fn_spec_tree`` alone (``make coverage`` with a
+``COVERAGE_PICK`` list of the two, seed 1 each) reaches lines 180 and 181 of
+``fn_spec_ctx``, which the table counts as missed.
+
+What the subset leaves unreached falls into two groups:
 
 * Code that runs but is not counted, the ``return`` items and the
   elaboration-only functions above.
-* Code that a legal command cannot reach, such as the zero-length cases of
+* Code that no legal input can reach, such as the zero-length cases of
   ``fn_dma_rd_gen`` and ``fn_dma_wr_gen`` and a copy beat of ``fn_rot_track``
   outside both passes, which decode refuses.
-* Hard cases that no test reaches: a draft depth of zero in ``fn_spec_draft``,
-  which the register port refuses, one stage of the drain's value delay
-  (``fn_tensor_drain`` line 185) and two lines of the tensor issue stage
-  (``fn_tensor_issue`` lines 258 and 259).
+
+Four cases that no test used to reach are gone. The abort of a command while
+the tensor issue stage waits for the first scale words of its WB stream is now
+driven by ``tb_fn_tensor_limits``, which holds the stream back. The drain's
+value delay is a single register, because the latencies of the conversion and
+of the scale product leave one stage between them, and an elaboration check
+stops the build if they change. The draft depth of zero in ``fn_spec_draft``,
+which the register port refuses, is no longer handled, and an assertion checks
+that it never arrives. A commit that withdraws the level-0 step of a tree
+whose history read has not gone out (``fn_spec_ctx``, lines 180 and 181) needs
+a target-only step, run while the draft was down, to commit just as the
+recovered draft starts its tree. ``tb_fn_spec_tree_withdraw`` holds the
+target's launch and a history window read back to place it.
 
 The tests aimed at hard cases count the situation they aim at from the ports
 they drive and fail when the count is zero: ``tb_fn_npu_fault_at_abort`` and
 ``tb_fn_sched_squash_fault``, ``tb_fn_spec_zero_commit``,
 ``tb_fn_spec_planned_read_abort``, ``tb_fn_npu_depth_zero`` (the refusal of
-depth 0 during a run), ``tb_fn_tensor_limits``, ``tb_fn_rot_held_writes`` and
-``tb_fn_npu_rotate_busy``. ``make coverage`` over the whole list has not been
-run to its end.
+depth 0 during a run), ``tb_fn_tensor_limits``, ``tb_fn_rot_held_writes``,
+``tb_fn_npu_rotate_busy``, ``tb_fn_sched_region`` (steps whose region moves
+the window start) and ``tb_fn_vec_region`` (regions with four slots of one
+position). ``tb_fn_spec_tree_withdraw`` counts its case inside the controller,
+as the commits that find the draft's level-0 read still planned, and fails
+when there was none or no tree started again from the new root after one.
+``make coverage`` over the whole list has not been run to its end.
 
 Formal proofs
 -------------
@@ -1127,10 +1368,18 @@ Unit           Whole (``eq-UNIT``)   Parts (``eq-parts-UNIT``)   Routed (``eq-ro
 
 The synthesized rotation, vector and tensor units (250,000 to 540,000 cells)
 are proved part by part only, with ``EQ_BUDGET=600``. The routed ``fn_rot`` is
-proved whole in 130 s. The routed ``fn_vec`` had no answer
+proved whole in 170 s, without hints. The routed ``fn_vec`` had no answer
 within 3,000 s and the routed ``fn_tensor`` none within 1,800 s. For both the
 checker could read none of the synthesis stages as hints, because the stages
 of these units are written compressed (``tools/README.rst``).
+
+Synthesis, layout, the equivalence targets and gate-level simulation read the
+ASAP7 platform of the layout flow (cell libraries, RAM macro libraries and
+cell models). Each of them first runs ``make platform-check``, which looks for
+the platform under ``FLOW_HOME`` or, when that variable is not set, at the
+flow's install path on our machines (``/opt/orfs/flow``). When neither holds
+the platform, or a file is missing, the target stops at once and names what
+it did not find.
 
 Part by part
 ~~~~~~~~~~~~
@@ -1150,7 +1399,7 @@ from the same RTL and script and differ only in the boundaries that synthesis
 may optimize across.
 
 The MAC array of ``fn_tensor`` is proved as one MAC cell (``fn_tensor_mac``,
-5 s) and the array's wiring with the 1,024 cells as boxes (23 s). One part
+1 s) and the array's wiring with the 1,024 cells as boxes (3 s). One part
 has no answer within 600 s, so ``make eq`` fails: ``fn_tensor_wfetch`` ends
 without finding a relation between the registers of the two sides, also with
 the stages of its own synthesis as hints (``EQ_HINTS_fn_tensor``). The netlist
@@ -1177,14 +1426,17 @@ are not checked, because data registers have no reset.
 ============================  ==========================
 Test (``make gatesim``)       Cycles checked after reset
 ============================  ==========================
-``tb_fn_sched_gates``         62,863
-``tb_fn_spec_gates``          185,254
+``tb_fn_sched_gates``         64,718
+``tb_fn_spec_gates``          212,179
 ``tb_fn_fault_gates``         60,000
-``tb_fn_regs_gates``          1,644
-``tb_fn_vqdec_gates``         110,965
+``tb_fn_regs_gates``          11,099
+``tb_fn_vqdec_gates``         118,667
 ============================  ==========================
 
-The routed netlists are not simulated.
+Every row was measured on the RTL with tree drafts, the ``fn_sched`` row with
+``make gatesim GATESIM_UNITS=fn_sched`` and the other four with ``make gatesim
+GATESIM_UNITS="fn_spec fn_regs fn_fault fn_vqdec"``. The routed netlists are
+not simulated.
 
 Whole design
 ~~~~~~~~~~~~
@@ -1223,7 +1475,7 @@ Mutants are deliberate test bugs. Each is a one-line fault in the RTL that a
 named test has to catch, and each is applied only to a copy of the tree under
 the build folder, never to ``rtl/``. ``dv/mutants.tsv`` holds one row per
 mutant with its id, unit, file, line, anchor, the old and new text, the test
-and a note, 101 rows in all. The anchor (such as ``1:7413efb2``) is a hash of
+and a note, 112 rows in all. The anchor (such as ``1:7413efb2``) is a hash of
 the line with the fewest non-blank lines on each side that set it apart from
 every other line of the same text. ``scripts/mutants_draw`` writes it, and
 ``scripts/mutants_anchor.py FILE LINE`` prints it for a row set by hand.
@@ -1236,9 +1488,12 @@ data logic, with ``shuf`` from a fixed random source (``--seed``), and gives
 each line one operator at random among those that change it: swap a
 comparison or logic operator for its partner, swap an add and a subtract, add
 one to a constant, flip a bit, invert an if, drop a not, swap a ``_d`` and a
-``_q``, or drop a reset. ``--files``, ``--exclude``, ``--skip-reset`` and
-``--match`` narrow the lines, and the commit that draws rows gives its
-options. The table is committed before any run.
+``_q``, or drop a reset. ``--files``, ``--exclude``, ``--skip-reset``, ``--match`` and ``--since``
+(only the lines added or changed since a commit) narrow the lines, and the
+commit that draws rows gives its options. The draw leaves out the continuation
+lines of an assertion and the declarations of named types, and it swaps a
+``_d`` and a ``_q`` only where the file has both. The table is committed before
+any run.
 
 The rules that settle a row:
 
@@ -1246,6 +1501,12 @@ The rules that settle a row:
   ``scripts/mutants_run`` runs the seeds one at a time up to the first that
   fails, and each simulation ends at its first error. A build error or a
   wall-clock time-out does not kill.
+* A proof that cannot run (a missing tool, platform or input, or a crash)
+  ends as ``not-run``, and one without an answer as ``undecided``. Both fail
+  the run and count neither as survived nor as proved. For the rows proved by
+  ``make eq-mutant-UNIT``, ``scripts/mutants_run`` runs ``make
+  platform-check`` before the clean runs and prints its message, and those
+  proofs are then not started.
 * A row that survives needs a new check in its test, a proof of equivalence
   (the note ``equivalent: FILE``), or, for at most two rows, a waiver with its
   reason (``waived: REASON``).
@@ -1274,23 +1535,25 @@ for a unit too large for eqy.
    common  8      1           0       ``tb_fn_fifo``, ``tb_fn_fp32``, ``tb_fn_arb_rr``,
                                       ``tb_fn_ram``, ``tb_fn_fp_cvt``
    regs    8      0           1       ``tb_fn_regs``, ``tb_fn_regs_sample``
-   sched   11     3           0       ``tb_fn_sched``
-   dma     13     1           1       ``tb_fn_dma``
+   sched   12     3           0       ``tb_fn_sched``, ``tb_fn_sched_region``
+   dma     14     1           1       ``tb_fn_dma``, ``tb_fn_dma_region``
    spad    5      2           0       ``tb_fn_spad``
    tensor  11     3           0       ``tb_fn_tensor``
-   vec     10     1           0       ``tb_fn_vec``
-   spec    19     2           0       ``tb_fn_spec``, ``tb_fn_spec_parallel``,
+   vec     11     2           0       ``tb_fn_vec``, ``tb_fn_vec_region``
+   spec    27     3           0       ``tb_fn_spec``, ``tb_fn_spec_parallel``,
                                       ``tb_fn_spec_argmax``, ``tb_fn_spec_noise``,
-                                      ``tb_fn_spec_race``
+                                      ``tb_fn_spec_race``, ``tb_fn_spec_tree``,
+                                      ``tb_fn_spec_walk``, ``tb_fn_spec_argmax_ranked``,
+                                      ``tb_fn_spec_race_tree``
    fault   3      0           0       ``tb_fn_fault``
    rot     6      1           0       ``tb_fn_rot``
    vqdec   7      1           0       ``tb_fn_vqdec``
-   Total   101    15          2
+   Total   112    17          2
    ======  =====  ==========  ======  ===================================================
 
-Every other row, 84 in all, must be killed. M002, M021 and M054 are proved
-with eqy, and M018, M026, M037, M038, M046, M060, M068, M089, M092 and M096
-with SymbiYosys, most of them on the clean tree, because a mutated register
+Every other row, 93 in all, must be killed. M002, M021, M054 and M128 are
+proved with eqy, and M018, M026, M037, M038, M046, M060, M068, M089, M092,
+M096 and M118 with SymbiYosys, most of them on the clean tree, because a mutated register
 that loads itself asynchronously reads as a logic loop to the proof flow. M116
 and M117 are proved on the synthesized scratchpad (``make eq-mutant-fn_spad``,
 about a minute each). M116 forms a weight lane's answer bank as bank + 32
@@ -1301,6 +1564,21 @@ for the clean loop. An eqy proof of the whole scratchpad did not serve here,
 because one lane's partition alone took 17 GB. As a check of the method, the
 same proof run once on M015, which does change the scratchpad, ended in a
 difference.
+
+M118 to M128 are the rows of tree mode. They were drawn with ``--since``
+from the last commit before tree mode, one draw per file, over the
+controller's tree, walk, plan and commit logic, the argmax and the race, and
+the region logic of the scheduler's decode, the DMA read generator and the
+vector unit. M118 registers the lane offsets of a level step from ``level_d``
+instead of ``level_q``. The two differ only in a cycle with a begin or a fill,
+and both load the settle count, which keeps the level step from being offered
+in the next cycle. The proof shows this on ``fn_spec_tree`` alone with free
+inputs. M128 runs the loop over the two softmax partial indices one index too
+far, and the extra pass writes an entry that does not exist. Its eqy proof
+reads the parts of the vector unit as boxes, because only the top module
+changes. M120 is caught because the walk testbench drives noise on the walk's
+inputs in every cycle but the start, and M123 because the argmax testbench
+checks the region side that each beat carries to the race.
 
 M052 and M083 are waived. Each replaces ``x_d = x_q`` by ``x_d = x_d`` as the
 default of a combinational block, which keeps the value registered at the last
@@ -1356,10 +1634,11 @@ follow these readings:
 * The restart budget of 100 cycles holds also when the restarted step needs a
   token-history read. The only such restart is the catch-up of a pending
   draft model switch, which takes its tokens from the history window read
-  ahead from the load's completion ("Program switch" in the speculation
-  controller's page). A load that completes less than one LPDDR read latency
-  before the restart still leaves the restart waiting for that read, and no
-  test places a load there.
+  ahead from the load's start ("Program switch" in the speculation
+  controller's page). ``tb_fn_npu_load_restart`` places the load's completion
+  up to one read latency before the squash. It does not place a load whose
+  start finds the history port busy for longer than the load takes beyond one
+  read latency, which can still leave the restart waiting for the window.
 * Whether a host abort uses a retry is not stated. The tests give budgets
   that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
   accepts a park after its 256th abort with RETRY_BUDGET 255.

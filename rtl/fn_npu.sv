@@ -43,6 +43,7 @@ module fn_npu
   logic [NumCtx-1:0] layer_marker;
   logic [NumCtx-1:0] step_start;
   logic [NumCtx-1:0] bank_switch;
+  logic [NumCtx-1:0] bank_hold;
   logic [NumCtx-1:0] prog_load_valid;
   logic [NumCtx-1:0] prog_load_ready;
   prog_load_t [NumCtx-1:0] prog_load;
@@ -135,7 +136,7 @@ module fn_npu
   ring_ptr_t [NumCtx-1:0] kvb_release;
   logic dma_fault_valid;
   fault_t dma_fault;
-  logic dma_stale_error;
+  logic [NumCtx-1:0][1:0] dma_stale_errors;
   logic [NumCtx-1:0] tensor_busy;
   logic [NumCtx-1:0] vec_busy;
   logic [NumCtx-1:0] rot_busy;
@@ -148,7 +149,7 @@ module fn_npu
   logic [NumCtx-1:0] vqdec_busy;
   logic nms_fault_valid;
   fault_t nms_fault;
-  logic nms_stale_error;
+  logic [NumCtx-1:0] nms_stale_error;
 
   // Speculation controller and fault unit
   logic [NumCtx-1:0] fault_abort;
@@ -161,7 +162,6 @@ module fn_npu
   logic [3:0] rejected;
   logic squash_event;
   logic [NumCtx-1:0] fault_aborting;
-  logic [31:0] stale_errors;
 
   // Scratchpad lanes
   logic [NumSpadLanes-1:0] spad_req_valid;
@@ -239,6 +239,7 @@ module fn_npu
       .prog_load_error_o(prog_load_error),
       .bank_valid_o     (bank_valid),
       .active_bank_o    (active_bank),
+      .bank_hold_i      (bank_hold),
       .prog_rd_valid_o  (prog_rd_valid),
       .prog_rd_ready_i  (prog_rd_ready),
       .prog_rd_o        (prog_rd),
@@ -341,7 +342,7 @@ module fn_npu
       .spad_rd_rsp_i      (spad_rsp[LaneDmaRead]),
       .fault_valid_o      (dma_fault_valid),
       .fault_o            (dma_fault),
-      .stale_error_o      (dma_stale_error)
+      .stale_errors_o     (dma_stale_errors)
   );
 
   // Scratchpad
@@ -462,6 +463,7 @@ module fn_npu
       .draft_load_done_i (prog_load_done[1]),
       .draft_load_error_i(prog_load_error[1]),
       .draft_cap_log2_i  (kv_cap_next[1]),
+      .bank_hold_o       (bank_hold),
       .launch_valid_o    (launch_valid),
       .launch_ready_i    (launch_ready),
       .launch_o          (launch),
@@ -514,7 +516,7 @@ module fn_npu
       .sched_fault_i      (sched_fault),
       .dma_fault_valid_i  (dma_fault_valid),
       .dma_fault_i        (dma_fault),
-      .dma_stale_error_i  (dma_stale_error),
+      .dma_stale_errors_i (dma_stale_errors),
       .nms_fault_valid_i  (nms_fault_valid),
       .nms_fault_i        (nms_fault),
       .nms_stale_error_i  (nms_stale_error),
@@ -528,7 +530,7 @@ module fn_npu
       .fault_abort_o      (fault_abort),
       .aborting_o         (fault_aborting),
       .retry_allowed_o    (retry_allowed),
-      .stale_count_o      (stale_errors)
+      .dropped_o          (perf_events.squash_faults)
   );
 
   // Restart latency, from the abort or the last data write response to the first issue

@@ -98,9 +98,14 @@ for DLOAD). The two size fields of the command are filled as follows.
      - 0
 
 The window length is recomputed every cycle from ``step_o`` and the active KV_CAP_LOG2 in four
-register stages, which the prologue covers. The last stage picks one of the two lengths
-``P + n - F`` and ``P + n - (P - W + 1)``, both formed in the stage before, so no subtraction follows
-the compare. The rotation settings are judged in three register stages of their own: n with 0 taken
+register stages, which the prologue covers. It runs from the lowest lane position ``p_min``, the
+region base plus the smallest lane offset of the step's n lanes, so the length is
+``P + n - max(F, p_min - W + 1)``. The last stage picks one of the two lengths ``P + n - F`` and
+``P + n - (p_min - W + 1)``, both formed in the stage before, so no subtraction follows the compare.
+``p_min`` takes two stages of its own ahead of these four, one for the smallest offset and one for
+the add. Only the step feeds them, and the step is set two cycles before the capacity becomes
+active, so ``p_min`` and ``C - 17`` reach the first of the four stages together and the prologue
+stays as long as before. In a chain step every offset equals the lane index, so ``p_min`` is P. The rotation settings are judged in three register stages of their own: n with 0 taken
 as 16,384, the pass sizes blocks x m x 2^k and then the rule that n is a multiple of 64 and at most
 16,384 and that the passes lie within n and cover it.
 
@@ -277,6 +282,10 @@ the cycle after they accept a command. The ports below were added to the agreed 
    * - Port
      - Direction
      - Meaning
+   * - ``bank_hold_i``
+     - in, ``[NumCtx]``
+     - with a launch of the context, the launch keeps the running bank and leaves a bank switch
+       pending
    * - ``squash_epoch_i``
      - in, ``epoch_t [NumCtx]``
      - epoch of the step that a squash request is meant for
@@ -296,15 +305,23 @@ the cycle after they accept a command. The ports below were added to the agreed 
 ``bank_valid_o`` is high when the bank that the next launch will run is valid, which includes a
 completed load waiting for its bank switch, so START can be taken after the first load.
 
-A completed load keeps its bank switch pending until the next launch of the context, and the
-bank it names is the one that launch runs. A load fills the bank that the next launch leaves idle:
-the other bank when no switch is pending, and otherwise the bank the context ran last, which runs
-nothing until that launch. This happens when a program armed while the context is idle (before
-START or while parked) has been taken and a second program is armed before the context's next
-launch, for example after START and before the draft's first launch. A launch during the second
-load runs the first program and the launch after the second load runs the second. A launch after
-both loads have completed runs the second program, and the first is never run. A failed second
-load leaves the first switch pending.
+A completed load keeps its bank switch pending until the next launch of the context that is not
+held, and the bank it names is the one that launch runs. The controller holds every launch of the
+draft while a tree is in progress (``bank_hold_i``), so the level steps of a tree run the program
+its level-0 step ran, and the switch waits for the first draft step after the tree's verify.
+
+A load fills the bank that the next launch leaves idle: the other bank when no switch is pending,
+and otherwise the bank the context ran last, which runs nothing until that launch. This happens
+when a program armed while the context is idle (before START or while parked) has been taken and a
+second program is armed before the context's next launch, for example after START and before the
+draft's first launch. A launch during the second load runs the first program and the launch after
+the second load runs the second. A launch after both loads have completed runs the second
+program, and the first is never run. A failed second load leaves the first switch pending.
+
+A held launch never meets such a load. The register port accepts a second program arm only after
+it has taken the first, which happens at the bank switch or while the context is idle, and then no
+tree holds the bank: a parked draft has dropped its tree, and START ends any tree that a stopped
+run left.
 
 Verification
 ------------
@@ -317,12 +334,16 @@ own counter matrix, the CMP order rule and the stream pairing. It also checks EN
 counters at END, squashes and aborts at every cycle of the first sixteen after a launch and at random
 points (merged requests, old-epoch requests, old completions arriving after the restart), a load
 into the idle bank during a step, a second load while a loaded bank waits for its launch (with a
-launch during the second load and one after both loads), a failed load, and one program per fault
+launch during the second load and one after both loads), two held launches after a load, which
+must run the old program without a bank switch, and the launch after them, which must switch, a failed load, and one program per fault
 cause 1 to 8. For every VECTOR function, and for TRANSPOSE and COPY every element
 type and direction, it puts each operand the function uses so that its last row ends at
 TB_WIN_LIMIT, which must run, and one word further, which must fault with cause 4 at index 0, while
 an unused ``src_b`` lies below the window. It checks ``drained_o`` and ``queue_empty_o`` in every END
 report and in the cycle after every squash done, and that ``drained_o`` goes low while steps run.
+``tb_fn_sched_region`` (``+region``) gives every step a random region: a base up to seven slots
+below P, random lane offsets and visibility. The interpreter takes the window length from the
+lowest lane position, and the run fails unless some steps moved the window start away from P.
 The results of the seeds in ``dv/tests.list`` are in the test summary.
 
 ``tb_fn_sched_squash_fault`` (``+squash_fault``) adds a sweep on each context with a program of

@@ -145,6 +145,49 @@ Masked softmax rows are forced to -inf at the exp input, which gives the +0 of
 the numerics without a separate path. The maximum pass drops masked rows with
 the same mask, delayed to the first multiplier's output.
 
+Softmax rows and partial sums
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Softmax keeps its partial sums by position, and in a tree step several slots
+can hold one position. The feed works out, for each of the two rows of a
+group, the mask of every token and the partial the row goes to, in a register
+stage after the operand stage. The lanes only need the mask at the exp input
+and at the first multiplier's output, so the stage costs no latency, and the
+region compares stay off the operand registers. Setup gives the row
+``region_row`` at which the region base lies, counted from the window start,
+and the row ``region_end`` eight rows later. A row r below ``region_row`` is
+kept by token t from ``keep_low[t]`` on and goes to partial
+``(s0 + r) mod 16``. A row inside the region is region slot
+``j = (r - region_row) mod 8``, found with a 3-bit subtract, and is kept where
+``visible[t][j]`` is set and goes to partial ``(B + so[j]) mod 16``, which
+setup forms for all eight slots. A row from ``region_end`` on is masked.
+
+The mask and the partial numbers travel beside the lanes in a delay line of
+18 stages to the exp output. A token writes its partial only for the rows it
+keeps. A masked row would add +0, which leaves the partial as it is, so
+skipping the write gives the same bits in every step, and it keeps the
+region's shared positions apart.
+
+The accumulation adders take five cycles and have no interlock. Rows arrive
+in slot order, two per cycle, so without a region each partial is read once
+every eight cycles. With a region, take nodes 1 to 4 of a verify, which are
+siblings at slots B + 1 to B + 4 and all at position B + 1. They reach the
+partial of B + 1 in two consecutive cycles. Token 3 keeps only slot B + 3,
+so it reads and writes the partial once and the three other rows do not
+touch it. Had every row written, the write of B + 4 would have come last and
+dropped the term of B + 3. The previous kept row of the same partial sits at
+least 16 slots earlier, as long as no region slot holds a position above its
+slot (``so[j] <= j``), which every region of the interface meets. Its write
+has then landed eight cycles before. Where a token keeps two slots of one
+position, which no legal region does, both read the partial within four
+cycles, before either write lands, and the later slot's write is the one
+that stays, as the numerics define it. Within one cycle the second row's
+write wins. ``fn_vec_ctrl`` asserts ``so[j] <= j`` for the
+slots below P + n and P + n <= B + 8 at the setup of every SOFTMAX, and
+``fn_vec`` asserts that the delay line lines up with the exp output.
+
+The maximum pass needs no such care, because ``max`` has no order.
+
 Reads and writes
 ----------------
 
@@ -191,7 +234,7 @@ Control
      - set for the context of the command in the unit, from acceptance to
        completion or the end of an abort
    * - ``step_i``, ``ctx_cfg_i``
-     - P, F and KV capacity of the softmax window
+     - P, n, F, the step region and the KV capacity of the softmax window
    * - ``spad_rd_*``
      - four read lanes (LaneVecRead0 to 3)
    * - ``spad_wr_*``
@@ -199,7 +242,16 @@ Control
 
 The window start and each token's kept range are computed in four setup cycles
 after acceptance, relative to the window start, so the mask needs only small
-compares per row.
+compares per row. The first cycle folds the lowest lane offset of the n
+lanes, like each token's own offset, into a span ``17 + offset - C``, so the
+window start ``max(F, B + span)`` and each token's low end take one add and
+one compare, as they did from P before. It also forms the partial numbers of
+the eight region slots and registers the visibility matrix. The lowest offset
+of each context is found from ``step_i`` and registered in every cycle, since
+the step arrives late and finding it in front of the add left the setup path
+with 12 ps to spare in synthesis. A step is set long before any of its
+commands arrives, and an assertion checks that the register agrees at
+setup.
 
 An abort stops the read groups, drops what is still in the output queue and the
 results still in the lanes, and lets requests already presented to the
@@ -211,10 +263,14 @@ Implementation
 --------------
 
 Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
-335,137 cells, 58,675 of them registers, and 54,751 um². It meets the clock
-with 69 ps to spare and no failing endpoint. The latest endpoints are the
-reciprocal's Y in the lanes, then the reciprocals and the reciprocal square
-root of the token unit and exp's (Tj >> 9) P.
+336,175 cells, 58,983 of them registers, and 54,863 um². It meets the clock
+with 111 ps to spare and no failing endpoint. The latest endpoints are the
+reciprocal's Y and D in the lanes, then exp's U C1, and no path of the
+softmax region is among them.
+
+The layout below is of the same RTL, region included, with the input hold
+budget that counts the launching side's clock insertion ("Layout" in
+Microarchitecture).
 
 .. list-table:: ``make pnr-fn_vec``, routed, 2.6 ns
    :header-rows: 1
@@ -225,34 +281,39 @@ root of the token unit and exp's (Tj >> 9) P.
      - Failing endpoints
      - Power (mW)
    * - WC
-     - 232.8
-     - 48.2
+     - 327.0
+     - 39.1
      - 0
-     - 206
+     - 112
    * - BC
-     - 803.8
-     - 14.0
+     - 804.3
+     - 13.3
      - 0
-     - 307
+     - 148
 
-The routed unit has 420,251 cells and 25 macros in 61,335 um² (56.1%
+The routed unit has 410,549 cells and 25 macros in 60,646 um² (55.4%
 utilization), and the router reports no DRC fault. Power is at the flow's
 default switching activity, not that of a test. The worst setup endpoint at WC
-is the reciprocal's Y (``y_q``) in lane 11, and the worst hold endpoint at BC
-is a write data pin of the feed's delay RAM.
+is the controller's lowest lane offset (``min_offset_q``), and the worst hold
+endpoint at BC is a write data pin of the feed's delay RAM. The earliest clock
+arrival at a sink is 230.8 ps at BC, above the 30 ps that the input budget
+assumes. The target took 18 minutes with its synthesis on the shared machine
+(11 minutes of layout) and 5.3 GB at most.
 
 The equivalence of the synthesized netlist is proved part by part
-(``make eq-parts-fn_vec EQ_BUDGET=600``). All 53 modules of the netlist with
-the parts kept are proved: every copy of the FP32 operators and conversions,
-both copies of the reciprocal, the other parts and the top with its parts as
-boxes. The proofs took 95 s in all, the longest being the transpose with 16 s,
-and the target took 156 s with its synthesis.
+(``make eq-parts-fn_vec EQ_BUDGET=600``), with the region softmax. All 53
+modules of the netlist with the parts kept are proved: every copy of the FP32
+operators and conversions, both copies of the reciprocal, the other parts and
+the top with its parts as boxes. The proofs took 168 s in all, the longest
+being the transpose with 32 s, and the target took 4 minutes with its
+synthesis.
 
-The routed netlist is not proved. ``make eq-routed-fn_vec EQ_BUDGET=1500``
-ended without an answer when its budget ran out, which fails the target. The
-checker could read none of the synthesis stages that guide it ("Notes" in
-"Team tools"), so it searched without them. For that reason ``fn_vec``
-stays out of ``EQ_ROUTED_UNITS``.
+The routed netlist is not proved, and its proof was not run on this layout. On
+an earlier layout ``make eq-routed-fn_vec EQ_BUDGET=1500`` ended without an
+answer when its budget ran out, which fails the target. The checker could read
+none of the synthesis stages that guide it ("Notes" in "Team tools"), so it
+searched without them. For that reason ``fn_vec`` stays out of
+``EQ_ROUTED_UNITS``.
 
 Verification
 ------------
@@ -271,6 +332,14 @@ flush rule and with the table functions in 64-bit integers, and every one of the
 after each command. The model also checks every exp, reciprocal and reciprocal
 square root it evaluates against double precision with the bound of the
 numerics.
+
+``tb_fn_vec_region`` (``+region``) runs SOFTMAX only, with the model's region
+rule. It starts with a verify whose nodes 1 to 4 share a position, at four
+window starts so that the four slots fall on both halves of the lanes, then
+runs 200 random commands: verifies of random trees with up to three pending
+lanes, draft level steps with their base below P, and chain steps. Lanes at
+or above n get random offsets and visibility, which the unit computes too.
+The run fails if no region had four slots of one position.
 
 .. list-table:: Source files
    :header-rows: 1

@@ -38,6 +38,7 @@ GLOBAL += [
     ("SAMPLE_SEED_LO", 0x0A4, True, 0),
     ("SAMPLE_SEED_HI", 0x0A8, True, 0),
     ("SAMPLE_INV_TEMP", 0x0AC, True, 0x3F800000),
+    ("TREE_SHAPE", 0x0B0, True, 0x00000001),
 ]
 
 # CTX_STATUS fields: first bit and width
@@ -95,6 +96,7 @@ CONTEXT += [
     ("FAULT_ADDR_LO", 0x07C, True, 0),
     ("FAULT_ADDR_HI", 0x080, True, 0),
     ("CTX_STATUS", 0x084, True, CTX_STATUS_RESET),
+    ("SQUASH_FAULTS", 0x088, True, 0),
     ("ROT_N", 0x090, True, 0),
     ("ROT_UPPER", 0x094, True, 1),
     ("ROT_LOWER", 0x098, True, 1),

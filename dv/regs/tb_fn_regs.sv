@@ -163,6 +163,8 @@ module tb_fn_regs;
     read_check(bank(1, CtxProgLen), 32'd1);
     read_check(RegLastRestart, 32'd0);
     read_check(RegSquashes, 32'd0);
+    read_check(bank(0, CtxSquashFaults), 32'd0);
+    read_check(bank(1, CtxSquashFaults), 32'd0);
 
     // Refused accesses
     read(12'h0F0, data, RespSlverr);
@@ -170,7 +172,6 @@ module tb_fn_regs;
     write(RegId, 32'h1, RespSlverr);
     write(RegMaxTokens, 32'h55, RespSlverr, 4'h3);
     read_check(RegMaxTokens, 32'h0);
-    write(RegRunCfg, 32'h13, RespSlverr);
     write(RegRunCfg, 32'h02, RespSlverr);
     write(RegHistSizeLog2, 32'd5, RespSlverr);
     write(RegPromptLen, 32'd0, RespSlverr);
@@ -179,7 +180,10 @@ module tb_fn_regs;
     write(bank(0, CtxProgBaseLo), 32'h10, RespSlverr);
     write(bank(0, CtxRotUpper), 32'h7, RespSlverr);
 
-    // Run configuration
+    // Run configuration, tree mode included
+    write(RegRunCfg, 32'h0000_0013, RespOkay);
+    read_check(RegRunCfg, 32'h13);
+    check("tree mode", 64'(run_cfg.mode), 64'(ModeTree));
     write(RegRunCfg, 32'h0000_00F2, RespOkay);
     read_check(RegRunCfg, 32'hF2);
     check("run mode", 64'(run_cfg.mode), 64'(ModeParallel));
@@ -400,6 +404,32 @@ module tb_fn_regs;
     read_check(RegLastRestart, 32'd37);
     write(RegPerfCtrl, 32'h1, RespOkay);
     read_check(RegLastRestart, 32'd0);
+
+    // Dropped faults count per context with no run and while frozen, saturate, and clear
+    write(bank(1, CtxSquashFaults), 32'd5, RespSlverr);
+    write(RegPerfCtrl, 32'h2, RespOkay);
+    @(negedge clk_i);
+    perf.squash_faults[0] = 3'd1;
+    perf.squash_faults[1] = 3'd3;
+    repeat (10) @(negedge clk_i);
+    perf = '0;
+    read_check(bank(0, CtxSquashFaults), 32'd10);
+    read_check(bank(1, CtxSquashFaults), 32'd30);
+    write(RegPerfCtrl, 32'h0, RespOkay);
+    @(negedge clk_i);
+    perf.squash_faults[0] = 3'd7;
+    repeat (9360) @(negedge clk_i);
+    perf = '0;
+    read_check(bank(0, CtxSquashFaults), 32'd65530);
+    @(negedge clk_i);
+    perf.squash_faults[0] = 3'd7;
+    repeat (2) @(negedge clk_i);
+    perf = '0;
+    read_check(bank(0, CtxSquashFaults), 32'd65535);
+    read_check(bank(1, CtxSquashFaults), 32'd30);
+    write(RegPerfCtrl, 32'h1, RespOkay);
+    read_check(bank(0, CtxSquashFaults), 32'd0);
+    read_check(bank(1, CtxSquashFaults), 32'd0);
 
     // Restart latency from the later of the abort and the last write response before squash done
     for (int c = 0; c < NumCtx; c++) begin

@@ -47,6 +47,7 @@ logic [NumCtx-1:0][31:0] kv_len;
 logic token_commit;
 logic [3:0] accepted, rejected;
 logic squash_event;
+logic [NumCtx-1:0] bank_hold;
 
 fn_spec dut (
     .clk_i             (clk),
@@ -60,6 +61,7 @@ fn_spec dut (
     .draft_load_done_i (load_done),
     .draft_load_error_i(load_error),
     .draft_cap_log2_i  (cap_log2_in),
+    .bank_hold_o       (bank_hold),
     .launch_valid_o    (launch_valid),
     .launch_ready_i    (launch_ready),
     .launch_o          (launch),
@@ -319,7 +321,9 @@ function automatic void sched_start(int ctx, step_t step, int most_delay);
     if (lane >= int'(step.tokens))
       s_wanted[ctx][lane] = token_t'($urandom_range(vocabulary - 1, 0));
     else if (ctx == Target)
-      s_wanted[ctx][lane] = target_next(step.position + lane, step.token_ids[lane]);
+      s_wanted[ctx][lane] = target_next(
+          step.region.base + step.region.lane_offset[lane], step.token_ids[lane]
+      );
     else s_wanted[ctx][lane] = draft_result(step, lane);
     s_peak[ctx][lane] = random_peak();
     lane_clear(s_model[ctx][lane]);
@@ -452,6 +456,7 @@ task automatic end_pulses();
   squash_done <= '0;
   hist_rsp_valid <= 1'b0;
   argmax_valid <= 1'b0;
+  load_start <= 1'b0;
   load_done <= 1'b0;
 endtask
 

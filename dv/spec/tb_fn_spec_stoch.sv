@@ -59,6 +59,7 @@ module tb_fn_spec_stoch;
       .draft_load_done_i (1'b0),
       .draft_load_error_i(1'b0),
       .draft_cap_log2_i  (4'd8),
+      .bank_hold_o       (),
       .launch_valid_o    (launch_valid),
       .launch_ready_i    (launch_ready),
       .launch_o          (launch),
@@ -741,7 +742,9 @@ module tb_fn_spec_stoch;
     make_case(seed, temperature);
     read_runs();
 
+    // RUN_CFG resets to depth 1 and never holds 0
     run_cfg = '0;
+    run_cfg.depth = 3'd1;
     run_start = 1'b0;
     run_stop = 1'b0;
     kv_seed_len = '0;

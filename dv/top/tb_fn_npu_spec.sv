@@ -457,6 +457,36 @@ module tb_fn_npu_spec;
     return switch_arms != 0 && u_monitor.switches == switches_at_arm;
   endfunction
 
+  // With +tree, tree mode joins the random modes and every fourth configuration change writes a
+  // random legal TREE_SHAPE instead. +tree_weighted also picks tree mode in half of the RUN_CFG
+  // writes and gives each of them a new shape, so that the run sees trees of many shapes.
+  bit tree_changes = 1'b0;
+  bit tree_weighted = 1'b0;
+  int unsigned shape_changes = 0;
+  int unsigned tree_mode_writes = 0;
+
+  function automatic logic [31:0] random_shape();
+    logic [31:0] shape;
+    int children[8];
+    int n = $urandom_range(7, 1);
+    shape = 32'(n);
+    foreach (children[i]) children[i] = 0;
+    children[0] = 1;
+    for (int i = 2; i <= n; i++) begin
+      int parent;
+      do parent = $urandom_range(i - 1); while (children[parent] >= 4);
+      children[parent]++;
+      shape[4*i+:3] = 3'(parent);
+    end
+    return shape;
+  endfunction
+
+  // Launch regions for the monitor, which judges the reads of tree steps by them
+  always @(posedge clk) begin
+    if (rst_n && u_dut.launch_valid && u_dut.launch_ready)
+      u_monitor.note_launch(int'(u_dut.launch.ctx), u_dut.launch.step);
+  end
+
   task automatic random_scenario();
     int pick;
     bit armed;
@@ -468,16 +498,41 @@ module tb_fn_npu_spec;
     // Every fault reruns a step, so each context gets a few errors and then configuration changes
     if (pick >= 6 && injected[pick>=8?0 : 1] >= ErrorsPerContext) pick = 0;
 
-    // The first change arms the other draft model, so that a switch reaches the ports early
+    // The first change arms the other draft model, so that a switch reaches the ports early. A
+    // weighted tree run enters tree mode at the second change.
     if (switch_arms == 0) pick = 4;
-    if (pick < 4) begin
+    else if (tree_weighted && tree_mode_writes == 0) pick = 0;
+    else if (tree_weighted && u_monitor.switches == 0 && switch_arms < 4) begin
+      // An arm taken at the draft's first launch shows no switch, so the weighted run arms again
+      // until one is seen
+      logic [31:0] arm;
+      host.read_value(CtxBank[1] + CtxArm, arm);
+      if (!arm[0]) pick = 4;
+    end
+    if (tree_changes && pick == 3) begin
+      logic [31:0] shape = random_shape();
+      host.write_ok(RegTreeShape, shape);
+      host.read_expect(RegTreeShape, shape, '1, RespOkay, "TREE_SHAPE read back during the run");
+      shape_changes++;
+      $display("%0d: TREE_SHAPE 0x%08h", cycle, shape);
+    end else if (pick < 4) begin
       // While an armed draft model has not reached the ports, only the modes that run the draft,
       // so that the switch is taken before the run ends
-      int mode = switch_waiting() ? $urandom_range(2, 1) : $urandom_range(2);
+      int last = tree_changes ? 3 : 2;
+      int mode = switch_waiting() ? $urandom_range(last, 1) : $urandom_range(last);
       int depth = $urandom_range(7, 1);
+      if (tree_weighted && ($urandom_range(1) == 1 || tree_mode_writes == 0)) mode = 3;
       host.write_ok(RegRunCfg, mode | depth << 4);
       config_changes++;
       $display("%0d: RUN_CFG mode %0d depth %0d", cycle, mode, depth);
+
+      if (mode == 3) tree_mode_writes++;
+      if (mode == 3 && tree_weighted) begin
+        logic [31:0] shape = random_shape();
+        host.write_ok(RegTreeShape, shape);
+        shape_changes++;
+        $display("%0d: TREE_SHAPE 0x%08h", cycle, shape);
+      end
     end else if (pick < 6) begin
       arm_draft(3 - armed_draft, armed);
       if (armed) begin
@@ -696,6 +751,12 @@ module tb_fn_npu_spec;
   reject0_t reject0_seen[$];
   int unsigned reject0_attempts = 0;
   int unsigned reject0_hits = 0;
+
+  // With +squash_fault, the draft's held NMS bursts that have not started answer SLVERR from the
+  // cycle of each squash request, so their errors arrive with the squashed epoch
+  bit squash_fault = 1'b0;
+  int unsigned squash_faults_caused = 0;
+  int unsigned squash_fault_squashes = 0;
   int reject0_verify = 0;
   bit reject0_watch = 1'b0;
   bit reject0_squash = 1'b0;
@@ -743,6 +804,14 @@ module tb_fn_npu_spec;
       reject0_now.model = draft_model();
       reject0_now.run_ended = 1'b0;
       reject0_hit_pulse = reject0_now.nms_open != 0 && reject0_now.writes_open != 0;
+      if (squash_fault) begin
+        int unsigned failed;
+        failed = 0;
+        for (int m = 1; m < int'(models); m++)
+        failed += u_nms.fail_held(nms_lo[m], nms_hi[m], RespSlverr);
+        squash_faults_caused += failed;
+        if (failed != 0) squash_fault_squashes++;
+      end
     end
   end
 
@@ -987,8 +1056,29 @@ module tb_fn_npu_spec;
   int switch_first_id = 0;
   int unsigned switch_base_switches = 0;
 
-  // Register port and launch in one block, so their cycles compare exactly
+  // Events of tb_fn_npu_load_restart's placements
+  longint load_start_at = -1;
+  longint load_done_at = -1;
+  longint load_hist_aw_at = -1;
+  longint load_squash_at = -1;
+  bit load_squash_pending = 1'b0;
+  longint load_commit_at = -1;
+
+  // Register port, launch and load events in one block, so their cycles compare exactly. A block
+  // of its own would move the random seeds of every process declared after it.
   always @(posedge clk) begin
+    if (rst_n && scenario == "load_restart") begin
+      if (u_dut.prog_load_valid[1] && u_dut.prog_load_ready[1]) load_start_at = longint'(cycle);
+      if (u_dut.prog_load_done[1]) load_done_at = longint'(cycle);
+      if (lpw_req.aw_valid && lpw_rsp.aw_ready && lpw_req.aw.id.client == ClientHistory) begin
+        load_hist_aw_at = longint'(cycle);
+      end
+      if (u_dut.squash_req[1]) begin
+        load_squash_at = longint'(cycle);
+        load_squash_pending = u_dut.u_spec.draft_state.switch_pending;
+      end
+      if (u_dut.token_commit) load_commit_at = longint'(cycle);
+    end
     if (rst_n) begin
       if (lite.req.aw_valid && lite.rsp.aw_ready) begin
         if (lite.req.aw.addr == RegRunCtrl && lite.req.w.data[0]) switch_start_aw = longint'(cycle);
@@ -1873,6 +1963,285 @@ module tb_fn_npu_spec;
         cycle, armed_draft, u_monitor.step_position(t), u_monitor.step_tokens(t), model);
   endtask
 
+  // A draft program load that completes just before a rejection squash. While the random draft
+  // runs a step of a verify, the VQ copy is armed with the reads of its program held, the
+  // draft's first value ring held so that its step is still running at the commit, and the
+  // write response of the commit's history write held. Once that write is out, the program is
+  // let go, and the history write follows so that the squash request comes the set distance
+  // after the load's completion. The restart is then the switch's catch-up, measured like every
+  // other restart. The random draft is armed again before the next placement. The memory latency
+  // is fixed during a placement, so the distance is met to a few cycles.
+  localparam int unsigned LoadPlacements = 3;
+  localparam int unsigned LoadPlaceSlack = 8;
+  localparam int unsigned LoadWaitLimit = 20_000;
+  localparam int LoadWriteDue = 200;
+  localparam int RandomDraft = 1;
+  localparam int VqDraft = 2;
+
+  typedef struct {
+    int distance;
+    longint load_done;
+    longint squash;
+    bit pending;
+    longint last_response;
+    int restarted;
+    int model;
+    int position;
+    longint first_request;
+    int register_count;
+    int testbench_count;
+  } load_place_t;
+
+  load_place_t load_placed[$];
+  int unsigned load_attempts = 0;
+  int unsigned load_misses = 0;
+  int load_verify = 0;
+  int load_release_lead = 5;
+  addr_t load_prog_lo = '0;
+  addr_t load_prog_hi = '0;
+  addr_t load_hist_lo = '0;
+  addr_t load_hist_hi = '0;
+
+  // Program range of a draft model and the token history, from the case and the registers
+  task automatic load_ranges();
+    int fd;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] base_lo;
+    logic [31:0] base_hi;
+    logic [31:0] length;
+    logic [31:0] value;
+    fd = $fopen({case_dir, $sformatf("/draft%0d.txt", VqDraft)}, "r");
+    if (fd == 0) begin
+      fail($sformatf("no draft%0d.txt", VqDraft));
+      return;
+    end
+    base_lo = '0;
+    base_hi = '0;
+    length  = '0;
+    while ($fscanf(
+        fd, "%h %h", addr, data
+    ) == 2) begin
+      if (addr == CtxBank[1] + CtxProgBaseLo) base_lo = data;
+      if (addr == CtxBank[1] + CtxProgBaseHi) base_hi = data;
+      if (addr == CtxBank[1] + CtxProgLen) length = data;
+    end
+    $fclose(fd);
+    if (length == 0) fail("the VQ draft has no program length");
+    load_prog_lo = addr_t'({base_hi, base_lo});
+    load_prog_hi = load_prog_lo + addr_t'(length) * 16;
+    host.read_value(RegHistBaseLo, base_lo);
+    host.read_value(RegHistBaseHi, base_hi);
+    host.read_value(RegHistSizeLog2, value);
+    load_hist_lo = addr_t'({base_hi, base_lo});
+    load_hist_hi = load_hist_lo + (addr_t'(4) << value[4:0]);
+  endtask
+
+  task automatic load_hold(int model, bit hold);
+    hold_value_ring(model, hold);
+    if (hold) begin
+      u_lpddr.add_hold_range(load_prog_lo, load_prog_hi, 1'b1, 1'b0);
+      u_lpddr.add_hold_range(load_hist_lo, load_hist_hi, 1'b0, 1'b1);
+    end else begin
+      u_lpddr.release_hold_range(load_prog_lo, load_prog_hi);
+      u_lpddr.release_hold_range(load_hist_lo, load_hist_hi);
+    end
+  endtask
+
+  // Fixed latency without back-pressure or refresh. Data and responses stay out of order, so
+  // the held bursts block nothing else.
+  task automatic load_timing(bit fixed);
+    u_lpddr.set_latency(u_lpddr.MeanLatency, fixed ? 0 : u_lpddr.LatencySpread);
+    u_lpddr.set_backpressure(fixed ? 0 : u_lpddr.BackpressurePct);
+    if (fixed) u_lpddr.set_refresh(0, 0);
+    else u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
+  endtask
+
+  task automatic load_wait(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      if (irq === 1'b1 && i % 16 == 0) service_irq();
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic load_restart_scenario();
+    int t;
+    int distance;
+    bit armed;
+    longint unsigned start;
+    longint unsigned released;
+    longint commits_before;
+    load_place_t place;
+    logic [31:0] value;
+    if (load_placed.size() >= LoadPlacements) return;
+    if (!target_verifying() || !draft_running()) return;
+    t = u_monitor.step_of(0);
+    if (t == load_verify) return;
+    load_verify = t;
+    if (load_prog_hi == '0) load_ranges();
+
+    // The VQ copy accepts every draft, so the random draft is armed again first
+    if (draft_model() != RandomDraft) begin
+      arm_draft(RandomDraft, armed);
+      if (armed) begin
+        $display("%0d: random draft armed again during the verify at %0d", cycle,
+                 u_monitor.step_position(t));
+      end
+      return;
+    end
+
+    // Holds, then the arm that starts the load
+    distance = int'(load_placed.size()) * int'(u_lpddr.latency_mean) / 2;
+    load_timing(1'b1);
+    load_hold(RandomDraft, 1'b1);
+    load_start_at = -1;
+    load_done_at = -1;
+    load_hist_aw_at = -1;
+    load_squash_at = -1;
+    arm_draft(VqDraft, armed);
+    if (!armed) begin
+      load_hold(RandomDraft, 1'b0);
+      load_timing(1'b0);
+      return;
+    end
+    load_attempts++;
+    start = cycle;
+
+    // The verify's history write is out and held, with the load still waiting for its program
+    while ((load_hist_aw_at < longint'(start) || load_start_at < 0) && !done &&
+           cycle - start < HoldLimit) begin
+      load_wait(4);
+    end
+    if (load_hist_aw_at < longint'(start) || load_start_at < 0 || load_done_at >= 0) begin
+      $display("%0d: load placement %0d: no history write of the verify under the hold", cycle,
+               load_attempts);
+      load_hold(RandomDraft, 1'b0);
+      load_timing(1'b0);
+      load_misses++;
+      return;
+    end
+
+    // The load completes, and the commit lands so that the squash request follows the distance
+    // later. The write's response is first given time to be due, so only the hold delays it.
+    load_wait(LoadWriteDue);
+    u_lpddr.release_hold_range(load_prog_lo, load_prog_hi);
+    released = cycle;
+    while (load_done_at < 0 && cycle - released < LoadWaitLimit) load_wait(1);
+    if (load_done_at < 0) begin
+      fail("the held draft program never loaded");
+      load_hold(RandomDraft, 1'b0);
+      load_timing(1'b0);
+      return;
+    end
+    while (longint'(cycle) < load_done_at + distance - load_release_lead) load_wait(1);
+    commits_before = load_commit_at;
+    u_lpddr.release_hold_range(load_hist_lo, load_hist_hi);
+    released = cycle;
+    while (load_squash_at < longint'(released) && !(load_commit_at != commits_before &&
+                                                     cycle > load_commit_at + 4) &&
+           cycle - released < LoadWaitLimit) begin
+      load_wait(1);
+    end
+    if (load_squash_at >= longint'(released)) begin
+      load_release_lead = int'(load_squash_at - longint'(released));
+    end
+
+    // The squashed step's appends drain it a few cycles later
+    repeat ($urandom_range(40)) @(posedge clk);
+    hold_value_ring(RandomDraft, 1'b0);
+    if (load_squash_at < longint'(released)) begin
+      $display("%0d: load placement %0d: the commit squashed nothing", cycle, load_attempts);
+      load_timing(1'b0);
+      load_misses++;
+      return;
+    end
+    place.distance = distance;
+    place.load_done = load_done_at;
+    place.squash = load_squash_at;
+    place.pending = load_squash_pending;
+    if (place.squash <= place.load_done ||
+        place.squash - place.load_done < longint'(distance) - longint'(LoadPlaceSlack) ||
+        place.squash - place.load_done > longint'(distance + LoadPlaceSlack)) begin
+      $display("%0d: load placement %0d: load done %0d cycles before the squash, aimed at %0d",
+               cycle, load_attempts, place.squash - place.load_done, distance);
+      load_timing(1'b0);
+      load_misses++;
+      return;
+    end
+
+    // Restarted step, at the ports and by LAST_RESTART
+    place.restarted = 0;
+    start = cycle;
+    while (place.restarted == 0 && !done && cycle - start < LoadWaitLimit) begin
+      int id = u_monitor.step_of(1);
+      if (id != 0 && u_monitor.step_start(id) >= place.squash) place.restarted = id;
+      else load_wait(1);
+    end
+    load_wait(200);
+    load_timing(1'b0);
+    if (place.restarted == 0) begin
+      fail($sformatf("load placement at %0d cycles: no restarted draft step", distance));
+      return;
+    end
+    place.model = u_monitor.st_model[place.restarted];
+    place.position = u_monitor.step_position(place.restarted);
+    place.last_response = u_monitor.step_previous_response(place.restarted);
+    place.first_request = u_monitor.step_start(place.restarted);
+    host.read_value(RegLastRestart, value);
+    place.register_count  = int'(value);
+    place.testbench_count = expected_restart;
+    load_placed.push_back(place);
+    $display(
+        "%0d: load done %0d cycles before the squash request (switch %s), restarted step %0d runs model %0d at %0d, LAST_RESTART %0d, testbench %0d, first data request %0d cycles after the last write response",
+        cycle, place.squash - place.load_done, place.pending ? "pending" : "not pending",
+        place.restarted, place.model, place.position, place.register_count, place.testbench_count,
+        place.first_request - place.last_response);
+  endtask
+
+  task automatic load_restart_results();
+    foreach (load_placed[i]) begin
+      load_place_t r = load_placed[i];
+      $display(
+          "MEASURE load_restart distance %0d: load done %0d cycles before the squash request and %0d before the last write response, LAST_RESTART %0d, testbench %0d, first data request %0d",
+          r.distance, r.squash - r.load_done, r.last_response - r.load_done, r.register_count,
+          r.testbench_count, r.first_request - r.last_response);
+      if (!r.pending) begin
+        fail($sformatf(
+             "load %0d cycles before the squash: no switch pending at the squash",
+             r.squash - r.load_done
+             ));
+      end
+      if (r.model != VqDraft) begin
+        fail($sformatf(
+             "restart after the load: step %0d runs model %0d, expected the new %0d",
+             r.restarted,
+             r.model,
+             VqDraft
+             ));
+      end
+      if (r.register_count != r.testbench_count) begin
+        fail($sformatf(
+             "LAST_RESTART %0d after the load, the testbench counts %0d",
+             r.register_count,
+             r.testbench_count
+             ));
+      end
+      if (r.register_count > int'(RestartBudget) || r.testbench_count > int'(RestartBudget)) begin
+        fail($sformatf(
+             "restart %0d cycles after the last write response with the load done %0d cycles before the squash, over %0d",
+             r.testbench_count,
+             r.squash - r.load_done,
+             RestartBudget
+             ));
+      end
+    end
+    $display("MEASURE load_restart %0d of %0d placements in %0d attempts, %0d missed",
+             load_placed.size(), LoadPlacements, load_attempts, load_misses);
+    if (load_placed.size() < LoadPlacements) begin
+      fail($sformatf("%0d of %0d load placements made", load_placed.size(), LoadPlacements));
+    end
+  endtask
+
   // LM head of the target at the ports: from the first request of its weight stream in a step
   // to that step's token-history write. The same case runs greedy and then stochastic from
   // reset, target-only and with fixed memory timing, so the runs differ only in the race.
@@ -2470,6 +2839,31 @@ module tb_fn_npu_spec;
     zero_writes++;
   endtask
 
+  // Every failed burst was dropped and counted for the draft alone, and PERF_CTRL clears both.
+  // FAULT_INFO of both contexts is checked clear at done.
+  task automatic check_squash_faults();
+    logic [31:0] value[2];
+    longint unsigned start = cycle;
+    while (draft_nms_open() != 0 && cycle - start < 20_000) @(posedge clk);
+    repeat (20) @(posedge clk);
+    for (int c = 0; c < 2; c++) host.read_value(CtxBank[c] + CtxSquashFaults, value[c]);
+    $display(
+        "MEASURE squash_fault %0d failed draft reads over %0d squashes, SQUASH_FAULTS %0d and %0d",
+        squash_faults_caused, squash_fault_squashes, value[0], value[1]);
+    if (squash_faults_caused == 0) fail("no draft read was held at a squash request");
+    if (value[1] != squash_faults_caused) begin
+      fail($sformatf(
+           "draft SQUASH_FAULTS %0d, %0d failed reads met a squash", value[1], squash_faults_caused
+           ));
+    end
+    if (value[0] != 0) fail($sformatf("target SQUASH_FAULTS %0d, expected 0", value[0]));
+    host.write_ok(RegPerfCtrl, 32'h1);
+    for (int c = 0; c < 2; c++) begin
+      host.read_expect(CtxBank[c] + CtxSquashFaults, 32'h0, '1, RespOkay,
+                       "SQUASH_FAULTS after clear");
+    end
+  endtask
+
   task automatic run_case();
     string case_args;
     logic [31:0] value;
@@ -2505,6 +2899,8 @@ module tb_fn_npu_spec;
     if (scenario == "random") begin
       fault_expected = '{1'b1, 1'b1};
       armed_draft = 1;
+      tree_changes = $test$plusargs("tree") || $test$plusargs("tree_weighted");
+      tree_weighted = $test$plusargs("tree_weighted");
     end
     if (scenario == "switch_first_launch") begin
       switch_scenario();
@@ -2528,6 +2924,7 @@ module tb_fn_npu_spec;
         "depth_zero": depth_zero_scenario();
         "settings": settings_scenario();
         "switch_verify": switch_verify_scenario();
+        "load_restart": load_restart_scenario();
         "switch_first_launch": ;
         default: begin
           fail({"unknown scenario ", scenario});
@@ -2539,7 +2936,20 @@ module tb_fn_npu_spec;
 
     // Results
     if (abandoned) return;
-    host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
+
+    // A run that ends in tree mode may end with up to six accepted tokens pending, which the
+    // history holds and COMMITTED, the target's KV length, does not
+    if (tree_changes) begin
+      host.read_value(RegCommitted, value);
+      if (value > expected_committed || value + 6 < expected_committed) begin
+        fail($sformatf(
+             "COMMITTED %0d at done, the history holds %0d entries", value, expected_committed + 1
+             ));
+      end
+      $display("MEASURE random_tree %0d tokens pending at done", expected_committed - value);
+    end else begin
+      host.read_expect(RegCommitted, expected_committed, '1, RespOkay, "COMMITTED at done");
+    end
     host.read_expect(RegGenerated, expected_generated, '1, RespOkay, "GENERATED at done");
     host.read_expect(RegStatus, 32'h2, 32'h3, RespOkay, "STATUS at done");
     if (u_lpddr.compare_image({case_dir, "/history.img"}) != 0) begin
@@ -2629,6 +3039,7 @@ module tb_fn_npu_spec;
     end
     if (scenario == "reject0_inflight") begin
       reject0_results();
+      if (squash_fault) check_squash_faults();
       if (port_restarts == 0) fail("no restart measured at the ports after a held squash");
       if (port_restart_worst > longint'(RestartBudget)) begin
         fail($sformatf(
@@ -2665,6 +3076,7 @@ module tb_fn_npu_spec;
       if (switch_squashes == 0) fail("no squash met a pending draft model switch");
       if (restarts_read == 0) fail("no restart measured after a squash");
     end
+    if (scenario == "load_restart") load_restart_results();
     if (scenario == "switch_first_launch") begin
       $display("MEASURE switch %0d runs with the ARM at its distance from the first launch",
                switch_runs);
@@ -2679,12 +3091,21 @@ module tb_fn_npu_spec;
           faults[1]);
       if (faults[0] + faults[1] == 0) fail("no fault in the random run");
       if (u_monitor.switches == 0) fail("no draft model switch reached the ports");
+      if (tree_changes) begin
+        $display(
+            "MEASURE random_tree %0d RUN_CFG writes of tree mode, %0d TREE_SHAPE writes, %0d target and %0d draft tree steps",
+            tree_mode_writes, shape_changes, u_monitor.tree_steps[0], u_monitor.tree_steps[1]);
+        if (tree_mode_writes == 0 || shape_changes == 0)
+          fail("no tree mode or no TREE_SHAPE write among the random changes");
+        if (u_monitor.tree_steps[0] == 0) fail("no tree verify in the random run");
+      end
     end
   endtask
 
   initial begin
     int unsigned value;
     void'($value$plusargs("scenario=%s", scenario));
+    squash_fault = $test$plusargs("squash_fault");
     if ($value$plusargs("cycles=%d", value)) watchdog_limit = value;
     if ($value$plusargs("progress=%d", value)) progress_period = value;
     if ($value$plusargs("change_min=%d", value)) change_min = value;

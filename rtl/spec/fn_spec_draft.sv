@@ -13,9 +13,10 @@ module fn_spec_draft
     input logic rst_ni,
 
     // Run start
-    input logic              start_i,
-    input pos_t              seed_length_i,
-    input logic [DepthW-1:0] depth_i,
+    input logic                start_i,
+    input pos_t                seed_length_i,
+    input logic [  DepthW-1:0] depth_i,
+    input logic [PendingW-1:0] pending_i,
 
     // Program loads of the draft
     input logic draft_load_start_i,
@@ -26,9 +27,11 @@ module fn_spec_draft
     input logic                    plan_read_i,
     input logic                    plan_launch_i,
     input step_kind_e              plan_kind_i,
+    input logic                    plan_tree_i,
     input logic       [AheadW-1:0] ahead_i,
     input logic                    launch_i,
     input logic                    launch_switch_i,
+    input logic                    bank_hold_i,
     input pos_t                    launch_position_i,
     input pos_t                    launch_floor_i,
     input pos_t                    floor_i,
@@ -37,6 +40,8 @@ module fn_spec_draft
     // Running step
     input logic       retire_i,
     input step_kind_e run_kind_i,
+    input logic       run_tree_i,
+    input logic       run_level_step_i,
     input pos_t       run_position_i,
     input pos_t       run_finish_i,
     input token_t     result_i,
@@ -84,7 +89,7 @@ module fn_spec_draft
   assign keep_chain = record_i.parallel && record_i.full && front_active_q
       && front_depth_q == record_i.depth && (length_below_commit || guess_match);
   assign chain_wrong = commit_apply_i && record_i.parallel && !keep_chain && !length_below_commit;
-  assign draft_chain_step = run_kind_i == StepDraft;
+  assign draft_chain_step = run_kind_i == StepDraft && !run_tree_i;
   assign squash_o = chain_wrong && drafting_i && !draft_stale_q;
 
   // Any other commit marks a draft step in flight as stale, and withdraws one that is planned
@@ -114,13 +119,16 @@ module fn_spec_draft
     end
   end
 
-  // A launch of the draft takes a completed program load with it
-  logic switch_now;
-  logic [DepthW-1:0] depth_read;
+  // A launch of the draft takes a completed program load with it, unless a tree in progress holds
+  // the running bank. A round leaves room in the verify for the pending tokens.
+  logic switch_launch, switch_now;
+  logic [DepthW-1:0] depth_room, depth_read;
   logic settled;
 
+  assign switch_launch = launch_i && !bank_hold_i;
   assign switch_now = switch_pending_q || (draft_load_done_i && !draft_load_error_i);
-  assign depth_read = depth_i == '0 ? DepthW'(1) : depth_i;
+  assign depth_room = DepthW'(MaxDraftDepth) - DepthW'(pending_i);
+  assign depth_read = depth_i > depth_room ? depth_room : depth_i;
   assign settled = status_i.plan == PlanIdle && !status_i.busy && !status_i.aborted
       && !status_i.squashing;
 
@@ -141,7 +149,7 @@ module fn_spec_draft
     if (plan_read_i || plan_launch_i) begin
       draft_stale_d = 1'b0;
     end
-    if (plan_launch_i && plan_kind_i == StepDraft) begin
+    if (plan_launch_i && plan_kind_i == StepDraft && !plan_tree_i) begin
       if (!front_active_q) begin
         front_active_d = 1'b1;
         front_depth_d  = depth_read;
@@ -157,16 +165,28 @@ module fn_spec_draft
     if (draft_load_done_i && !draft_load_error_i) begin
       switch_pending_d = 1'b1;
     end
-    if (draft_load_start_i || launch_i) begin
+    if (draft_load_start_i || switch_launch) begin
       switch_pending_d = 1'b0;
     end
-    if (launch_i && !launch_switch_i && switch_now) begin
+    if (switch_launch && !launch_switch_i && switch_now) begin
       draft_stale_d = 1'b1;
       floor_due_d   = 1'b1;
     end
 
-    // Retirement
-    if (draft_retire) begin
+    // A tree starts from the root, so a chain drafted above it is dropped, and the valid length
+    // goes back to the root with it at the level-0 plan. A tree lost before its level-0 step
+    // retires, by a failed history read, then leaves nothing above c for the chain rules of
+    // whatever mode comes next, which plan from c only when no round is open.
+    if ((plan_read_i || plan_launch_i) && plan_tree_i) begin
+      front_active_d = 1'b0;
+      next_active_d  = 1'b0;
+    end
+    if (plan_read_i && plan_tree_i && limit_below_length) begin
+      draft_length_d = limit_i;
+    end
+
+    // Retirement. Level steps past level 0 append above the valid length and never raise it.
+    if (draft_retire && !run_level_step_i) begin
       draft_length_d = run_finish_i;
       if (draft_chain_step) begin
         draft_tokens_d[run_position_i[DraftSlotW-1:0]+DraftSlotW'(1)] = result_i;
@@ -279,6 +299,9 @@ module fn_spec_draft
   assign chain_running = status_i.busy && draft_chain_step && !draft_stale_q;
 
   `FN_ASSERT(next_after_front_a, next_active_q |-> front_active_q)
+  `FN_ASSERT(switch_not_held_a, launch_i && launch_switch_i |-> !bank_hold_i)
   `FN_ASSERT(chain_step_at_length_a, chain_running |-> run_position_i == draft_length_q)
+  // The register port refuses a depth of 0 and resets it to 1
+  `FN_ASSERT(depth_nonzero_a, depth_i != '0)
 
 endmodule

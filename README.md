@@ -29,39 +29,42 @@ LPDDR <-| fn_dma    | | fn_vqdec |  | fn_tensor  fn_vec  fn_rot |
 ```
 
 Every unit is built and runs at the top level. The block decodes bit-exactly
-against the reference model in target-only, sequential and adaptive parallel
-modes, and at each size limit of the specification. The design is described
+against the reference model in target-only, sequential, adaptive parallel and
+tree modes, and at each size limit of the specification. The design is described
 in the Felting-NPU interface specification, Numerics, Microarchitecture (with
 a page per unit) and Verification, all under `doc/`, and the review of the
 plan in Design review.
 
-## Release 1.0
+## Releases and sign-off
 
 Release 1.0 is commit `96125f7b322d` on main, the block without stochastic
-sampling, on which `.ci/run` passes from a clean clone. `fn_npu` holds no logic of its own beyond a few gates between unit
-ports, so the release is laid out unit by unit from one set of shared layout
-settings, and `make synth` times the paths between units at full size. Nine of
-the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`, `fn_vqdec`,
-`fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`) reached GDS and meet 2.6 ns at WC
-and BC with no DRC fault. The scratchpad `fn_spad` was not laid out, at full
-size or reduced, and no whole-block layout was made. Every unit's synthesized
-netlist is proved equal to its RTL, whole or part by part, except one part of
-the tensor engine (`fn_tensor_wfetch`) and the controller `fn_spec`, whose
-proof predates its history window. The proofs of the units whose logic did not
-change since (`fn_fault`, `fn_sched`, `fn_dma`, `fn_vqdec`, `fn_spad`,
-`fn_rot`) were made before the known-value checks gained their lane inputs,
-which only assertions read. The routed netlists of `fn_fault`, `fn_regs`,
-`fn_sched`, `fn_vqdec` and `fn_dma` are proved, and those of `fn_spec`,
-`fn_vec`, `fn_rot` and `fn_tensor` are not. The whole-design
-synthesis misses the clock before layout repair. The known issues below give
-each miss with its reason.
+sampling, on which `.ci/run` passes from a clean clone. After it the tree adds
+stochastic sampling, the first item of the later work, and then tree drafts,
+the second. The draft proposes up to seven nodes in a tree of at most four
+children per node and one target step verifies them all. Tree drafts change
+the controller (tree state, path walk, pending tokens, four ranks in the
+argmax), the register port (TREE_SHAPE and RUN_CFG mode 3), the scheduler
+(program bank held through a tree), and the DMA and vector unit, which take
+each lane's position and visibility from the step's region.
 
-After release 1.0 the tree adds stochastic sampling, the first item of the
-later work. It changes the controller, the register port and the tensor
-engine's drain, and the tensor engine's weight fetch no longer keeps the
-constant low bits of its lane pointers. The controller, the register port, the
-vector unit and the tensor engine were laid out and proved again on this tree,
-and the table below gives those figures.
+`fn_npu` holds no logic of its own beyond a few gates between unit ports, so
+the block is laid out unit by unit from one set of shared layout settings, and
+`make synth` times the paths between units at full size. Every unit is laid
+out against one port budget: 0.30 T on inputs and outputs for setup, and for
+hold 0.05 T plus the launching side's clock insertion on inputs (30 ps, 250 ps
+in the scratchpad) and 0.02 T on outputs ("Layout" in Microarchitecture). On
+this tree nine of the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`,
+`fn_vqdec`, `fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`) reach GDS and meet
+2.6 ns at WC and BC with no DRC fault. The scratchpad `fn_spad` was not laid
+out, at full size or reduced, and no whole-block layout was made. Every unit's
+synthesized netlist is proved equal to its RTL, whole or part by part, except
+one part of the tensor engine (`fn_tensor_wfetch`), and the proof of `fn_spad`
+at full size was made before the known-value checks gained their lane inputs,
+which only assertions read. The routed netlists of `fn_fault`, `fn_regs`,
+`fn_sched`, `fn_vqdec`, `fn_dma`, `fn_spec` and `fn_rot` are proved, and
+those of `fn_vec` and `fn_tensor` are not. The whole-design synthesis misses
+the clock before layout repair. The known issues below give each miss with
+its reason.
 
 ## Features
 
@@ -83,15 +86,21 @@ and the table below gives those figures.
 - Rotation unit: block floating point with 20 fraction bits, a 2^1 to 2^6
   FWHT, an order-m stage (m up to 32) from a loaded ±1 matrix, two overlapped
   passes over up to 16,384 channels and per-token INT8 quantization.
-- Speculation controller with target-only, sequential and adaptive parallel
-  drafting (draft depth 1 to 7), squash requests, KV rollback and the draft's
-  window floor on a draft model switch.
+- Speculation controller with target-only, sequential, adaptive parallel and
+  tree drafting (draft depth 1 to 7, trees of up to 7 nodes and 4 children
+  per node), squash requests, KV rollback and the draft's window floor on a
+  draft model switch.
+- Tree drafts: the draft keeps its best four tokens per lane and builds the
+  tree one level per draft step, the target verifies every node in one step
+  with a per-lane visibility of the step's KV region, and accepted tokens off
+  the main chain are carried as pending target tokens into the next step.
 - Stochastic sampling as a run setting: every token is drawn from
   softmax(x/T) by a Gumbel race with keyed noise (Threefry-2x32-20 and a
   fixed-point -ln(-ln u)) that target and draft share, so speculative decoding
   gives exactly the stream of target-only sampling in every mode.
 - Fault unit with a watchdog and a retry budget per context. An abort, squash
-  or fault restarts one context while the other keeps running.
+  or fault restarts one context while the other keeps running, and the faults
+  that a squash drops are counted per context (SQUASH_FAULTS).
 - Shadow registers armed per context, with layer, step and program classes.
 
 ## Measured results
@@ -117,34 +126,43 @@ of the requirements.
 | KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
-| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.8% of branches over the CI subset (total 99.1% and 98.7%), and every test plan cover point of the subset is hit | `make coverage-ci` |
+| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.9% of branches over 86 runs of the CI subset, measured before `tb_fn_spec_tree_withdraw` joined it (total 99.2% and 98.6%), and every test plan cover point of the subset is hit | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 101 rows: 84 killed, 15 proved equivalent, 2 waived, none open. 11 of them (M105 to M115) are in the sampling logic, 6 of those in control. M116 and M117 are two scratchpad rows that had left the table while their lines remained, now proved on the synthesized scratchpad | `make mutants-ci` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 112 rows: 93 killed, 17 proved equivalent, 2 waived, none open. 11 of them (M118 to M128) are in the tree logic (9 killed, 2 proved), 11 (M105 to M115) in the sampling logic | `make mutants-ci` |
 | CI run from a clean clone with an empty HOME | under 60 minutes on this machine | 27 minutes 46 seconds: lint 35 s, model tests 45 s, 237 test runs 794 s, elab 1 s, proofs 63 s, mutants 323 s, biased noise 30 s, coverage 368 s | `.ci/run` (`make ci`) |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
+| Restart after a rejection just after a draft program load, adaptive parallel mode, the load completing 5, 77 and 154 cycles before the squash request | within 100 cycles of the last write response | 14 cycles by LAST_RESTART, equal to the testbench's own count, in each placement, and the restarted draft's first read 20 cycles after the last write response (seeds 1 to 3) | `make test` (`tb_fn_npu_load_restart`) |
+| Faults that meet a squash, counted per context | SQUASH_FAULTS equals the faults dropped | 32 failing draft reads over 2 squashes per seed counted for the draft, 0 for the target, both 0 after PERF_CTRL clear (seeds 1 to 3) | `make test` (`tb_fn_npu_squash_fault`) |
 | Restart after a rejection in stochastic mode | within 100 cycles of the last write response | 20 cycles after the last write response at the ports in each held squash, at most 42 by LAST_RESTART after every squash of the stochastic runs | `make test` (`tb_fn_npu_stoch_restart`, `tb_fn_npu_stoch_*`) |
 | LM head cycles, stochastic against greedy, same layer (vocabulary 4,096, hidden 512) | at most 1% more | 74,779 against 74,698 cycles over three steps (0.11% more) | `make test` (`tb_fn_npu_stoch_lm_head`) |
 | Acceptance at T = 1 against the coupling's exact value | within the coupling's expectation | VQ copy 9 of 9 (coupling 1.0000); random draft 4 of 14 in sequential mode against 3.90 ± 1.98 expected, 11 of 28 against 11.21 ± 2.59 in the 40-token run | `make test` (`tb_fn_npu_stoch_seq_vq`, `tb_fn_npu_stoch_seq_random`), `make test-long` (`tb_fn_npu_stoch_seq_random_long`) |
 | Race against softmax(x/T) at the controller, 200,000 draws each, chi-square at 0.001 (critical 24.32, 7 degrees of freedom) | pass at three temperatures | 11.74 (1/T = 0.5), 10.11 (1/T = 1), 6.28 (1/T = 2); a deliberately biased noise table in a copy of the RTL fails all three (217, 789, 1,221) | `make test` (`tb_fn_spec_stoch_chi_*`), `make noise-bias` |
 | Acceptance at the controller against the exact coupling probability | within three standard deviations | 0.71539 over 34,349 trials against 0.71685 (0.6 standard deviations) | `make test` (`tb_fn_spec_stoch_accept`) |
 | Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
-| Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 190.0 ps (WC) and 726.6 ps (BC), hold slack 13.7 ps (WC) and 7.2 ps (BC), 0 DRC faults, 119,338 cells, 37,378 um² | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 415.3 ps (WC) and 1,230.6 ps (BC), hold slack 29.9 ps (WC) and 4.4 ps (BC), 0 DRC faults, 169,091 cells, 22,275 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
-| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 490.0 ps (WC) and 749.0 ps (BC), hold slack 57.3 ps (WC) and 15.3 ps (BC), 0 DRC faults, 57,793 cells, 8,322 um², with the run-settings group | `make pnr-fn_regs` |
-| Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 700.4 ps (WC) and 848.1 ps (BC), hold slack 60.0 ps (WC) and 17.2 ps (BC), 0 DRC faults, 1,817 cells, 220 um² | `make pnr-fn_fault` |
-| Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 788.1 ps (WC) and 1,323.7 ps (BC), hold slack 57.9 ps (WC) and 3.1 ps (BC), 0 DRC faults, 84,999 cells, 26,210 um² | `make pnr-fn_vqdec` |
-| Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 257.3 ps (WC) and 691.5 ps (BC), hold slack 38.7 ps (WC) and 8.6 ps (BC), 0 DRC faults, 141,607 cells, 22,607 um² | `make pnr-fn_dma` |
-| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 232.8 ps (WC) and 803.8 ps (BC), hold slack 48.2 ps (WC) and 14.0 ps (BC), 0 DRC faults, 420,251 cells, 61,335 um² | `make pnr-fn_vec` |
-| Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 325.4 ps (WC) and 666.6 ps (BC), hold slack 33.3 ps (WC) and 12.8 ps (BC), 0 DRC faults, 354,353 cells, 63,497 um², at 35% core utilization. At 40% the run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
-| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met: setup slack 328.2 ps (WC) and 1,007.8 ps (BC), hold slack 52.4 ps (WC) and 8.6 ps (BC), 0 DRC faults, 646,209 cells, 88,549 um², with the drain RAMs placed by script | `make pnr-fn_tensor` |
-| Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in two attempts: the full-size run was stopped in global placement for lack of time and memory, and a layout-only top with one macro per bank (80 macros) stopped in global routing with 1.4 million tracks of overflow after hold repair reached its buffer limit (5,550 endpoints short, -306 ps worst). Its synthesized netlist is proved equal to its RTL | `make pnr-fn_spad`, `make pnr-fn_spad_reduced` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_spec`, `fn_regs`, `fn_sched`, `fn_vqdec`, `fn_dma` and `fn_spad` proved. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4), `fn_rot` (75) and `fn_vec` (53, 156 s) proved in every part, `fn_tensor` in 48 of its 49 parts, with the MAC cell (5 s) and the array with the cells as boxes (23 s) | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault`, `fn_regs` (25 s, with the run-settings group), `fn_sched`, `fn_vqdec` and `fn_dma` proved, `fn_spec` (221 s) and `fn_rot` (130 s) proved, `fn_vec` no answer within 3,000 s, `fn_tensor` no answer within 1,800 s | `make eq-routed-UNIT` |
-| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass (`fn_sched`, `fn_spec`, `fn_fault`, `fn_regs`, `fn_vqdec`, seed 1), 1,644 to 185,254 cycles checked per unit | `make gatesim` |
+| Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the tree drafts and the bank hold: setup slack 160.5 ps (WC) and 766.5 ps (BC), hold slack 19.4 ps (WC) and 6.1 ps (BC), 0 DRC faults, 120,346 cells, 37,821 um² | `make pnr-fn_sched` |
+| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the tree drafts: setup slack 405.5 ps (WC) and 1,228.9 ps (BC), hold slack 36.4 ps (WC) and 4.8 ps (BC), 0 DRC faults, 212,882 cells, 28,248 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
+| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with TREE_SHAPE and SQUASH_FAULTS: setup slack 625.3 ps (WC) and 849.7 ps (BC), hold slack 58.8 ps (WC) and 15.6 ps (BC), 0 DRC faults, 57,371 cells, 8,325 um² | `make pnr-fn_regs` |
+| Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the dropped faults counted per context: setup slack 659.5 ps (WC) and 835.1 ps (BC), hold slack 61.8 ps (WC) and 17.8 ps (BC), 0 DRC faults, 1,676 cells, 202 um² | `make pnr-fn_fault` |
+| Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the stale errors reported per context: setup slack 691.8 ps (WC) and 1,285.0 ps (BC), hold slack 60.1 ps (WC) and 12.9 ps (BC), 0 DRC faults, 84,206 cells, 26,245 um². One hold buffer's output slew is 6.6 ps over the 320 ps limit | `make pnr-fn_vqdec` |
+| Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the gather by lane position and the KV window from the lowest lane position: setup slack 87.3 ps (WC) and 718.0 ps (BC), hold slack 38.8 ps (WC) and 6.3 ps (BC), 0 DRC faults, 141,883 cells, 22,493 um². The worst path at WC ends at the KV window's new start register in a read generator | `make pnr-fn_dma` |
+| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the region softmax and the launch insertion in the input budget: setup slack 327.0 ps (WC) and 804.3 ps (BC), hold slack 39.1 ps (WC) and 13.3 ps (BC), 0 DRC faults, 410,549 cells, 60,646 um², 18 minutes with synthesis | `make pnr-fn_vec` |
+| Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the launch insertion in the input budget: setup slack 263.9 ps (WC) and 721.7 ps (BC), hold slack 41.1 ps (WC) and 12.8 ps (BC), 0 DRC faults, 349,821 cells, 63,425 um², at 35% core utilization, 12 minutes with synthesis. At 40% an earlier run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
+| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the drain's value delay as one register and the launch insertion in the input budget: setup slack 174.2 ps (WC) and 920.7 ps (BC), hold slack 45.0 ps (WC) and 6.8 ps (BC), 0 DRC faults, 647,925 cells, 89,015 um², with the drain RAMs placed by script, 12 minutes with synthesis | `make pnr-fn_tensor` |
+| Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_regs`, `fn_vqdec`, `fn_dma` and `fn_spad` proved, and `fn_sched` (52 s) and `fn_spec` (402 s) on this tree. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4) and `fn_rot` (75) proved in every part, `fn_vec` in all 53 with the region softmax (168 s of proofs, 4 minutes with its synthesis), `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (5 s), `fn_regs` (36 s), `fn_vqdec` (33 s), `fn_dma` (54 s), `fn_sched` (49 s) and `fn_spec` (416 s) proved on this tree, `fn_rot` (170 s, on its layout with the launch insertion) proved, `fn_vec` no answer within 3,000 s and `fn_tensor` none within 1,800 s, both on earlier layouts and not run on the current ones | `make eq-routed-UNIT` |
+| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on this tree, seed 1: `fn_sched` 64,718 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
-| Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +69.4 ps, 335,137 cells and 54,751 um², against the tensor engine's 79,165 um² | `make synth-fn_vec` |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. On this tree, with stochastic sampling: -103.6 ps over 17 endpoints (vector lanes 15, the tensor engine's weight fetch 1, the controller's noise 1), 1,704,140 cells, 934,054 um², 11.5 GB, layout estimate met with 268 ps. A run before the weight fetch change gave -78.2 ps over 2 endpoints | `make synth` |
+| Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +110.9 ps, 336,175 cells and 54,863 um² with the region softmax, against the tensor engine's 79,165 um² | `make synth-fn_vec` |
+| Softmax over tree regions, four region slots of one position at two rows per cycle | bit-exact | bit-exact to the C model over 204 commands per seed (seeds 1 to 3), and one verify case of 440 values equal to the Python model | `make test` (`tb_fn_vec_region`) |
+| Draft LM head with four ranks per lane, 4,096 channels back to back, first beat to HANDOFF completion | at most 1% more cycles than a greedy one | 4,100 cycles greedy and 4,129 stochastic, one cycle more than the argmax of one rank (0.02%) | `make test` (`tb_fn_spec_race_lm_head`) |
+| Tree drafts, token stream against target-only decoding (greedy) or sampling (stochastic) with the same seed: chain, wide, deep with side leaves, side nodes with children and random shapes, with the VQ, random and coarse drafts | bit-exact, the three invariant monitors on | bit-exact in every tree run, 6 to 16 tokens a run in 71,023 to 746,192 cycles. The chain shape commits as sequential mode does. `tb_fn_npu_tree_side_vq` sees 4 off-chain acceptances, 3 pending lanes and 3 trimmed trees | `make test` (`tb_fn_npu_tree_*`) |
+| Draft acceptance in tree mode against the reference model | equal, run by run | ACCEPTED, REJECTED and the tree counts taken at the ports (verifies, trees, trimmed trees, off-chain acceptances, pending tokens) equal the model's in every tree run whose steps do not depend on timing, the retried verify after an AXI error included. After an AXI error in a level step and in the random-change runs only the stream and the port rules are checked | `make test` (`tb_fn_npu_tree_*`) |
+| Verify of a 7-node tree against an 8-token chain verify, same position | within 1% | 7,680 against 7,691 cycles at position 5 (0.14% fewer) | `make test` (`tb_fn_npu_tree_figure_verify`) |
+| Draft steps of a tree of height h | h | 15 draft steps for 3 trees of height 5, and h for every tree of the other tree runs | `make test` (`tb_fn_npu_tree_figure_height`) |
+| Accepted tokens per verify, 7-node tree against 7-node chain, with the coarse VQ draft | tree above chain, both equal to the model | 0.700 (7 over 10 verifies) for the deep tree against 0.333 (4 over 12) for the chain, both equal to the model's counts | `make test` (`tb_fn_npu_tree_figure_accept`) |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. On this tree, with stochastic sampling: -103.6 ps over 17 endpoints (vector lanes 15, the tensor engine's weight fetch 1, the controller's noise 1), 1,704,140 cells, 934,054 um², 11.5 GB, layout estimate met with 268 ps. A run before the weight fetch change gave -78.2 ps over 2 endpoints. With tree drafts: -81.2 ps over 32 endpoints (scheduler 30, vector lanes 2), 1,739,191 cells, 939,843 um², 12.1 GB, layout estimate met with 275 ps | `make synth` |
 
 ## Known issues
 
@@ -154,23 +172,21 @@ reads.
 
 | Item | Reason |
 |---|---|
-| Whole-design synthesis misses 2.6 ns before layout repair | -103.6 ps over 17 endpoints on this tree, and -208.6 ps over 145 endpoints on release 1.0, after two attempts (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector and rotation lanes, and a 32-bit ripple chain in the controller's switch gap, which the synthesis estimate of the layout, with buffers, meets with 250 ps. Units whose RTL did not change (the DMA) moved by up to 31 ps between runs, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
-| `fn_spad` not laid out | two attempts failed. The full-size run (224 macros) was stopped in global placement for lack of time and memory on the shared machine. A layout-only top with one macro per bank (`syn/fn_spad_reduced`, 80 macros, every bank, lane, request stage and arbiter kept) met setup after clock tree synthesis, but hold repair at the lane inputs stopped at its buffer limit, because the clock reaches the request stage 470 to 790 ps late against inputs timed to an ideal clock, and global routing of the crossbar between the macros was stopped with 1.4 million tracks of overflow ("Layout" in Scratchpad) |
-| `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers. The netlist of the same module synthesized alone proves in 26 s, so only the copy in the kept-hierarchy netlist is undecided ("Equivalence" in Verification) |
-| Routed netlists not proved for `fn_vec`, `fn_tensor`, `fn_spad` | `fn_vec` has no answer within 3,000 s (2,307 compare points left) and `fn_tensor` none within 1,800 s, the checker reading neither unit's synthesis stages as hints, and `fn_spad` has no routed netlist |
+| Whole-design synthesis misses 2.6 ns before layout repair | -81.2 ps over 32 endpoints with tree drafts, -103.6 ps over 17 endpoints with stochastic sampling, and -208.6 ps over 145 endpoints on release 1.0, after two attempts (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector and rotation lanes, a 32-bit ripple chain in the controller's switch gap, and with tree drafts a path of the scheduler from a draft queue's read pointer through two nets of 186 and 179 loads to the target's completion queue, which the scheduler alone meets with 206.5 ps in synthesis and 160.5 ps after layout. The synthesis estimate of the layout, with buffers, meets them (275 ps to spare with tree drafts, 250 ps on release 1.0). Units whose RTL did not change (the DMA) moved by up to 31 ps between runs, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
+| `fn_spad` not laid out | three attempts failed. The full-size run was stopped in global placement. The reduced top (`syn/fn_spad_reduced`, 80 macros) closed hold once its inputs were timed against the launching side's clock, but global routing overflows by 822,431 tracks: 48 ring banks converge on the four weight lanes' answer selects, nine write buses must reach every TB bank, and 11,439 nets must cross a line between the TB bank groups that has 11,437 tracks. The crossbar's structure has to change before it can route ("Layout" in Scratchpad) |
+| `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers (in the latest run, on the RTL with the drain's value delay as one register, its search ended at 501 s). The netlist of the same module synthesized alone proves in 26 s, so only the copy in the kept-hierarchy netlist is undecided ("Equivalence" in Verification) |
+| Routed netlists not proved for `fn_vec`, `fn_tensor`, `fn_spad` | on earlier layouts, `fn_vec` had no answer within 3,000 s (2,307 compare points left) and `fn_tensor` none within 1,800 s, the checker reading neither unit's synthesis stages as hints. Neither proof was run on the current layouts, and `fn_spad` has no routed netlist |
 | Synthesized `fn_rot`, `fn_vec` and `fn_tensor` proved part by part only | too large to prove whole, and the parts prove the netlist with the hierarchy kept, not the flat one that layout takes. For `fn_rot` the flat routed netlist is proved whole |
 | Gate-level simulation covers little of the whole design | only one short decode (two tokens, one layer of hidden 64) runs on the whole netlist, and the routed netlists are not simulated |
 | Layout power is not that of a test | the figures use the flow's default switching activity |
 | `make coverage` not run to its end | an instrumented decoding run takes over 35 minutes at `-O0`, so CI measures a subset without the top-level decoding, rotation, speculative and rate runs and their two cover points ("Coverage in CI" in Verification) |
-| Code no test reaches | `fn_tensor_drain` line 185, `fn_tensor_issue` lines 258 and 259, and the depth zero case of `fn_spec_draft`, which the register port never passes on |
-| Restart just after a draft program load | a squash that meets a pending draft model switch restarts as the switch's catch-up, fed from a history window read ahead from the load's completion (14 to 16 cycles in `tb_fn_npu_switch_verify`). A load that completes less than one LPDDR read latency before the restart still leaves it waiting for that read, over the 100-cycle budget, and no test places a load there |
 | Noise generator above its budget | the race runs five Threefry evaluations a beat, not four, because the eight consecutive entries of a beat fall into five counters when the first is odd and a beat carries one channel ("Sampling" in Numerics) |
-| Faults that meet a squash are invisible to the host | they carry the squashed epoch and are dropped like every old-epoch error, and the fault unit counts them but no register shows the count (`tb_fn_sched_squash_fault`) |
 | Rotation rate | the order-m stage has 128 adders, so a pass takes 2 / max(m, 8) 64-channel token blocks per cycle (0.071 at m = 28), and the two TB write lanes cap any pass at 0.25 ("Rate" in Rotation unit) |
 | Decompressor rate at small blocks | rows shorter than 2,048 / G input channels stream below full rate, because the codebook writer loads one beat at a time ("Rate" in Draft decompressor) |
 | Rotation overlaps | every pass width is a multiple of 2^k with k at least 1, so odd overlaps (1, 63, 65 channels) cannot be set, and the tests use 2, 62 and 66 |
 | Vector unit area above the aim of half the tensor engine's | the two FP32 multipliers of each lane are the largest part of the unit (`make synth-fn_vec`) |
-| Simulator internal fault in `tb_fn_dma` | now and then the simulator stops `tb_fn_dma` with an internal fault and runs on far slower, so the run can pass its time-out. The same seeds pass when run again |
+| Simulator internal fault in `tb_fn_dma` | now and then the simulator has stopped `tb_fn_dma` with an internal fault and run on far slower, so the run could pass its time-out. It did not recur in about 300 runs under heavy load, CPU quotas and each part of the testbench alone, so the case could not be reduced and the testbench is unchanged (Team tools, `tools/README.rst`) |
+| Restart after a draft load that starts while the token-history port is busy | no test places it. If the history window's first read waits at the load's start for an access that outlasts the load by more than one read latency, the switch's catch-up after a squash can still wait for that read ("Program switch" in Speculation controller) |
 
 ## Building and testing
 
@@ -183,8 +199,19 @@ make ci
 It runs `make lint`, `make model-test`, `make test`, `make elab`, `make
 formal`, `make mutants-ci`, `make noise-bias` and `make coverage-ci`, each also after an earlier
 one has failed, and prints a line per step. `.ci/run` first installs NumPy,
-ml-dtypes and pytest for the reference model into `build/venv`. The other
-targets:
+ml-dtypes and pytest for the reference model into `build/venv`.
+
+CI runs `.ci/run` in a fresh clone with a bare environment, in which only
+`PATH`, an empty `HOME` and `CI=true` can be relied on. The tools are found on
+`PATH` (the team tools listed in `tools/`, Verilator, slang, Verible,
+SymbiYosys, eqy and Rumur). The steps that read the ASAP7 platform of the
+layout flow (synthesis, layout, the equivalence targets, gate-level simulation
+and the scratchpad mutants proved by `make eq-mutant-fn_spad` in `make
+mutants-ci`) take it from `FLOW_HOME`, or from the flow's install path
+`/opt/orfs/flow` when `FLOW_HOME` is not set. Each of them first runs `make
+platform-check`, which stops with a message naming what is missing, and a
+mutant proof that could not run is listed as not run and fails the step. The
+other targets:
 
 | Target | What it does |
 |---|---|
