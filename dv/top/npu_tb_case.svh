@@ -53,6 +53,26 @@ task automatic read_expected_counts(output int unsigned committed, output int un
   ok = 1'b1;
 endtask
 
+// Register writes of a draft model from the case generator (draft1.txt, draft2.txt), without ARM
+task automatic write_draft_registers(int number, output bit ok);
+  int fd;
+  logic [11:0] addr;
+  logic [31:0] data;
+  ok = 1'b0;
+  fd = $fopen({case_dir, $sformatf("/draft%0d.txt", number)}, "r");
+  if (fd == 0) begin
+    fail($sformatf("no draft%0d.txt", number));
+    return;
+  end
+  while ($fscanf(
+      fd, "%h %h", addr, data
+  ) == 2) begin
+    host.write_ok(addr, data);
+  end
+  $fclose(fd);
+  ok = 1'b1;
+endtask
+
 // Register writes (W address data) and polls (P address mask value)
 task automatic apply_host_writes(string file);
   int fd;

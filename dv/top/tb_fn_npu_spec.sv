@@ -94,24 +94,13 @@ module tb_fn_npu_spec;
 
   // Arms the registers of a draft model written by the case generator (draft1.txt, draft2.txt)
   task automatic arm_draft(int number, output bit armed);
-    int fd;
-    logic [11:0] addr;
-    logic [31:0] data;
     logic [31:0] arm;
+    bit ok;
     armed = 1'b0;
     host.read_value(CtxBank[1] + CtxArm, arm);
     if (arm[0]) return;
-    fd = $fopen({case_dir, $sformatf("/draft%0d.txt", number)}, "r");
-    if (fd == 0) begin
-      fail($sformatf("no draft%0d.txt", number));
-      return;
-    end
-    while ($fscanf(
-        fd, "%h %h", addr, data
-    ) == 2) begin
-      host.write_ok(addr, data);
-    end
-    $fclose(fd);
+    write_draft_registers(number, ok);
+    if (!ok) return;
     host.write_ok(CtxBank[1] + CtxArm, 32'h1);
     armed = 1'b1;
   endtask
@@ -1114,33 +1103,17 @@ module tb_fn_npu_spec;
     u_lpddr.interleave = !steady;
   endtask
 
-  // Shadow registers of draft model 2, written without ARM
-  task automatic write_draft_shadow(int number);
-    int fd;
-    logic [11:0] addr;
-    logic [31:0] data;
-    fd = $fopen({case_dir, $sformatf("/draft%0d.txt", number)}, "r");
-    if (fd == 0) begin
-      fail($sformatf("no draft%0d.txt", number));
-      return;
-    end
-    while ($fscanf(
-        fd, "%h %h", addr, data
-    ) == 2) begin
-      host.write_ok(addr, data);
-    end
-    $fclose(fd);
-  endtask
-
   // One run up to the draft's first launch with the ARM d cycles after the START write
   task automatic switch_try(int d, bit first, output longint distance);
     longint unsigned wait_start;
+    bit written;
     if (!first) begin
       reset_dut();
       apply_host_writes("host.txt");
       for (int c = 0; c < 2; c++) host.write_ok(CtxBank[c] + CtxRetryBudget, RetryBudget);
     end
-    write_draft_shadow(2);
+    // Shadow registers of draft model 2, written without ARM
+    write_draft_registers(2, written);
     host.write_ok(RegIrqEnable, 32'h1F);
     steady_timing(1'b1);
     switch_start_aw = -1;

@@ -125,21 +125,9 @@ module tb_fn_npu_tree;
   endtask
 
   task automatic arm_draft(int number);
-    int fd;
-    logic [11:0] addr;
-    logic [31:0] data;
-    fd = $fopen({case_dir, $sformatf("/draft%0d.txt", number)}, "r");
-    if (fd == 0) begin
-      fail($sformatf("no draft%0d.txt", number));
-      return;
-    end
-    while ($fscanf(
-        fd, "%h %h", addr, data
-    ) == 2) begin
-      host.write_ok(addr, data);
-    end
-    $fclose(fd);
-    host.write_ok(CtxBank[1] + CtxArm, 32'h1);
+    bit ok;
+    write_draft_registers(number, ok);
+    if (ok) host.write_ok(CtxBank[1] + CtxArm, 32'h1);
   endtask
 
   // Launches of the run model (launches.txt)
