@@ -20,19 +20,7 @@ set block [ord::get_db_block]
 set tech [[ord::get_db] getTech]
 set dbu [$block getDbUnitsPerMicron]
 
-# Smallest value from start on, at which value + offset lies on a track
-proc on_track {start offset grid} {
-  set origin [lindex $grid 0]
-  set step [expr {[lindex $grid 1] - $origin}]
-  set miss [expr {($start + $offset - $origin) % $step}]
-  if {$miss < 0} {
-    set miss [expr {$miss + $step}]
-  }
-  if {$miss == 0} {
-    return $start
-  }
-  return [expr {$start + $step - $miss}]
-}
+source [file join [file dirname [info script]] .. layout tracks.tcl]
 
 # One macro per bank, found by the bank index in its name
 set banks [dict create]
