@@ -120,7 +120,8 @@ Registers
 
 The register port is AXI4-Lite with 32-bit registers on 4-byte addresses. A
 write with a strobe other than 4'b1111 is refused. Reads of write-only bits
-return zero. Each access gets one of these responses:
+return zero. Bits outside the listed fields must be written as zero, and the
+outcome of a non-zero value is free. Each access gets one of these responses:
 
 * OKAY for a legal access.
 * SLVERR for an unmapped address, a write to a read-only register, a partial
@@ -160,7 +161,8 @@ Global registers
      - RUN_CTRL
      - WO
      - bit 0 START starts a run if none is active (ignored otherwise). Bit 1
-       STOP ends the run after the steps in flight.
+       STOP ends the run after the steps in flight. START with STOP in one
+       write starts a run that ends at once, with no step.
    * - 0x00C
      - RUN_CFG
      - RW
@@ -187,7 +189,7 @@ Global registers
    * - 0x024
      - PROMPT_LEN
      - RW, stopped only
-     - number of prompt tokens in the history, 1 or more. Reset 1.
+     - [31:0] number of prompt tokens in the history, 1 or more. Reset 1.
    * - 0x028
      - COMMITTED
      - RO
@@ -201,7 +203,8 @@ Global registers
      - RO
      - [0] run active, [1] run done, [6:4] context 0 state, [10:8] context
        1 state (0 idle, 1 running, 2 squashing, 3 faulted, 4 parked).
-       Run done is set when a run ends and cleared when the next run starts.
+       A context reads running (1) while a step of it is planned or runs,
+       and idle (0) between steps. Run done is set when a run ends and cleared when the next run starts.
        Clearing IRQ_STATUS bit 0 leaves it set.
    * - 0x034
      - IRQ_STATUS
@@ -215,7 +218,9 @@ Global registers
    * - 0x03C
      - CTX_ABORT
      - WO
-     - bit c aborts context c (host abort, cause 13)
+     - bit c aborts context c (host abort, cause 13). Written while no run
+       is active it increments the context's epoch and records cause 13, and
+       the next START runs the context as usual.
    * - 0x040
      - PERF_CTRL
      - RW
@@ -224,8 +229,9 @@ Global registers
      - LAST_RESTART
      - RO
      - [15:0] cycles from the last data write response of the last squash
-       to the first issue of the restarted step, or from the abort when no
-       write response came after it, saturating at 65,535
+       to the first issue of a queue instruction of the restarted step, or
+       from the abort when no write response came after it, saturating at
+       65,535. History write responses do not count.
    * - 0x050 to 0x06C
      - CYCLES, MAC_BUSY, WEIGHTS, CB_READS
      - RO
@@ -309,8 +315,9 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x00C
      - ARM
      - WO bit 0, RO 3:0
-     - write bit 0 to arm. Read: [0] pending, [1] program loading, [2]
-       active bank valid, [3] active bank
+     - write bit 0 to arm. Read: [0] pending, [1] program loading, [2] a
+       runnable program: the active bank is valid or a loaded program waits
+       for the next launch, [3] active bank, which changes at that launch
    * - 0x010 to 0x01C
      - LSIZE0 to LSIZE3
      - layer
@@ -326,7 +333,7 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x02C
      - KV_SEED_LEN
      - stopped only
-     - KV length the context starts the run from (normally 0)
+     - [31:0] KV length the context starts the run from (normally 0)
    * - 0x030
      - KV_LEN
      - RO
@@ -348,11 +355,14 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x070
      - WDOG_LIMIT
      - direct
-     - cycles without issue or completion before a watchdog fault, 0 off
+     - [31:0] cycles without issue or completion before a watchdog fault, 0
+       off
    * - 0x074
      - RETRY_BUDGET
      - direct
-     - [7:0] relaunches allowed after faults before the context is parked
+     - [7:0] relaunches allowed after faults before the context is parked.
+       An abort that holds no fault relaunches the context whatever the
+       budget.
    * - 0x078
      - FAULT_INFO
      - RO
@@ -360,12 +370,12 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x07C, 0x080
      - FAULT_ADDR_LO, FAULT_ADDR_HI
      - RO
-     - address of the failing burst, or the program index for a decode fault
+     - address of the failing burst, or a program index (see `Faults`_)
    * - 0x084
      - CTX_STATUS
      - RO
-     - [2:0] state, [15:8] epoch, [16] active bank, [17] active bank valid,
-       [18] drained: every counter ``cnt[p][q]`` of the context is zero and
+     - [2:0] state, [15:8] epoch, [16] active bank and [17] runnable
+       program, as ARM bits 3 and 2, [18] drained: every counter ``cnt[p][q]`` of the context is zero and
        its four queues are empty, [22:19] queue empty: bit 19 + q set while
        queue q (0 LD, 1 DWL, 2 CMP, 3 ST) holds no instruction. Reset
        0x007C0000. See `Drain status`_.
@@ -432,7 +442,8 @@ Every register of class program, layer or step is a shadow register with its
 own dirty bit. A write sets the value and the dirty bit. Writing ARM bit 0
 takes the dirty registers into an armed set, clears the dirty bits and sets
 the pending bit. While pending is set, a write to any shadow register of that
-context, or to ARM, gets SLVERR. The armed set takes effect as follows:
+context, or to ARM, gets SLVERR. An ARM write with no dirty register changes
+nothing. The armed set takes effect as follows:
 
 * If the armed set holds PROG_BASE or PROG_LEN, the program is loaded into
   the context's idle program bank in the background. The whole armed set,
@@ -463,8 +474,8 @@ returned OKAY. A load with an error response leaves the bank invalid, records
 cause 10 in the context's FAULT_INFO with PROG_BASE in FAULT_ADDR, sets IRQ
 bit 1 + c and clears the pending bit without activating the armed set (so IRQ
 bit 6 + c stays clear). The running program is not aborted and carries on
-from its own bank. START requires a valid active bank for context 0, and for
-context 1 unless the mode is target-only. Otherwise START is ignored.
+from its own bank. START requires a runnable program (ARM bit 2) for context
+0, and for context 1 unless the mode is target-only. Otherwise START is ignored.
 
 A program whose armed set became active while the context was idle (armed
 before START or while parked) still waits for the context's next launch to
@@ -1198,10 +1209,13 @@ Squash and abort
 A squash or abort of context c proceeds in this order:
 
 1. Fetch stops, every unissued instruction of c is dropped and c's epoch is
-   incremented.
+   incremented. A squash whose step has already retired its END is answered
+   by that END. The epoch is then not incremented, and SQUASHES still counts
+   it.
 2. Engines abort c's instruction at their next safe point and report idle.
 3. The DMA drops c's unissued bursts, sends the write data of c's started
-   write bursts and waits for their responses.
+   write bursts and waits for their responses. A history write of the
+   target's commit in flight counts as a write of the target in steps 3 and 6.
 4. Read data, completions and errors with the old epoch are dropped as they
    arrive. Read data that arrived before step 1 and has not been written to
    a buffer yet is dropped too, except a word that the DMA had already
@@ -1210,9 +1224,13 @@ A squash or abort of context c proceeds in this order:
    it waiting to be written, its counters and ring pointers are cleared and
    the squash is done.
 6. The speculation controller sets the context's length to its valid length
-   and launches the restarted step. Its first instruction issues within 100
+   and launches the restarted step. After a squash by the speculation
+   controller, the restarted step's first queue instruction issues within 100
    cycles of the last write response of step 3, or of step 1 when no write
-   was outstanding.
+   was outstanding, plus one cycle for each fetch-stage instruction before the
+   first queue instruction. A relaunch after a fault or a host abort may first
+   wait for the target (sequential mode) and re-read its tokens from the token
+   history, and has no such bound.
 
 A squash and an abort of the same context that meet are merged into one.
 Only the speculation controller launches steps.
@@ -1220,19 +1238,74 @@ Only the speculation controller launches steps.
 Faults
 ~~~~~~
 
-The causes are listed in ``fault_cause_e``. A fault of context c records the
-cause, epoch and address in c's FAULT_INFO and FAULT_ADDR, sets IRQ bit 1 + c
-and aborts c. After the abort the controller relaunches c from its committed
-state while RETRY_BUDGET allows, and otherwise parks c (IRQ bit 3 + c). An
-abort uses one retry when any fault started it or was merged into it, however
-many there were, and a host abort alone uses none. A parked or faulted draft
-leaves the run in target-only mode, so tokens keep coming. A faulted target
-stops token output until its relaunch, and a parked target leaves the run
-active, with no tokens, until the host writes STOP. A token-history read that
-fails is issued again, and a failed history write faults the target with cause
-12, so its step runs again from the previous commit. The watchdog of a context
-counts cycles in which it has work queued or issued but neither issues nor
-completes anything, and faults the context when the count reaches WDOG_LIMIT.
+A fault of context c records the cause, epoch and address in c's FAULT_INFO
+and FAULT_ADDR, sets IRQ bit 1 + c and aborts c. After the abort the
+controller relaunches c from its committed state while RETRY_BUDGET allows,
+and otherwise parks c (IRQ bit 3 + c). An abort uses one retry when any fault
+started it or was merged into it, however many there were. A host abort
+records cause 13 and sets IRQ bit 1 + c as a fault does, but uses no retry, so
+an abort that holds no fault relaunches c whatever RETRY_BUDGET is. A parked
+or faulted draft leaves the run in target-only mode, so tokens keep coming. A
+faulted target stops token output until its relaunch, and a parked target
+leaves the run active, with no tokens, until the host writes STOP.
+
+The causes are these, with the rules of causes 1 to 6 in `Legality`_ and of 7
+and 8 in `Command model`_:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Meaning
+     - FAULT_ADDR
+   * - 1
+     - illegal opcode
+     - index of the instruction
+   * - 2
+     - illegal mask
+     - index of the instruction
+   * - 3
+     - illegal operand
+     - index of the instruction
+   * - 4
+     - TB window
+     - index of the instruction
+   * - 5
+     - loop nesting
+     - index of the instruction
+   * - 6
+     - program end
+     - index of the instruction
+   * - 7
+     - counter overflow
+     - index of the completing instruction
+   * - 8
+     - counter non-zero at END
+     - index of END
+   * - 9
+     - watchdog
+     - zero
+   * - 10
+     - SLVERR on a data burst or on the third token-history read in a row,
+       or any error on a program load (see `Program banks`_)
+     - address of the burst, PROG_BASE for a program load
+   * - 11
+     - DECERR on a data burst or on the third token-history read in a row
+     - address of the burst
+   * - 12
+     - error on the token-history write of a target commit
+     - address of the burst
+   * - 13
+     - host abort (CTX_ABORT)
+     - zero
+
+A token-history read that returns an error is issued again at most twice for
+the same step. The third error in a row faults the context that reads, with
+cause 10 for SLVERR and 11 for DECERR and FAULT_ADDR the address of the burst.
+A failed history write faults the target with cause 12, so its step runs
+again from the previous commit. The watchdog of a context counts cycles in
+which it has work queued or issued but neither issues nor completes anything,
+and faults the context when the count reaches WDOG_LIMIT.
 
 A fault that meets a squash or abort of its context carries the old epoch and
 is dropped like every old-epoch error, so it records nothing and aborts
