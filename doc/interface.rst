@@ -741,7 +741,11 @@ issues when ``cnt[p][q]`` is non-zero for every parent p in its wait mask, and
 issuing decrements each of those counters by one. When the instruction
 completes, ``cnt[q][c]`` is incremented for every child c in its signal mask.
 Completions are posted in program order within each queue. A completion that
-would take a counter above 15 faults the context with cause 7.
+would take a counter above 15 faults the context with cause 7. Each queue
+holds eight instructions, and fetch stops in program order at an instruction
+whose queue is full, so a producer must be fetched before the queues of the
+instructions waiting on it fill. A program that breaks this stalls until the
+watchdog fires (cause 9).
 
 What completion means for each queue:
 
@@ -986,8 +990,8 @@ The target processes the PROMPT_LEN prompt tokens, read from the history, in ste
 onwards, and its argmax at the last prompt position is the first generated
 token. It is appended to the history and Lt becomes PROMPT_LEN. While the
 prompt runs, COMMITTED follows the end of each retired prompt step (8, 16 and
-so on), which commits no token. In sequential and adaptive parallel mode the
-draft processes the prompt in the same way.
+so on), which commits no token. In sequential, adaptive parallel and tree
+mode the draft processes the prompt in the same way.
 
 Each step is launched by the speculation controller with its parameters:
 token count n (1 to 8), start position P, window floor F and the n token ids.
@@ -1026,9 +1030,10 @@ reached or STOP was written and the steps in flight have retired.
 
 The draft's valid length is kept in a register. Only a retired draft step
 raises it, to the end of its inputs, and a verify that rejects a draft token,
-or whose b differs from the draft's next token, clamps it to the new Lt. A
-switch of draft program sets the draft's window floor F to max(0, Lt - W) and
-its valid length to F. The draft catches up from its valid length.
+whose b differs from the draft's next token, or whose commit is cut short by
+MAX_TOKENS or EOS clamps it to the new Lt. A switch of draft program sets the
+draft's window floor F to max(0, Lt - W) and its valid length to F. The draft
+catches up from its valid length.
 
 In adaptive parallel mode the ACCEPTED, REJECTED and SQUASHES counts depend
 on the timing of the two contexts, while the token stream does not.
@@ -1091,13 +1096,13 @@ The draft builds the tree level by level:
 The target then verifies the tree in one step whose lanes are the pending
 tokens (below), the root and the nodes 1 to n in index order. With T(x) the
 target's token at node x (its argmax, or its sample), the controller walks
-from the root: at node x the child whose token equals T(x) is accepted, and
-the walk stops at a node where no child matches. The accepted path n1 .. na is
-appended to the history after c, followed by the bonus b = T(na), or T(root)
-when a = 0, which becomes the next input. ACCEPTED counts a and REJECTED
-n - a, with n the node count of the verified tree after trimming. A commit
-cut short by MAX_TOKENS or EOS keeps the first tokens of the path and bonus
-as in the other modes.
+from the root. At node x the lowest-numbered child whose token equals T(x) is
+accepted, and the walk stops at a node where no child matches. The accepted
+path n1 .. na is appended to the history after c, followed by the bonus b =
+T(na), or T(root) when a = 0, which becomes the next input. ACCEPTED counts a
+and REJECTED n - a, with n the node count of the verified tree after
+trimming. A commit cut short by MAX_TOKENS or EOS keeps the first tokens of
+the path and bonus as in the other modes.
 
 Entries are never moved. The root and main-chain nodes sit at slots equal to
 their positions, so the target's KV length becomes root + 1 + m, where m is
@@ -1131,10 +1136,11 @@ tree that is lost by a failed history read of its level-0 step, or dropped by
 the commit of a target step that ran while the draft was down. The next
 level-0 step recomputes the accepted path as catch-up tokens.
 
-Entering tree mode from adaptive parallel mode squashes the concurrent draft
-as a switch to sequential mode does. Leaving tree mode by a host write, by a
-faulted or parked draft or by a draft program switch keeps the pending tokens,
-and the draft catches up from its valid length by the usual rule. A tree in
+A change of mode requests no squash. Sequential mode verifies the drafts
+already made, and tree mode drops them when its level-0 step is planned.
+Leaving tree mode by a host write, by a faulted or parked draft or by a draft
+program switch keeps the pending tokens, and the draft catches up from its
+valid length by the usual rule. A tree in
 progress when the draft faults or is parked is dropped. A fault or abort in a
 draft level step relaunches the draft from its committed state and rebuilds
 the tree from level 0, whose new level-0 step computes the root again. A fault
