@@ -44,9 +44,12 @@ canonical one. Two examples:
 
 The compare unit reads subnormals as zero and treats -0 and +0 as equal. It
 reports a > b, a == b, or unordered when either input is a NaN, and returns
-the larger value, or a when they are equal. An argmax that keeps the running
-maximum in a and replaces it only when b is greater keeps the first index
-among equal values.
+the larger value, or a when they are equal. It returns the canonical NaN when
+the inputs are unordered, and a subnormal as a zero of its sign. An argmax
+that keeps the running maximum in a and replaces it only when b is greater
+keeps the first index among equal values. ``used_i`` marks a result that is
+kept. It qualifies only the simulation checks and leaves the outputs
+unchanged.
 
 Conversions use these rules:
 

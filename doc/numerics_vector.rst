@@ -219,7 +219,7 @@ Tables and constants
        - Hexadecimal
      * - ``INV_LN2``
        - rhu(2^29 x 64 / ln 2), 36 bits
-       - 49,564,579,478
+       - 49,570,624,150
        - 0xB8AA3B296
      * - ``C1``
        - rhu(2^31 x ln 2 / 64), 25 bits
