@@ -508,8 +508,7 @@ the lowest byte address), two to a 32-byte word.
    * - 117:114
      - signal mask: bit q names child queue q
    * - 113:0
-     - operands, laid out by the opcode's struct in ``fn_pkg``, the first
-       struct member at the most significant bits
+     - operands, laid out by opcode (see `Operand layouts`_)
 
 The queue of an instruction follows from its opcode.
 
@@ -519,7 +518,7 @@ The queue of an instruction follows from its opcode.
    * - Opcode
      - Name
      - Queue
-     - Operands (``fn_pkg`` struct)
+     - Operands
    * - 0x00
      - NOP
      - fetch
@@ -531,20 +530,20 @@ The queue of an instruction follows from its opcode.
    * - 0x02
      - LOOP
      - fetch
-     - ``loop_ops_t``: level (0 outer, 1 inner), count 1 to 65,535
+     - level (0 outer, 1 inner), count 1 to 65,535
    * - 0x03
      - ENDLOOP
      - fetch
-     - ``loop_ops_t``: level
+     - level
    * - 0x04
      - BASESET
      - fetch
-     - ``base_set_ops_t``: br[dest] = value
+     - br[dest] = value
    * - 0x05
      - BASEADD
      - fetch
-     - ``base_add_ops_t``: br[dest] = br[source] + increment (40-bit two's
-       complement, wrapping)
+     - br[dest] = br[source] + increment (40-bit two's complement,
+       wrapping)
    * - 0x06
      - LAYER
      - fetch
@@ -552,55 +551,273 @@ The queue of an instruction follows from its opcode.
    * - 0x10
      - LOAD2D
      - LD
-     - ``move_ops_t``: ext = br[base] + offset to TB
+     - ext = br[base] + offset to TB
    * - 0x11
      - GATHER
      - LD
-     - ``gather_ops_t``: one row per step token
+     - one row per step token
    * - 0x12
      - WLOAD
      - LD
-     - ``weight_load_ops_t``: weight stream into the WB ring
+     - weight stream into the WB ring
    * - 0x13
      - KVLOAD
      - LD
-     - ``kv_load_ops_t``: K or V window into the context's KVB ring
+     - K or V window into the context's KVB ring
    * - 0x18
      - DLOAD
      - DWL
-     - ``draft_load_ops_t``: draft weight stream from the NMS
+     - draft weight stream from the NMS
    * - 0x19
      - NMSCOPY
      - DWL
-     - ``nms_copy_ops_t``: NMS words into the TB
+     - NMS words into the TB
    * - 0x20
      - MATMUL
      - CMP
-     - ``matmul_ops_t``: tensor engine
+     - tensor engine
    * - 0x21
      - VECTOR
      - CMP
-     - ``vector_ops_t``: vector unit
+     - vector unit
    * - 0x22
      - ROTATE
      - CMP
-     - ``rotate_ops_t``: rotation unit
+     - rotation unit
    * - 0x23
      - HANDOFF
      - CMP
-     - ``handoff_ops_t``: hands the argmax results to the speculation
-       controller
+     - hands the argmax results to the speculation controller
    * - 0x30
      - STORE2D
      - ST
-     - ``move_ops_t``: TB to ext = br[base] + offset
+     - TB to ext = br[base] + offset
    * - 0x31
      - KVAPPEND
      - ST
-     - ``kv_append_ops_t``: K or V rows of the step's tokens into the ring
+     - K or V rows of the step's tokens into the ring
 
 Fetch-stage instructions are executed in the fetch stage and never reach a
 queue. Their masks must be zero.
+
+Operand layouts
+~~~~~~~~~~~~~~~
+
+The operands fill bits 113:0 of the instruction, and each layout below gives
+its members from bit 113 down. Reserved members must be zero (cause 3, or
+cause 5 for ``reserved_level``), and so must every operand bit of NOP, END and
+LAYER. A size operand (``k``, ``n`` and ``length``) takes 19 bits as `Size
+operands`_ gives. ``rows``, ``row_words`` and the ``words`` of WLOAD are plain
+counts, not size operands. A zero count moves nothing and completes at once.
+
+.. table:: LOOP and ENDLOOP
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:19   ``reserved``            95
+   18       ``level``               1
+   17:16    ``reserved_level``      2
+   15:0     ``count``               16
+   =======  ======================  =====
+
+.. table:: BASESET
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:44   ``reserved``            70
+   43:40    ``dest``                4
+   39:0     ``value``               40
+   =======  ======================  =====
+
+.. table:: BASEADD
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:48   ``reserved``            66
+   47:44    ``dest``                4
+   43:40    ``source``              4
+   39:0     ``increment``           40
+   =======  ======================  =====
+
+.. table:: LOAD2D and STORE2D
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:110  ``base``                4
+   109:78   ``offset``              32
+   77:63    ``tb_addr``             15
+   62:51    ``row_words``           12
+   50:39    ``rows``                12
+   38:15    ``ext_stride``          24
+   14:0     ``tb_stride``           15
+   =======  ======================  =====
+
+.. table:: GATHER
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:84   ``reserved``            30
+   83:80    ``base``                4
+   79:48    ``offset``              32
+   47:33    ``tb_addr``             15
+   32:21    ``row_words``           12
+   20:6     ``tb_stride``           15
+   5        ``index``               1
+   4:0      ``pitch_log2``          5
+   =======  ======================  =====
+
+.. table:: WLOAD
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:60   ``reserved``            54
+   59:56    ``base``                4
+   55:24    ``offset``              32
+   23:0     ``words``               24
+   =======  ======================  =====
+
+.. table:: KVLOAD
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:45   ``reserved``            69
+   44:41    ``base``                4
+   40:9     ``offset``              32
+   8        ``kind``                1
+   7:0      ``head_dim``            8
+   =======  ======================  =====
+
+.. table:: KVAPPEND
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:60   ``reserved``            54
+   59:56    ``base``                4
+   55:24    ``offset``              32
+   23       ``kind``                1
+   22:15    ``head_dim``            8
+   14:0     ``tb_addr``             15
+   =======  ======================  =====
+
+.. table:: DLOAD
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:109  ``reserved``            5
+   108:105  ``base``                4
+   104:73   ``index_offset``        32
+   72:49    ``codebook_offset``     24
+   48:30    ``k``                   19
+   29:11    ``n``                   19
+   10:5     ``block_lanes``         6
+   4:0      ``block_span_log2``     5
+   =======  ======================  =====
+
+.. table:: NMSCOPY
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:67   ``reserved``            47
+   66:63    ``base``                4
+   62:31    ``offset``              32
+   30:16    ``tb_addr``             15
+   15:0     ``words``               16
+   =======  ======================  =====
+
+.. table:: MATMUL
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:107  ``reserved``            7
+   106:92   ``act_addr``            15
+   91:77    ``act_scale_addr``      15
+   76:62    ``dest_addr``           15
+   61:46    ``scale``               16
+   45:27    ``k``                   19
+   26:8     ``n``                   19
+   7:6      ``weight_src``          2
+   5        ``weight_fmt``          1
+   4        ``group_mode``          1
+   3:2      ``scale_mode``          2
+   1:0      ``out_mode``            2
+   =======  ======================  =====
+
+.. table:: VECTOR
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:103  ``reserved``            11
+   102:98   ``func``                5
+   97:83    ``src_a``               15
+   82:68    ``src_b``               15
+   67:53    ``dest``                15
+   52:34    ``length``              19
+   33:2     ``imm``                 32
+   1:0      ``elem``                2
+   =======  ======================  =====
+
+.. table:: ROTATE
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:64   ``reserved``            50
+   63:49    ``src``                 15
+   48:34    ``dest``                15
+   33:19    ``work``                15
+   18:0     ``length``              19
+   =======  ======================  =====
+
+.. table:: HANDOFF
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:2    ``reserved``            112
+   1:0      ``kind``                2
+   =======  ======================  =====
+
+The coded members take these codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Member
+     - Codes
+   * - MATMUL ``weight_src``
+     - 0 WB ring, 1 KVB ring as K tiles, 2 KVB ring as V rows, 3 draft stream
+   * - MATMUL ``weight_fmt``
+     - 0 INT4, 1 INT8
+   * - MATMUL ``group_mode``
+     - 0 groups of 128 input channels, 1 one group of all K
+   * - MATMUL ``scale_mode``
+     - 0 weight scales from the stream, 1 from the TB table at
+       ``scale[14:0]``, 2 the FP16 immediate ``scale``
+   * - MATMUL ``out_mode``
+     - 0 FP32 rows to the TB at ``dest_addr``, 1 the context's argmax
+   * - VECTOR ``func``
+     - 0 RMSNORM, 1 ROPE, 2 SWIGLU, 3 SOFTMAX, 4 ADD, 5 QUANTIZE, 6 REQUANT,
+       7 TOFP16, 8 TOFP32, 9 TRANSPOSE, 10 COPY, 11 SCALE
+   * - VECTOR ``elem``
+     - 0 INT8, 1 FP16, 2 FP32
+   * - KVLOAD and KVAPPEND ``kind``
+     - 0 K, 1 V
+   * - GATHER ``index``
+     - 0 token id, 1 position
+   * - HANDOFF ``kind``
+     - 0 argmax results
 
 Base registers
 ~~~~~~~~~~~~~~
@@ -615,11 +832,21 @@ decode into the command.
 Size operands
 ~~~~~~~~~~~~~
 
-A size operand (``size_op_t``) is an immediate when ``indirect`` is 0. When it
-is 1, bits 2:0 of ``value`` select LSIZE0 to LSIZE3 (0 to 3), the attention
-window length of the step (4) or the step's token count n (5). The window
-length is ``P + n - max(F, P - W + 1)`` with P, n and F the step's position,
-token count and window floor and W = C - 16.
+A size operand is an immediate when ``indirect`` is 0. When it is 1, bits 2:0
+of ``value`` select LSIZE0 to LSIZE3 (0 to 3), the attention window length of
+the step (4) or the step's token count n (5), and the other bits of ``value``
+must be zero (cause 3). The window length is ``P + n - max(F, P - W + 1)``
+with P, n and F the step's position, token count and window floor and
+W = C - 16.
+
+.. table:: Size operand
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   18       ``indirect``            1
+   17:0     ``value``               18
+   =======  ======================  =====
 
 Loops
 ~~~~~
@@ -645,9 +872,8 @@ FAULT_ADDR.
    * - fetch-stage instructions have zero masks, and no instruction waits on
        or signals its own queue
      - 2 illegal mask
-   * - reserved operand bits are zero; every coded field holds a listed code
-       (``scale_mode`` 0 to 2, ``out_mode`` 0 or 1, VECTOR ``func`` 0 to 11 and
-       ``elem`` 0 to 2, HANDOFF ``kind`` 0); a size resolves to 1 or more;
+   * - reserved operand bits are zero; every coded field holds a code listed
+       in `Operand layouts`_; a size resolves to 1 or more;
        head_dim is 64 or 128; pitch_log2 is 5 or more; ext addresses and
        strides are 32-byte aligned (64-byte for NMS); WLOAD is in context 0 and
        DLOAD in context 1; MATMUL weight sources: WB only in context 0, draft
