@@ -204,8 +204,9 @@ Global registers
      - [0] run active, [1] run done, [6:4] context 0 state, [10:8] context
        1 state (0 idle, 1 running, 2 squashing, 3 faulted, 4 parked).
        A context reads running (1) while a step of it is planned or runs,
-       and idle (0) between steps. Run done is set when a run ends and cleared when the next run starts.
-       Clearing IRQ_STATUS bit 0 leaves it set.
+       and idle (0) between steps. Run done is set when a run ends and
+       cleared when the next run starts. Clearing IRQ_STATUS bit 0 leaves it
+       set.
    * - 0x034
      - IRQ_STATUS
      - RW1C
@@ -375,10 +376,11 @@ column says when a shadow register takes effect (see `Arming`_).
      - CTX_STATUS
      - RO
      - [2:0] state, [15:8] epoch, [16] active bank and [17] runnable
-       program, as ARM bits 3 and 2, [18] drained: every counter ``cnt[p][q]`` of the context is zero and
-       its four queues are empty, [22:19] queue empty: bit 19 + q set while
-       queue q (0 LD, 1 DWL, 2 CMP, 3 ST) holds no instruction. Reset
-       0x007C0000. See `Drain status`_.
+       program, as ARM bits 3 and 2, [18] drained: every counter
+       ``cnt[p][q]`` of the context is zero and its four queues are empty,
+       [22:19] queue empty: bit 19 + q set while queue q (0 LD, 1 DWL, 2
+       CMP, 3 ST) holds no instruction. Reset 0x007C0000. See `Drain
+       status`_.
    * - 0x088
      - SQUASH_FAULTS
      - RO
@@ -475,7 +477,8 @@ cause 10 in the context's FAULT_INFO with PROG_BASE in FAULT_ADDR, sets IRQ
 bit 1 + c and clears the pending bit without activating the armed set (so IRQ
 bit 6 + c stays clear). The running program is not aborted and carries on
 from its own bank. START requires a runnable program (ARM bit 2) for context
-0, and for context 1 unless the mode is target-only. Otherwise START is ignored.
+0, and for context 1 unless the mode is target-only. Otherwise START is
+ignored.
 
 A program whose armed set became active while the context was idle (armed
 before START or while parked) still waits for the context's next launch to
