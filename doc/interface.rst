@@ -120,7 +120,8 @@ Registers
 
 The register port is AXI4-Lite with 32-bit registers on 4-byte addresses. A
 write with a strobe other than 4'b1111 is refused. Reads of write-only bits
-return zero. Each access gets one of these responses:
+return zero. Bits outside the listed fields must be written as zero, and the
+outcome of a non-zero value is free. Each access gets one of these responses:
 
 * OKAY for a legal access.
 * SLVERR for an unmapped address, a write to a read-only register, a partial
@@ -160,7 +161,8 @@ Global registers
      - RUN_CTRL
      - WO
      - bit 0 START starts a run if none is active (ignored otherwise). Bit 1
-       STOP ends the run after the steps in flight.
+       STOP ends the run after the steps in flight. START with STOP in one
+       write starts a run that ends at once, with no step.
    * - 0x00C
      - RUN_CFG
      - RW
@@ -187,7 +189,7 @@ Global registers
    * - 0x024
      - PROMPT_LEN
      - RW, stopped only
-     - number of prompt tokens in the history, 1 or more. Reset 1.
+     - [31:0] number of prompt tokens in the history, 1 or more. Reset 1.
    * - 0x028
      - COMMITTED
      - RO
@@ -201,8 +203,10 @@ Global registers
      - RO
      - [0] run active, [1] run done, [6:4] context 0 state, [10:8] context
        1 state (0 idle, 1 running, 2 squashing, 3 faulted, 4 parked).
-       Run done is set when a run ends and cleared when the next run starts.
-       Clearing IRQ_STATUS bit 0 leaves it set.
+       A context reads running (1) while a step of it is planned or runs,
+       and idle (0) between steps. Run done is set when a run ends and
+       cleared when the next run starts. Clearing IRQ_STATUS bit 0 leaves it
+       set.
    * - 0x034
      - IRQ_STATUS
      - RW1C
@@ -215,7 +219,9 @@ Global registers
    * - 0x03C
      - CTX_ABORT
      - WO
-     - bit c aborts context c (host abort, cause 13)
+     - bit c aborts context c (host abort, cause 13). Written while no run
+       is active it increments the context's epoch and records cause 13, and
+       the next START runs the context as usual.
    * - 0x040
      - PERF_CTRL
      - RW
@@ -224,8 +230,9 @@ Global registers
      - LAST_RESTART
      - RO
      - [15:0] cycles from the last data write response of the last squash
-       to the first issue of the restarted step, or from the abort when no
-       write response came after it, saturating at 65,535
+       to the first issue of a queue instruction of the restarted step, or
+       from the abort when no write response came after it, saturating at
+       65,535. History write responses do not count.
    * - 0x050 to 0x06C
      - CYCLES, MAC_BUSY, WEIGHTS, CB_READS
      - RO
@@ -309,8 +316,9 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x00C
      - ARM
      - WO bit 0, RO 3:0
-     - write bit 0 to arm. Read: [0] pending, [1] program loading, [2]
-       active bank valid, [3] active bank
+     - write bit 0 to arm. Read: [0] pending, [1] program loading, [2] a
+       runnable program: the active bank is valid or a loaded program waits
+       for the next launch, [3] active bank, which changes at that launch
    * - 0x010 to 0x01C
      - LSIZE0 to LSIZE3
      - layer
@@ -326,7 +334,7 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x02C
      - KV_SEED_LEN
      - stopped only
-     - KV length the context starts the run from (normally 0)
+     - [31:0] KV length the context starts the run from (normally 0)
    * - 0x030
      - KV_LEN
      - RO
@@ -348,11 +356,14 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x070
      - WDOG_LIMIT
      - direct
-     - cycles without issue or completion before a watchdog fault, 0 off
+     - [31:0] cycles without issue or completion before a watchdog fault, 0
+       off
    * - 0x074
      - RETRY_BUDGET
      - direct
-     - [7:0] relaunches allowed after faults before the context is parked
+     - [7:0] relaunches allowed after faults before the context is parked.
+       An abort that holds no fault relaunches the context whatever the
+       budget.
    * - 0x078
      - FAULT_INFO
      - RO
@@ -360,15 +371,16 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x07C, 0x080
      - FAULT_ADDR_LO, FAULT_ADDR_HI
      - RO
-     - address of the failing burst, or the program index for a decode fault
+     - address of the failing burst, or a program index (see `Faults`_)
    * - 0x084
      - CTX_STATUS
      - RO
-     - [2:0] state, [15:8] epoch, [16] active bank, [17] active bank valid,
-       [18] drained: every counter ``cnt[p][q]`` of the context is zero and
-       its four queues are empty, [22:19] queue empty: bit 19 + q set while
-       queue q (0 LD, 1 DWL, 2 CMP, 3 ST) holds no instruction. Reset
-       0x007C0000. See `Drain status`_.
+     - [2:0] state, [15:8] epoch, [16] active bank and [17] runnable
+       program, as ARM bits 3 and 2, [18] drained: every counter
+       ``cnt[p][q]`` of the context is zero and its four queues are empty,
+       [22:19] queue empty: bit 19 + q set while queue q (0 LD, 1 DWL, 2
+       CMP, 3 ST) holds no instruction. Reset 0x007C0000. See `Drain
+       status`_.
    * - 0x088
      - SQUASH_FAULTS
      - RO
@@ -432,7 +444,8 @@ Every register of class program, layer or step is a shadow register with its
 own dirty bit. A write sets the value and the dirty bit. Writing ARM bit 0
 takes the dirty registers into an armed set, clears the dirty bits and sets
 the pending bit. While pending is set, a write to any shadow register of that
-context, or to ARM, gets SLVERR. The armed set takes effect as follows:
+context, or to ARM, gets SLVERR. An ARM write with no dirty register changes
+nothing. The armed set takes effect as follows:
 
 * If the armed set holds PROG_BASE or PROG_LEN, the program is loaded into
   the context's idle program bank in the background. The whole armed set,
@@ -463,8 +476,9 @@ returned OKAY. A load with an error response leaves the bank invalid, records
 cause 10 in the context's FAULT_INFO with PROG_BASE in FAULT_ADDR, sets IRQ
 bit 1 + c and clears the pending bit without activating the armed set (so IRQ
 bit 6 + c stays clear). The running program is not aborted and carries on
-from its own bank. START requires a valid active bank for context 0, and for
-context 1 unless the mode is target-only. Otherwise START is ignored.
+from its own bank. START requires a runnable program (ARM bit 2) for context
+0, and for context 1 unless the mode is target-only. Otherwise START is
+ignored.
 
 A program whose armed set became active while the context was idle (armed
 before START or while parked) still waits for the context's next launch to
@@ -497,8 +511,7 @@ the lowest byte address), two to a 32-byte word.
    * - 117:114
      - signal mask: bit q names child queue q
    * - 113:0
-     - operands, laid out by the opcode's struct in ``fn_pkg``, the first
-       struct member at the most significant bits
+     - operands, laid out by opcode (see `Operand layouts`_)
 
 The queue of an instruction follows from its opcode.
 
@@ -508,7 +521,7 @@ The queue of an instruction follows from its opcode.
    * - Opcode
      - Name
      - Queue
-     - Operands (``fn_pkg`` struct)
+     - Operands
    * - 0x00
      - NOP
      - fetch
@@ -520,20 +533,20 @@ The queue of an instruction follows from its opcode.
    * - 0x02
      - LOOP
      - fetch
-     - ``loop_ops_t``: level (0 outer, 1 inner), count 1 to 65,535
+     - level (0 outer, 1 inner), count 1 to 65,535
    * - 0x03
      - ENDLOOP
      - fetch
-     - ``loop_ops_t``: level
+     - level
    * - 0x04
      - BASESET
      - fetch
-     - ``base_set_ops_t``: br[dest] = value
+     - br[dest] = value
    * - 0x05
      - BASEADD
      - fetch
-     - ``base_add_ops_t``: br[dest] = br[source] + increment (40-bit two's
-       complement, wrapping)
+     - br[dest] = br[source] + increment (40-bit two's complement,
+       wrapping)
    * - 0x06
      - LAYER
      - fetch
@@ -541,55 +554,273 @@ The queue of an instruction follows from its opcode.
    * - 0x10
      - LOAD2D
      - LD
-     - ``move_ops_t``: ext = br[base] + offset to TB
+     - ext = br[base] + offset to TB
    * - 0x11
      - GATHER
      - LD
-     - ``gather_ops_t``: one row per step token
+     - one row per step token
    * - 0x12
      - WLOAD
      - LD
-     - ``weight_load_ops_t``: weight stream into the WB ring
+     - weight stream into the WB ring
    * - 0x13
      - KVLOAD
      - LD
-     - ``kv_load_ops_t``: K or V window into the context's KVB ring
+     - K or V window into the context's KVB ring
    * - 0x18
      - DLOAD
      - DWL
-     - ``draft_load_ops_t``: draft weight stream from the NMS
+     - draft weight stream from the NMS
    * - 0x19
      - NMSCOPY
      - DWL
-     - ``nms_copy_ops_t``: NMS words into the TB
+     - NMS words into the TB
    * - 0x20
      - MATMUL
      - CMP
-     - ``matmul_ops_t``: tensor engine
+     - tensor engine
    * - 0x21
      - VECTOR
      - CMP
-     - ``vector_ops_t``: vector unit
+     - vector unit
    * - 0x22
      - ROTATE
      - CMP
-     - ``rotate_ops_t``: rotation unit
+     - rotation unit
    * - 0x23
      - HANDOFF
      - CMP
-     - ``handoff_ops_t``: hands the argmax results to the speculation
-       controller
+     - hands the argmax results to the speculation controller
    * - 0x30
      - STORE2D
      - ST
-     - ``move_ops_t``: TB to ext = br[base] + offset
+     - TB to ext = br[base] + offset
    * - 0x31
      - KVAPPEND
      - ST
-     - ``kv_append_ops_t``: K or V rows of the step's tokens into the ring
+     - K or V rows of the step's tokens into the ring
 
 Fetch-stage instructions are executed in the fetch stage and never reach a
 queue. Their masks must be zero.
+
+Operand layouts
+~~~~~~~~~~~~~~~
+
+The operands fill bits 113:0 of the instruction, and each layout below gives
+its members from bit 113 down. Reserved members must be zero (cause 3, or
+cause 5 for ``reserved_level``), and so must every operand bit of NOP, END and
+LAYER. A size operand (``k``, ``n`` and ``length``) takes 19 bits as `Size
+operands`_ gives. ``rows``, ``row_words`` and the ``words`` of WLOAD are plain
+counts, not size operands. A zero count moves nothing and completes at once.
+
+.. table:: LOOP and ENDLOOP
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:19   ``reserved``            95
+   18       ``level``               1
+   17:16    ``reserved_level``      2
+   15:0     ``count``               16
+   =======  ======================  =====
+
+.. table:: BASESET
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:44   ``reserved``            70
+   43:40    ``dest``                4
+   39:0     ``value``               40
+   =======  ======================  =====
+
+.. table:: BASEADD
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:48   ``reserved``            66
+   47:44    ``dest``                4
+   43:40    ``source``              4
+   39:0     ``increment``           40
+   =======  ======================  =====
+
+.. table:: LOAD2D and STORE2D
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:110  ``base``                4
+   109:78   ``offset``              32
+   77:63    ``tb_addr``             15
+   62:51    ``row_words``           12
+   50:39    ``rows``                12
+   38:15    ``ext_stride``          24
+   14:0     ``tb_stride``           15
+   =======  ======================  =====
+
+.. table:: GATHER
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:84   ``reserved``            30
+   83:80    ``base``                4
+   79:48    ``offset``              32
+   47:33    ``tb_addr``             15
+   32:21    ``row_words``           12
+   20:6     ``tb_stride``           15
+   5        ``index``               1
+   4:0      ``pitch_log2``          5
+   =======  ======================  =====
+
+.. table:: WLOAD
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:60   ``reserved``            54
+   59:56    ``base``                4
+   55:24    ``offset``              32
+   23:0     ``words``               24
+   =======  ======================  =====
+
+.. table:: KVLOAD
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:45   ``reserved``            69
+   44:41    ``base``                4
+   40:9     ``offset``              32
+   8        ``kind``                1
+   7:0      ``head_dim``            8
+   =======  ======================  =====
+
+.. table:: KVAPPEND
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:60   ``reserved``            54
+   59:56    ``base``                4
+   55:24    ``offset``              32
+   23       ``kind``                1
+   22:15    ``head_dim``            8
+   14:0     ``tb_addr``             15
+   =======  ======================  =====
+
+.. table:: DLOAD
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:109  ``reserved``            5
+   108:105  ``base``                4
+   104:73   ``index_offset``        32
+   72:49    ``codebook_offset``     24
+   48:30    ``k``                   19
+   29:11    ``n``                   19
+   10:5     ``block_lanes``         6
+   4:0      ``block_span_log2``     5
+   =======  ======================  =====
+
+.. table:: NMSCOPY
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:67   ``reserved``            47
+   66:63    ``base``                4
+   62:31    ``offset``              32
+   30:16    ``tb_addr``             15
+   15:0     ``words``               16
+   =======  ======================  =====
+
+.. table:: MATMUL
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:107  ``reserved``            7
+   106:92   ``act_addr``            15
+   91:77    ``act_scale_addr``      15
+   76:62    ``dest_addr``           15
+   61:46    ``scale``               16
+   45:27    ``k``                   19
+   26:8     ``n``                   19
+   7:6      ``weight_src``          2
+   5        ``weight_fmt``          1
+   4        ``group_mode``          1
+   3:2      ``scale_mode``          2
+   1:0      ``out_mode``            2
+   =======  ======================  =====
+
+.. table:: VECTOR
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:103  ``reserved``            11
+   102:98   ``func``                5
+   97:83    ``src_a``               15
+   82:68    ``src_b``               15
+   67:53    ``dest``                15
+   52:34    ``length``              19
+   33:2     ``imm``                 32
+   1:0      ``elem``                2
+   =======  ======================  =====
+
+.. table:: ROTATE
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:64   ``reserved``            50
+   63:49    ``src``                 15
+   48:34    ``dest``                15
+   33:19    ``work``                15
+   18:0     ``length``              19
+   =======  ======================  =====
+
+.. table:: HANDOFF
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   113:2    ``reserved``            112
+   1:0      ``kind``                2
+   =======  ======================  =====
+
+The coded members take these codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Member
+     - Codes
+   * - MATMUL ``weight_src``
+     - 0 WB ring, 1 KVB ring as K tiles, 2 KVB ring as V rows, 3 draft stream
+   * - MATMUL ``weight_fmt``
+     - 0 INT4, 1 INT8
+   * - MATMUL ``group_mode``
+     - 0 groups of 128 input channels, 1 one group of all K
+   * - MATMUL ``scale_mode``
+     - 0 weight scales from the stream, 1 from the TB table at
+       ``scale[14:0]``, 2 the FP16 immediate ``scale``
+   * - MATMUL ``out_mode``
+     - 0 FP32 rows to the TB at ``dest_addr``, 1 the context's argmax
+   * - VECTOR ``func``
+     - 0 RMSNORM, 1 ROPE, 2 SWIGLU, 3 SOFTMAX, 4 ADD, 5 QUANTIZE, 6 REQUANT,
+       7 TOFP16, 8 TOFP32, 9 TRANSPOSE, 10 COPY, 11 SCALE
+   * - VECTOR ``elem``
+     - 0 INT8, 1 FP16, 2 FP32
+   * - KVLOAD and KVAPPEND ``kind``
+     - 0 K, 1 V
+   * - GATHER ``index``
+     - 0 token id, 1 position
+   * - HANDOFF ``kind``
+     - 0 argmax results
 
 Base registers
 ~~~~~~~~~~~~~~
@@ -604,11 +835,21 @@ decode into the command.
 Size operands
 ~~~~~~~~~~~~~
 
-A size operand (``size_op_t``) is an immediate when ``indirect`` is 0. When it
-is 1, bits 2:0 of ``value`` select LSIZE0 to LSIZE3 (0 to 3), the attention
-window length of the step (4) or the step's token count n (5). The window
-length is ``P + n - max(F, P - W + 1)`` with P, n and F the step's position,
-token count and window floor and W = C - 16.
+A size operand is an immediate when ``indirect`` is 0. When it is 1, bits 2:0
+of ``value`` select LSIZE0 to LSIZE3 (0 to 3), the attention window length of
+the step (4) or the step's token count n (5), and the other bits of ``value``
+must be zero (cause 3). The window length is ``P + n - max(F, P - W + 1)``
+with P, n and F the step's position, token count and window floor and
+W = C - 16.
+
+.. table:: Size operand
+
+   =======  ======================  =====
+   Bits     Member                  Width
+   =======  ======================  =====
+   18       ``indirect``            1
+   17:0     ``value``               18
+   =======  ======================  =====
 
 Loops
 ~~~~~
@@ -634,9 +875,8 @@ FAULT_ADDR.
    * - fetch-stage instructions have zero masks, and no instruction waits on
        or signals its own queue
      - 2 illegal mask
-   * - reserved operand bits are zero; every coded field holds a listed code
-       (``scale_mode`` 0 to 2, ``out_mode`` 0 or 1, VECTOR ``func`` 0 to 11 and
-       ``elem`` 0 to 2, HANDOFF ``kind`` 0); a size resolves to 1 or more;
+   * - reserved operand bits are zero; every coded field holds a code listed
+       in `Operand layouts`_; a size resolves to 1 or more;
        head_dim is 64 or 128; pitch_log2 is 5 or more; ext addresses and
        strides are 32-byte aligned (64-byte for NMS); WLOAD is in context 0 and
        DLOAD in context 1; MATMUL weight sources: WB only in context 0, draft
@@ -730,7 +970,11 @@ issues when ``cnt[p][q]`` is non-zero for every parent p in its wait mask, and
 issuing decrements each of those counters by one. When the instruction
 completes, ``cnt[q][c]`` is incremented for every child c in its signal mask.
 Completions are posted in program order within each queue. A completion that
-would take a counter above 15 faults the context with cause 7.
+would take a counter above 15 faults the context with cause 7. Each queue
+holds eight instructions, and fetch stops in program order at an instruction
+whose queue is full, so a producer must be fetched before the queues of the
+instructions waiting on it fill. A program that breaks this stalls until the
+watchdog fires (cause 9).
 
 What completion means for each queue:
 
@@ -975,8 +1219,8 @@ The target processes the PROMPT_LEN prompt tokens, read from the history, in ste
 onwards, and its argmax at the last prompt position is the first generated
 token. It is appended to the history and Lt becomes PROMPT_LEN. While the
 prompt runs, COMMITTED follows the end of each retired prompt step (8, 16 and
-so on), which commits no token. In sequential and adaptive parallel mode the
-draft processes the prompt in the same way.
+so on), which commits no token. In sequential, adaptive parallel and tree
+mode the draft processes the prompt in the same way.
 
 Each step is launched by the speculation controller with its parameters:
 token count n (1 to 8), start position P, window floor F and the n token ids.
@@ -1015,9 +1259,10 @@ reached or STOP was written and the steps in flight have retired.
 
 The draft's valid length is kept in a register. Only a retired draft step
 raises it, to the end of its inputs, and a verify that rejects a draft token,
-or whose b differs from the draft's next token, clamps it to the new Lt. A
-switch of draft program sets the draft's window floor F to max(0, Lt - W) and
-its valid length to F. The draft catches up from its valid length.
+whose b differs from the draft's next token, or whose commit is cut short by
+MAX_TOKENS or EOS clamps it to the new Lt. A switch of draft program sets the
+draft's window floor F to max(0, Lt - W) and its valid length to F. The draft
+catches up from its valid length.
 
 In adaptive parallel mode the ACCEPTED, REJECTED and SQUASHES counts depend
 on the timing of the two contexts, while the token stream does not.
@@ -1080,13 +1325,13 @@ The draft builds the tree level by level:
 The target then verifies the tree in one step whose lanes are the pending
 tokens (below), the root and the nodes 1 to n in index order. With T(x) the
 target's token at node x (its argmax, or its sample), the controller walks
-from the root: at node x the child whose token equals T(x) is accepted, and
-the walk stops at a node where no child matches. The accepted path n1 .. na is
-appended to the history after c, followed by the bonus b = T(na), or T(root)
-when a = 0, which becomes the next input. ACCEPTED counts a and REJECTED
-n - a, with n the node count of the verified tree after trimming. A commit
-cut short by MAX_TOKENS or EOS keeps the first tokens of the path and bonus
-as in the other modes.
+from the root. At node x the lowest-numbered child whose token equals T(x) is
+accepted, and the walk stops at a node where no child matches. The accepted
+path n1 .. na is appended to the history after c, followed by the bonus b =
+T(na), or T(root) when a = 0, which becomes the next input. ACCEPTED counts a
+and REJECTED n - a, with n the node count of the verified tree after
+trimming. A commit cut short by MAX_TOKENS or EOS keeps the first tokens of
+the path and bonus as in the other modes.
 
 Entries are never moved. The root and main-chain nodes sit at slots equal to
 their positions, so the target's KV length becomes root + 1 + m, where m is
@@ -1120,10 +1365,11 @@ tree that is lost by a failed history read of its level-0 step, or dropped by
 the commit of a target step that ran while the draft was down. The next
 level-0 step recomputes the accepted path as catch-up tokens.
 
-Entering tree mode from adaptive parallel mode squashes the concurrent draft
-as a switch to sequential mode does. Leaving tree mode by a host write, by a
-faulted or parked draft or by a draft program switch keeps the pending tokens,
-and the draft catches up from its valid length by the usual rule. A tree in
+A change of mode requests no squash. Sequential mode verifies the drafts
+already made, and tree mode drops them when its level-0 step is planned.
+Leaving tree mode by a host write, by a faulted or parked draft or by a draft
+program switch keeps the pending tokens, and the draft catches up from its
+valid length by the usual rule. A tree in
 progress when the draft faults or is parked is dropped. A fault or abort in a
 draft level step relaunches the draft from its committed state and rebuilds
 the tree from level 0, whose new level-0 step computes the root again. A fault
@@ -1198,10 +1444,13 @@ Squash and abort
 A squash or abort of context c proceeds in this order:
 
 1. Fetch stops, every unissued instruction of c is dropped and c's epoch is
-   incremented.
+   incremented. A squash whose step has already retired its END is answered
+   by that END. The epoch is then not incremented, and SQUASHES still counts
+   it.
 2. Engines abort c's instruction at their next safe point and report idle.
 3. The DMA drops c's unissued bursts, sends the write data of c's started
-   write bursts and waits for their responses.
+   write bursts and waits for their responses. A history write of the
+   target's commit in flight counts as a write of the target in steps 3 and 6.
 4. Read data, completions and errors with the old epoch are dropped as they
    arrive. Read data that arrived before step 1 and has not been written to
    a buffer yet is dropped too, except a word that the DMA had already
@@ -1210,9 +1459,13 @@ A squash or abort of context c proceeds in this order:
    it waiting to be written, its counters and ring pointers are cleared and
    the squash is done.
 6. The speculation controller sets the context's length to its valid length
-   and launches the restarted step. Its first instruction issues within 100
+   and launches the restarted step. After a squash by the speculation
+   controller, the restarted step's first queue instruction issues within 100
    cycles of the last write response of step 3, or of step 1 when no write
-   was outstanding.
+   was outstanding, plus one cycle for each fetch-stage instruction before the
+   first queue instruction. A relaunch after a fault or a host abort may first
+   wait for the target (sequential mode) and re-read its tokens from the token
+   history, and has no such bound.
 
 A squash and an abort of the same context that meet are merged into one.
 Only the speculation controller launches steps.
@@ -1220,19 +1473,74 @@ Only the speculation controller launches steps.
 Faults
 ~~~~~~
 
-The causes are listed in ``fault_cause_e``. A fault of context c records the
-cause, epoch and address in c's FAULT_INFO and FAULT_ADDR, sets IRQ bit 1 + c
-and aborts c. After the abort the controller relaunches c from its committed
-state while RETRY_BUDGET allows, and otherwise parks c (IRQ bit 3 + c). An
-abort uses one retry when any fault started it or was merged into it, however
-many there were, and a host abort alone uses none. A parked or faulted draft
-leaves the run in target-only mode, so tokens keep coming. A faulted target
-stops token output until its relaunch, and a parked target leaves the run
-active, with no tokens, until the host writes STOP. A token-history read that
-fails is issued again, and a failed history write faults the target with cause
-12, so its step runs again from the previous commit. The watchdog of a context
-counts cycles in which it has work queued or issued but neither issues nor
-completes anything, and faults the context when the count reaches WDOG_LIMIT.
+A fault of context c records the cause, epoch and address in c's FAULT_INFO
+and FAULT_ADDR, sets IRQ bit 1 + c and aborts c. After the abort the
+controller relaunches c from its committed state while RETRY_BUDGET allows,
+and otherwise parks c (IRQ bit 3 + c). An abort uses one retry when any fault
+started it or was merged into it, however many there were. A host abort
+records cause 13 and sets IRQ bit 1 + c as a fault does, but uses no retry, so
+an abort that holds no fault relaunches c whatever RETRY_BUDGET is. A parked
+or faulted draft leaves the run in target-only mode, so tokens keep coming. A
+faulted target stops token output until its relaunch, and a parked target
+leaves the run active, with no tokens, until the host writes STOP.
+
+The causes are these, with the rules of causes 1 to 6 in `Legality`_ and of 7
+and 8 in `Command model`_:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Meaning
+     - FAULT_ADDR
+   * - 1
+     - illegal opcode
+     - index of the instruction
+   * - 2
+     - illegal mask
+     - index of the instruction
+   * - 3
+     - illegal operand
+     - index of the instruction
+   * - 4
+     - TB window
+     - index of the instruction
+   * - 5
+     - loop nesting
+     - index of the instruction
+   * - 6
+     - program end
+     - index of the instruction
+   * - 7
+     - counter overflow
+     - index of the completing instruction
+   * - 8
+     - counter non-zero at END
+     - index of END
+   * - 9
+     - watchdog
+     - zero
+   * - 10
+     - SLVERR on a data burst or on the third token-history read in a row,
+       or any error on a program load (see `Program banks`_)
+     - address of the burst, PROG_BASE for a program load
+   * - 11
+     - DECERR on a data burst or on the third token-history read in a row
+     - address of the burst
+   * - 12
+     - error on the token-history write of a target commit
+     - address of the burst
+   * - 13
+     - host abort (CTX_ABORT)
+     - zero
+
+A token-history read that returns an error is issued again at most twice for
+the same step. The third error in a row faults the context that reads, with
+cause 10 for SLVERR and 11 for DECERR and FAULT_ADDR the address of the burst.
+A failed history write faults the target with cause 12, so its step runs
+again from the previous commit. The watchdog of a context counts cycles in
+which it has work queued or issued but neither issues nor completes anything,
+and faults the context when the count reaches WDOG_LIMIT.
 
 A fault that meets a squash or abort of its context carries the old epoch and
 is dropped like every old-epoch error, so it records nothing and aborts
