@@ -34,6 +34,8 @@ module tb_fn_fault;
   logic [NumCtx-1:0] nms_stale_error;
   logic hist_valid;
   ext_addr_t hist_addr;
+  logic hist_read_valid;
+  fault_t hist_read_fault;
   logic [NumCtx-1:0] host_abort;
   logic fault_valid;
   fault_t fault;
@@ -45,34 +47,36 @@ module tb_fn_fault;
   logic [NumCtx-1:0][fn_fault_pkg::StaleIncW-1:0] dropped;
 
   fn_fault dut (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .run_start_i        (run_start),
-      .epoch_i            (epoch),
-      .squash_done_i      (squash_done),
-      .ctx_has_work_i     (has_work),
-      .ctx_progress_i     (progress),
-      .wdog_limit_i       (wdog_limit),
-      .retry_budget_i     (retry_budget),
-      .sched_fault_valid_i(sched_valid),
-      .sched_fault_i      (sched_fault),
-      .dma_fault_valid_i  (dma_valid),
-      .dma_fault_i        (dma_fault),
-      .dma_stale_errors_i (dma_stale_errors),
-      .nms_fault_valid_i  (nms_valid),
-      .nms_fault_i        (nms_fault),
-      .nms_stale_error_i  (nms_stale_error),
-      .hist_fault_valid_i (hist_valid),
-      .hist_fault_addr_i  (hist_addr),
-      .host_abort_i       (host_abort),
-      .fault_valid_o      (fault_valid),
-      .fault_o            (fault),
-      .abort_req_o        (abort_req),
-      .abort_epoch_o      (abort_epoch),
-      .fault_abort_o      (fault_abort),
-      .aborting_o         (aborting),
-      .retry_allowed_o    (retry_allowed),
-      .dropped_o          (dropped)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .run_start_i            (run_start),
+      .epoch_i                (epoch),
+      .squash_done_i          (squash_done),
+      .ctx_has_work_i         (has_work),
+      .ctx_progress_i         (progress),
+      .wdog_limit_i           (wdog_limit),
+      .retry_budget_i         (retry_budget),
+      .sched_fault_valid_i    (sched_valid),
+      .sched_fault_i          (sched_fault),
+      .dma_fault_valid_i      (dma_valid),
+      .dma_fault_i            (dma_fault),
+      .dma_stale_errors_i     (dma_stale_errors),
+      .nms_fault_valid_i      (nms_valid),
+      .nms_fault_i            (nms_fault),
+      .nms_stale_error_i      (nms_stale_error),
+      .hist_fault_valid_i     (hist_valid),
+      .hist_fault_addr_i      (hist_addr),
+      .hist_read_fault_valid_i(hist_read_valid),
+      .hist_read_fault_i      (hist_read_fault),
+      .host_abort_i           (host_abort),
+      .fault_valid_o          (fault_valid),
+      .fault_o                (fault),
+      .abort_req_o            (abort_req),
+      .abort_epoch_o          (abort_epoch),
+      .fault_abort_o          (fault_abort),
+      .aborting_o             (aborting),
+      .retry_allowed_o        (retry_allowed),
+      .dropped_o              (dropped)
   );
 
   // Random helpers
@@ -226,6 +230,8 @@ module tb_fn_fault;
     nms_stale_error = NumCtx'($urandom);
     hist_valid = 1'($urandom);
     hist_addr = random_addr();
+    hist_read_valid = 1'($urandom) && !hist_valid;
+    hist_read_fault = fault_t'({$urandom, $urandom});
     host_abort = NumCtx'($urandom);
   endtask
 
@@ -260,7 +266,10 @@ module tb_fn_fault;
       nms_fault.epoch = epoch[nms_fault.ctx];
     end
     hist_valid = chance(p_hist);
-    hist_addr  = random_addr();
+    hist_addr = random_addr();
+    // A history write and a history read never fail in the same cycle
+    hist_read_valid = !hist_valid && chance(p_hist);
+    hist_read_fault = make_fault(1'b1);
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (squash_done[ctx] && chance(p_at_done)) begin
         sched_valid = 1'b1;
@@ -284,6 +293,7 @@ module tb_fn_fault;
   bit model_busy[NumCtx];
   bit model_request[NumCtx];
   bit model_counted[NumCtx];
+  bit model_host_start[NumCtx];
   int unsigned model_used[NumCtx];
   bit model_record_valid[NumCtx];
   fault_t model_record[NumCtx];
@@ -297,6 +307,7 @@ module tb_fn_fault;
       model_busy[ctx] = 0;
       model_request[ctx] = 0;
       model_counted[ctx] = 0;
+      model_host_start[ctx] = 0;
       model_used[ctx] = 0;
       model_record_valid[ctx] = 0;
       model_record[ctx] = '0;
@@ -327,6 +338,9 @@ module tb_fn_fault;
     SeenRecordWait,
     SeenDmaNmsOneContext,
     SeenDmaNmsTwoContexts,
+    SeenHistRead,
+    SeenHostZeroBudget,
+    SeenMergedZeroBudget,
     NumSeen
   } seen_e;
   int unsigned seen[NumSeen];
@@ -341,6 +355,23 @@ module tb_fn_fault;
       $fatal(1, "too many mismatches");
     end
   endtask
+
+  // A current-epoch fault other than a host abort among this cycle's inputs
+  function automatic bit fault_now(int ctx);
+    if (sched_valid && sched_fault.ctx == ctx_t'(ctx) && sched_fault.epoch == epoch[ctx]) return 1;
+    if (dma_valid && dma_fault.ctx == ctx_t'(ctx) && dma_fault.epoch == epoch[ctx]) return 1;
+    if (nms_valid && nms_fault.ctx == ctx_t'(ctx) && nms_fault.epoch == epoch[ctx]) return 1;
+    if (hist_valid && ctx == 0) return 1;
+    if (hist_read_valid && hist_read_fault.ctx == ctx_t'(ctx) && hist_read_fault.epoch == epoch[ctx])
+      return 1;
+    return model_expire[ctx];
+  endfunction
+
+  // Retries are spent on faults only, so a host abort alone is relaunched whatever the budget
+  function automatic bit want_retry_allowed(int ctx);
+    if (!model_counted[ctx] && !fault_now(ctx)) return 1;
+    return model_used[ctx] < retry_budget[ctx];
+  endfunction
 
   // Compare outputs with the model, inputs of this cycle applied
   task automatic check_outputs();
@@ -374,9 +405,19 @@ module tb_fn_fault;
         mismatch($sformatf("aborting_o[%0d]", ctx), $sformatf("%b", aborting[ctx]), $sformatf(
                  "%b", model_busy[ctx]));
       end
-      if (retry_allowed[ctx] !== (model_used[ctx] < retry_budget[ctx])) begin
+      if (retry_allowed[ctx] !== want_retry_allowed(ctx)) begin
         mismatch($sformatf("retry_allowed_o[%0d]", ctx), $sformatf("%b", retry_allowed[ctx]),
-                 $sformatf("%0d < %0d", model_used[ctx], retry_budget[ctx]));
+                 $sformatf(
+                 "%b (used %0d, budget %0d, fault %b)",
+                 want_retry_allowed(
+                     ctx
+                 ),
+                 model_used[ctx],
+                 retry_budget[ctx],
+                 model_counted[ctx] || fault_now(
+                     ctx
+                 )
+                 ));
       end
     end
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
@@ -396,6 +437,7 @@ module tb_fn_fault;
     int unsigned stale_now[NumCtx] = '{default: 0};
     bit sent = 0;
     int unsigned starts = 0;
+    bit hist_read_first[NumCtx];
 
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       count[ctx] = 0;
@@ -439,6 +481,15 @@ module tb_fn_fault;
       ] =
       '{ctx: 1'b0, epoch: epoch[0], cause: FaultHistoryWrite, addr: hist_addr};
     end
+    for (int ctx = 0; ctx < NumCtx; ctx++) hist_read_first[ctx] = 0;
+    if (hist_read_valid) begin
+      if (hist_read_fault.epoch == epoch[hist_read_fault.ctx]) begin
+        hist_read_first[hist_read_fault.ctx] = count[hist_read_fault.ctx] == 0;
+        events[hist_read_fault.ctx][count[hist_read_fault.ctx]++] = hist_read_fault;
+      end else begin
+        stale_now[hist_read_fault.ctx]++;
+      end
+    end
     for (int ctx = 0; ctx < NumCtx; ctx++) begin
       if (model_expire[ctx]) begin
         events[ctx][
@@ -481,6 +532,7 @@ module tb_fn_fault;
         model_busy[ctx] = 1;
         model_request[ctx] = 1;
         model_counted[ctx] = any_fault[ctx];
+        model_host_start[ctx] = !any_fault[ctx];
         model_record_valid[ctx] = 1;
         model_record[ctx] = events[ctx][0];
         model_record_epoch[ctx] = events[ctx][0].epoch;
@@ -489,6 +541,7 @@ module tb_fn_fault;
         if (events[ctx][0].cause == FaultWatchdog) seen[SeenWatchdog]++;
         if (events[ctx][0].cause inside {FaultAxiSlverr, FaultAxiDecerr}) seen[SeenDma]++;
         if (events[ctx][0].cause == FaultHistoryWrite) seen[SeenHist]++;
+        if (hist_read_first[ctx]) seen[SeenHistRead]++;
       end else if (model_busy[ctx]) begin
         if (host_now && model_counted[ctx]) seen[SeenHostIntoFault]++;
         if (any_fault[ctx] && !model_counted[ctx]) seen[SeenFaultIntoHost]++;
@@ -504,7 +557,11 @@ module tb_fn_fault;
             end
           end else begin
             seen[SeenHostOnlyDone]++;
+            if (retry_budget[ctx] == 0) seen[SeenHostZeroBudget]++;
           end
+          if (retry_budget[ctx] == 0 && model_host_start[ctx] &&
+              (model_counted[ctx] || any_fault[ctx]))
+            seen[SeenMergedZeroBudget]++;
           model_busy[ctx] = 0;
           model_counted[ctx] = 0;
         end else begin
@@ -543,6 +600,8 @@ module tb_fn_fault;
     if (dma_valid && dma_fault.epoch == epoch[dma_fault.ctx]) must_abort[dma_fault.ctx] = 1;
     if (nms_valid && nms_fault.epoch == epoch[nms_fault.ctx]) must_abort[nms_fault.ctx] = 1;
     if (hist_valid) must_abort[0] = 1;
+    if (hist_read_valid && hist_read_fault.epoch == epoch[hist_read_fault.ctx])
+      must_abort[hist_read_fault.ctx] = 1;
     must_abort = must_abort & ~aborting;
   endtask
 

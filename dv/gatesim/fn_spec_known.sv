@@ -12,6 +12,7 @@ module fn_spec_known
     input logic       [NumCtx-1:0] parked_o,
     input ctx_state_e [NumCtx-1:0] ctx_state_o,
     input logic                    hist_fault_valid_o,
+    input logic                    hist_read_fault_valid_o,
     input logic                    cmd_ready_o,
     input logic                    cpl_valid_o,
     input logic                    hist_req_valid_o,
@@ -22,8 +23,9 @@ module fn_spec_known
 );
 
   `FN_KNOWN_OUTPUTS("fn_spec", {launch_valid_o, squash_req_o, parked_o, ctx_state_o,
-                                hist_fault_valid_o, cmd_ready_o, cpl_valid_o, hist_req_valid_o,
-                                run_active_o, run_done_o, token_commit_o, squash_event_o})
+                                hist_fault_valid_o, hist_read_fault_valid_o, cmd_ready_o,
+                                cpl_valid_o, hist_req_valid_o, run_active_o, run_done_o,
+                                token_commit_o, squash_event_o})
 
 endmodule
 

@@ -886,6 +886,72 @@ module tb_fn_sched;
     launch_lock.put(1);
   endtask
 
+  // Launch withdrawn under an abort request, as the speculation controller does. The scheduler's
+  // launch check must stay quiet, while the plain handshake rule, kept here as a copy, would fire.
+  // The copy of the scheduler's check is also run on a probe that drops a launch without an abort,
+  // where it must fire.
+  int plain_hold_fired = 0;
+  int copy_fired = 0;
+  int withdrawals = 0;
+  logic probe_valid = 1'b0;
+  logic probe_ready = 1'b0;
+  logic [NumCtx-1:0] probe_abort = '0;
+  launch_t probe_launch = '0;
+
+  plain_hold_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   launch_valid && !launch_ready |=> launch_valid)
+  else plain_hold_fired++;
+
+  launch_hold_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   probe_valid && !probe_ready && !probe_abort[probe_launch.ctx] |=> probe_valid)
+  else copy_fired++;
+
+  task automatic withdrawn_launch(int c);
+    int fired_before;
+    wait_idle(c);
+    launch_lock.get(1);
+    fired_before = plain_hold_fired;
+    host_epoch[c] <= model_epoch[c];
+    host_abort[c] <= 1'b1;
+    launch_request[c] <= 1'b1;
+    launch.ctx <= ctx_t'(c);
+    launch.step <= random_step();
+    @(posedge clk);
+    if (launch_ready) fail($sformatf("ctx %0d launch ready in the cycle of its abort", c));
+    host_abort[c] <= 1'b0;
+    launch_request[c] <= 1'b0;
+    repeat (3) @(posedge clk);
+    launch_lock.put(1);
+    wait_idle(c);
+    if (plain_hold_fired == fired_before)
+      fail($sformatf("ctx %0d launch was not withdrawn while it waited", c));
+    withdrawals++;
+  endtask
+
+  task automatic probe_copy();
+    int fired_before;
+    @(negedge clk);
+    probe_launch.ctx = ctx_t'(1);
+    probe_valid = 1'b1;
+    probe_abort = 2'b10;
+    @(negedge clk);
+    probe_valid = 1'b0;
+    probe_abort = '0;
+    repeat (2) @(negedge clk);
+    if (copy_fired != 0) fail("the copy of the launch check fired on a withdrawal under an abort");
+    fired_before = copy_fired;
+    probe_valid  = 1'b1;
+    probe_abort  = 2'b01;
+    @(negedge clk);
+    probe_valid = 1'b0;
+    probe_abort = '0;
+    repeat (2) @(negedge clk);
+    if (copy_fired == fired_before)
+      fail("the copy of the launch check missed a withdrawal without an abort");
+  endtask
+
   task automatic wait_idle(int c);
     int start;
     start = cycle;
@@ -1720,6 +1786,11 @@ module tb_fn_sched;
         fail("the squash sweep did not reach both sides of the fault");
       if (sweep_outcomes[2] == 0) fail("no fault found by the time its squash started was sent");
     end
+
+    for (int c = 0; c < NumCtx; c++) withdrawn_launch(c);
+    probe_copy();
+    $display("tb_fn_sched: %0d launches withdrawn under an abort, plain hold check fired %0d times",
+             withdrawals, plain_hold_fired);
 
     repeat (50) @(posedge clk);
     $display("tb_fn_sched: %0d cycles, %0d issues, %0d faults, %0d old completions", cycle, issues,

@@ -20,6 +20,20 @@ module tb_fn_spec;
   bit zero_commit;
   bit planned_read_faults;
 
+  // Token-history reads that fail: 1 every read, 2 the first two issues of every read. A read that
+  // fails for the third time in a row must fault its context (cause 10 or 11, the failed burst's
+  // address), and no read of that context may be issued before the abort.
+  int hist_fail;
+  bit run_decerr;
+  int h_fail_count;
+  bit h_expect_fault;
+  int h_expect_deadline;
+  fault_t h_expect;
+  ext_addr_t h_error_addr;
+  int run_read_faults;
+  int stat_hist_read_faults = 0;
+  int stat_recovered_reads = 0;
+
   // Per-run settings
   int eos_rate;
   bit run_faults;
@@ -444,6 +458,14 @@ module tb_fn_spec;
     h_rsp = '0;
     h_rsp.write = request.write;
     h_rsp.error = $urandom_range(99, 0) < hist_error_percent;
+    if (hist_fail != 0) begin
+      h_rsp.error = !request.write && (hist_fail == 1 || h_fail_count < 2);
+      if (!request.write && h_fail_count == 3) fail("history read issued after its third error");
+      if (h_rsp.error) begin
+        h_rsp.decerr = run_decerr;
+        h_rsp.error_addr = {request.addr[ExtAddrW-1:5], 5'd0};
+      end
+    end
     h_commit_part = 1'b0;
     if (request.write) begin
       if (!pc_valid) begin
@@ -643,6 +665,26 @@ module tb_fn_spec;
     end
   endfunction
 
+  // Target-only runs without wraps, so each read is one request. Every run with failing reads
+  // faults the target twice and parks it, and STOP ends the run.
+  function automatic void configure_hist_fail();
+    run_cfg.mode = ModeTargetOnly;
+    run_cfg.eos_enable = 1'b0;
+    eos_rate = 0;
+    prompt_len = $urandom_range(24, 2);
+    run_cfg.prompt_len = prompt_len;
+    run_cfg.max_tokens = hist_fail == 1 ? 3 : $urandom_range(6, 1);
+    ring_log2 = 10;
+    run_cfg.hist_size_log2 = 5'(ring_log2);
+    kv_seed_len = '0;
+    run_faults = 1'b0;
+    run_stop_planned = 1'b0;
+    run_decerr = $urandom_range(1, 0);
+    h_fail_count = 0;
+    h_expect_fault = 1'b0;
+    run_read_faults = 0;
+  endfunction
+
   function automatic void configure_run();
     run_cfg = '0;
     // Adaptive parallel mode has its own testbench, tb_fn_spec_parallel
@@ -717,6 +759,7 @@ module tb_fn_spec;
     miss_position = -1;
     hold_draft_end = 1'b0;
     if (mode_change) configure_change();
+    if (hist_fail != 0) configure_hist_fail();
     seed_history();
   endfunction
 
@@ -809,6 +852,8 @@ module tb_fn_spec;
     if (!$value$plusargs("mode_change=%d", mode_change)) mode_change = 1'b0;
     if (!$value$plusargs("zero_commit=%d", zero_commit)) zero_commit = 1'b0;
     if (!$value$plusargs("planned_read_faults=%d", planned_read_faults)) planned_read_faults = 1'b0;
+    if (!$value$plusargs("hist_fail=%d", hist_fail)) hist_fail = 0;
+    if (hist_fail != 0) fault_rate = 0;
     if (!$value$plusargs("hist_errors=%d", hist_error_percent))
       hist_error_percent = mode_change ? 0 : 4;
     if (big) runs = 1;
@@ -941,6 +986,24 @@ module tb_fn_spec;
           run_planned_faults++;
         end
       end
+      if (hist_read_fault_valid) begin
+        if (hist_fail == 0) begin
+          fail("history read fault without a failing history");
+        end else if (!h_expect_fault) begin
+          fail($sformatf(
+               "history read fault %p after %0d errors in a row", hist_read_fault, h_fail_count));
+        end else begin
+          if (hist_read_fault !== h_expect)
+            fail($sformatf("history read fault %p, expected %p", hist_read_fault, h_expect));
+          h_expect_fault = 1'b0;
+          planned_fault  = int'(hist_read_fault.ctx);
+          stat_hist_read_faults++;
+          run_read_faults++;
+        end
+      end else if (h_expect_fault && cycle > h_expect_deadline) begin
+        fail("no history read fault after the third error in a row");
+        h_expect_fault = 1'b0;
+      end
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
         fault_now[ctx] = 1'b0;
         if (abort_timer[ctx] != 0) begin
@@ -975,6 +1038,11 @@ module tb_fn_spec;
           model_abort(ctx);
           abort_timer[ctx] = $urandom_range(50, 4);
           abort_retry[ctx] = $urandom_range(9, 0) != 0;
+          // The first read fault of a run is relaunched and the second parks
+          if (hist_fail != 0) begin
+            abort_retry[ctx] = run_read_faults < 2;
+            h_fail_count = 0;
+          end
           stat_faults++;
         end
       end
@@ -1001,6 +1069,21 @@ module tb_fn_spec;
           hist_rsp <= h_rsp;
           h_busy = 1'b0;
           hist_respond();
+          if (hist_fail != 0 && !h_rsp.write) begin
+            if (!h_rsp.error) begin
+              if (h_fail_count == 2) stat_recovered_reads++;
+              h_fail_count = 0;
+            end else if (++h_fail_count == 3) begin
+              h_expect_fault = 1'b1;
+              h_expect_deadline = cycle + 8;
+              h_expect = '{
+                  ctx: ctx_t'(Target),
+                  epoch: epoch[Target],
+                  cause: run_decerr ? FaultAxiDecerr : FaultAxiSlverr,
+                  addr: h_rsp.error_addr
+              };
+            end
+          end
         end
       end
 
@@ -1070,11 +1153,24 @@ module tb_fn_spec;
               if (stat_offered_read_faults == 0)
                 fail("no abort while a planned history read was shown");
             end
-            if (!big && !mode_change && restart_best - 1 > 2)
+            if (hist_fail != 0) begin
+              $display("tb_fn_spec: %0d history read faults, %0d reads answered after two errors",
+                       stat_hist_read_faults, stat_recovered_reads);
+              if (hist_fail == 1 && stat_hist_read_faults != 2 * runs)
+                fail($sformatf(
+                     "%0d history read faults in %0d runs, expected two a run",
+                     stat_hist_read_faults,
+                     runs
+                     ));
+              if (hist_fail == 2 && stat_recovered_reads == 0)
+                fail("no read answered after two errors");
+            end
+            if (!big && !mode_change && hist_fail == 0 && restart_best - 1 > 2)
               fail("no relaunch within 2 cycles of squash done");
             // The zero-commit runs end early, so few of them reach the end of the ring
-            if (stat_commits == 0 || (!big && !mode_change && (stat_verifies == 0 ||
-                (stat_wraps == 0 && !zero_commit) || stat_faults == 0)))
+            if (hist_fail == 2 && stat_commits == 0) fail("coverage: no commits");
+            if (hist_fail == 0 && (stat_commits == 0 || (!big && !mode_change && (stat_verifies == 0 ||
+                (stat_wraps == 0 && !zero_commit) || stat_faults == 0))))
               fail("coverage: no commits, verifies, ring splits or faults");
             finish_test("tb_fn_spec");
           end else begin

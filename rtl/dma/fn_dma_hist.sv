@@ -1,5 +1,6 @@
 // Token-history client: one access of up to eight entries at a time, as one or two single-beat
-// bursts when the entries straddle a 32-byte word
+// bursts when the entries straddle a 32-byte word. A failed read reports the address and the
+// response of its failed burst, of the first part when both failed.
 
 `include "fn_assert.svh"
 
@@ -25,6 +26,7 @@ module fn_dma_hist
     input logic  [NumReadPorts-1:0] beat_part_i,
     input word_t [NumReadPorts-1:0] beat_data_i,
     input logic  [NumReadPorts-1:0] beat_error_i,
+    input logic  [NumReadPorts-1:0] beat_decerr_i,
 
     output logic                           wr_valid_o,
     input  logic                           wr_ready_i,
@@ -52,6 +54,9 @@ module fn_dma_hist
   logic part_d, part_q;
   logic [1:0] arrived_d, arrived_q;
   logic error_d, error_q;
+  logic [1:0] part_error_d, part_error_q;
+  logic [1:0] part_decerr_d, part_decerr_q;
+  logic error_part;
   word_t [1:0] data_d, data_q;
   logic [1:0][WordBytes-1:0] strobe_d, strobe_q;
   logic [1:0] parts;
@@ -91,6 +96,8 @@ module fn_dma_hist
     part_d = part_q;
     arrived_d = arrived_q;
     error_d = error_q;
+    part_error_d = part_error_q;
+    part_decerr_d = part_decerr_q;
     data_d = data_q;
     strobe_d = strobe_q;
 
@@ -100,6 +107,10 @@ module fn_dma_hist
         if (!write_q && beat_valid_i[port]) begin
           data_d[beat_part_i[port]] = beat_data_i[port];
           error_d = error_d || beat_error_i[port];
+          if (beat_error_i[port]) begin
+            part_error_d[beat_part_i[port]]  = 1'b1;
+            part_decerr_d[beat_part_i[port]] = beat_decerr_i[port];
+          end
         end
       end
       if (write_q && b_valid_i) error_d = error_d || b_error_i;
@@ -121,6 +132,8 @@ module fn_dma_hist
           part_d = 1'b0;
           arrived_d = '0;
           error_d = 1'b0;
+          part_error_d = '0;
+          part_decerr_d = '0;
           shifted = (2 * WordW)'(req_i.data) << {req_i.addr[4:0], 3'd0};
           strobes = ((2 * WordBytes)'(1) << {req_i.count, 2'b00}) - 1'b1;
           strobes = strobes << req_i.addr[4:0];
@@ -145,12 +158,18 @@ module fn_dma_hist
   end
 
   // Response
+  assign error_part = !part_error_q[0];
+
   always_comb begin
     logic [2*WordW-1:0] joined;
     joined = {data_q[1], data_q[0]} >> {offset_q, 3'd0};
     rsp_o = '0;
     rsp_o.write = write_q;
     rsp_o.error = error_q;
+    if (!write_q) begin
+      rsp_o.decerr = part_decerr_q[error_part];
+      rsp_o.error_addr = word_addr_q + ext_addr_t'({error_part, 5'd0});
+    end
     for (int entry = 0; entry < HistMaxEntries; entry++) begin
       if (!write_q && 4'(entry) < count_q) rsp_o.data[entry] = joined[32*entry+:32];
     end
@@ -175,6 +194,8 @@ module fn_dma_hist
     part_q <= part_d;
     arrived_q <= arrived_d;
     error_q <= error_d;
+    part_error_q <= part_error_d;
+    part_decerr_q <= part_decerr_d;
     data_q <= data_d;
     strobe_q <= strobe_d;
   end
@@ -185,6 +206,7 @@ module fn_dma_hist
              req_valid_i && req_ready_o |-> req_i.count inside {[1 : HistMaxEntries]})
   `FN_ASSERT(beats_only_when_busy_a,
              beat_valid_i != '0 |-> state_q inside {StateIssue, StateWait} && !write_q)
+  `FN_ASSERT(read_error_part_a, rsp_valid_o && !write_q && error_q |-> part_error_q != '0)
   `FN_ASSERT(b_only_when_busy_a, b_valid_i |-> state_q inside {StateIssue, StateWait} && write_q)
 
 endmodule

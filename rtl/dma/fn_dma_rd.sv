@@ -44,6 +44,7 @@ module fn_dma_rd
     output logic      [NumReadPorts-1:0] hist_beat_part_o,
     output word_t     [NumReadPorts-1:0] hist_beat_data_o,
     output logic      [NumReadPorts-1:0] hist_beat_error_o,
+    output logic      [NumReadPorts-1:0] hist_beat_decerr_o,
 
     output ring_ptr_t              wb_landed_o,
     input  ring_ptr_t              wb_release_i,
@@ -161,6 +162,7 @@ module fn_dma_rd
         .hist_part_o  (hist_beat_part_o[port]),
         .hist_data_o  (hist_beat_data_o[port]),
         .hist_error_o (hist_beat_error_o[port]),
+        .hist_decerr_o(hist_beat_decerr_o[port]),
         .fault_valid_o(fault_valid_o[port]),
         .fault_o      (fault_o[port]),
         .stale_error_o(stale_error_o[port])

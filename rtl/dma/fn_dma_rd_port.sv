@@ -45,6 +45,7 @@ module fn_dma_rd_port
     output logic  hist_part_o,
     output word_t hist_data_o,
     output logic  hist_error_o,
+    output logic  hist_decerr_o,
 
     output logic fault_valid_o,
     output fault_t fault_o,
@@ -223,6 +224,7 @@ module fn_dma_rd_port
   assign hist_part_o = entry.hist_part;
   assign hist_data_o = r.data;
   assign hist_error_o = error;
+  assign hist_decerr_o = r.resp == RespDecerr;
 
   // Tracker state
   always_comb begin

@@ -34,6 +34,8 @@ module fn_fault
     input logic      [NumCtx-1:0]      nms_stale_error_i,
     input logic                        hist_fault_valid_i,
     input ext_addr_t                   hist_fault_addr_i,
+    input logic                        hist_read_fault_valid_i,
+    input fault_t                      hist_read_fault_i,
     input logic      [NumCtx-1:0]      host_abort_i,
 
     // Fault record to the register port
@@ -58,6 +60,8 @@ module fn_fault
   logic dma_stale;
   logic nms_current;
   logic nms_stale;
+  logic hist_read_current;
+  logic hist_read_stale;
 
   assign sched_current = sched_fault_valid_i && sched_fault_i.epoch == epoch_i[sched_fault_i.ctx];
   assign sched_stale = sched_fault_valid_i && !sched_current;
@@ -65,6 +69,9 @@ module fn_fault
   assign dma_stale = dma_fault_valid_i && !dma_current;
   assign nms_current = nms_fault_valid_i && nms_fault_i.epoch == epoch_i[nms_fault_i.ctx];
   assign nms_stale = nms_fault_valid_i && !nms_current;
+  assign hist_read_current = hist_read_fault_valid_i
+      && hist_read_fault_i.epoch == epoch_i[hist_read_fault_i.ctx];
+  assign hist_read_stale = hist_read_fault_valid_i && !hist_read_current;
 
   // Per-context events
   logic   [NumCtx-1:0]                 expire;
@@ -77,12 +84,19 @@ module fn_fault
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx
     localparam ctx_t Ctx = ctx_t'(ctx);
 
+    // History writes and reads fail in different cycles, so they share a source
+    logic hist_write_event;
+    logic hist_read_event;
+
+    assign hist_write_event = hist_fault_valid_i && HistCtx == Ctx;
+    assign hist_read_event  = hist_read_current && hist_read_fault_i.ctx == Ctx;
+
     always_comb begin
       event_valid[ctx] = '0;
       event_valid[ctx][SourceSched] = sched_current && sched_fault_i.ctx == Ctx;
       event_valid[ctx][SourceDma] = dma_current && dma_fault_i.ctx == Ctx;
       event_valid[ctx][SourceNms] = nms_current && nms_fault_i.ctx == Ctx;
-      event_valid[ctx][SourceHist] = hist_fault_valid_i && HistCtx == Ctx;
+      event_valid[ctx][SourceHist] = hist_write_event || hist_read_event;
       event_valid[ctx][SourceWdog] = expire[ctx];
       event_valid[ctx][SourceHost] = host_abort_i[ctx];
 
@@ -90,7 +104,7 @@ module fn_fault
       events[ctx][SourceSched] = sched_fault_i;
       events[ctx][SourceDma] = dma_fault_i;
       events[ctx][SourceNms] = nms_fault_i;
-      events[ctx][SourceHist] = '{
+      events[ctx][SourceHist] = hist_read_event ? hist_read_fault_i : '{
           ctx: Ctx,
           epoch: epoch_i[ctx],
           cause: FaultHistoryWrite,
@@ -168,6 +182,7 @@ module fn_fault
         dropped_q[ctx] <= StaleIncW'(sched_stale && sched_fault_i.ctx == ctx_t'(ctx)) +
             StaleIncW'(dma_stale && dma_fault_i.ctx == ctx_t'(ctx)) +
             StaleIncW'(nms_stale && nms_fault_i.ctx == ctx_t'(ctx)) +
+            StaleIncW'(hist_read_stale && hist_read_fault_i.ctx == ctx_t'(ctx)) +
             StaleIncW'(dma_stale_errors_i[ctx]) + StaleIncW'(nms_stale_error_i[ctx]);
       end
     end
@@ -183,13 +198,18 @@ module fn_fault
              dma_fault_valid_i |-> dma_fault_i.cause inside {FaultAxiSlverr, FaultAxiDecerr})
   `FN_ASSERT(a_nms_cause,
              nms_fault_valid_i |-> nms_fault_i.cause inside {FaultAxiSlverr, FaultAxiDecerr})
+  `FN_ASSERT(
+      a_hist_read_cause,
+      hist_read_fault_valid_i |-> hist_read_fault_i.cause inside {FaultAxiSlverr, FaultAxiDecerr})
+  `FN_ASSERT(a_hist_one_kind, !(hist_fault_valid_i && hist_read_fault_valid_i))
   `FN_ASSERT(a_record_cause, fault_valid_o |-> fault_o.cause != FaultNone)
   `FN_ASSERT(a_abort_only_with_record, |abort_req_o |-> |record_valid)
   `FN_ASSERT_KNOWN(a_fault_valid_known, fault_valid_o)
   `FN_ASSERT_KNOWN(a_abort_req_known, abort_req_o)
   `FN_ASSERT_KNOWN(a_retry_allowed_known, retry_allowed_o)
   `FN_COVER(c_record_waits, &record_valid)
-  `FN_COVER(c_stale, sched_stale || dma_stale || nms_stale)
+  `FN_COVER(c_stale, sched_stale || dma_stale || nms_stale || hist_read_stale)
+  `FN_COVER(c_hist_read, hist_read_current)
   `FN_COVER(c_dma_and_nms, dma_current && nms_current)
 
 endmodule

@@ -1,7 +1,8 @@
 // Abort, fault record and retry count of one context.
 // The first event of a context starts an abort and its record. Later events merge into the abort
-// until the scheduler reports squash done for it. RETRY_BUDGET is checked at that point, and an
-// abort with any fault other than a host abort in it uses one retry when it is relaunched.
+// until the scheduler reports squash done for it. An abort with any fault other than a host abort
+// in it is relaunched while RETRY_BUDGET allows and then uses one retry, and a host abort alone is
+// always relaunched.
 
 `include "fn_assert.svh"
 
@@ -63,7 +64,7 @@ module fn_fault_ctx
   // scheduler takes the request as a new abort.
   assign done = busy_q && !abort_req_q && squash_done_i;
 
-  assign retry_allowed = used_q < retry_budget_i;
+  assign retry_allowed = !(counted_q || any_fault) || used_q < retry_budget_i;
 
   // Abort state
   always_comb begin
@@ -135,5 +136,6 @@ module fn_fault_ctx
   `FN_COVER(c_merge_at_done, done && any_event)
   `FN_COVER(c_done_with_request, abort_req_q && squash_done_i)
   `FN_COVER(c_exhausted, done && counted_q && !retry_allowed)
+  `FN_COVER(c_host_beyond_budget, done && !counted_q && !any_fault && used_q >= retry_budget_i)
 
 endmodule

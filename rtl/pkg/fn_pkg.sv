@@ -495,9 +495,12 @@ package fn_pkg;
     logic [HistMaxEntries-1:0][31:0] data;
   } hist_req_t;
 
+  // A failed read names its failed burst, the first part when both failed
   typedef struct packed {
     logic write;
     logic error;
+    logic decerr;
+    ext_addr_t error_addr;
     logic [HistMaxEntries-1:0][31:0] data;
   } hist_rsp_t;
 

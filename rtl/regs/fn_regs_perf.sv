@@ -149,6 +149,6 @@ module fn_regs_perf
     end
   end
 
-  `FN_ASSERT(a_wide_map, wide_low |-> (RegCyclesLo + 12'(8 * wide_index)) == addr_i)
+  `FN_ASSERT(a_wide_map, read_i && wide_low |-> (RegCyclesLo + 12'(8 * wide_index)) == addr_i)
 
 endmodule

@@ -355,6 +355,12 @@ module fn_sched_ctrl
     `FN_ASSERT(epoch_steps_by_one_a,
                epoch_q[c] != $past(epoch_q[c]) |-> epoch_q[c] == epoch_t'($past(epoch_q[c]) + 1'b1))
   end
-  `FN_ASSERT_HANDSHAKE(launch_handshake_a, launch_valid_i, launch_ready_o, launch_i)
+
+  // The speculation controller withdraws a waiting launch when its context is aborted, and keeps
+  // it in every other case
+  `FN_ASSERT(launch_hold_a,
+             launch_valid_i && !launch_ready_o && !abort_req_i[launch_i.ctx] |=> launch_valid_i)
+  `FN_ASSERT(launch_stable_a,
+             launch_valid_i && !launch_ready_o && !abort_req_i[launch_i.ctx] |=> $stable(launch_i))
 
 endmodule

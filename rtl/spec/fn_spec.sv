@@ -49,6 +49,8 @@ module fn_spec
     output ctx_state_e [NumCtx-1:0] ctx_state_o,
     output logic hist_fault_valid_o,
     output ext_addr_t hist_fault_addr_o,
+    output logic hist_read_fault_valid_o,
+    output fault_t hist_read_fault_o,
 
     // HANDOFF commands and argmax updates
     input  logic                     cmd_valid_i,
@@ -208,29 +210,33 @@ module fn_spec
   logic [3:0] hist_op_count;
   logic [HistMaxEntries-1:0][31:0] hist_op_data;
   logic hist_done, hist_error;
+  logic hist_decerr;
+  ext_addr_t hist_error_addr;
   logic [HistMaxEntries-1:0][31:0] hist_data;
   token_t [TokenLanes-1:0] hist_tokens;
   client_e hist_client;
 
   fn_spec_hist u_hist (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .base_i          (hist_base_q),
-      .size_log2_i     (hist_size_log2_q),
-      .op_valid_i      (hist_op_valid),
-      .op_ready_o      (hist_op_ready),
-      .op_write_i      (hist_op_write),
-      .op_index_i      (hist_op_index),
-      .op_count_i      (hist_op_count),
-      .op_data_i       (hist_op_data),
-      .done_valid_o    (hist_done),
-      .done_error_o    (hist_error),
-      .done_data_o     (hist_data),
-      .hist_req_valid_o(hist_req_valid_o),
-      .hist_req_ready_i(hist_req_ready_i),
-      .hist_req_o      (hist_req_o),
-      .hist_rsp_valid_i(hist_rsp_valid_i),
-      .hist_rsp_i      (hist_rsp_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .base_i           (hist_base_q),
+      .size_log2_i      (hist_size_log2_q),
+      .op_valid_i       (hist_op_valid),
+      .op_ready_o       (hist_op_ready),
+      .op_write_i       (hist_op_write),
+      .op_index_i       (hist_op_index),
+      .op_count_i       (hist_op_count),
+      .op_data_i        (hist_op_data),
+      .done_valid_o     (hist_done),
+      .done_error_o     (hist_error),
+      .done_decerr_o    (hist_decerr),
+      .done_error_addr_o(hist_error_addr),
+      .done_data_o      (hist_data),
+      .hist_req_valid_o (hist_req_valid_o),
+      .hist_req_ready_i (hist_req_ready_i),
+      .hist_req_o       (hist_req_o),
+      .hist_rsp_valid_i (hist_rsp_valid_i),
+      .hist_rsp_i       (hist_rsp_i)
   );
 
   always_comb begin
@@ -369,6 +375,9 @@ module fn_spec
       && (run_cfg_i.mode == ModeTargetOnly || bank_valid_i[Draft]);
 
   // Step tracking of each context
+  logic [NumCtx-1:0] read_fault;
+  logic window_fault;
+
   for (genvar ctx = 0; ctx < NumCtx; ctx++) begin : g_ctx
     fn_spec_ctx u_ctx (
         .clk_i          (clk_i),
@@ -380,6 +389,7 @@ module fn_spec
         .read_done_i    (hist_done && client_q == read_client(ctx)),
         .read_error_i   (hist_error),
         .read_tokens_i  (hist_tokens),
+        .read_fault_o   (read_fault[ctx]),
         .launch_accept_i(launch_taken[ctx]),
         .result_valid_i (result_valid && result_ctx == ctx_t'(ctx)),
         .result_tokens_i(result_tokens),
@@ -417,6 +427,8 @@ module fn_spec
       .rst_ni          (rst_ni),
       .start_i         (start_ok),
       .active_i        (run_active_q && !stopping_q),
+      .abort_i         (fault_abort_i[Draft]),
+      .squash_done_i   (squash_done_i[Draft]),
       .load_start_i    (draft_load_start_i),
       .load_done_i     (draft_load_done_i),
       .switch_pending_i(draft_state.switch_pending),
@@ -435,6 +447,7 @@ module fn_spec
       .read_done_i     (hist_done && client_q == ClientWindow),
       .read_error_i    (hist_error),
       .read_tokens_i   (hist_tokens),
+      .read_fault_o    (window_fault),
       .busy_o          (window_busy),
       .covered_o       (window_covered),
       .tokens_o        (window_tokens)
@@ -756,7 +769,34 @@ module fn_spec
     end
   end
   assign hist_fault_valid_o = hist_fault_q;
-  assign hist_fault_addr_o = hist_fault_addr_q;
+  assign hist_fault_addr_o  = hist_fault_addr_q;
+
+  // A token-history read that failed once too often faults its reader, the window's the draft
+  logic   hist_read_fault_q;
+  fault_t hist_read_record_q;
+  ctx_t   read_fault_ctx;
+
+  assign read_fault_ctx = read_fault[Target] ? ctx_t'(Target) : ctx_t'(Draft);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_read_fault_q <= 1'b0;
+    end else begin
+      hist_read_fault_q <= |read_fault || window_fault;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hist_read_record_q <= '{
+        ctx: read_fault_ctx,
+        epoch: epoch_i[read_fault_ctx],
+        cause: hist_decerr ? FaultAxiDecerr : FaultAxiSlverr,
+        addr: hist_error_addr
+    };
+  end
+
+  assign hist_read_fault_valid_o = hist_read_fault_q;
+  assign hist_read_fault_o = hist_read_record_q;
   assign run_active_o = run_active_q;
   assign run_done_o = run_done_q;
   assign committed_o = kv_length_q;
@@ -794,6 +834,7 @@ module fn_spec
   `FN_ASSERT_KNOWN(end_valid_known_a, end_valid_i)
   `FN_ASSERT_KNOWN(launch_ready_known_a, launch_ready_i)
   `FN_ASSERT_KNOWN(hist_rsp_valid_known_a, hist_rsp_valid_i)
+  `FN_ASSERT_ONEHOT0(read_fault_one_a, {read_fault, window_fault})
   `FN_ASSERT_KNOWN(abort_known_a, {fault_abort_i, squash_done_i})
 
 endmodule

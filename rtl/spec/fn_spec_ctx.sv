@@ -3,7 +3,9 @@
 // it, together with the argmax results. A fault abort forgets the step, and the squash done that
 // follows either plans it again or parks the context until the next START. A squash of a wrong
 // draft step forgets it too and asks the scheduler to stop it, and then waits for the squash done
-// or for the END of a step that had already finished.
+// or for the END of a step that had already finished. A history read that fails is planned again
+// up to HistReadRetries times in a row, and the next failure raises a read fault and keeps the
+// context from planning until the abort it causes.
 
 `include "fn_assert.svh"
 
@@ -23,6 +25,7 @@ module fn_spec_ctx
     input  logic                    read_done_i,
     input  logic                    read_error_i,
     input  token_t [TokenLanes-1:0] read_tokens_i,
+    output logic                    read_fault_o,
 
     // Launch and retire
     input  logic                    launch_accept_i,
@@ -65,8 +68,16 @@ module fn_spec_ctx
   logic parked_d, parked_q;
   logic parked_event_d, parked_event_q;
   token_t [TokenLanes-1:0] results_d, results_q;
+  logic [HistRetryW-1:0] read_errors_d, read_errors_q;
+  logic read_held_d, read_held_q;
+  logic read_failed;
 
   assign retire_o = end_i && busy_q && !fault_abort_i;
+
+  // Failed history reads in a row. An abort in the cycle of the answer takes the step anyway.
+  assign read_failed = read_done_i && read_error_i && !drop_q;
+  assign read_fault_o = read_failed && read_errors_q == HistRetryW'(HistReadRetries)
+      && !fault_abort_i;
 
   // Relaunch after an abort: the step that was in flight never committed, so when it is still
   // the step the planner would choose it goes out again with its token ids, without a history
@@ -97,6 +108,8 @@ module fn_spec_ctx
     parked_d = parked_q;
     parked_event_d = 1'b0;
     results_d = results_q;
+    read_errors_d = read_errors_q;
+    read_held_d = read_held_q;
 
     // Plan
     if (plan_i.read || plan_i.launch) begin
@@ -112,7 +125,19 @@ module fn_spec_ctx
       sent_d = 1'b1;
     end
 
-    // A failed read is planned again from scratch
+    // A failed read is planned again from scratch, until it has failed too often
+    if (read_done_i && !drop_q) begin
+      read_errors_d = read_failed ? read_errors_q + HistRetryW'(1) : '0;
+    end
+    if (read_fault_o) begin
+      read_errors_d = '0;
+      read_held_d   = 1'b1;
+    end
+    if (fault_abort_i || squash_i || squash_done_i || start_i) begin
+      read_errors_d = '0;
+      read_held_d   = 1'b0;
+    end
+
     if (read_done_i) begin
       if (read_error_i || drop_q) begin
         plan_d = PlanIdle;
@@ -220,6 +245,8 @@ module fn_spec_ctx
       relaunch_held_q <= 1'b0;
       parked_q <= 1'b0;
       parked_event_q <= 1'b0;
+      read_errors_q <= '0;
+      read_held_q <= 1'b0;
     end else begin
       plan_q <= plan_d;
       sent_q <= sent_d;
@@ -231,6 +258,8 @@ module fn_spec_ctx
       relaunch_held_q <= relaunch_held_d;
       parked_q <= parked_d;
       parked_event_q <= parked_event_d;
+      read_errors_q <= read_errors_d;
+      read_held_q <= read_held_d;
     end
   end
 
@@ -250,7 +279,7 @@ module fn_spec_ctx
   assign status_o = '{
           plan: plan_q,
           busy: busy_q,
-          aborted: abort_q,
+          aborted: abort_q || read_held_q,
           squashing: squash_q,
           parked: parked_q
       };
@@ -266,7 +295,7 @@ module fn_spec_ctx
   always_comb begin
     if (parked_q) begin
       state_o = CtxParked;
-    end else if (abort_q) begin
+    end else if (abort_q || read_held_q) begin
       state_o = CtxFaulted;
     end else if (squash_q) begin
       state_o = CtxSquashing;
@@ -285,6 +314,11 @@ module fn_spec_ctx
   `FN_ASSERT(withdraw_not_read_done_a, withdraw_i |-> !read_done_i)
   `FN_ASSERT(squash_only_idle_plan_a, squash_q |-> plan_q == PlanIdle && !busy_q)
   `FN_ASSERT(squash_not_reading_a, squash_i |-> plan_q != PlanRead)
+  `FN_ASSERT(read_errors_bound_a, read_errors_q <= HistRetryW'(HistReadRetries))
+  `FN_ASSERT(held_not_reading_a, read_held_q |-> plan_q == PlanIdle && !busy_q)
   `FN_ASSERT_KNOWN(end_known_a, end_i)
+  `FN_COVER(read_fault_c, read_fault_o)
+  `FN_COVER(read_retry_ok_c,
+            read_done_i && !read_error_i && read_errors_q == HistRetryW'(HistReadRetries))
 
 endmodule

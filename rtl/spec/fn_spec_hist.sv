@@ -14,15 +14,17 @@ module fn_spec_hist
     input ext_addr_t       base_i,
     input logic      [4:0] size_log2_i,
 
-    input  logic                            op_valid_i,
-    output logic                            op_ready_o,
-    input  logic                            op_write_i,
-    input  logic [              31:0]       op_index_i,
-    input  logic [               3:0]       op_count_i,
-    input  logic [HistMaxEntries-1:0][31:0] op_data_i,
-    output logic                            done_valid_o,
-    output logic                            done_error_o,
-    output logic [HistMaxEntries-1:0][31:0] done_data_o,
+    input  logic                                 op_valid_i,
+    output logic                                 op_ready_o,
+    input  logic                                 op_write_i,
+    input  logic      [              31:0]       op_index_i,
+    input  logic      [               3:0]       op_count_i,
+    input  logic      [HistMaxEntries-1:0][31:0] op_data_i,
+    output logic                                 done_valid_o,
+    output logic                                 done_error_o,
+    output logic                                 done_decerr_o,
+    output ext_addr_t                            done_error_addr_o,
+    output logic      [HistMaxEntries-1:0][31:0] done_data_o,
 
     output logic      hist_req_valid_o,
     input  logic      hist_req_ready_i,
@@ -52,6 +54,8 @@ module fn_spec_hist
   entries_t data_q;
   entries_t merged_d, merged_q;
   logic error_d, error_q;
+  logic decerr_d, decerr_q;
+  ext_addr_t error_addr_d, error_addr_q;
   logic request_valid_d, request_valid_q;
   hist_req_t request_d, request_q;
   logic done_valid_d, done_valid_q;
@@ -98,6 +102,8 @@ module fn_spec_hist
     second_d = second_q;
     merged_d = merged_q;
     error_d = error_q;
+    decerr_d = decerr_q;
+    error_addr_d = error_addr_q;
     request_valid_d = request_valid_q;
     request_d = request_q;
     done_valid_d = 1'b0;
@@ -130,6 +136,10 @@ module fn_spec_hist
       StateWait: begin
         if (hist_rsp_valid_i) begin
           error_d = error_q || hist_rsp_i.error;
+          if (hist_rsp_i.error && !error_q) begin
+            decerr_d = hist_rsp_i.decerr;
+            error_addr_d = hist_rsp_i.error_addr;
+          end
           if (!second_q) begin
             merged_d = hist_rsp_i.data;
           end else begin
@@ -180,13 +190,17 @@ module fn_spec_hist
 
   always_ff @(posedge clk_i) begin
     request_q <= request_d;
-    merged_q  <= merged_d;
+    merged_q <= merged_d;
+    decerr_q <= decerr_d;
+    error_addr_q <= error_addr_d;
   end
 
   assign hist_req_valid_o = request_valid_q;
   assign hist_req_o = request_q;
   assign done_valid_o = done_valid_q;
   assign done_error_o = error_q;
+  assign done_decerr_o = decerr_q;
+  assign done_error_addr_o = error_addr_q;
   assign done_data_o = merged_q;
 
   // Checks

@@ -19,6 +19,10 @@ package fn_spec_pkg;
   localparam int unsigned DraftSlots = 16;
   localparam int unsigned DraftSlotW = 4;
 
+  // A failed token-history read is issued again this many times, and the next failure faults
+  localparam int unsigned HistReadRetries = 2;
+  localparam int unsigned HistRetryW = 2;
+
   typedef enum logic [1:0] {
     StepPrompt,
     StepDecode,

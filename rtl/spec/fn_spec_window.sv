@@ -3,7 +3,9 @@
 // into sixteen slots, one per entry modulo 16, ahead of the switch's catch-up step. That step
 // then launches from the slots, so a restart after a squash need not wait for the token history.
 // The slots hold entries lo to hi - 1, each read extends hi by up to eight entries towards
-// min(F + 16, end of the history), and a commit that lands at hi adds its own tokens.
+// min(F + 16, end of the history), and a commit that lands at hi adds its own tokens. The reads
+// are the draft's, so a read that fails more than HistReadRetries times in a row faults the draft,
+// and the window then waits for the abort.
 
 `include "fn_assert.svh"
 
@@ -16,6 +18,8 @@ module fn_spec_window
 
     input logic start_i,
     input logic active_i,
+    input logic abort_i,
+    input logic squash_done_i,
     input logic load_start_i,
     input logic load_done_i,
     input logic switch_pending_i,
@@ -38,6 +42,7 @@ module fn_spec_window
     input  logic                    read_done_i,
     input  logic                    read_error_i,
     input  token_t [TokenLanes-1:0] read_tokens_i,
+    output logic                    read_fault_o,
 
     output logic                    busy_o,
     output logic                    covered_o,
@@ -54,6 +59,8 @@ module fn_spec_window
   logic request_d, request_q;
   logic busy_d, busy_q;
   logic cancel_d, cancel_q;
+  logic [HistRetryW-1:0] read_errors_d, read_errors_q;
+  logic held_d, held_q;
   pos_t read_index_d, read_index_q;
   logic [3:0] read_count_d, read_count_q;
   pos_t read_end_d, read_end_q;
@@ -127,8 +134,10 @@ module fn_spec_window
   logic [RoomW-1:0] room;
   logic [3:0] append_count;
 
-  assign issue = wanted_c && ahead_c && follow && !busy_q && settle_q == '0;
+  assign issue = wanted_c && ahead_c && follow && !busy_q && settle_q == '0 && !held_q;
   assign append = commit_i && !issue && !busy_q && settle_q == '0 && commit_entry_i == high_q;
+  assign read_fault_o = read_done_i && read_error_i && !cancel_q
+      && read_errors_q == HistRetryW'(HistReadRetries) && !abort_i;
   assign room = RoomW'(DraftSlots) - (RoomW'(high_q) - RoomW'(low_q));
   assign append_count = RoomW'(commit_count_i) < room ? commit_count_i : 4'(room);
 
@@ -143,6 +152,8 @@ module fn_spec_window
     read_count_d = read_count_q;
     read_end_d = read_end_q;
     settle_d = settle_q == '0 ? '0 : settle_q - 1'b1;
+    read_errors_d = read_errors_q;
+    held_d = held_q;
 
     // The entries below the decision's floor are given up at once, because the read overwrites
     // the slots of the entries sixteen below its own
@@ -178,6 +189,19 @@ module fn_spec_window
       settle_d = SettleW'(SettleCycles);
     end
 
+    // Failed reads in a row
+    if (read_done_i && !cancel_q) begin
+      read_errors_d = read_error_i ? read_errors_q + HistRetryW'(1) : '0;
+    end
+    if (read_fault_o) begin
+      read_errors_d = '0;
+      held_d = 1'b1;
+    end
+    if (abort_i || squash_done_i || start_i) begin
+      read_errors_d = '0;
+      held_d = 1'b0;
+    end
+
     // Early in a run the window reaches the end of the history, and the commit's tokens are the
     // next entries. Taking them here saves a read of what the controller has just written.
     if (append) begin
@@ -207,6 +231,8 @@ module fn_spec_window
       busy_q <= 1'b0;
       cancel_q <= 1'b0;
       settle_q <= '0;
+      read_errors_q <= '0;
+      held_q <= 1'b0;
     end else begin
       low_q <= low_d;
       high_q <= high_d;
@@ -214,6 +240,8 @@ module fn_spec_window
       busy_q <= busy_d;
       cancel_q <= cancel_d;
       settle_q <= settle_d;
+      read_errors_q <= read_errors_d;
+      held_q <= held_d;
     end
   end
 
@@ -254,5 +282,8 @@ module fn_spec_window
   `FN_ASSERT(read_count_range_a,
              request_q |-> read_count_q >= 4'd1 && read_count_q <= 4'(TokenLanes))
   `FN_ASSERT(append_not_reading_a, append |-> !read_done_i)
+  `FN_ASSERT(read_errors_bound_a, read_errors_q <= HistRetryW'(HistReadRetries))
+  `FN_ASSERT(held_not_busy_a, held_q |-> !request_q)
+  `FN_COVER(read_fault_c, read_fault_o)
 
 endmodule
