@@ -56,6 +56,10 @@ Ports
    * - ``hist_fault_valid_i``, ``hist_fault_addr_i``
      - in, logic and ``ext_addr_t``
      - a token-history write failed, from the speculation controller
+   * - ``hist_read_fault_valid_i``, ``hist_read_fault_i``
+     - in, logic and ``fault_t``
+     - a token-history read failed for the third time in a row, from the speculation controller
+       (causes 10 and 11)
    * - ``host_abort_i``
      - in, ``logic [NumCtx]``
      - CTX_ABORT write, from the register port
@@ -82,17 +86,19 @@ Ports
      - errors dropped for their epoch since reset, wrapping
 
 All inputs are expected straight from flops of the neighbouring units. Every output comes from a flop,
-except ``retry_allowed_o`` (an 8-bit compare of a flop with RETRY_BUDGET) and the two-way select of
-the record.
+except ``retry_allowed_o`` (an 8-bit compare of a flop with RETRY_BUDGET, ORed with the absence of a
+fault in the abort) and the two-way select of the record.
 
 Operation
 ---------
 
-In each cycle the unit collects the events of each context. A scheduler, DMA or NMS fault is an event of
-the context named in its ``ctx`` field when its epoch equals ``epoch_i`` of that context, and it is
-dropped and counted otherwise. A history write fault always belongs to the target (context 0) and a
-host abort to the context of its bit. Neither is checked for its epoch, because the token history is
-exempt from epochs and a host abort is never late. A watchdog event belongs to its own context.
+In each cycle the unit collects the events of each context. A scheduler, DMA, NMS or history read
+fault is an event of the context named in its ``ctx`` field when its epoch equals ``epoch_i`` of that
+context, and it is dropped otherwise (and counted, except a history read fault). The speculation controller stamps a history read
+fault with the reading context's epoch of the cycle in which the third error came back. A history
+write fault always belongs to the target (context 0) and a host abort to the context of its bit.
+Neither is checked for its epoch, because the token history is exempt from epochs and a host abort
+is never late. A watchdog event belongs to its own context.
 History, watchdog and host records carry the context's current epoch, and watchdog and host records
 carry address zero.
 
@@ -105,7 +111,8 @@ same cycle, we record the first of this list and merge the others into the abort
 1. scheduler fault
 2. DMA fault
 3. NMS fault
-4. history write fault
+4. history write or read fault (never both in one cycle, because the controller has one history
+   access out at a time)
 5. watchdog
 6. host abort
 
@@ -127,13 +134,13 @@ Retry budget
 ------------
 
 RETRY_BUDGET counts relaunches after faults within a run. We keep a count of used retries per
-context, cleared at reset and by ``run_start_i``. ``retry_allowed_o`` is high while the used count is
-below RETRY_BUDGET, and the speculation controller samples it in cycle u, when the abort is done. It
-relaunches the context when the signal is high and parks it otherwise. At the end of an abort the
-used count goes up by one if the abort was allowed and any of its events, merged ones included, was a
-fault other than a host abort. A host abort alone is relaunched without using a retry, but it is
-parked like a fault when the budget is already used up, so a budget of 0 parks the context after any
-abort. A ``run_start_i`` in cycle u wins over the increment.
+context, cleared at reset and by ``run_start_i``. The speculation controller samples
+``retry_allowed_o`` in cycle u, when the abort is done, and relaunches the context when it is high
+and parks it otherwise. For an abort that holds a fault other than a host abort, among its first
+event, the events merged into it and those of cycle u, the signal is high while the used count is
+below RETRY_BUDGET, and the relaunch adds one to the used count. A host abort alone is always
+relaunched and uses no retry, so with a budget of 0 a host abort relaunches while an abort that
+holds any fault parks. A ``run_start_i`` in cycle u wins over the increment.
 
 Watchdog
 --------
@@ -152,7 +159,8 @@ Stale errors
 ------------
 
 ``stale_count_o`` counts the scheduler, DMA and NMS faults dropped for their epoch and the pulses of
-``dma_stale_error_i`` and ``nms_stale_error_i``. Up to five can arrive in one cycle. Those of cycle t are added to the count in
+``dma_stale_error_i`` and ``nms_stale_error_i``. Up to five can arrive in one cycle. A history read
+fault of an old epoch is dropped without being counted. Those of cycle t are added to the count in
 cycle t+2, and the count wraps at 2^32. The register map has no field for it yet.
 
 Connections at the top level
@@ -166,7 +174,9 @@ The register port's ``ctx_abort_o``, ``wdog_limit_o``, ``retry_budget_o`` and ``
 ``host_abort_i``, ``wdog_limit_i``, ``retry_budget_i`` and ``run_start_i``, and ``fault_valid_o`` and
 ``fault_o`` go to its ``fault_valid_i`` and ``fault_i``. ``fault_abort_o`` and ``retry_allowed_o``
 go to the speculation controller, whose ``hist_fault_valid_o`` and ``hist_fault_addr_o`` report a
-failed token-history write on ``hist_fault_valid_i`` and ``hist_fault_addr_i``. The scheduler must take an ``abort_req_i`` pulse that arrives in the cycle of its own
+failed token-history write on ``hist_fault_valid_i`` and ``hist_fault_addr_i``, and whose
+``hist_read_fault_valid_o`` and ``hist_read_fault_o`` report a failed token-history read on
+``hist_read_fault_valid_i`` and ``hist_read_fault_i``. The scheduler must take an ``abort_req_i`` pulse that arrives in the cycle of its own
 ``squash_done_o`` as a new abort, because the fault unit does not count that squash done as the end of
 the request. The speculation controller must likewise end a fault abort only at a squash done after
 the cycle of ``fault_abort_o``, and sample ``retry_allowed_o`` there. ``aborting_o`` and
@@ -196,12 +206,15 @@ cases was seen at least once:
      - both contexts start an abort in one cycle, so one record waits
    * - host into fault, fault into host
      - a host abort merges into a fault abort, and a fault into a host abort
-   * - stale, watchdog, DMA, history
+   * - stale, watchdog, DMA, history, history read
      - an epoch drop, and an abort started by each of these sources
    * - DMA and NMS, one or two contexts
      - current-epoch DMA and NMS faults in one cycle, for the same context or for both
    * - retry, parked, host only
      - an abort ends with a retry used, with the budget used up, or with no retry needed
+   * - host at budget 0, merged at budget 0
+     - with a budget of 0, a host abort alone ends (and relaunches), and a host abort with a fault
+       merged into it ends (and parks)
    * - done with request
      - squash done in the cycle of the request, which does not end the abort
    * - merge at done, fault at host done

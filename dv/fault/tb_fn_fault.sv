@@ -486,8 +486,6 @@ module tb_fn_fault;
       if (hist_read_fault.epoch == epoch[hist_read_fault.ctx]) begin
         hist_read_first[hist_read_fault.ctx] = count[hist_read_fault.ctx] == 0;
         events[hist_read_fault.ctx][count[hist_read_fault.ctx]++] = hist_read_fault;
-      end else begin
-        stale_now[hist_read_fault.ctx]++;
       end
     end
     for (int ctx = 0; ctx < NumCtx; ctx++) begin

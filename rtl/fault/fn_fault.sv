@@ -71,6 +71,7 @@ module fn_fault
   assign nms_stale = nms_fault_valid_i && !nms_current;
   assign hist_read_current = hist_read_fault_valid_i
       && hist_read_fault_i.epoch == epoch_i[hist_read_fault_i.ctx];
+  // An old-epoch history read fault is dropped and not counted, like every history event
   assign hist_read_stale = hist_read_fault_valid_i && !hist_read_current;
 
   // Per-context events
@@ -182,7 +183,6 @@ module fn_fault
         dropped_q[ctx] <= StaleIncW'(sched_stale && sched_fault_i.ctx == ctx_t'(ctx)) +
             StaleIncW'(dma_stale && dma_fault_i.ctx == ctx_t'(ctx)) +
             StaleIncW'(nms_stale && nms_fault_i.ctx == ctx_t'(ctx)) +
-            StaleIncW'(hist_read_stale && hist_read_fault_i.ctx == ctx_t'(ctx)) +
             StaleIncW'(dma_stale_errors_i[ctx]) + StaleIncW'(nms_stale_error_i[ctx]);
       end
     end
