@@ -245,6 +245,8 @@ class Layout:
         self.draft = draft
         self.capacity = 1 << capacity_log2
         self.capacity_log2 = capacity_log2
+        # BASE4 to BASE7, which the step program leaves alone
+        self.upper_bases = [0, 0, 0, 0]
         address = lpddr_base
         self.program = address
         address += 1024 * 16
@@ -519,7 +521,7 @@ def configure(machine, layout):
     config.tb_win_limit = layout.tb_limit
     stream_base = layout.nms_base_register if layout.draft is not None \
         else layout.lpddr_base_register
-    config.bases = [stream_base, layout.lpddr_base_register, 0, 0, 0, 0]
+    config.bases = [stream_base, layout.lpddr_base_register] + list(layout.upper_bases)
     if layout.model.rotated:
         config.rot_n = s.ffn
         config.rot_upper = (s.rot_k, s.rot_m, 1)

@@ -20,6 +20,8 @@ HIST_SIZE_LOG2 = 10
 SECOND_DRAFT_LPDDR = 0x5000_0000
 SECOND_DRAFT_NMS = 0x0200_0000
 TREE_SHAPE = 0x0B0
+# BASE5 of the first draft, BASE5 and BASE6 of the second, with --draft-store
+STORE_BASES = (0x6000_0000, 0x6100_0000, 0x6200_0000)
 STEPS = 0x07C
 
 # Run settings of stochastic mode: register and field mask
@@ -52,7 +54,9 @@ def context_config(layout):
     ]
     stream = layout.nms_base_register if layout.draft is not None \
         else layout.lpddr_base_register
-    for number, value in ((2, stream), (3, layout.lpddr_base_register)):
+    bases = [(2, stream), (3, layout.lpddr_base_register)]
+    bases += [(number, value) for number, value in enumerate(layout.upper_bases, 4) if value]
+    for number, value in bases:
         config += [(0x040 + 8 * (number - 2), value & 0xFFFF_FFFF),
                    (0x044 + 8 * (number - 2), value >> 32)]
     s = layout.model.shape
@@ -62,6 +66,10 @@ def context_config(layout):
         config += [(0x100 + 4 * row, value) for row, value in
                    enumerate(fd.hmat_rows(layout.model.hmat))]
     return config
+
+
+def shape_value(shape):
+    return getattr(shape, "written", shape.register())
 
 
 def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0, hist_log2=HIST_SIZE_LOG2,
@@ -75,7 +83,7 @@ def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0, hist_log2=
         writes += [("W", bank + offset, value) for offset, value in config]
         writes += [("W", bank + 0x00C, 1), ("P", bank + 0x00C, 1, 0)]
     if shape is not None:
-        writes.append(("W", TREE_SHAPE, shape.register()))
+        writes.append(("W", TREE_SHAPE, shape_value(shape)))
     writes += [("W", 0x00C, mode | depth << 4), ("W", 0x010, max_tokens),
                ("W", 0x018, HIST_BASE), ("W", 0x01C, 0), ("W", 0x020, hist_log2),
                ("W", 0x024, prompt_len)]
@@ -228,6 +236,55 @@ def draft_fault(machine, layout, prompt):
     return 0, -1
 
 
+def empty_draft(machine, layout):
+    """A draft program of HANDOFF and END alone: no argmax runs, so every rank is channel 0."""
+    layout.code = [isa.encode("HANDOFF", kind=0), isa.encode("END")]
+    machine.lpddr.write_block(layout.program, isa.program_bytes(layout.code))
+
+
+def add_store(machine, layout, number, bases):
+    """Puts a STORE2D of one TB word to br[number] ahead of the draft program's HANDOFF, with
+    BASE4 to BASE7 set from bases. It waits on nothing, so only its address is of use."""
+    layout.upper_bases = list(bases)
+    code = layout.code
+    index = code.index(isa.encode("HANDOFF", kind=0))
+    code.insert(index, isa.encode("STORE2D", base=number, offset=0, tb_addr=layout.tb["x"],
+                                  row_words=1, rows=1))
+    machine.lpddr.write_block(layout.program, isa.program_bytes(code))
+
+
+def steer_root(machine, layout, step, prompt, wanted):
+    """Sets the target's LM row wanted to the signs of one token's embedding and picks the last
+    prompt token so that the target gives wanted at the first tree's root, the first generated
+    token's lane, and another token after wanted. Only a model without layers qualifies, whose
+    token depends on its input alone."""
+    model = layout.model
+    s = model.shape
+    if s.layers:
+        raise SystemExit("--root-token needs --layers=0")
+
+    def tokens():
+        return [int(t) for start in range(0, s.vocab, 8)
+                for t in step(list(range(start, start + 8)), 0, 0)]
+    before = tokens()
+    for last in range(1, s.vocab):
+        root = before[last]
+        if root == wanted:
+            continue
+        lm = model.lm["w"].copy()
+        # Weights of 2 win at the root by a wide margin and seldom at other tokens
+        lm[wanted] = np.where(model.embedding[root] * model.gammas[0] >= 0, 2, -2)
+        model.lm = dict(model.lm, w=lm)
+        scales = np.full((-(-s.hidden // 128), s.vocab), model.lm["scale"], dtype=np.uint16)
+        machine.lpddr.write_block(layout.streams["lm"],
+                                  fd.fm.weight_stream(lm, scales, 128, isa.FMT_INT4))
+        after = tokens()
+        if after[last] == root and after[root] == wanted and after[wanted] != wanted:
+            prompt[-1] = last
+            return root
+    raise SystemExit(f"no prompt token leads to a root whose target token is {wanted}")
+
+
 def fill_rings(machine, layouts, seed, rng):
     """Random INT8 entries in every ring slot of positions 0 to seed - 1, in place of the prompt
     steps that would have written them."""
@@ -332,6 +389,8 @@ def tree_shape(text, seed):
     problem = shape.problem()
     if problem:
         raise SystemExit(f"tree shape {text}: {problem}")
+    # A hex value is written as given, with whatever its fields above n hold
+    shape.written = int(text, 16) if text.startswith("0x") else shape.register()
     return shape
 
 
@@ -377,7 +436,7 @@ def change_lines(run, changes):
                      else f"round {round_number} steps {steps}")
         change = changes[round_number]
         if "shape" in change:
-            lines.append(f"W {TREE_SHAPE:x} {change['shape'].register():x}")
+            lines.append(f"W {TREE_SHAPE:x} {shape_value(change['shape']):x}")
         if "mode" in change or "depth" in change:
             settings.update({key: change[key] for key in ("mode", "depth") if key in change})
             lines.append(f"W 00c {settings['mode'] | settings['depth'] << 4:x}")
@@ -469,6 +528,15 @@ def main():
                         default=0x5EED_0000_0000_0001, help="64-bit seed of the noise")
     parser.add_argument("--inv-temp", type=float, default=1.0,
                         help="1/T, rounded to FP32, of the stochastic race")
+    parser.add_argument("--draft-program", default="decoder", choices=["decoder", "empty"],
+                        help="empty gives the draft a program of HANDOFF and END, so every "
+                        "tree node carries token 0")
+    parser.add_argument("--draft-store", action="store_true",
+                        help="the draft program stores one TB word to br5 at STORE_BASES[0], "
+                        "the second draft's to br6 with its own BASE5 and BASE6")
+    parser.add_argument("--root-token", type=int,
+                        help="target's token at the first tree's root, set by the LM head and "
+                        "the last prompt token (needs --layers=0)")
     parser.add_argument("--bad-vector", action="store_true",
                         help="put a VECTOR into the draft program whose dest starts inside the "
                         "draft's TB window and runs past it, so decode faults the draft")
@@ -493,11 +561,17 @@ def main():
         perturb=args.perturb, capacity_log2=args.kv_cap_log2, rotated=not args.no_rotate,
         rope_rows=args.prompt + args.tokens + 8, sizes=shape_sizes(args), tb_split=args.tb_split)
     bad_vector = insert_bad_vector(machine, draft_layout) if args.bad_vector else None
+    if args.draft_program == "empty":
+        empty_draft(machine, draft_layout)
+
     settings = sampling_settings(args) if args.stochastic else []
     if args.stochastic:
         machine.race = fd.sampling_race(args.sample_seed, inv_temp_bits(args.inv_temp))
     target_only = fd.step_function(machine, target_layout)
     checks = []
+    if args.root_token is not None:
+        root = steer_root(machine, target_layout, target_only, prompt, args.root_token)
+        print(f"prompt {prompt}, root {root}, target's token at the root {args.root_token}")
 
     def target(tokens, position, floor, region=None, ranks=False):
         # Tensors are taken from the run of the chosen mode, whose target steps the RTL repeats
@@ -515,6 +589,11 @@ def main():
                                     args.second_kind or ("random" if args.draft == "vq" else "vq"),
                                     args.seed + 2, args.kv_cap_log2, not args.no_rotate,
                                     args.prompt + args.tokens + 8))
+    if args.draft_store:
+        add_store(machine, layouts[1], 5, [0, STORE_BASES[0], 0, 0])
+        if args.second_draft:
+            add_store(machine, layouts[2], 6, [0, STORE_BASES[1], STORE_BASES[2], 0])
+        fd.configure(machine, layouts[1])
     drafts = None
     if any("draft" in change for change in changes.values()):
         drafts = [fd.step_function(machine, layout, own_config=True) for layout in layouts[1:]]

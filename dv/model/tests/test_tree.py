@@ -101,6 +101,35 @@ def test_walk_follows_the_matching_child():
     assert fn_spec.walk(shape, tokens, [99] * 8) == []
 
 
+def test_walk_takes_one_child_among_equal_siblings():
+    # A draft lane with fewer than four ranked channels gives several children token 0
+    tokens = [50, 0, 0, 0, 0]
+    assert fn_spec.walk(TreeShape([0, 0]), tokens, [0, 83, 57]) == [1]
+    assert fn_spec.walk(TreeShape([0, 0, 0, 0]), tokens, [0, 83, 57, 57, 57]) == [1]
+    assert fn_spec.walk(TreeShape([0, 0, 1, 1]), tokens, [0, 0, 0, 0, 0]) == [1, 3]
+
+
+def test_tree_of_equal_siblings_accepts_one_node():
+    # Every child carries token 0, and the target gives 0 only at the first tree's root
+    following = {1: 64, 64: 0, 0: 26}
+
+    def target(tokens, position, floor, region=None, ranks=False):
+        return [following.get(token, (token * 7 + 3) % 128) for token in tokens]
+
+    def draft(tokens, position, floor, region=None, ranks=False):
+        return [[0, 0, 0, 0] for _ in tokens] if ranks else [0] * len(tokens)
+
+    prompt = [61, 1]
+    expected = fn_spec.Run(target, None, prompt, max_tokens=6).run()
+    assert expected[2:5] == [64, 0, 26]
+    for shape in (TreeShape([0, 0]), fn_spec.SHAPES["wide"]):
+        run = fn_spec.Run(target, draft, prompt, mode=fn_spec.MODE_TREE, shape=shape,
+                          max_tokens=6)
+        assert run.run() == expected
+        assert run.accepted == 1
+        assert run.rejected == run.trees * shape.n - 1
+
+
 def test_top_four_is_largest_first_with_ties_to_the_lower_channel():
     machine = fm.Machine()
     logits = np.zeros((9, 8), dtype=np.float32)
@@ -495,3 +524,25 @@ def changes_steps(launches, number):
     target = [index for index, line in enumerate(launches) if line.startswith("step 0")]
     prompt_steps = 1
     return target[prompt_steps + number - 1]
+
+
+def test_gen_case_steers_the_first_root_to_equal_siblings(tmp_path):
+    import subprocess
+    script = os.path.join(os.path.dirname(__file__), "..", "gen_case.py")
+    out = tmp_path / "case"
+    result = subprocess.run(
+        [sys.executable, script, str(out), "--mode=3", "--shape=0x00000002", "--draft=vq",
+         "--draft-program=empty", "--root-token=0", "--vocab=128", "--prompt=2", "--tokens=6",
+         "--hidden=64", "--layers=0", "--ffn=448", "--no-rotate", "--no-float"],
+        capture_output=True, text=True)
+    assert result.returncode == 0, result.stdout + result.stderr
+    expect = dict(line.split(None, 1) for line in (out / "expect.txt").read_text().splitlines()
+                  if not line.startswith("token") and not line.startswith("vring"))
+    tokens = [int(line.split()[1]) for line in (out / "expect.txt").read_text().splitlines()
+              if line.startswith("token ")]
+    assert int(expect["accepted"]) == 1
+    assert int(expect["rejected"]) == 2 * int(expect["trees"]) - 1
+    assert tokens[3] == 0 and tokens[4] != 0
+    verify = [line for line in (out / "launches.txt").read_text().splitlines()
+              if line.startswith("step 0") and " region " in line][0]
+    assert verify.endswith(f"tokens {tokens[2]} 0 0")
