@@ -943,6 +943,34 @@ Test                                       Checks
                                            and the port-level rules are checked
 ``tb_fn_npu_tree_axi_error_verify``        SLVERR on a target weight read in a tree verify:
                                            the relaunch carries the same tree
+``tb_fn_npu_tree_equal_siblings``,         a draft program of HANDOFF and END, so every
+``_wide``                                  child carries token 0, and a target without layers
+                                           whose token at the first root is 0: TREE_SHAPE
+                                           0x00000002 (two children of the root) and the wide
+                                           shape, PROMPT_LEN 2, MAX_TOKENS 6. One child is
+                                           accepted, and tokens, ACCEPTED, REJECTED and
+                                           launches equal the model's
+``tb_fn_npu_tree_first_launch_tree``       a draft program armed before START in a run that
+                                           starts target-only and writes mode 3 and TREE_SHAPE
+                                           0x00210003 at round 2, so the draft's first launch
+                                           is a level-0 step: ARM and CTX_STATUS show bank 1
+                                           valid after it, with no fault and the model's
+                                           stream and counts
+``tb_fn_npu_tree_first_launch_switch``     scenario second_program: a sequential run with
+                                           program A storing to br5, then program B storing to
+                                           br6 armed while idle with its own BASE5 and BASE6,
+                                           and a second run from target-only into tree mode at
+                                           round 2. B's first launch shows bank 0, and the
+                                           second run stores at B's BASE6 and never at B's
+                                           BASE5
+``tb_fn_npu_tree_first_launch_slverr``     scenario history_error: tree mode from START,
+                                           PROMPT_LEN 4, latency 60, the second history read
+                                           (the draft's prompt read) answered SLVERR 1,000
+                                           cycles late, so the target commits first and the
+                                           draft's first launch is the level-0 step over the
+                                           prompt and the root. Bank 1 valid after it, no
+                                           fault, one error injected, and the model's stream,
+                                           ACCEPTED and REJECTED
 ``tb_fn_npu_tree_random_changes``,         ``tb_fn_npu_spec`` scenario random with
 ``_stoch_random_changes``                  ``+tree``: tree mode among the random modes and a
                                            random legal TREE_SHAPE in every fourth
@@ -953,7 +981,7 @@ Test                                       Checks
                                            tree mode entered at the second change
 =========================================  ====================================================
 
-Every run of the table passes on its seeds. In
+Every run of the table passes on its seeds, except those in the known-issues list. In
 ``tb_fn_npu_tree_switch_mid_tree`` the draft model switch written after the
 level-1 step of round 1's tree waits for that tree's verify, and the 38
 launches, ACCEPTED and REJECTED equal the model's (16 tokens in 287,755

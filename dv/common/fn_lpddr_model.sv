@@ -178,6 +178,13 @@ module fn_lpddr_model
     rules.clear_error_ranges();
   endtask
 
+  // After skip more read bursts whose ID equals value under mask, count such bursts answer resp,
+  // delay cycles later than the others
+  task automatic fail_reads_of(mem_id_t value, mem_id_t mask, resp_e resp, int unsigned count,
+                               int unsigned skip = 0, int unsigned delay = 0);
+    rules.fail_reads_of(value, mask, resp, count, skip, delay);
+  endtask
+
   // Bursts touching [lo, hi) get no read data or write response until the range is released
   task automatic add_hold_range(addr_t lo, addr_t hi, bit on_read, bit on_write);
     rules.add_hold_range(lo, hi, on_read, on_write);

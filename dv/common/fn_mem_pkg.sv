@@ -47,6 +47,26 @@ package fn_mem_pkg;
     int unsigned next_count = 0;
     resp_e next_resp = RespSlverr;
 
+    // Per-ID injection: after skip more read bursts whose ID equals value under mask, count such
+    // bursts answer resp, delay cycles later than the others
+    mem_id_t id_value = '0;
+    mem_id_t id_mask = '0;
+    int unsigned id_skip = 0;
+    int unsigned id_count = 0;
+    int unsigned id_delay = 0;
+    resp_e id_resp = RespSlverr;
+    int unsigned extra_latency = 0;
+
+    function void fail_reads_of(mem_id_t value, mem_id_t mask, resp_e resp, int unsigned count,
+                                int unsigned skip = 0, int unsigned delay = 0);
+      id_value = value;
+      id_mask  = mask;
+      id_resp  = resp;
+      id_count = count;
+      id_skip  = skip;
+      id_delay = delay;
+    endfunction
+
     // Bursts touching [lo, hi) answer resp, count times (0 for ever)
     function void add_error_range(addr_t lo, addr_t hi, resp_e resp, bit on_read, bit on_write,
                                   int count);
@@ -63,6 +83,7 @@ package fn_mem_pkg;
     function void clear_error_ranges();
       error_ranges.delete();
       next_count = 0;
+      id_count   = 0;
     endfunction
 
     function void fail_next_reads(resp_e resp, int unsigned count = 1, int unsigned skip = 0);
@@ -106,6 +127,7 @@ package fn_mem_pkg;
       resp_e resp = RespOkay;
       bit chosen = 1'b0;
       longint unsigned number = is_read ? read_bursts : write_bursts;
+      extra_latency = 0;
       if (is_read) read_bursts++;
       else write_bursts++;
       if (is_read && next_count != 0) begin
@@ -114,6 +136,16 @@ package fn_mem_pkg;
         end else begin
           next_count--;
           resp   = next_resp;
+          chosen = 1'b1;
+        end
+      end
+      if (!chosen && is_read && id_count != 0 && (id & id_mask) == (id_value & id_mask)) begin
+        if (id_skip != 0) begin
+          id_skip--;
+        end else begin
+          id_count--;
+          resp = id_resp;
+          extra_latency = id_delay;
           chosen = 1'b1;
         end
       end
@@ -224,8 +256,8 @@ package fn_mem_pkg;
       burst.addr = addr;
       burst.beats = beats;
       burst.sent = 0;
-      burst.ready_at = ready_at;
       burst.resp = rules.burst_resp(id, addr, beats, beat_bytes, 1'b1);
+      burst.ready_at = ready_at + rules.extra_latency;
       burst.held = hold_count != 0;
       if (hold_count != 0) hold_count--;
       bursts.push_back(burst);

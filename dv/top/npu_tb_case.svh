@@ -73,8 +73,9 @@ task automatic write_draft_registers(int number, output bit ok);
   ok = 1'b1;
 endtask
 
-// Register writes (W address data) and polls (P address mask value)
-task automatic apply_host_writes(string file);
+// Register writes (W address data) and polls (P address mask value). With skip_draft the
+// accesses to context 1's bank are left out, for a draft program armed by the testbench itself.
+task automatic apply_host_writes(string file, bit skip_draft = 1'b0);
   int fd;
   string kind;
   logic [11:0] addr;
@@ -87,12 +88,14 @@ task automatic apply_host_writes(string file);
   while ($fscanf(
       fd, "%s %h %h", kind, addr, data
   ) == 3) begin
+    bit skip = skip_draft && addr >= 12'h400 && addr < 12'h600;
     if (kind == "W") begin
-      host.write_ok(addr, data);
+      if (!skip) host.write_ok(addr, data);
     end else if (kind == "P") begin
       logic [31:0] expected;
       bit met;
       void'($fscanf(fd, "%h", expected));
+      if (skip) continue;
       host.poll(addr, data, expected, 200000, met);
       if (!met) fail($sformatf("register 0x%03h never reached 0x%0h", addr, expected));
     end else begin

@@ -671,6 +671,10 @@ module tb_fn_npu_tree;
   change_t changes[$];
   string change_lines[$];
   bit change_at_level = 1'b0;
+  bit with_changes = 1'b0;
+  bit draft_preset = 1'b0;
+  // STEPS counts on over runs without a reset between them
+  logic [31:0] steps_at_start = '0;
   int unsigned changes_made = 0;
   int unsigned changes_mid_tree = 0;
   int leave_check_step = -1;
@@ -717,8 +721,9 @@ module tb_fn_npu_tree;
       logic [31:0] data;
       int number;
       if ($sscanf(change_lines[i], "W %h %h", addr, data) == 2) host.write_ok(addr, data);
-      else if ($sscanf(change_lines[i], "draft %d", number) == 1) arm_draft(number);
-      else fail({"unknown change action ", change_lines[i]});
+      else if ($sscanf(change_lines[i], "draft %d", number) == 1) begin
+        if (!draft_preset) arm_draft(number);
+      end else fail({"unknown change action ", change_lines[i]});
     end
     changes_made++;
   endtask
@@ -752,6 +757,7 @@ module tb_fn_npu_tree;
                change.round, tree_level_steps);
     end else if (change.by_steps) begin
       host.read_value(RegSteps, value);
+      value -= steps_at_start;
       if (value < change.value) return;
       if (value > change.value)
         fail($sformatf(
@@ -949,6 +955,115 @@ module tb_fn_npu_tree;
     end
   end
 
+  // Draft program bank at the run's first draft launch. ARM [2] and [3] (CTX_STATUS [17] and
+  // [16]) must show a valid bank draft_bank, the one the program waiting since its arm while
+  // idle was loaded into.
+  int draft_bank = -1;
+  int unsigned draft_launches_before = 0;
+  bit bank_checked = 1'b0;
+
+  task automatic check_draft_bank(string label);
+    logic [31:0] arm;
+    logic [31:0] status;
+    host.read_value(CtxBank[1] + CtxArm, arm);
+    host.read_value(CtxBank[1] + CtxStatus, status);
+    bank_checked = 1'b1;
+    $display("%0d: after the first draft launch of the %s ARM reads 0x%0h, CTX_STATUS 0x%08h",
+             cycle, label, arm & 32'hF, status);
+    if (arm[3:2] != {1'(draft_bank), 1'b1} || status[17:16] != {1'b1, 1'(draft_bank)}) begin
+      fail($sformatf(
+           "draft bank after its first launch of the %s: ARM 0x%0h, CTX_STATUS 0x%08h, expected bank %0d valid",
+           label,
+           arm & 32'hF,
+           status,
+           draft_bank
+           ));
+    end
+  endtask
+
+  // Draft stores of the data client near the store bases of gen_case.py --draft-store: program
+  // A's BASE5, program B's BASE5 and program B's BASE6
+  localparam int unsigned StoreAreas = 3;
+  localparam addr_t StoreBase[StoreAreas] = '{
+      addr_t'(32'h6000_0000),
+      addr_t'(32'h6100_0000),
+      addr_t'(32'h6200_0000)
+  };
+  localparam string StoreName[StoreAreas] = '{"A's BASE5", "B's BASE5", "B's BASE6"};
+  int unsigned draft_stores[StoreAreas];
+
+  always @(posedge clk) begin
+    if (rst_n && lpw_req.aw_valid && lpw_rsp.aw_ready && lpw_req.aw.id.client == ClientData &&
+        lpw_req.aw.id.ctx == 1'b1) begin
+      for (int i = 0; i < int'(StoreAreas); i++) begin
+        if (lpw_req.aw.addr >= StoreBase[i] && lpw_req.aw.addr < StoreBase[i] + 4096)
+          draft_stores[i]++;
+      end
+    end
+  end
+
+  task automatic check_stores(string label, int unsigned expected[StoreAreas]);
+    $display("MEASURE %s: draft store bursts at A's BASE5 %0d, B's BASE5 %0d, B's BASE6 %0d",
+             label, draft_stores[0], draft_stores[1], draft_stores[2]);
+    for (int i = 0; i < int'(StoreAreas); i++) begin
+      if ((expected[i] == 0) != (draft_stores[i] == 0)) begin
+        fail($sformatf(
+             "%0d draft store bursts at %s (0x%0h) in the %s, expected %s",
+             draft_stores[i],
+             StoreName[i],
+             StoreBase[i],
+             label,
+             expected[i] == 0 ? "none" : "some"
+             ));
+      end
+    end
+  endtask
+
+  // One SLVERR on the second token-history read burst of the run, which is issued again. The
+  // history client carries no context of its own, so the burst is known by its order: the
+  // target's prompt read comes first and the draft's prompt read second, and the draft's first
+  // launch shows afterwards which one failed. +error_delay=N answers the failing burst N cycles
+  // late, so that the target can commit its first token before the draft launches.
+  task automatic arm_history_error();
+    lp_id_t value = '0;
+    lp_id_t mask = '0;
+    int unsigned delay = 0;
+    value.client = ClientHistory;
+    mask.client  = rd_client_e'(2'b11);
+    void'($value$plusargs("error_delay=%d", delay));
+    u_lpddr.fail_reads_of(8'(value), 8'(mask), RespSlverr, 1, 1, delay);
+  endtask
+
+  task automatic history_error_results();
+    int first = -1;
+    foreach (seen_launches[i]) begin
+      if (seen_launches[i].ctx == 1) begin
+        first = i;
+        break;
+      end
+    end
+    $display("MEASURE history_error: %0d errors injected, first draft launch %s",
+             u_lpddr.rules.errors_injected, first < 0 ? "none" : launch_text(seen_launches[first].l
+             ));
+    if (u_lpddr.rules.errors_injected != 1)
+      fail($sformatf("%0d history read errors injected, one wanted", u_lpddr.rules.errors_injected
+           ));
+    if (first < 0) begin
+      fail("the draft never launched");
+    end else if (seen_launches[first].l.p != 0 || seen_launches[first].l.n != int'(prompt_len) + 1 ||
+                 is_level(
+            seen_launches[first].l
+        )) begin
+      fail($sformatf(
+           "the draft's first launch %s is not the level-0 step over the %0d prompt tokens and the root",
+           launch_text(
+               seen_launches[first].l
+           ),
+           prompt_len
+           ));
+    end
+  endtask
+
   // Run and results
 
   logic [31:0] counters_at_start[4];
@@ -964,15 +1079,21 @@ module tb_fn_npu_tree;
     if (errors != 0) return;
     if (steady) steady_timing();
     else u_lpddr.set_refresh(u_lpddr.RefreshPeriod, u_lpddr.RefreshCycles);
-    apply_host_writes("host.txt");
+    apply_host_writes("host.txt", draft_preset);
     if (errors + host.errors != 0) begin
       fail({label, ": a set-up write was refused, so the run is not started"});
       return;
     end
     for (int c = 0; c < 2; c++) host.write_ok(CtxBank[c] + CtxRetryBudget, RetryBudget);
     if (scenario == "park") host.write_ok(CtxBank[1] + CtxRetryBudget, ParkBudget);
-    if (scenario == "changes") load_changes();
+    if (with_changes) load_changes();
+    if ($value$plusargs("latency=%d", value)) u_lpddr.set_latency(value, 0);
+    if (scenario == "history_error") arm_history_error();
+    foreach (draft_stores[i]) draft_stores[i] = 0;
+    draft_launches_before = launches_seen[1];
+    bank_checked = 1'b0;
     foreach (CounterRegs[i]) host.read_value(CounterRegs[i], counters_at_start[i]);
+    steps_at_start = counters_at_start[3];
     host.write_ok(RegIrqEnable, 32'h1F);
     done = 1'b0;
     compare_launches = launches_known && !$test$plusargs("no_launches");
@@ -980,12 +1101,16 @@ module tb_fn_npu_tree;
     host.write_ok(RegRunCtrl, 32'h1);
     while (!done) begin
       if (irq === 1'b1) service_irq();
+      if (draft_bank >= 0 && !bank_checked && launches_seen[1] > draft_launches_before)
+        check_draft_bank(label);
+      if (with_changes) begin
+        changes_scenario();
+        leave_follow();
+      end
       case (scenario)
-        "none", "figure_verify", "figure_accept", "chain_equal": ;
-        "changes": begin
-          changes_scenario();
-          leave_follow();
-        end
+        "none", "figure_verify", "figure_accept", "chain_equal", "changes", "second_program",
+            "history_error":
+        ;
         "error_level": error_scenario("level");
         "error_verify": error_scenario("verify");
         "park": park_scenario();
@@ -997,6 +1122,7 @@ module tb_fn_npu_tree;
       @(posedge clk);
     end
     if (target_step_count() != 0) close_verify(target_step_count() - 1);
+    if (draft_bank >= 0 && !bank_checked) fail({"the draft never launched in the ", label});
     foreach (CounterRegs[i]) begin
       host.read_value(CounterRegs[i], value);
       run_counts[i] = value - counters_at_start[i];
@@ -1028,6 +1154,8 @@ module tb_fn_npu_tree;
     for (int i = 0; i < 4; i++) begin
       if (expected_run_counts[i] < 0 || parked || timed_steps) continue;
       if (i >= 2 && faulted) continue;
+      // The draft's prompt step is lost with its failed history read, so only STEPS differs
+      if (i == 3 && scenario == "history_error") continue;
       if (run_counts[i] != 32'(expected_run_counts[i])) begin
         fail($sformatf(
              "%s %0d in the %s, the run model gives %0d",
@@ -1112,7 +1240,7 @@ module tb_fn_npu_tree;
         end
       end
     end
-    if (scenario == "changes") begin
+    if (with_changes) begin
       $display(
           "MEASURE changes %0d made, %0d between level steps, %0d leaves with %0d tokens pending",
           changes_made, changes_mid_tree, leaves_checked, leave_pending);
@@ -1150,6 +1278,12 @@ module tb_fn_npu_tree;
       return;
     end
     change_at_level = $test$plusargs("change_at=level") || $test$plusargs("change_at_level");
+    with_changes = scenario == "changes";
+    void'($value$plusargs("draft_bank=%d", draft_bank));
+    if (scenario == "second_program") begin
+      second_program_scenario();
+      return;
+    end
     if (scenario == "figure_verify" || scenario == "figure_accept" || scenario == "chain_equal") begin
       figure_scenario();
       return;
@@ -1165,10 +1299,56 @@ module tb_fn_npu_tree;
       park_expected = 1'b1;
     end
     one_run(scenario, 1'b0);
+    if (scenario == "history_error") history_error_results();
     if (errors != 0) return;
     check_expectations();
     if (scenario == "error_level") error_results("level");
     if (scenario == "error_verify") error_results("verify");
+  endtask
+
+  // Two runs without a reset between them. The first, in sequential mode, runs draft program A,
+  // which stores to br5. Program B, which stores to br6, is then armed while idle with its own
+  // BASE5 and BASE6, and the second run starts target-only and changes to tree mode, so B's
+  // first launch is a level-0 step.
+  task automatic second_program_scenario();
+    string base = case_dir;
+    string args[2];
+    bit ok;
+    bit met;
+    if (!$value$plusargs(
+            "case_args=%s", args[0]
+        ) || !$value$plusargs(
+            "other_args=%s", args[1]
+        )) begin
+      fail("second_program needs +case_args and +other_args");
+      return;
+    end
+    for (int run = 0; run < 2; run++) begin
+      case_dir = {base, run == 0 ? "/first" : "/second"};
+      make_case(args[run]);
+      if (errors != 0) return;
+    end
+
+    case_dir   = {base, "/first"};
+    draft_bank = 1;
+    one_run("first run", 1'b0);
+    check_stores("first run", '{1, 0, 0});
+    if (errors != 0) return;
+
+    case_dir = {base, "/second"};
+    write_draft_registers(2, ok);
+    if (!ok) return;
+    host.write_ok(CtxBank[1] + CtxArm, 32'h1);
+    host.poll(CtxBank[1] + CtxArm, 32'h1, 32'h0, 200000, met);
+    if (!met) fail("arm of program B still pending while idle");
+    forget_run();
+    draft_bank   = 0;
+    draft_preset = 1'b1;
+    with_changes = 1'b1;
+    one_run("second run", 1'b0);
+    check_stores("second run", '{0, 0, 1});
+    if (u_lpddr.word_written(StoreBase[1])) fail("the word at program B's BASE5 was written");
+    check_expectations();
   endtask
 
   // The model's launches through the port-level statistics, with the history of the case: the
@@ -1265,6 +1445,13 @@ module tb_fn_npu_tree;
     repeat (6) @(posedge clk);
     #0.5 rst_n = 1'b1;
     repeat (4) @(posedge clk);
+    forget_run();
+    run_cfg_now = '0;
+    shape_now   = TreeShapeReset;
+  endtask
+
+  // Testbench state of a run, cleared for the next one
+  task automatic forget_run();
     u_monitor.forget_steps();
     u_monitor.forget_case();
     u_monitor.new_run();
@@ -1285,8 +1472,6 @@ module tb_fn_npu_tree;
     tree_started = 1'b0;
     tree_draft_steps = 0;
     tree_level_steps = 0;
-    run_cfg_now = '0;
-    shape_now = TreeShapeReset;
     done = 1'b0;
   endtask
 
