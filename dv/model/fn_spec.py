@@ -131,7 +131,7 @@ class Run:
     shape (a TreeShape) and draft (an index into drafts, a switch of draft program)."""
 
     def __init__(self, target, draft, prompt, mode=0, depth=1, max_tokens=0, eos=None,
-                 shape=None, changes=None, drafts=None, windows=None, seed=0):
+                 shape=None, changes=None, drafts=None, windows=None, seed=0, draft_seed=None):
         self.target = target
         self.draft = draft
         self.drafts = drafts if drafts is not None else [draft]
@@ -145,6 +145,7 @@ class Run:
         self.max_tokens = max_tokens
         self.eos = eos
         self.seed = seed
+        self.draft_seed = seed if draft_seed is None else draft_seed
         self.committed = 0
         self.draft_valid = 0
         self.draft_floor = 0
@@ -202,7 +203,7 @@ class Run:
 
     def _prompt(self, ctx):
         last = None
-        for start in range(self.seed, self.prompt_len, 8):
+        for start in range(self.seed if ctx == 0 else self.draft_seed, self.prompt_len, 8):
             chunk = self.history[start:min(start + 8, self.prompt_len)]
             last = self._launch(ctx, chunk, start)[-1]
         return last
@@ -243,7 +244,7 @@ class Run:
         return ahead
 
     def run(self, limit=10000):
-        self.draft_valid = self.seed
+        self.draft_valid = self.draft_seed
         first = self._prompt(0)
         if self.mode != 0:
             self._prompt(1)

@@ -65,13 +65,14 @@ def context_config(layout):
 
 
 def host_writes(layouts, mode, depth, max_tokens, prompt_len, seed=0, hist_log2=HIST_SIZE_LOG2,
-                settings=(), shape=None):
+                settings=(), shape=None, draft_seed=None):
     writes = [("W", address, value) for _, address, value, _, _ in settings]
     for layout in layouts:
         bank = 0x200 if layout.ctx == 0 else 0x400
         config = context_config(layout)
-        if seed:
-            config.append((0x02C, seed))
+        length = seed if layout.ctx == 0 or draft_seed is None else draft_seed
+        if length:
+            config.append((0x02C, length))
         writes += [("W", bank + offset, value) for offset, value in config]
         writes += [("W", bank + 0x00C, 1), ("P", bank + 0x00C, 1, 0)]
     if shape is not None:
@@ -430,6 +431,9 @@ def main():
                         "its weights stored unrotated")
     parser.add_argument("--kv-seed", type=int, default=0,
                         help="KV_SEED_LEN of both contexts; the model fills the rings up to it")
+    parser.add_argument("--draft-kv-seed", type=int,
+                        help="KV_SEED_LEN written for the draft, which the model takes as at most "
+                        "PROMPT_LEN - 1; that of --kv-seed by default")
     parser.add_argument("--kv-fill", default="model", choices=["model", "random"],
                         help="how the rings are filled up to KV_SEED_LEN: by the model's prompt "
                         "steps, or with random INT8 entries for seeds too long to run")
@@ -522,15 +526,19 @@ def main():
 
     # Seeded rings hold what prompt steps up to the seed write, for both contexts
     seed = min(args.kv_seed, args.prompt - 1)
+    draft_seed = seed if args.draft_kv_seed is None else min(args.draft_kv_seed, args.prompt - 1)
+    if args.draft_kv_seed is not None and args.kv_fill == "random":
+        raise SystemExit("--draft-kv-seed needs --kv-fill=model")
     recording = False
     if args.kv_fill == "random":
         fill_rings(machine, layouts, seed,
                    np.random.default_rng([args.seed, 1]))
-    for function in (target_only, draft) if seed and args.kv_fill == "model" else ():
+    fills = ((target_only, seed), (draft, draft_seed)) if args.kv_fill == "model" else ()
+    for function, length in fills:
         if function is None:
             continue
-        for start in range(0, seed, 8):
-            function(prompt[start:min(start + 8, seed)], start, 0)
+        for start in range(0, length, 8):
+            function(prompt[start:min(start + 8, length)], start, 0)
 
     # The image holds the models and seeded rings before any run step
     os.makedirs(args.out, exist_ok=True)
@@ -552,7 +560,8 @@ def main():
         # Adaptive parallel steps depend on timing, so only sequential and tree runs are recorded
         recording = args.mode in (1, 3) and not timed
         speculative = SeededRun(target, draft, prompt, mode=args.mode, depth=args.depth,
-                                max_tokens=args.tokens, seed=seed, shape=shape, changes=changes,
+                                max_tokens=args.tokens, seed=seed, draft_seed=draft_seed,
+                                shape=shape, changes=changes,
                                 drafts=drafts,
                                 windows=[layout.capacity - 16 for layout in layouts[1:]])
         streamed = speculative.run()
@@ -601,11 +610,12 @@ def main():
 
     with open(os.path.join(args.out, "host.txt"), "w") as handle:
         for write in host_writes(layouts[:2], args.mode, args.depth,
-                                 args.tokens, len(prompt), seed, args.hist_log2, settings, shape):
+                                 args.tokens, len(prompt), seed, args.hist_log2, settings, shape,
+                                 args.draft_kv_seed):
             handle.write(" ".join(write[:1] + tuple(f"{v:x}" for v in write[1:])) + "\n")
     with open(os.path.join(args.out, "monitor.txt"), "w") as handle:
         handle.write(f"hist {HIST_BASE:x} {args.hist_log2}\nprompt {len(prompt)}\n")
-        handle.write(f"seed 0 {seed}\nseed 1 {seed}\n")
+        handle.write(f"seed 0 {seed}\nseed 1 {draft_seed}\n")
         handle.writelines(f"{line}\n" for line in monitor_lines(layouts))
     with open(os.path.join(args.out, "regions.txt"), "w") as handle:
         s = target_layout.model.shape
@@ -657,6 +667,11 @@ def main():
             assert (cause, index) == (4, bad_vector), (cause, index)
             print(f"draft faults with cause {cause} at instruction {index}")
             handle.write(f"fault 1 {cause} {index}\n")
+        if args.draft_kv_seed is not None:
+            handle.write(f"start_kv 0 {seed}\nstart_kv 1 {draft_seed}\n")
+            if speculative.steps[1]:
+                position, count, _ = speculative.steps[1][0]
+                handle.write(f"first_draft {position} {count}\n")
         for token in expected:
             handle.write(f"token {token}\n")
         s = target_layout.model.shape
