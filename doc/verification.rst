@@ -277,7 +277,11 @@ low in reset and a read taken on the third edge after release.
 ``tb_fn_npu_decode`` and ``tb_fn_npu_decode_kv64`` decode target-only, the
 second with a 64-token prompt at KV_CAP_LOG2 6 whose last step wraps the
 ring, and ``tb_fn_npu_decode_seq_vq`` and ``tb_fn_npu_decode_seq_random``
-decode in sequential mode at depth 3.
+decode in sequential mode at depth 3. ``tb_fn_npu_decode_seq_draft_seed``
+decodes a three-token prompt in sequential mode at depth 2 with KV_SEED_LEN 0
+for the target and 10 for the draft (``gen_case.py --draft-kv-seed``), which
+the draft must take as 2. It checks both KV_LEN values right after START, the
+draft's first step (one token at position 2) and STEPS against the run model.
 
 ``make test-long`` runs ``tb_fn_npu_decode_long`` (40 tokens),
 ``tb_fn_npu_decode_long_kv64`` (40 tokens after a 30-token prompt at
@@ -339,6 +343,13 @@ the host waits 64 cycles and reads the 230 registers of the reset list of
 ``fn_regs.py``, which must all read their reset values, while no valid and no
 interrupt may rise. The run then decodes two tokens with the checks of
 ``tb_fn_npu_decode``.
+
+``tb_fn_npu_reset_short_random_init`` runs ``+test=reset`` with a first reset
+of four cycles (``+reset_cycles=4``) from a random start state. Its seeds
+include start states in which the register port's last access address, which
+has no reset, holds a value outside the counters' address map until the first
+register access. Every assertion is on, so a check that judges that address
+in a cycle without an access fails the run.
 
 MAC busy
 ~~~~~~~~
@@ -445,6 +456,17 @@ Test                                       Case
 ``tb_fn_npu_abort_reg_access``             register accesses through twelve aborts
 ``tb_fn_npu_drain_after_abort``            every counter zero at the drain read
 ``tb_fn_npu_fault_at_abort``               a decode fault swept across the start of an abort
+``tb_fn_npu_history_read_decerr_park``     every history read DECERR at WDOG_LIMIT 100: cause
+                                           11 at the third error, then parked with the run
+                                           active, and ``_retry`` with RETRY_BUDGET 2
+``tb_fn_npu_history_read_recover``         two history errors and an OKAY fault nothing, then
+                                           three fault once and the relaunch finishes the run
+``tb_fn_npu_abort_budget0_target``         CTX_ABORT in a 300-instruction step relaunches at
+                                           RETRY_BUDGET 0, and ``_draft`` and ``_idle``
+``tb_fn_npu_abort_first_launch``           CTX_ABORT 6 to 16 cycles after START while the
+                                           first launch waits, memory latency 1
+``tb_fn_npu_history_write_slverr``         the second history write SLVERR gives cause 12 and
+                                           reruns its step
 =========================================  ==================================================
 
 Speculative runs

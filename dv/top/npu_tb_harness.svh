@@ -101,12 +101,15 @@ always @(posedge clk) begin
 end
 
 // Set-up before the first test step, after any model settings of the testbench: the host holds
-// the register port idle, LPDDR refresh is off, and reset is released between clock edges
+// the register port idle, LPDDR refresh is off, and reset is released between clock edges, after
+// ten edges or the count given by +reset_cycles=N
 task automatic start_host();
+  int unsigned reset_cycles = 10;
+  void'($value$plusargs("reset_cycles=%d", reset_cycles));
   host = new(lite, "host");
   host.idle();
   u_lpddr.set_refresh(0, 0);
-  repeat (10) @(posedge clk);
+  repeat (reset_cycles) @(posedge clk);
   #0.5 rst_n = 1'b1;
   repeat (4) @(posedge clk);
 endtask

@@ -86,6 +86,7 @@ localparam int unsigned CauseIllegalOpcode = 1;
 localparam int unsigned CauseWatchdog = 9;
 localparam int unsigned CauseSlverr = 10;
 localparam int unsigned CauseDecerr = 11;
+localparam int unsigned CauseHistoryWrite = 12;
 localparam int unsigned CauseHostAbort = 13;
 
 // RUN_CFG modes

@@ -544,6 +544,12 @@ module tb_fn_npu;
   int fault_cause = -1;
   int fault_index = -1;
 
+  // KV_LEN of each context right after START, and position and token count of the draft's first
+  // step, where the case gives them (-1 otherwise)
+  int start_kv[2] = '{-1, -1};
+  int first_draft_position = -1;
+  int first_draft_tokens = -1;
+
   // Stochastic cases: the chance that draft and target sample alike, a token and over the run
   bit stochastic = 1'b0;
   real coupling_mean = -1.0;
@@ -590,6 +596,11 @@ module tb_fn_npu;
         "steps": void'($fscanf(fd, "%d", expected_steps));
         "depth": void'($fscanf(fd, "%d", spec_depth));
         "fault": void'($fscanf(fd, "%d %d %d", fault_ctx, fault_cause, fault_index));
+        "start_kv": begin
+          void'($fscanf(fd, "%d %d", a, b));
+          start_kv[a] = int'(b);
+        end
+        "first_draft": void'($fscanf(fd, "%d %d", first_draft_position, first_draft_tokens));
         "sampling": begin
           stochastic = 1'b1;
           void'($fgets(path, fd));
@@ -989,6 +1000,45 @@ module tb_fn_npu;
     end
   endtask
 
+  // First draft launch of the run
+  int draft_launches = 0;
+  int draft_position = -1;
+  int draft_tokens = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.launch_valid && u_dut.launch_ready && u_dut.launch.ctx == 1'b1) begin
+      if (draft_launches == 0) begin
+        draft_position = int'(u_dut.launch.step.position);
+        draft_tokens   = int'(u_dut.launch.step.tokens);
+      end
+      draft_launches++;
+    end
+  end
+
+  task automatic check_start_lengths();
+    for (int c = 0; c < 2; c++) begin
+      if (start_kv[c] >= 0) begin
+        host.read_expect(CtxBank[c] + CtxKvLen, start_kv[c], '1, RespOkay, $sformatf(
+                         "KV_LEN %0d right after START", c));
+      end
+    end
+  endtask
+
+  task automatic check_first_draft();
+    if (first_draft_position < 0) return;
+    if (draft_launches == 0) begin
+      fail("no draft step launched");
+    end else if (draft_position != first_draft_position || draft_tokens != first_draft_tokens) begin
+      fail($sformatf(
+           "first draft step at position %0d with %0d tokens, the run model gives %0d and %0d",
+           draft_position,
+           draft_tokens,
+           first_draft_position,
+           first_draft_tokens
+           ));
+    end
+  endtask
+
   task automatic test_decode();
     logic [31:0] seen;
     logic [31:0] status;
@@ -1007,6 +1057,7 @@ module tb_fn_npu;
     host.write_ok(RegIrqEnable, 32'hFF);
     host.write_ok(RegRunCtrl, 32'h1 << 0);
     start = cycle;
+    check_start_lengths();
     while (!done && cycle - start < run_cycles) begin
       host.service_irq(RegIrqStatus, int'(run_cycles), seen, raised);
       if (!raised) break;
@@ -1041,6 +1092,7 @@ module tb_fn_npu;
            "%0d tensor words of steps past %0d never checked", tensor_checks.size(), target_steps));
     end
     check_run_counters();
+    check_first_draft();
     $display("decode: %0d target steps, %0d tensor words checked, %0d differ, %0d cycles",
              target_steps, tensor_words, tensor_errors, cycle - start);
   endtask

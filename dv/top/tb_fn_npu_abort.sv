@@ -1813,6 +1813,456 @@ module tb_fn_npu_abort;
       fail("fault_at_abort: the offsets did not reach both sides of the fault");
   endtask
 
+  // Token-history errors and host aborts against the retry budget
+
+  localparam int unsigned HistoryWatchdog = 100;
+  localparam int unsigned HistoryErrorsToFault = 3;
+
+  function automatic addr_t history_end();
+    return HistBase + (addr_t'(1) << HistSizeLog2) * 4;
+  endfunction
+
+  // Token-history reads issued from a cycle on, all of them or only those answered with an error
+  function automatic int history_reads(longint unsigned since, bit errors_only);
+    int count = 0;
+    foreach (read_log[i]) begin
+      if (read_log[i].cycle >= since && read_log[i].id.client == ClientHistory &&
+          (!errors_only || (read_log[i].done != 0 && read_log[i].resp != RespOkay))) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic longint last_history_error(longint unsigned since);
+    longint index = -1;
+    foreach (read_log[i]) begin
+      if (read_log[i].cycle >= since && read_log[i].id.client == ClientHistory &&
+          read_log[i].done != 0 && read_log[i].resp != RespOkay) begin
+        index = i;
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic int history_write_bursts(longint unsigned since);
+    int count = 0;
+    foreach (write_log[i]) begin
+      if (write_log[i].cycle >= since && write_log[i].id.client == ClientHistory) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic wait_fault_epoch(int c, int epoch, int timeout, output logic [31:0] info,
+                                  output bit met);
+    longint unsigned start = cycle;
+    met = 1'b0;
+    do begin
+      reg_read(CtxBank[c] + CtxFaultInfo, info);
+      if (info[31] && int'(info[15:8]) == epoch) begin
+        met = 1'b1;
+        return;
+      end
+      wait_cycles(4);
+    end while (cycle - start < timeout);
+  endtask
+
+  task automatic show_run_state(int c, longint unsigned since, string what);
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    logic [31:0] info;
+    logic [31:0] generated;
+    reg_read(RegStatus, status);
+    reg_read(RegIrqStatus, irq_status);
+    reg_read(CtxBank[c] + CtxFaultInfo, info);
+    reg_read(RegGenerated, generated);
+    $display(
+        "%0d: %s: %0d history reads (%0d answered with an error), GENERATED %0d, FAULT_INFO %0d 0x%08h, IRQ_STATUS 0x%02h, STATUS 0x%03h",
+        cycle, what, history_reads(since, 1'b0), history_reads(since, 1'b1), generated, c, info,
+        irq_status, status);
+  endtask
+
+  task automatic stop_run(string what);
+    bit met;
+    reg_write(RegRunCtrl, 32'h2);
+    host.poll(RegStatus, 32'h3, 32'h2, 20000, met);
+    if (!met) fail({what, ": run not done after STOP"});
+  endtask
+
+  task automatic check_fault_addr(int c, addr_t addr, string what);
+    host.read_expect(CtxBank[c] + CtxFaultAddrLo, lo32(addr), '1, RespOkay, {what, ": FAULT_ADDR_LO"
+                     });
+    host.read_expect(CtxBank[c] + CtxFaultAddrHi, hi32(addr), 32'hFF, RespOkay, {
+                     what, ": FAULT_ADDR_HI"});
+  endtask
+
+  task automatic check_steps(logic [31:0] start, int count, string what);
+    logic [31:0] steps;
+    reg_read(RegSteps, steps);
+    if (steps - start != count) begin
+      fail($sformatf("%s: STEPS went up by %0d, expected %0d", what, steps - start, count));
+    end
+  endtask
+
+  // Every token-history read answered DECERR. The third error in a row faults the target with
+  // cause 11 at the burst's address; each relaunch allowed by the budget reads and faults again
+  // in the next epoch, and the last fault parks the target with the run still active.
+  task automatic test_history_read_error(int budget);
+    instr_t prog[$];
+    logic [31:0] info;
+    logic [31:0] steps_before;
+    longint unsigned since;
+    longint index;
+    bit met;
+    string what = $sformatf("history_read_decerr budget %0d", budget);
+    configure(ModeTarget, 1, 2, 3);
+    program_copy(0, 16, 3, 5, prog);
+    load_program(0, 0, prog, budget);
+    reg_write(CtxBank[0] + CtxWdogLimit, HistoryWatchdog);
+    reg_read(RegSteps, steps_before);
+    u_lpddr.add_error_range(HistBase, history_end(), RespDecerr, 1'b1, 1'b0, 0);
+    since = cycle;
+    start_run();
+    for (int epoch = 0; epoch <= budget; epoch++) begin
+      string when = $sformatf("%s, fault %0d", what, epoch + 1);
+      wait_fault_epoch(0, epoch, 20000, info, met);
+      if (!met) begin
+        fail($sformatf("%s: no fault of epoch %0d within 20000 cycles", when, epoch));
+        show_run_state(0, since, when);
+        stop_run(what);
+        return;
+      end
+      if (history_reads(since, 1'b1) != HistoryErrorsToFault * (epoch + 1)) begin
+        fail($sformatf(
+             "%s: %0d history reads answered DECERR at the fault, expected %0d",
+             when,
+             history_reads(
+                 since, 1'b1
+             ),
+             HistoryErrorsToFault * (epoch + 1)
+             ));
+      end
+      check_fault_info(0, CauseDecerr, epoch, when);
+      index = last_history_error(since);
+      if (index >= 0) check_fault_addr(0, read_log[index].addr, when);
+      expected_epoch[0]++;
+      if (epoch < budget) begin
+        wait_abort_done(0, 5000, when);
+        check_irq_bits(32'h1 << IrqFault0, 32'h1E, when);
+        clear_irq();
+      end
+    end
+
+    // Parked, with the run active and no token
+    host.poll(CtxBank[0] + CtxStatus, 32'h7, StateParked, 5000, met);
+    if (!met) fail({what, ": target not parked after its last allowed fault"});
+    check_irq_bits((32'h1 << IrqFault0) | (32'h1 << IrqParked0), 32'h1E, what);
+    wait_cycles(1000);
+    host.read_expect(RegStatus, 32'h1 | (StateParked << 4), 32'h773, RespOkay, {
+                     what, ": STATUS while parked"});
+    if (history_reads(since, 1'b0) != HistoryErrorsToFault * (budget + 1)) begin
+      fail($sformatf(
+           "%s: %0d history reads in all, expected %0d",
+           what,
+           history_reads(
+               since, 1'b0
+           ),
+           HistoryErrorsToFault * (budget + 1)
+           ));
+    end
+    if (history_write_bursts(since) != 0) fail({what, ": history written without a token"});
+    host.read_expect(RegGenerated, 32'h0, '1, RespOkay, {what, ": GENERATED"});
+    host.read_expect(RegCommitted, 32'h0, '1, RespOkay, {what, ": COMMITTED"});
+    host.read_expect(CtxBank[0] + CtxKvLen, 32'h0, '1, RespOkay, {what, ": KV_LEN"});
+    check_steps(steps_before, 0, what);
+    check_no_fault(1, what);
+    stop_run(what);
+    host.read_expect(RegGenerated, 32'h0, '1, RespOkay, {what, ": GENERATED after STOP"});
+  endtask
+
+  // Two history errors and then an OKAY fault nothing. In a second run three errors fault the
+  // target once, so the OKAY of the first run started the count again, and the relaunch reads
+  // the prompt and finishes the run. The watchdog stays off here, because a load waits longer
+  // than 100 cycles for its data.
+  task automatic test_history_read_recover();
+    instr_t prog[$];
+    logic [31:0] info;
+    logic [31:0] steps_before;
+    longint unsigned since;
+    longint index;
+    bit met;
+    string what = "history_read_recover run 1";
+    configure(ModeTarget, 1, 2, 3);
+    program_copy(0, 16, 3, 5, prog);
+    load_program(0, 0, prog, 1);
+    reg_read(RegSteps, steps_before);
+    u_lpddr.add_error_range(HistBase, history_end(), RespDecerr, 1'b1, 1'b0, 2);
+    since = cycle;
+    start_run();
+    finish_run(3, 100000, what);
+    check_no_fault(0, what);
+    check_irq_bits(32'h0, 32'h1E, what);
+    check_steps(steps_before, 3, what);
+    host.read_expect(CtxBank[0] + CtxKvLen, 32'd4, '1, RespOkay, {what, ": KV_LEN"});
+    if (history_reads(since, 1'b1) != 2 || history_reads(since, 1'b0) != 3) begin
+      fail($sformatf(
+           "%s: %0d history reads, %0d of them errors, expected 3 and 2",
+           what,
+           history_reads(
+               since, 1'b0
+           ),
+           history_reads(
+               since, 1'b1
+           )
+           ));
+    end
+
+    what = "history_read_recover run 2";
+    u_lpddr.clear_error_ranges();
+    clear_irq();
+    configure(ModeTarget, 1, 2, 3);
+    reg_read(RegSteps, steps_before);
+    u_lpddr.add_error_range(HistBase, history_end(), RespDecerr, 1'b1, 1'b0, 3);
+    since = cycle;
+    start_run();
+    wait_fault_epoch(0, 0, 20000, info, met);
+    if (!met) begin
+      fail({what, ": no fault within 20000 cycles of three history errors"});
+      show_run_state(0, since, what);
+      stop_run(what);
+      return;
+    end
+    if (history_reads(since, 1'b1) != HistoryErrorsToFault) begin
+      fail($sformatf(
+           "%s: %0d history reads answered DECERR at the fault, expected %0d",
+           what,
+           history_reads(
+               since, 1'b1
+           ),
+           HistoryErrorsToFault
+           ));
+    end
+    check_fault_info(0, CauseDecerr, 0, what);
+    index = last_history_error(since);
+    if (index >= 0) check_fault_addr(0, read_log[index].addr, what);
+    expected_epoch[0]++;
+    wait_abort_done(0, 5000, what);
+    check_irq_bits(32'h1 << IrqFault0, 32'h1E, what);
+    clear_irq();
+    finish_run(3, 100000, what);
+    check_irq_bits(32'h0, 32'h1E, {what, " at done"});
+    check_steps(steps_before, 3, what);
+    if (history_reads(since, 1'b0) != HistoryErrorsToFault + 1) begin
+      fail($sformatf(
+           "%s: %0d history reads, expected %0d",
+           what,
+           history_reads(
+               since, 1'b0
+           ),
+           HistoryErrorsToFault + 1
+           ));
+    end
+    check_fault_info(0, CauseDecerr, 0, {what, " at done"});
+  endtask
+
+  // A host abort alone uses no retry, so a budget of 0 relaunches the target in mid-step
+  task automatic test_abort_budget0_target();
+    instr_t prog[$];
+    logic [31:0] generated;
+    longint unsigned taken;
+    longint index;
+    int state;
+    int epoch;
+    logic [31:0] raw;
+    string what = "abort_budget0_target";
+    configure(ModeTarget, 1, 2, 0);
+    program_copy(0, 16, 3, 300, prog);
+    load_program(0, 0, prog, 0);
+    start_run();
+    wait_generated(1, 40000, what);
+    wait_read(src_addr(0, 0), src_addr(0, 1), cycle, 20000, what, index);
+    if (index < 0) return;
+    while (read_log[index].done == 0) @(posedge clk);
+    wait_cycles(20);
+    set_bases(0, 1, 1'b1);
+    abort_ctx(0, taken);
+    wait_abort_done(0, 5000, what);
+    ctx_status(0, state, epoch, raw);
+    if (state == StateParked) fail({what, ": target parked by a host abort with RETRY_BUDGET 0"});
+    check_fault_info(0, CauseHostAbort, 0, what);
+    check_irq_bits(32'h1 << IrqFault0, 32'h1E, what);
+    if (state == StateParked) begin
+      stop_run(what);
+      return;
+    end
+    wait_read(src_addr(0, 1), src_addr(0, 2), taken, 20000, {what, " relaunch"}, index);
+    clear_irq();
+    reg_read(RegGenerated, generated);
+    wait_generated(generated + 2, 40000, what);
+    stop_and_finish(100000, what);
+    check_irq_bits(32'h0, 32'h1E, {what, " at done"});
+    check_copy(dst_addr(0, 1), src_addr(0, 1), 16, what);
+  endtask
+
+  // The same for the draft in sequential mode
+  task automatic test_abort_budget0_draft();
+    instr_t prog[$];
+    longint unsigned taken;
+    longint index;
+    int state;
+    int epoch;
+    logic [31:0] raw;
+    string what = "abort_budget0_draft";
+    configure(ModeSeq, 2, 20, 7);
+    program_copy(0, SourceWords, 3, 5, prog);
+    load_program(0, 0, prog, 4);
+    program_copy(1, SourceWords, 3, 300, prog);
+    load_program(1, 0, prog, 0);
+    start_run();
+    wait_read(src_addr(1, 0), src_addr(1, 1), 0, 20000, what, index);
+    if (index < 0) return;
+    set_bases(1, 1, 1'b1);
+    abort_ctx(1, taken);
+    wait_abort_done(1, 5000, what);
+    ctx_status(1, state, epoch, raw);
+    if (state == StateParked) fail({what, ": draft parked by a host abort with RETRY_BUDGET 0"});
+    check_fault_info(1, CauseHostAbort, 0, what);
+    check_irq_bits(32'h1 << IrqFault1, 32'h1E, what);
+    if (state != StateParked) begin
+      wait_read(src_addr(1, 1), src_addr(1, 2), taken, 20000, {what, " relaunch"}, index);
+    end
+    clear_irq();
+    finish_run(7, 300000, what);
+    check_irq_bits(32'h0, 32'h1E, {what, " at done"});
+    check_no_fault(0, what);
+    if (state != StateParked) begin
+      check_copy(dst_addr(1, 1), src_addr(1, 1), SourceWords, {what, ": relaunched draft"});
+    end
+  endtask
+
+  // CTX_ABORT of the idle target leaves it idle, and the next START runs it
+  task automatic test_abort_budget0_idle();
+    instr_t prog[$];
+    longint unsigned taken;
+    int state;
+    int epoch;
+    logic [31:0] raw;
+    logic [31:0] status;
+    string what = "abort_budget0_idle";
+    configure(ModeTarget, 1, 2, 3);
+    program_copy(0, 16, 3, 5, prog);
+    load_program(0, 0, prog, 0);
+    abort_ctx(0, taken);
+    wait_abort_done(0, 5000, what);
+    ctx_status(0, state, epoch, raw);
+    if (state != StateIdle) begin
+      fail($sformatf("%s: target at state %0d after an abort while idle, expected idle", what, state
+           ));
+    end
+    check_fault_info(0, CauseHostAbort, 0, what);
+    check_irq_bits(32'h1 << IrqFault0, 32'h1E, what);
+    host.read_expect(RegStatus, 32'h0, 32'h773, RespOkay, {what, ": STATUS before START"});
+    clear_irq();
+    start_run();
+    finish_run(3, 40000, what);
+    reg_read(RegStatus, status);
+    if (status[0]) stop_run(what);
+    check_irq_bits(32'h0, 32'h1E, {what, " at done"});
+    check_copy(dst_addr(0, 0), src_addr(0, 0), 16, what);
+  endtask
+
+  // CTX_ABORT taken a few cycles after START, while the first launch of the target waits, with
+  // memory answering in one cycle. The sweep of offsets covers 11 cycles.
+  task automatic test_abort_first_launch();
+    instr_t prog[$];
+    logic [31:0] steps_before;
+    longint unsigned called;
+    longint unsigned started;
+    longint unsigned taken;
+    int lag;
+    bit hit = 1'b0;
+    string what;
+    host.ready_stall_pct = 0;
+    u_lpddr.set_latency(1, 0);
+    u_lpddr.write_latency = 1;
+    u_lpddr.set_backpressure(0);
+    configure(ModeTarget, 1, 1, 3);
+    program_copy(0, 16, 3, 5, prog);
+    load_program(0, 0, prog, 255);
+    for (int offset = 6; offset <= 16; offset++) begin
+      what = $sformatf("abort_first_launch offset %0d", offset);
+      configure(ModeTarget, 1, 1, 3);
+      reg_read(RegSteps, steps_before);
+      hist_writes.delete();
+      called = cycle;
+      timed_write(RegRunCtrl, 32'h1, started);
+      lag = int'(started - called);
+      wait_until_cycle(started + offset - lag);
+      abort_ctx(0, taken);
+      $display("%0d: %s: CTX_ABORT taken %0d cycles after START", cycle, what, taken - started);
+      if (taken - started == 11) hit = 1'b1;
+      wait_abort_done(0, 5000, what);
+      check_fault_info(0, CauseHostAbort, (expected_epoch[0] + 255) % 256, what);
+      finish_run(3, 40000, what);
+      check_steps(steps_before, 3, what);
+      clear_irq();
+    end
+    if (!hit) fail("abort_first_launch: no abort taken 11 cycles after START");
+  endtask
+
+  // The second history write answered SLVERR: cause 12 at its address, and the step runs again
+  task automatic test_history_write_error();
+    instr_t prog[$];
+    logic [31:0] info;
+    logic [31:0] steps_before;
+    longint first;
+    longint failed;
+    string what = "history_write_slverr";
+    configure(ModeTarget, 1, 2, 4);
+    program_copy(0, 16, 3, 5, prog);
+    load_program(0, 0, prog, 4);
+    reg_read(RegSteps, steps_before);
+    start_run();
+    while (first_hist_aw == 0 && cycle < 100000) @(posedge clk);
+    first = -1;
+    foreach (write_log[i]) if (write_log[i].id.client == ClientHistory && first < 0) first = i;
+    if (first < 0) begin
+      fail({what, ": no history write"});
+      stop_run(what);
+      return;
+    end
+    while (write_log[first].done == 0) @(posedge clk);
+    u_lpddr.add_error_range(HistBase, history_end(), RespSlverr, 1'b0, 1'b1, 1);
+    wait_fault(0, 20000, what, info);
+    failed = -1;
+    foreach (write_log[i]) begin
+      if (write_log[i].id.client == ClientHistory && write_log[i].resp == RespSlverr && failed < 0)
+        failed = i;
+    end
+    if (failed < 0) begin
+      fail({what, ": no history write answered SLVERR"});
+      stop_run(what);
+      return;
+    end
+    check_fault_info(0, CauseHistoryWrite, 0, what);
+    check_fault_addr(0, write_log[failed].addr, what);
+    check_irq_bits(32'h1 << IrqFault0, 32'h1E, what);
+    expected_epoch[0]++;
+    wait_abort_done(0, 5000, what);
+
+    // The rerun writes the failed entry again
+    if (!hist_writes.exists(prompt_len + 1) || hist_writes[prompt_len+1] != 1) begin
+      fail($sformatf(
+           "%s: history entry %0d not written once by the failed write", what, prompt_len + 1));
+    end else begin
+      hist_writes[prompt_len+1] = 0;
+    end
+    clear_irq();
+    finish_run(4, 200000, what);
+    check_irq_bits(32'h0, 32'h1E, {what, " at done"});
+    check_steps(steps_before, 5, what);
+  endtask
+
   // Main
 
   initial begin
@@ -1846,6 +2296,14 @@ module tb_fn_npu_abort;
       "abort_reg_access": test_abort_reg_access();
       "drain_after_abort": test_drain_after_abort();
       "fault_at_abort": test_fault_at_abort();
+      "history_read_decerr_park": test_history_read_error(0);
+      "history_read_decerr_retry": test_history_read_error(2);
+      "history_read_recover": test_history_read_recover();
+      "abort_budget0_target": test_abort_budget0_target();
+      "abort_budget0_draft": test_abort_budget0_draft();
+      "abort_budget0_idle": test_abort_budget0_idle();
+      "abort_first_launch": test_abort_first_launch();
+      "history_write_slverr": test_history_write_error();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
