@@ -1,4 +1,5 @@
-// Path walk of the speculation controller against the walk rule, on random trees and chains
+// Path walk of the speculation controller against the walk rule, on random trees and chains,
+// with distinct sibling tokens and with many matching siblings
 module tb_fn_spec_walk;
 
   import fn_pkg::*;
@@ -46,17 +47,38 @@ module tb_fn_spec_walk;
     ShapeChain,
     ShapeWide,
     ShapeDeep,
-    ShapeSideParents
+    ShapeSideParents,
+    ShapeFan
   } shape_kind_e;
+
+  // Node tokens: distinct among siblings, drawn from 0 to 2, or two or more siblings that share
+  // the target's token at their parent
+  typedef enum {
+    TokensDistinct,
+    TokensTiny,
+    TokensShared
+  } tokens_kind_e;
 
   int parent[Nodes+1];
   int count;
 
-  function automatic int children_of(int node);
+  // Children among the nodes below a bound, so that parents not yet drawn do not count
+  function automatic int children_of(int node, int below);
     int total;
     total = 0;
-    for (int child = 1; child <= count; child++) if (parent[child] == node) total++;
+    for (int child = 1; child < below; child++) if (parent[child] == node) total++;
     return total;
+  endfunction
+
+  // A parent from lowest to node - 1 that has room for one more child
+  function automatic int free_parent(int node, int lowest);
+    int pick;
+    bit full;
+    do begin
+      pick = $urandom_range(node - 1, lowest);
+      full = children_of(pick, node) >= 4;
+    end while (full);
+    return pick;
   endfunction
 
   function automatic void make_shape(shape_kind_e kind);
@@ -95,12 +117,18 @@ module tb_fn_spec_walk;
         parent[6] = 4;
         parent[7] = $urandom_range(1, 0) ? 5 : 3;
       end
+      ShapeFan: begin
+        // Two to four children of the root, the rest anywhere
+        int fan;
+        fan   = $urandom_range(4, 2);
+        count = $urandom_range(Nodes, fan);
+        for (int node = 1; node <= fan; node++) parent[node] = 0;
+        for (int node = fan + 1; node <= count; node++) parent[node] = free_parent(node, 1);
+      end
       default: begin
         count = $urandom_range(Nodes, 1);
         parent[1] = 0;
-        for (int node = 2; node <= count; node++) begin
-          do parent[node] = $urandom_range(node - 1, 0); while (children_of(parent[node]) >= 4);
-        end
+        for (int node = 2; node <= count; node++) parent[node] = free_parent(node, 0);
       end
     endcase
   endfunction
@@ -131,34 +159,72 @@ module tb_fn_spec_walk;
   int stat_off_chain = 0;
   int stat_full = 0;
   int stat_pending = 0;
+  int stat_root_matches[5] = '{default: 0};
+  int stat_deep_matches = 0;
 
-  function automatic void make_case(shape_kind_e kind);
+  function automatic int matching_children(int node);
+    int total;
+    total = 0;
+    for (int child = 1; child <= count; child++)
+    if (parent[child] == node && node_token[child] == target[node]) total++;
+    return total;
+  endfunction
+
+  function automatic void make_case(shape_kind_e kind, tokens_kind_e tokens_kind);
     int vocabulary;
     make_shape(kind);
-    vocabulary = $urandom_range(40, 6);
+    vocabulary = tokens_kind == TokensTiny ? 3 : $urandom_range(40, 6);
     pending_count = $urandom_range(TokenLanes - 1 - count, 0);
 
-    // Siblings carry distinct tokens
-    for (int node = 1; node <= count; node++) begin
-      bit clash;
-      do begin
-        node_token[node] = token_t'($urandom_range(vocabulary - 1, 0));
-        clash = 1'b0;
-        for (int other = 1; other < node; other++)
-        if (parent[other] == parent[node] && node_token[other] == node_token[node]) clash = 1'b1;
-      end while (clash);
-    end
-
-    // The target picks one child of a node most of the time
     for (int node = 0; node <= count; node++) begin
       int picks[$];
       for (int child = 1; child <= count; child++)
       if (parent[child] == node) picks.push_back(child);
-      if (picks.size() != 0 && $urandom_range(9, 0) < 7) begin
-        target[node] = node_token[picks[$urandom_range(picks.size()-1, 0)]];
-      end else begin
-        target[node] = token_t'($urandom_range(vocabulary - 1, 0));
-      end
+
+      case (tokens_kind)
+        TokensTiny: begin
+          foreach (picks[index]) node_token[picks[index]] = token_t'($urandom_range(2, 0));
+          target[node] = token_t'($urandom_range(2, 0));
+        end
+
+        TokensShared: begin
+          token_t shared;
+          shared = token_t'($urandom_range(vocabulary - 1, 0));
+          foreach (picks[index]) begin
+            do begin
+              node_token[picks[index]] = token_t'($urandom_range(vocabulary - 1, 0));
+            end while (node_token[picks[index]] == shared);
+          end
+          if (picks.size() >= 2) begin
+            int sharing;
+            sharing = $urandom_range(picks.size(), 2);
+            picks.shuffle();
+            for (int index = 0; index < sharing; index++) node_token[picks[index]] = shared;
+          end else if (picks.size() == 1) begin
+            node_token[picks[0]] = shared;
+          end
+          target[node] = $urandom_range(9, 0) < 9 ? shared :
+              token_t'($urandom_range(vocabulary - 1, 0));
+        end
+
+        default: begin
+          // Siblings carry distinct tokens, and the target picks one of them most of the time
+          foreach (picks[index]) begin
+            bit clash;
+            do begin
+              node_token[picks[index]] = token_t'($urandom_range(vocabulary - 1, 0));
+              clash = 1'b0;
+              for (int other = 0; other < index; other++)
+              if (node_token[picks[other]] == node_token[picks[index]]) clash = 1'b1;
+            end while (clash);
+          end
+          if (picks.size() != 0 && $urandom_range(9, 0) < 7) begin
+            target[node] = node_token[picks[$urandom_range(picks.size()-1, 0)]];
+          end else begin
+            target[node] = token_t'($urandom_range(vocabulary - 1, 0));
+          end
+        end
+      endcase
     end
 
     // Walk from the root
@@ -207,6 +273,9 @@ module tb_fn_spec_walk;
     if (expect_main < expect_path.size()) stat_off_chain++;
     if (expect_path.size() == main_chain_end() && main_chain_end() == count) stat_full++;
     if (pending_count != 0) stat_pending++;
+    if (matching_children(0) >= 2) stat_root_matches[matching_children(0)]++;
+    for (int step = 0; step + 1 < expect_path.size(); step++)
+    if (matching_children(expect_path[step]) >= 2) stat_deep_matches++;
   endfunction
 
   function automatic void check_case();
@@ -249,7 +318,7 @@ module tb_fn_spec_walk;
     for (cases = 0; cases < runs; cases++) begin
       int latency;
       @(negedge clk);
-      make_case(shape_kind_e'(cases % 5));
+      make_case(shape_kind_e'(cases % 6), tokens_kind_e'(cases / 6 % 3));
       start <= 1'b1;
       @(posedge clk);
       start <= 1'b0;
@@ -270,8 +339,14 @@ module tb_fn_spec_walk;
     $display(
         "tb_fn_spec_walk: %0d cases, %0d with the path off the main chain, %0d full chains, %0d with pending tokens",
         runs, stat_off_chain, stat_full, stat_pending);
+    $display("tb_fn_spec_walk: root with 2, 3, 4 matching children %0d, %0d, %0d, deeper %0d",
+             stat_root_matches[2], stat_root_matches[3], stat_root_matches[4], stat_deep_matches);
     if (stat_off_chain == 0 || stat_full == 0 || stat_pending == 0)
       fail("coverage: no off-chain path, full chain or pending tokens");
+    for (int matched = 2; matched <= 4; matched++)
+    if (stat_root_matches[matched] == 0)
+      fail($sformatf("coverage: no root with %0d matching children", matched));
+    if (stat_deep_matches == 0) fail("coverage: no path through a node with matching siblings");
     if (errors == 0) $display("PASS tb_fn_spec_walk");
     else $display("FAIL tb_fn_spec_walk: %0d mismatches", errors);
     $finish;

@@ -1,8 +1,9 @@
 // Path walk of a verify that carries a tree or pending tokens. The target's token T(x) at node x
-// sits in lane r + x, behind the r pending lanes. A node is accepted when its token equals the
-// target's token at its parent and every ancestor is accepted too, which turns the walk from the
-// root into one AND per node. The accepted nodes then line up by depth, and the tokens to commit
-// are the target's tokens along that path, T(root) first and the bonus last.
+// sits in lane r + x, behind the r pending lanes. A node is chosen when its token equals the
+// target's token at its parent and no lower-numbered sibling's does, and it is accepted when it
+// and every ancestor are chosen, which turns the walk from the root into one AND per node. The
+// accepted nodes then line up by depth, and the tokens to commit are the target's tokens along
+// that path, T(root) first and the bonus last.
 
 `include "fn_assert.svh"
 
@@ -53,9 +54,10 @@ module fn_spec_walk
     end
   end
 
-  // Stage 2: match of each node against the target's token at its parent
+  // Stage 2: match of each node against the target's token at its parent, and its siblings
   logic valid2_q;
   logic [Nodes:1] match2_q;
+  logic [Nodes:1][Nodes:1] earlier_siblings2_q;
   token_t [Nodes:0] target2_q;
   walk_shape_t shape2_q;
 
@@ -72,14 +74,19 @@ module fn_spec_walk
       for (int node = 1; node <= Nodes; node++) begin
         match2_q[node] <= shape1_q.valid[node]
             && node_tokens1_q[node] == target1_q[shape1_q.parent[node]];
+        for (int other = 1; other <= Nodes; other++) begin
+          earlier_siblings2_q[node][other] <= other < node && shape1_q.valid[other]
+              && shape1_q.parent[other] == shape1_q.parent[node];
+        end
       end
       target2_q <= target1_q;
       shape2_q  <= shape1_q;
     end
   end
 
-  // Stage 3: a node is on the path when it and all its ancestors match
+  // Stage 3: a node is on the path when it and all its ancestors are chosen
   logic valid3_q;
+  logic [Nodes:1] chosen;
   logic [Nodes:1] path3_q;
   token_t [Nodes:0] target3_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,10 +101,17 @@ module fn_spec_walk
     end
   end
 
+  // Children whose tokens are equal can match together, and only the lowest-numbered is taken
+  always_comb begin
+    for (int node = 1; node <= Nodes; node++) begin
+      chosen[node] = match2_q[node] && (match2_q & earlier_siblings2_q[node]) == '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid2_q) begin
       for (int node = 1; node <= Nodes; node++) begin
-        path3_q[node] <= shape2_q.valid[node] && &(match2_q | ~shape2_q.ancestors[node]);
+        path3_q[node] <= shape2_q.valid[node] && &(chosen | ~shape2_q.ancestors[node]);
       end
       target3_q <= target2_q;
       shape3_q  <= shape2_q;
@@ -180,11 +194,18 @@ module fn_spec_walk
 
   // Checks
   logic [Nodes:1] path_broken;
+  logic [Nodes:1] depth_shared;
 
   always_comb begin
     for (int node = 1; node <= Nodes; node++) begin
       path_broken[node] = path3_q[node] && shape3_q.parent[node] != '0
           && !path3_q[shape3_q.parent[node]];
+      depth_shared[node] = 1'b0;
+      for (int other = 1; other < node; other++) begin
+        if (path3_q[node] && path3_q[other] && shape3_q.depth[other] == shape3_q.depth[node]) begin
+          depth_shared[node] = 1'b1;
+        end
+      end
     end
   end
 
@@ -192,6 +213,7 @@ module fn_spec_walk
   `FN_ASSERT(fits_lanes_a, start_i |-> 4'(pending_i) + 4'($countones(shape_i.valid)
                            ) < 4'(TokenLanes))
   `FN_ASSERT(path_chain_a, valid3_q |-> path_broken == '0)
+  `FN_ASSERT(path_one_per_depth_a, valid3_q |-> depth_shared == '0)
   `FN_ASSERT(main_prefix_a, valid4_q |-> main4_q <= accepted4_q)
 
 endmodule
