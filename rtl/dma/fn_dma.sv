@@ -102,6 +102,7 @@ module fn_dma
   logic [NumReadPorts-1:0] hist_beat_valid, hist_beat_part, hist_beat_error, hist_beat_decerr;
   word_t [NumReadPorts-1:0] hist_beat_data;
   logic hist_b_valid, hist_b_error;
+  logic hist_b_part;
   logic hist_ready;
 
   fn_dma_hist u_hist (
@@ -126,7 +127,8 @@ module fn_dma
       .wdata_o      (hist_wdata),
       .wstrb_o      (hist_wstrb),
       .b_valid_i    (hist_b_valid),
-      .b_error_i    (hist_b_error)
+      .b_error_i    (hist_b_error),
+      .b_part_i     (hist_b_part)
   );
 
   // Read side
@@ -222,6 +224,7 @@ module fn_dma
       .hist_wstrb_i       (hist_wstrb),
       .hist_b_valid_o     (hist_b_valid),
       .hist_b_error_o     (hist_b_error),
+      .hist_b_part_o      (hist_b_part),
       .spad_rd_valid_o    (spad_rd_valid_o),
       .spad_rd_ready_i    (spad_rd_ready_i),
       .spad_rd_o          (spad_rd_o),

@@ -1,6 +1,6 @@
 // Token-history client: one access of up to eight entries at a time, as one or two single-beat
-// bursts when the entries straddle a 32-byte word. A failed read reports the address and the
-// response of its failed burst, of the first part when both failed.
+// bursts when the entries straddle a 32-byte word. A failed access reports the address of its
+// failed burst, of the first part when both failed, and a failed read also its response.
 
 `include "fn_assert.svh"
 
@@ -35,7 +35,8 @@ module fn_dma_hist
     output logic      [1:0][WordBytes-1:0] wstrb_o,
 
     input logic b_valid_i,
-    input logic b_error_i
+    input logic b_error_i,
+    input logic b_part_i
 );
 
   typedef enum logic [1:0] {
@@ -113,7 +114,10 @@ module fn_dma_hist
           end
         end
       end
-      if (write_q && b_valid_i) error_d = error_d || b_error_i;
+      if (write_q && b_valid_i) begin
+        error_d = error_d || b_error_i;
+        if (b_error_i) part_error_d[b_part_i] = 1'b1;
+      end
       arrived_d = arrived_q + 2'(beat_valid_i[0] && !write_q) + 2'(beat_valid_i[1] && !write_q) +
           2'(b_valid_i && write_q);
     end
@@ -166,10 +170,8 @@ module fn_dma_hist
     rsp_o = '0;
     rsp_o.write = write_q;
     rsp_o.error = error_q;
-    if (!write_q) begin
-      rsp_o.decerr = part_decerr_q[error_part];
-      rsp_o.error_addr = word_addr_q + ext_addr_t'({error_part, 5'd0});
-    end
+    rsp_o.decerr = !write_q && part_decerr_q[error_part];
+    rsp_o.error_addr = word_addr_q + ext_addr_t'({error_part, 5'd0});
     for (int entry = 0; entry < HistMaxEntries; entry++) begin
       if (!write_q && 4'(entry) < count_q) rsp_o.data[entry] = joined[32*entry+:32];
     end
@@ -206,7 +208,7 @@ module fn_dma_hist
              req_valid_i && req_ready_o |-> req_i.count inside {[1 : HistMaxEntries]})
   `FN_ASSERT(beats_only_when_busy_a,
              beat_valid_i != '0 |-> state_q inside {StateIssue, StateWait} && !write_q)
-  `FN_ASSERT(read_error_part_a, rsp_valid_o && !write_q && error_q |-> part_error_q != '0)
+  `FN_ASSERT(error_part_a, rsp_valid_o && error_q |-> part_error_q != '0)
   `FN_ASSERT(b_only_when_busy_a, b_valid_i |-> state_q inside {StateIssue, StateWait} && write_q)
 
 endmodule

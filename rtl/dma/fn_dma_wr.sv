@@ -36,6 +36,7 @@ module fn_dma_wr
     input  logic      [1:0][WordBytes-1:0] hist_wstrb_i,
     output logic                           hist_b_valid_o,
     output logic                           hist_b_error_o,
+    output logic                           hist_b_part_o,
 
     output logic      spad_rd_valid_o,
     input  logic      spad_rd_ready_i,
@@ -91,6 +92,7 @@ module fn_dma_wr
     epoch_t epoch;
     ext_addr_t addr;
     logic [StoreUnitW-1:0] unit;
+    logic hist_part;
   } wr_tracker_t;
 
   logic [WriteSlots-1:0] valid_d, valid_q, stale_d, stale_q;
@@ -352,6 +354,7 @@ module fn_dma_wr
 
   assign hist_b_valid_o = b_take && b_entry.client == ClientHistory;
   assign hist_b_error_o = b_error;
+  assign hist_b_part_o = b_entry.hist_part;
 
   always_comb begin
     valid_d = valid_q;
@@ -388,7 +391,8 @@ module fn_dma_wr
           ctx: burst.ctx,
           epoch: burst.epoch,
           addr: burst.addr,
-          unit: tail_q[burst.ctx]
+          unit: tail_q[burst.ctx],
+          hist_part: burst.hist_part
       };
     end
   end

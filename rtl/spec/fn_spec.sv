@@ -751,13 +751,6 @@ module fn_spec
   // A failed token-history write is a fault of the target, reported once
   logic hist_fault_q;
   ext_addr_t hist_fault_addr_q;
-  logic [31:0] fault_offset_q;
-
-  // The record is written at least two cycles before its write can fail, so the ring offset of
-  // its entry is registered a cycle ahead of the address sum.
-  always_ff @(posedge clk_i) begin
-    fault_offset_q <= record_q.entry & ~(32'hFFFF_FFFF << hist_size_log2_q);
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -765,7 +758,7 @@ module fn_spec
       hist_fault_addr_q <= '0;
     end else begin
       hist_fault_q <= commit_q == CommitWait && hist_done && hist_error;
-      hist_fault_addr_q <= hist_base_q + ExtAddrW'({fault_offset_q, 2'b00});
+      hist_fault_addr_q <= hist_error_addr;
     end
   end
   assign hist_fault_valid_o = hist_fault_q;
