@@ -144,7 +144,8 @@ class Run:
         self.changes = changes or {}
         self.max_tokens = max_tokens
         self.eos = eos
-        self.seed = seed
+        # Each context starts from its KV_SEED_LEN, at most PROMPT_LEN - 1
+        self.seed = min(seed, self.prompt_len - 1)
         self.committed = 0
         self.draft_valid = 0
         self.draft_floor = 0

@@ -167,6 +167,11 @@ function automatic int ring_mask();
   return (1 << ring_log2) - 1;
 endfunction
 
+// KV length a context starts the run from: its KV_SEED_LEN, at most PROMPT_LEN - 1
+function automatic int seed_length(int ctx);
+  return kv_seed_len[ctx] < 32'(prompt_len) ? int'(kv_seed_len[ctx]) : prompt_len - 1;
+endfunction
+
 // Random ring contents under a new random prompt
 function automatic void seed_history();
   stream.delete();

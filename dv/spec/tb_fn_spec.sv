@@ -124,6 +124,12 @@ module tb_fn_spec;
   int stat_parks, stat_hist_errors, stat_wraps, stat_eos_stops, stat_limit_stops, stat_user_stops;
   int stat_catch_up, stat_ignored_starts, stat_read_faults;
 
+  // Draft seeds above PROMPT_LEN - 1: the valid length after START and the draft's first step
+  bit seed_clamp;
+  bit seed_checked;
+  bit draft_launched;
+  int stat_seed_steps = 0;
+
   // Draft valid length at the last edge, and the last cycle of another event that moves it
   logic [31:0] draft_length_seen = '0;
   int length_event_at = 0;
@@ -167,7 +173,7 @@ module tb_fn_spec;
       else if (m_round && position - history_end < m_j) expected = int'(m_d[position-history_end]);
       else expected = -1;
       if (!m_draft_kv.exists(position)) begin
-        if (position >= int'(kv_seed_len[Draft])) begin
+        if (position >= seed_length(Draft)) begin
           fail($sformatf(
                "draft step at %0d attends to position %0d, never written", step.position, position
                ));
@@ -242,6 +248,17 @@ module tb_fn_spec;
     end else begin
       int limit;
       limit = limit_now();
+      if (seed_clamp && !draft_launched) begin
+        if (int'(step.position) != prompt_len - 1 || step.tokens != 4'd1)
+          fail($sformatf(
+               "first draft step: %0d tokens at %0d, expected the last prompt token at %0d",
+               step.tokens,
+               step.position,
+               prompt_len - 1
+               ));
+        else stat_seed_steps++;
+      end
+      draft_launched = 1'b1;
       if (!sequential_now()) fail("draft launch outside sequential mode");
       if (int'(step.position) > m_v)
         fail($sformatf("draft step at %0d past its valid length %0d", step.position, m_v));
@@ -717,6 +734,19 @@ module tb_fn_spec;
     miss_position = -1;
     hold_draft_end = 1'b0;
     if (mode_change) configure_change();
+    if (seed_clamp) begin
+      // The first run is the case of a short prompt below a long draft seed
+      run_cfg.mode = ModeSequential;
+      run_cfg.depth = 3'd2;
+      run_cfg.max_tokens = stat_runs == 0 ? 4 : $urandom_range(12, 1);
+      run_cfg.eos_enable = 1'b0;
+      prompt_len = stat_runs == 0 ? 3 : $urandom_range(20, 1);
+      run_cfg.prompt_len = prompt_len;
+      kv_seed_len[Target] = stat_runs == 0 ? 0 : $urandom_range(prompt_len + 3, 0);
+      kv_seed_len[Draft] = stat_runs == 0 ? 10 : prompt_len + $urandom_range(12, 0);
+      run_stop_planned = 1'b0;
+      eos_rate = 0;
+    end
     seed_history();
   endfunction
 
@@ -726,10 +756,12 @@ module tb_fn_spec;
     m_stop_written = 1'b0;
     m_late_launches[0] = 0;
     m_late_launches[1] = 0;
-    m_lt = kv_seed_len[Target] < prompt_len ? kv_seed_len[Target] : prompt_len - 1;
+    m_lt = seed_length(Target);
     m_gen = 0;
     m_prompt_done = 1'b0;
-    m_v = kv_seed_len[Draft];
+    m_v = seed_length(Draft);
+    seed_checked = 1'b0;
+    draft_launched = 1'b0;
     m_j = 0;
     m_round = 1'b0;
     m_draft_stale = 1'b0;
@@ -809,6 +841,7 @@ module tb_fn_spec;
     if (!$value$plusargs("mode_change=%d", mode_change)) mode_change = 1'b0;
     if (!$value$plusargs("zero_commit=%d", zero_commit)) zero_commit = 1'b0;
     if (!$value$plusargs("planned_read_faults=%d", planned_read_faults)) planned_read_faults = 1'b0;
+    if (!$value$plusargs("seed_clamp=%d", seed_clamp)) seed_clamp = 1'b0;
     if (!$value$plusargs("hist_errors=%d", hist_error_percent))
       hist_error_percent = mode_change ? 0 : 4;
     if (big) runs = 1;
@@ -856,6 +889,20 @@ module tb_fn_spec;
              ));
       end
       draft_length_seen = kv_len[Draft];
+
+      // The valid length moves with the run's start, so it shows at the edge that first sees the
+      // run active
+      if (m_active && run_active && !seed_checked) begin
+        seed_checked = 1'b1;
+        if (kv_len[Draft] != 32'(m_v))
+          fail($sformatf(
+               "draft valid length %0d after START with KV_SEED_LEN %0d and PROMPT_LEN %0d, expected %0d",
+               kv_len[Draft],
+               kv_seed_len[Draft],
+               prompt_len,
+               m_v
+               ));
+      end
 
       // Restart latency, from the edge that raises squash done to the edge that sees the relaunch
       if (launch_valid && restart_from[launch.ctx] != 0) begin
@@ -1070,10 +1117,15 @@ module tb_fn_spec;
               if (stat_offered_read_faults == 0)
                 fail("no abort while a planned history read was shown");
             end
-            if (!big && !mode_change && restart_best - 1 > 2)
+            if (seed_clamp) begin
+              $display("tb_fn_spec: %0d first draft steps at PROMPT_LEN - 1 below a longer seed",
+                       stat_seed_steps);
+              if (stat_seed_steps == 0) fail("coverage: no draft step at PROMPT_LEN - 1");
+            end
+            if (!big && !mode_change && !seed_clamp && restart_best - 1 > 2)
               fail("no relaunch within 2 cycles of squash done");
             // The zero-commit runs end early, so few of them reach the end of the ring
-            if (stat_commits == 0 || (!big && !mode_change && (stat_verifies == 0 ||
+            if (stat_commits == 0 || (!big && !mode_change && !seed_clamp && (stat_verifies == 0 ||
                 (stat_wraps == 0 && !zero_commit) || stat_faults == 0)))
               fail("coverage: no commits, verifies, ring splits or faults");
             finish_test("tb_fn_spec");

@@ -384,7 +384,7 @@ module tb_fn_spec_tree;
   // Checks of the draft's KV slots that a step attends to
   function automatic void check_slot(string what, int slot, int position, token_t token);
     if (!m_slot_position.exists(slot)) begin
-      if (slot >= int'(kv_seed_len[Draft]))
+      if (slot >= seed_length(Draft))
         fail($sformatf("%s attends to slot %0d, never written", what, slot));
     end else if (m_slot_position[slot] != position || m_slot_token[slot] != int'(token)) begin
       fail($sformatf(
@@ -1137,7 +1137,7 @@ module tb_fn_spec_tree;
     m_r = 0;
     m_gen = 0;
     m_prompt_done = 1'b0;
-    m_v = kv_seed_len[Draft];
+    m_v = seed_length(Draft);
     m_v_known = 1'b1;
     m_floor = 0;
     m_tree = TreeIdle;

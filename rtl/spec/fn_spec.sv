@@ -497,11 +497,17 @@ module fn_spec
   assign squash_to[Target]   = 1'b0;
   assign withdraw_to[Target] = 1'b0;
 
+  // Draft seed, clamped as the target's below
+  pos_t draft_seed;
+
+  assign draft_seed = kv_seed_len_i[Draft] < run_cfg_i.prompt_len ? kv_seed_len_i[Draft]
+      : run_cfg_i.prompt_len - pos_t'(1);
+
   fn_spec_draft u_draft (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .start_i           (start_ok),
-      .seed_length_i     (kv_seed_len_i[Draft]),
+      .seed_length_i     (draft_seed),
       .depth_i           (run_cfg_i.depth),
       .pending_i         (pending_q),
       .draft_load_start_i(draft_load_start_i),
@@ -781,6 +787,8 @@ module fn_spec
       launch_valid_o |-> launch_o.step.tokens >= 4'd1 && launch_o.step.tokens <= 4'(TokenLanes))
   `FN_ASSERT(launch_only_when_idle_a, launch_valid_o |-> !status[launch_o.ctx].busy)
   `FN_ASSERT(floor_below_length_a, run_active_q |-> draft_state.floor <= draft_state.length)
+  `FN_ASSERT(seeds_below_prompt_a,
+             $past(start_ok) |-> committed_q < prompt_len_q && draft_state.length < prompt_len_q)
   `FN_ASSERT(squash_only_parallel_commit_a, squash_req_o[Draft] |-> $past(record_q.parallel))
   `FN_ASSERT(target_never_squashed_a, !squash_req_o[Target])
   `FN_ASSERT(commit_only_target_idle_a, commit_q != CommitIdle |-> !status[Target].busy)
