@@ -306,9 +306,10 @@ the cycle after they accept a command. The ports below were added to the agreed 
 completed load waiting for its bank switch, so START can be taken after the first load.
 
 A completed load keeps its bank switch pending until the next launch of the context that is not
-held, and the bank it names is the one that launch runs. The controller holds every launch of the
-draft while a tree is in progress (``bank_hold_i``), so the level steps of a tree run the program
-its level-0 step ran, and the switch waits for the first draft step after the tree's verify.
+held, and the bank it names is the one that launch runs. The controller holds the level steps of a
+tree from level 1 on (``bank_hold_i``), so they run the program that the tree's level-0 step ran.
+The level-0 step is not held and takes a switch that is pending at its launch, and a switch that
+completes after it waits for the first draft step after the tree's verify.
 
 A load fills the bank that the next launch leaves idle: the other bank when no switch is pending,
 and otherwise the bank the context ran last, which runs nothing until that launch. This happens

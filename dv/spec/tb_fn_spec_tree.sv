@@ -19,7 +19,8 @@ module tb_fn_spec_tree;
     ScenarioPark,
     ScenarioSwitch,
     ScenarioFaults,
-    ScenarioWithdraw
+    ScenarioWithdraw,
+    ScenarioIdleArm
   } scenario_e;
 
   typedef enum {
@@ -169,7 +170,13 @@ module tb_fn_spec_tree;
   int stat_changes_pending[4];
   int stat_lost_roots, stat_lost_above;
   bit chain_above_due;
-  int stat_switch_held, stat_held_levels, stat_held_roots;
+  int stat_switch_held, stat_held_levels, stat_raced_roots;
+
+  // Program armed while the draft is idle before START, taken by the draft's first launch
+  bit idle_armed;
+  bit run_draft_launched;
+  bit run_idle_root;
+  int stat_idle_roots, stat_idle_levels;
 
   // Park of the draft once a run, after a few verifies and with tokens pending
   int park_after;
@@ -524,22 +531,52 @@ module tb_fn_spec_tree;
       end
       read_seen = 1'b0;
       read_index.delete();
-      // A tree keeps the running program, so its steps are held, and every other draft step is
-      // not. A switch that completes during a tree waits for its verify to commit. The switch's
-      // catch-up reads from the history window and can end at the root like a level-0 step, so
-      // with a switch waiting the hold tells the two apart. A wrong choice shows in the steps after.
-      if (m_switch_pending && m_tree == TreeIdle && !bank_hold[Draft]) level_zero = 1'b0;
-      if (bank_hold[Draft] != (level_zero || m_tree == TreeDrafting))
+      // The level steps of a tree from level 1 on keep the tree's program, so they are held, and
+      // every other draft step is not. The level-0 step starts the tree and takes a program that
+      // waits for the draft's next launch, such as one armed while the draft was idle. A switch
+      // that completes after it waits for the tree's verify to commit.
+      if (bank_hold[Draft] != (m_tree == TreeDrafting))
         fail($sformatf(
              "draft launch with the bank hold %0b, tree %s, level-0 step %0b",
              bank_hold[Draft],
              m_tree.name(),
              level_zero
              ));
-      if (m_switch_pending && (level_zero || m_tree == TreeDrafting)) stat_held_levels++;
-      if (m_switch_pending && level_zero) stat_held_roots++;
+      if (scenario == ScenarioIdleArm) begin
+        if (!run_draft_launched && level_zero) begin
+          run_idle_root = 1'b1;
+          stat_idle_roots++;
+        end
+        if (run_idle_root && m_tree == TreeDrafting) stat_idle_levels++;
+      end
+      run_draft_launched = 1'b1;
+      if (m_switch_pending && m_tree == TreeDrafting) stat_held_levels++;
       if (m_switch_pending && m_tree == TreeVerify) fail("draft launch during a tree verify");
-      if (m_switch_pending && !level_zero && m_tree == TreeIdle) begin
+      if (m_switch_pending && level_zero && m_tree == TreeIdle) begin
+        // A load that completed while the level-0 read was out is taken by the level-0 launch,
+        // which runs the new program with the old floor. The step is stale, no tree starts, and
+        // the floor moves to F once the draft is idle.
+        int window, floor;
+        window = (1 << cap_log2) - 16;
+        floor = m_kv > window ? m_kv - window : 0;
+        m_kind[ctx] = KindSwitch;
+        m_step_stale[ctx] = 1'b1;
+        m_switch_pending = 1'b0;
+        stat_switches++;
+        stat_raced_roots++;
+        if (int'(kv_len[Draft]) > top_now())
+          fail($sformatf(
+               "draft valid length %0d above the root %0d at a level-0 launch",
+               kv_len[Draft],
+               top_now()
+               ));
+        if (int'(step.floor) != m_floor)
+          fail($sformatf("level-0 step with floor %0d, expected %0d", step.floor, m_floor));
+        check_stream("level-0 step", step, int'(step.position), int'(step.tokens));
+        m_floor = floor;
+        m_v = floor;
+        m_v_known = 1'b1;
+      end else if (m_switch_pending && !level_zero && m_tree == TreeIdle) begin
         // A switch takes a launch of its own from the new floor
         int window, floor;
         window = (1 << cap_log2) - 16;
@@ -1000,7 +1037,7 @@ module tb_fn_spec_tree;
     if ($urandom_range(3, 0) != 0) return;
     load_start_due = 1'b1;
     load_busy = 1'b1;
-    load_timer = $urandom_range(6, 1);
+    load_timer = $urandom_range(6, 2);
   endfunction
 
   // A program load that completes while the history read of a level-0 step is out, after the
@@ -1056,6 +1093,10 @@ module tb_fn_spec_tree;
 
   // Back to tree mode after a while in another mode
   function automatic void host_at_target(step_t step);
+    if (scenario == ScenarioIdleArm && run_cfg.mode == ModeTargetOnly && m_gen >= 2) begin
+      run_cfg.mode = ModeTree;
+      return;
+    end
     if (scenario != ScenarioChanges || run_cfg.mode == ModeTree) return;
     if ($urandom_range(2, 0) == 0) begin
       from_parallel = run_cfg.mode == ModeParallel;
@@ -1098,6 +1139,17 @@ module tb_fn_spec_tree;
       run_cfg.max_tokens = $urandom_range(250, 120);
       eos_rate = 0;
       rank_percent = '{25, 35, 25, 10};
+    end
+    if (scenario == ScenarioIdleArm) begin
+      // Target-only for two tokens, then tree mode, so the draft's first launch is a level-0
+      // step that fits behind a short prompt
+      run_cfg.mode = ModeTargetOnly;
+      run_cfg.max_tokens = $urandom_range(60, 20);
+      eos_rate = 0;
+      prompt_len = $urandom_range(4, 1);
+      run_cfg.prompt_len = prompt_len;
+      kv_seed_len[Target] = $urandom_range(1, 0) ? 0 : $urandom_range(prompt_len + 3, 0);
+      kv_seed_len[Draft] = $urandom_range(1, 0) ? 0 : $urandom_range(prompt_len + 3, 0);
     end
     change_step = $urandom_range(2, 0);
     change_watch = 1'b0;
@@ -1149,8 +1201,10 @@ module tb_fn_spec_tree;
     from_parallel = 1'b0;
     m_slot_position.delete();
     m_slot_token.delete();
-    read_seen  = 1'b0;
+    read_seen = 1'b0;
     run_cycles = 0;
+    run_draft_launched = 1'b0;
+    run_idle_root = 1'b0;
     stat_runs++;
   endfunction
 
@@ -1262,6 +1316,8 @@ module tb_fn_spec_tree;
 
   // The first draft launch after the commit
   function automatic void check_after_withdraw(step_t step);
+    // With more than seven tokens behind the new root, catch-up steps of eight come first
+    if (m_kind[Draft] == KindCatchUp && w_new_root - int'(step.position) >= TokenLanes) return;
     if (int'(step.position) + int'(step.tokens) - 1 == w_old_root)
       fail($sformatf(
            "the level-0 step of root %0d was launched after the commit withdrew it", w_old_root));
@@ -1297,6 +1353,7 @@ module tb_fn_spec_tree;
       "switch": scenario = ScenarioSwitch;
       "faults": scenario = ScenarioFaults;
       "withdraw": scenario = ScenarioWithdraw;
+      "idle_arm": scenario = ScenarioIdleArm;
       default: scenario = ScenarioShapes;
     endcase
     fault_rate = scenario == ScenarioFaults ? 600 : 0;
@@ -1312,7 +1369,10 @@ module tb_fn_spec_tree;
     stat_changes_pending = '{0, 0, 0, 0};
     stat_switch_held = 0;
     stat_held_levels = 0;
-    stat_held_roots = 0;
+    stat_raced_roots = 0;
+    stat_idle_roots = 0;
+    stat_idle_levels = 0;
+    idle_armed = 1'b0;
     stat_lost_roots = 0;
     stat_lost_above = 0;
     stat_park_stops = 0;
@@ -1520,6 +1580,14 @@ module tb_fn_spec_tree;
           fail("run did not end after STOP");
           finished = 1'b1;
         end
+      end else if (scenario == ScenarioIdleArm && !idle_armed && !load_busy &&
+                   run_index < runs) begin
+        // A draft program armed while no run is active loads and waits for the draft's first
+        // launch of the next run, so START clears the controller's switch
+        load_start_due = 1'b1;
+        load_busy = 1'b1;
+        load_timer = $urandom_range(20, 2);
+        idle_armed = 1'b1;
       end else if (abort_timer[0] == 0 && abort_timer[1] == 0 && !h_busy && squash_timer == 0 &&
                    !load_busy) begin
         idle_cycles++;
@@ -1562,11 +1630,16 @@ module tb_fn_spec_tree;
             if (scenario == ScenarioPark && (stat_parks == 0 || stat_target_only_pending == 0))
               fail("coverage: no park or no target-only step with pending tokens");
             $display(
-                "tb_fn_spec_tree: %0d switches completed while a tree drafted, %0d tree steps launched with a switch waiting, %0d of them level-0 steps",
-                stat_switch_held, stat_held_levels, stat_held_roots);
+                "tb_fn_spec_tree: %0d switches completed while a tree drafted, %0d level steps held with a switch waiting, %0d level-0 launches that took a switch",
+                stat_switch_held, stat_held_levels, stat_raced_roots);
             if (scenario == ScenarioSwitch && (stat_switches == 0 || stat_held_levels == 0 ||
-                stat_held_roots == 0))
-              fail("coverage: no switch, or none that waited for a tree from its level-0 step");
+                stat_raced_roots == 0))
+              fail("coverage: no switch held through a tree or taken by a level-0 launch");
+            $display(
+                "tb_fn_spec_tree: %0d runs whose first draft launch was a level-0 step after a program armed while idle, %0d level steps after them",
+                stat_idle_roots, stat_idle_levels);
+            if (scenario == ScenarioIdleArm && (stat_idle_roots == 0 || stat_idle_levels == 0))
+              fail("coverage: no first level-0 launch after a program armed while idle");
             if (scenario == ScenarioFaults && stat_faults == 0) fail("coverage: no fault");
             $display(
                 "tb_fn_spec_tree: %0d level-0 reads withdrawn by a commit, %0d trees started again from the new root, %0d of %0d set-ups missed",
@@ -1578,6 +1651,7 @@ module tb_fn_spec_tree;
             finish_test("tb_fn_spec_tree");
           end else begin
             start_run();
+            idle_armed = 1'b0;
             park_after = $urandom_range(8, 2);
             run_verifies = 0;
             run_parked = 1'b0;

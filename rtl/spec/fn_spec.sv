@@ -30,7 +30,7 @@ module fn_spec
     input logic       draft_load_error_i,
     input logic [3:0] draft_cap_log2_i,
 
-    // Launches of a tree in progress keep the running bank
+    // Level steps of a tree in progress keep the running bank
     output logic [NumCtx-1:0] bank_hold_o,
 
     // Launch and retire
@@ -503,6 +503,13 @@ module fn_spec
   assign draft_seed = kv_seed_len_i[Draft] < run_cfg_i.prompt_len ? kv_seed_len_i[Draft]
       : run_cfg_i.prompt_len - pos_t'(1);
 
+  // Only the level steps of a tree from level 1 on keep the running bank. The level-0 step starts
+  // the tree and takes a program that waits for the draft's next launch.
+  logic level_hold;
+  logic unplanned_switch;
+
+  assign level_hold = plan_info[Draft].tree && plan_info[Draft].level != '0;
+
   fn_spec_draft u_draft (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -520,7 +527,7 @@ module fn_spec
       .ahead_i           (ahead),
       .launch_i          (launch_taken[Draft]),
       .launch_switch_i   (plan_info[Draft].switch_bank),
-      .bank_hold_i       (tree_plan.active),
+      .bank_hold_i       (level_hold),
       .launch_position_i (plan_step[Draft].position),
       .launch_floor_i    (plan_step[Draft].floor),
       .floor_i           (floor),
@@ -540,7 +547,8 @@ module fn_spec
       .limit_i           (draft_limit),
       .draft_o           (draft_state),
       .squash_o          (squash_to[Draft]),
-      .withdraw_o        (withdraw_to[Draft])
+      .withdraw_o        (withdraw_to[Draft]),
+      .unplanned_switch_o(unplanned_switch)
   );
 
   // Tree of tree mode
@@ -553,6 +561,7 @@ module fn_spec
       .draft_floor_i (draft_state.floor),
       .begin_i       (plan[Draft].read && plan[Draft].info.tree),
       .begin_tokens_i(plan[Draft].step.tokens),
+      .switch_i      (unplanned_switch),
       .level_plan_i  (plan[Draft].launch && plan[Draft].info.tree),
       .draft_status_i(status[Draft]),
       .abort_i       (fault_abort_i[Draft]),
@@ -567,7 +576,7 @@ module fn_spec
   );
 
   assign bank_hold_o[Target] = 1'b0;
-  assign bank_hold_o[Draft]  = tree_plan.active;
+  assign bank_hold_o[Draft]  = level_hold;
 
   // Next state
   always_comb begin
@@ -775,6 +784,10 @@ module fn_spec
 
   // Checks
   logic launch_kept;
+  logic level_launch;
+
+  assign level_launch = launch_taken[Draft] && plan_info[Draft].tree
+      && plan_info[Draft].level != '0;
 
   assign launch_kept = !fault_abort_i[launch_o.ctx] && !squash_to[launch_o.ctx]
       && !withdraw_to[launch_o.ctx];
@@ -787,6 +800,8 @@ module fn_spec
       launch_valid_o |-> launch_o.step.tokens >= 4'd1 && launch_o.step.tokens <= 4'(TokenLanes))
   `FN_ASSERT(launch_only_when_idle_a, launch_valid_o |-> !status[launch_o.ctx].busy)
   `FN_ASSERT(floor_below_length_a, run_active_q |-> draft_state.floor <= draft_state.length)
+  `FN_ASSERT(level_step_held_a, level_launch |-> bank_hold_o[Draft] && tree_plan.active)
+  `FN_ASSERT(tree_start_not_held_a, launch_taken[Draft] && !level_launch |-> !bank_hold_o[Draft])
   `FN_ASSERT(seeds_below_prompt_a,
              $past(start_ok) |-> committed_q < prompt_len_q && draft_state.length < prompt_len_q)
   `FN_ASSERT(squash_only_parallel_commit_a, squash_req_o[Draft] |-> $past(record_q.parallel))

@@ -61,7 +61,8 @@ module fn_spec_draft
 
     output draft_state_t draft_o,
     output logic         squash_o,
-    output logic         withdraw_o
+    output logic         withdraw_o,
+    output logic         unplanned_switch_o
 );
 
   // Chain state
@@ -119,14 +120,16 @@ module fn_spec_draft
     end
   end
 
-  // A launch of the draft takes a completed program load with it, unless a tree in progress holds
-  // the running bank. A round leaves room in the verify for the pending tokens.
-  logic switch_launch, switch_now;
+  // A launch of the draft takes a completed program load with it, unless it is a level step of a
+  // tree in progress, which keeps the running bank. A round leaves room in the verify for the
+  // pending tokens.
+  logic switch_launch, switch_now, switch_unplanned;
   logic [DepthW-1:0] depth_room, depth_read;
   logic settled;
 
   assign switch_launch = launch_i && !bank_hold_i;
   assign switch_now = switch_pending_q || (draft_load_done_i && !draft_load_error_i);
+  assign switch_unplanned = switch_launch && !launch_switch_i && switch_now;
   assign depth_room = DepthW'(MaxDraftDepth) - DepthW'(pending_i);
   assign depth_read = depth_i > depth_room ? depth_room : depth_i;
   assign settled = status_i.plan == PlanIdle && !status_i.busy && !status_i.aborted
@@ -168,7 +171,7 @@ module fn_spec_draft
     if (draft_load_start_i || switch_launch) begin
       switch_pending_d = 1'b0;
     end
-    if (switch_launch && !launch_switch_i && switch_now) begin
+    if (switch_unplanned) begin
       draft_stale_d = 1'b1;
       floor_due_d   = 1'b1;
     end
@@ -279,6 +282,8 @@ module fn_spec_draft
   always_ff @(posedge clk_i) begin
     draft_tokens_q <= draft_tokens_d;
   end
+
+  assign unplanned_switch_o = switch_unplanned;
 
   assign draft_o = '{
           length: draft_length_q,

@@ -26,6 +26,7 @@ module fn_spec_tree
     // Draft plans, launches and results
     input logic                                                  begin_i,
     input logic            [           3:0]                      begin_tokens_i,
+    input logic                                                  switch_i,
     input logic                                                  level_plan_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input ctx_step_state_t                                       draft_status_i,
@@ -308,10 +309,12 @@ module fn_spec_tree
 
   assign lost = level_planned_q && draft_status_i.plan == PlanIdle && !draft_status_i.busy;
   // A commit while the tree drafts comes from a target step that ran while the draft was down,
-  // and moves the root. A pending program switch does not drop the tree, which keeps the old
-  // program until its verify commits.
+  // and moves the root. A program switch that becomes pending after the level-0 launch does not
+  // drop the tree, which keeps its program until its verify commits. A load that completes
+  // between the level-0 plan and its launch is taken by that launch, which then runs the new
+  // program with the old floor, so the tree is dropped and started again after the floor moves.
   assign drop = phase_q == TreeDraft && (abort_i || draft_status_i.parked
-      || draft_status_i.aborted || lost || commit_apply_i);
+      || draft_status_i.aborted || lost || commit_apply_i || switch_i);
   assign fill = phase_q == TreeDraft && fill_due_q && settle_q == '0;
   assign next_level = level_q + NodeW'(1);
 
@@ -419,5 +422,6 @@ module fn_spec_tree
   `FN_ASSERT(level_plan_ready_a, level_plan_i |-> plan_o.level_ready)
   `FN_ASSERT(verify_fits_a, plan_o.verify_ready |-> verify_step_q.tokens <= 4'(TokenLanes))
   `FN_ASSERT(legal_parents_a, begin_i |-> shape_i.parent[1] == '0)
+  `FN_ASSERT(switch_only_at_level_zero_a, switch_i && phase_q == TreeDraft |-> level_q == '0)
 
 endmodule
