@@ -173,9 +173,9 @@ placement and routing have to repair.
      - 206.5
      - 0
    * - ``make synth-fn_spec``
-     - 188,176
-     - 26,369
-     - 166.3
+     - 187,847
+     - 26,327
+     - 132.8
      - 0
    * - ``make synth-fn_dma``
      - 98,794
