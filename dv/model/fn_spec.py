@@ -144,8 +144,9 @@ class Run:
         self.changes = changes or {}
         self.max_tokens = max_tokens
         self.eos = eos
-        self.seed = seed
-        self.draft_seed = seed if draft_seed is None else draft_seed
+        # Each context starts from its KV_SEED_LEN, at most PROMPT_LEN - 1
+        self.seed = min(seed, self.prompt_len - 1)
+        self.draft_seed = self.seed if draft_seed is None else min(draft_seed, self.prompt_len - 1)
         self.committed = 0
         self.draft_valid = 0
         self.draft_floor = 0
