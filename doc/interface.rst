@@ -375,8 +375,8 @@ column says when a shadow register takes effect (see `Arming`_).
    * - 0x084
      - CTX_STATUS
      - RO
-     - [2:0] state, [15:8] epoch, [16] active bank and [17] runnable
-       program, as ARM bits 3 and 2, [18] drained: every counter
+     - [2:0] state, [15:8] epoch, [16] active bank, [17] runnable
+       program, both as ARM bits 3 and 2 read, [18] drained: every counter
        ``cnt[p][q]`` of the context is zero and its four queues are empty,
        [22:19] queue empty: bit 19 + q set while queue q (0 LD, 1 DWL, 2
        CMP, 3 ST) holds no instruction. Reset 0x007C0000. See `Drain

@@ -154,7 +154,7 @@ def test_ctx_status_fields():
     rows = {row[1]: row[3] for row in list_tables(INTERFACE, "Context registers")}
     fields = re.findall(r"\[(\d+)(?::(\d+))?\] ([a-z ]+?)[,:.]", rows["CTX_STATUS"])
     names = {"state": "STATE", "epoch": "EPOCH", "active bank": "ACTIVE_BANK",
-             "active bank valid": "BANK_VALID", "drained": "DRAINED",
+             "runnable program": "BANK_VALID", "drained": "DRAINED",
              "queue empty": "QUEUE_EMPTY"}
     documented = {names[name]: (int(low or high), int(high) - int(low or high) + 1)
                   for high, low, name in fields}
@@ -219,7 +219,7 @@ def test_header_values_and_bits_are_the_specification():
 
     arm = bit_fields(fields["ARM"].split("Read:")[1], r"\[(\d+)\] ([a-z ]+)")
     names = {"pending": "PENDING", "program loading": "LOADING",
-             "active bank valid": "BANK_VALID", "active bank": "ACTIVE_BANK"}
+             "a runnable program": "BANK_VALID", "active bank": "ACTIVE_BANK"}
     assert {macros["FN_ARM_" + names[field]]: field for field in arm.values()} == arm
 
     run = bit_fields(fields["RUN_CTRL"], r"[Bb]it (\d+) ([A-Z]+)")
