@@ -25,7 +25,8 @@ SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_SLOW_LIBS = $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
-syn_run = SYN_THREADS=$(NPROC) SYN_UNITS="$(SYN_UNITS)" SYN_AIM=$(SYN_AIM) gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
+SYN_SCRIPT := tools/synth.tcl
+syn_run = SYN_THREADS=$(NPROC) SYN_UNITS="$(SYN_UNITS)" SYN_AIM=$(SYN_AIM) gatesyn $(SYN_SCRIPT) $(1) $(2) $(3) $(4) $(5)
 
 # A constraint that does not apply is only a warning, so it fails the run here.
 syn_check = ! grep 'SDC-002' $(1)/synth.log && \
