@@ -256,12 +256,13 @@ platform-check:
 
 # Synthesis of the whole design at the slow corner
 SYN_OUT := $(BUILD)/synth
+SYN_SDC := syn/fn_npu.sdc
 SYN_MACRO_LIBS ?= $(addprefix $(SYN_LIB_DIR)/,fakeram7_256x256.lib fakeram7_64x256.lib fakeregfile_128x64.lib)
 SYN_UNITS ?= fn_regs fn_sched fn_dma fn_spad fn_tensor fn_vec fn_rot fn_spec fn_fault fn_vqdec
 synth: | platform-check
 	@mkdir -p $(SYN_OUT)
 	$(FLIST) $(PREFIX_ARGS) rtl/$(MAIN_BUILD).f -o $(SYN_OUT)/files.f
-	$(call syn_run,$(MAIN_BUILD),$(SYN_OUT)/files.f,syn/fn_npu.sdc,$(SYN_OUT),$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
+	$(call syn_run,$(MAIN_BUILD),$(SYN_OUT)/files.f,$(SYN_SDC),$(SYN_OUT),$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
 	  2>&1 | tee $(SYN_OUT)/synth.log
 	cat $(SYN_OUT)/results.rpt
 	$(call syn_check,$(SYN_OUT))
@@ -274,16 +275,25 @@ synth-%: SYN_UNITS :=
 synth-%: | platform-check
 	@mkdir -p $(UNIT_SYN_OUT)/$*
 	$(FLIST) $(PREFIX_ARGS) $(call unit_list,$*) -o $(UNIT_SYN_OUT)/$*/files.f
-	$(call syn_run,$*,$(UNIT_SYN_OUT)/$*/files.f,syn/fn_npu.sdc,$(UNIT_SYN_OUT)/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
+	$(call syn_run,$*,$(UNIT_SYN_OUT)/$*/files.f,$(SYN_SDC),$(UNIT_SYN_OUT)/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
 	  > $(UNIT_SYN_OUT)/$*/synth.log 2>&1
 	cat $(UNIT_SYN_OUT)/$*/results.rpt
 	$(call syn_check,$(UNIT_SYN_OUT)/$*)
 
-# A unit that misses timing in synthesis is still laid out, since layout repair may close it.
+# A unit's netlist is synthesized again when it is missing or older than any of the unit's
+# sources, its file lists, the SDC or the synthesis script. The old netlist is removed first, so
+# that a failed run leaves none. A unit that misses timing in synthesis is still laid out, since
+# layout repair may close it.
 .NOTINTERMEDIATE: netlist-%
 netlist-%: | platform-check
-	@test -f $(UNIT_SYN_OUT)/$*/$*.v || $(MAKE) --no-print-directory synth-$* \
-	  || { test -f $(UNIT_SYN_OUT)/$*/$*.v && echo "netlist: $* missed timing in synthesis"; }
+	@netlist=$(UNIT_SYN_OUT)/$*/$*.v; \
+	sources=$$($(FLIST) --files $(PREFIX_ARGS) $(call unit_list,$*)); \
+	newer=$$(for file in $$sources $(PREFIX_ARGS) $(call unit_list,$*) $(SYN_SDC) $(SYN_SCRIPT); do \
+	  if [ $$file -nt $$netlist ]; then echo $$file; fi; done); \
+	if [ -n "$$newer" ]; then \
+	  rm -f $$netlist; \
+	  $(MAKE) --no-print-directory synth-$* || { test -f $$netlist && echo "netlist: $* missed timing in synthesis"; }; \
+	fi
 
 # Layout: the stock flow, one run per unit in its own folder, with the router in place of OpenROAD
 PNR_DESIGNS ?= fn_regs fn_spec fn_fault fn_sched fn_dma fn_vqdec fn_rot fn_vec fn_spad fn_tensor
@@ -359,11 +369,11 @@ eq-parts-%: | platform-check
 	@rm -rf $(EQ_OUT)/parts/$*
 	@mkdir -p $(EQ_OUT)/parts/$*/eq
 	$(FLIST) $(PREFIX_ARGS) rtl/$*.f -o $(EQ_OUT)/parts/$*/files.f
-	$(call syn_run,$*,$(EQ_OUT)/parts/$*/files.f,syn/fn_npu.sdc,$(EQ_OUT)/parts/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
+	$(call syn_run,$*,$(EQ_OUT)/parts/$*/files.f,$(SYN_SDC),$(EQ_OUT)/parts/$*,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) \
 	  > $(EQ_OUT)/parts/$*/synth.log 2>&1
 	@mkdir -p $(EQ_OUT)/parts/$*/alone
 	@for part in $(EQ_HINTS_$*); do \
-	  $(let SYN_UNITS,,$(call syn_run,$$part,$(EQ_OUT)/parts/$*/files.f,syn/fn_npu.sdc,$(EQ_OUT)/parts/$*/alone/$$part,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS))) \
+	  $(let SYN_UNITS,,$(call syn_run,$$part,$(EQ_OUT)/parts/$*/files.f,$(SYN_SDC),$(EQ_OUT)/parts/$*/alone/$$part,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS))) \
 	    > $(EQ_OUT)/parts/$*/alone/$$part.log 2>&1 || echo "eq: $$part alone did not synthesize, proved without hints"; \
 	done
 	@status=0; report=""; netlist=$(EQ_OUT)/parts/$*/$*.v; \
