@@ -359,14 +359,12 @@ hold uncertainty, and the same port budget:
      - Minimum (hold)
    * - Input delay
      - 0.30 T, 781.2 ps
-     - 0.05 T plus the launch insertion L: 160.2 ps (L = 30 ps), 380.2 ps in
-       the scratchpad (L = 250 ps)
+     - 0.05 T + L\ :sub:`in`, 160.2 ps (L\ :sub:`in` = 30 ps), 380.2 ps in
+       the scratchpad (L\ :sub:`in` = 250 ps)
    * - Output delay
      - 0.30 T, 781.2 ps
-     - 0.02 T, 52.1 ps
-   * - Output delay of the driving unit plus input delay of the receiving unit
-     - 0.60 T, 1,562.4 ps
-     - 0.07 T plus L
+     - -(0.05 T + L\ :sub:`out`), with L\ :sub:`out` per unit from the table
+       below
 
 A unit may spend the period less the delay on its side of a port, 1,822.8 ps
 after its last flop or before its first one. On a path between two units the
@@ -378,27 +376,83 @@ path whose two halves both use their full 1,822.8 ps, which is why ``make
 synth`` times the whole design with every path between units as it is.
 Inputs are driven by a ``BUFx2`` cell and outputs carry 2 fF.
 
-For hold, the clock at a unit's own flops is propagated from the clock tree,
+For hold, the clock at a unit's own flops is propagated from its clock tree,
 but the port delays are given against the clock at the unit's ``clk_i`` pin.
-The flops that drive a unit's inputs sit in another unit and get the clock
-through a tree of their own. We take the block's tree to be balanced at the
-flops of every unit, so the launching flops see the clock about as late as the
-receiving unit's own earliest flop. The minimum input delay therefore adds
-that insertion, L, to the 0.05 T of logic behind the launching flop. L is the
-earliest clock arrival at a flop of the unit at BC, rounded down, which holds
-at WC too because every insertion is longer there. The setup budget leaves L
-out, so setup is timed as before. Without L a unit with a deep tree
-has to delay every input bit by its whole insertion, which is what stopped the
-first reduced scratchpad layout (see "Layout" in the scratchpad's page).
+We take the block's clock tree to bring the clock to the earliest flop of
+every unit at the same time. For a unit u, let E\ :sub:`u` be the earliest
+clock arrival at a sink at BC, so the clock reaches the unit's pin
+E\ :sub:`u` before its earliest flop. A receiving unit credits its inputs with
+a minimum delay of 0.05 T + L\ :sub:`in`, which is valid when
+L\ :sub:`in` ≤ E\ :sub:`u`. A driving unit holds its outputs against a minimum
+output delay of -(0.05 T + L\ :sub:`out`), with L\ :sub:`out` ≥ E\ :sub:`u`:
+its hold check asks every output to change no earlier than
+0.05 T + L\ :sub:`out` after the edge at its pin, plus the hold uncertainty.
+The port has no clock pin, so the timer puts no insertion on the capture side
+of that check, and ``signoff_BC_output_hold.rpt`` of a run shows it with a
+capture clock network delay of 0. On a path from a driving unit d to a
+receiving unit r, a change then reaches r, counted from the edge at r's pin, no
+earlier than E\ :sub:`r` - E\ :sub:`d` + 0.05 T + L\ :sub:`out,d`, which is at
+least 0.05 T + E\ :sub:`r` because L\ :sub:`out,d` ≥ E\ :sub:`d`, and so at
+least the 0.05 T + L\ :sub:`in,r` that r credits. The two budgets therefore
+meet with no further assumption. At WC every delay is longer, so the BC case
+covers it. Setup leaves both insertions out and is timed as before.
 
-Every unit takes L = 30 ps, the earliest arrival at BC in ``fn_fault``, the
-smallest unit and so the shallowest tree. The scratchpad takes L = 250 ps: its
-first reduced layout had the clock at its request stage flops 470 ps after the
-pin at WC, and ASAP7 buffers take about 0.55 times as long at BC, which gives
-about 260 ps there. ``scripts/layout_report.py`` prints the earliest and latest
-arrival at a sink for each corner, and a layout is only valid if its earliest
-arrival at BC is at least L. ``syn/fn_npu.sdc`` keeps 0.05 T, because synthesis
-times setup only, with ideal clocks.
+Every unit takes L\ :sub:`in` = 30 ps, just below the earliest arrival at BC
+in ``fn_fault``, the smallest unit and so the shallowest tree. The scratchpad
+takes L\ :sub:`in` = 250 ps: its first reduced layout had the clock at its
+request stage flops 470 ps after the pin at WC, and ASAP7 buffers take about
+0.55 times as long at BC, which gives about 260 ps there. Without that credit
+a unit with a deep tree has to delay every input bit by its whole insertion.
+Each unit's L\ :sub:`out` is its earliest arrival at BC plus about 30 ps of
+margin, rounded up to 5 ps, so that a new tree may start a little later
+without leaving the range. The SDC names the two values ``input_insertion``
+and ``output_insertion``.
+
+.. list-table:: Insertion budget per unit (ps)
+   :header-rows: 1
+
+   * - Unit
+     - L\ :sub:`in`
+     - L\ :sub:`out`
+   * - ``fn_fault``
+     - 30
+     - 65
+   * - ``fn_sched``
+     - 30
+     - 135
+   * - ``fn_regs``
+     - 30
+     - 155
+   * - ``fn_spec``
+     - 30
+     - 185
+   * - ``fn_vqdec``
+     - 30
+     - 190
+   * - ``fn_dma``
+     - 30
+     - 210
+   * - ``fn_rot``
+     - 30
+     - 230
+   * - ``fn_vec``
+     - 30
+     - 265
+   * - ``fn_tensor``
+     - 30
+     - 300
+   * - ``fn_spad``, ``fn_spad_reduced``
+     - 250
+     - 320
+
+``scripts/layout_report.py`` reads both values from the copy of the SDC that
+the run keeps (``1_2_yosys.sdc`` in its results) and prints them beside the
+earliest and latest arrival at a sink for each corner. With ``--signoff`` it
+fails a layout unless L\ :sub:`in` ≤ E\ :sub:`u` ≤ L\ :sub:`out` at BC, and it
+fails one whose SDC does not set them. ``syn/fn_npu.sdc`` takes the same
+budget with ideal clocks, so both insertions are 0 there (a minimum input
+delay of 0.05 T and a minimum output delay of -0.05 T), and synthesis times
+setup only.
 
 Synthesis leaves the reset net without buffers, so the SDC cuts the paths from
 ``rst_ni`` and only the data pins are timed up to placement. A hook of the
@@ -424,10 +478,11 @@ lower than elsewhere.
 
 ``scripts/layout_report.py`` reads the reports of each run and prints the
 worst slack, total negative slack and failing endpoints of setup and hold at
-both corners, the cells, area and utilization, the router's DRC count and the
-power at each corner. It fails on a missing report or a line it cannot read,
-and with ``--signoff`` (as ``make pnr`` calls it) also on a negative slack or a
-DRC fault. Power is at the flow's default switching activity, not that of a
+both corners, the clock insertion and the insertion budget, the cells, area
+and utilization, the router's DRC count and the power at each corner. It
+fails on a missing report or a line it cannot read, and with ``--signoff`` (as
+``make pnr`` calls it) also on a negative slack, a DRC fault or the insertion
+check above. Power is at the flow's default switching activity, not that of a
 test, and the cell count includes tap cells, buffers and the clock tree.
 
 .. list-table:: ``make pnr-UNIT``, routed, 2.6 ns

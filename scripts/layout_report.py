@@ -69,6 +69,27 @@ def power(path, corner):
     raise ReportError(f"{path}: no power total for corner {corner}")
 
 
+def insertions(path):
+    """Input and output insertion set in the SDC that the run copied from the unit."""
+    values = {}
+    used = set()
+    for line in read(path):
+        match = re.match(rf"^\s*set\s+(input|output)_insertion\s+({NUMBER})\s*$", line)
+        if match:
+            if match.group(1) in values:
+                raise ReportError(f"{path}: {match.group(1)}_insertion set twice")
+            values[match.group(1)] = float(match.group(2))
+        match = re.match(r"^\s*set_(input|output)_delay\s+-min\s.*\$(input|output)_insertion\b", line)
+        if match and match.group(1) == match.group(2):
+            used.add(match.group(1))
+    for side in ("input", "output"):
+        if side not in values:
+            raise ReportError(f"{path}: no {side}_insertion")
+        if side not in used:
+            raise ReportError(f"{path}: no minimum {side} delay takes {side}_insertion")
+    return values["input"], values["output"]
+
+
 def metrics(path, keys):
     if not os.path.isfile(path):
         raise ReportError(f"missing {path}")
@@ -91,6 +112,7 @@ def design(run):
     reports = os.path.join(run, "reports", "asap7", name, "base")
 
     figures = {"design": name}
+    figures["insertion"] = insertions(os.path.join(run, "results", "asap7", name, "base", "1_2_yosys.sdc"))
     for corner in CORNERS:
         for side in SIDES:
             prefix = os.path.join(reports, f"signoff_{corner}_{side}")
@@ -121,7 +143,8 @@ def main():
         return 2
     status = 0
     header = (f"{'design':<10} {'corner':<6} {'setup ws':>9} {'setup tns':>11} {'fail':>6} "
-              f"{'hold ws':>8} {'hold tns':>10} {'fail':>6} {'clock':>13} {'power mW':>9} "
+              f"{'hold ws':>8} {'hold tns':>10} {'fail':>6} {'clock':>13} {'L in':>6} {'L out':>6} "
+              f"{'power mW':>9} "
               f"{'cells':>9} {'macros':>6} {'area um2':>10} {'util %':>6} {'drc':>5}")
     print(header)
     for run in runs:
@@ -131,21 +154,29 @@ def main():
             print(f"{os.path.basename(run.rstrip('/')):<10} FAILED: {error}")
             status = 1
             continue
+        input_insertion, output_insertion = figures["insertion"]
+        earliest = figures["BC", "clock"][0]
+        outside = not input_insertion <= earliest <= output_insertion
         for corner in CORNERS:
             setup, hold, clock = figures[corner, "setup"], figures[corner, "hold"], figures[corner, "clock"]
-            if signoff and (setup[0] < 0 or hold[0] < 0 or figures["drc"] > 0):
+            if signoff and (setup[0] < 0 or hold[0] < 0 or figures["drc"] > 0 or outside):
                 status = 1
             print(f"{figures['design']:<10} {corner:<6} {setup[0]:9.1f} {setup[1]:11.1f} {setup[2]:6d} "
                   f"{hold[0]:8.1f} {hold[1]:10.1f} {hold[2]:6d} {clock[0]:6.1f} {clock[1]:6.1f} "
+                  f"{input_insertion:6.1f} {output_insertion:6.1f} "
                   f"{figures[corner, 'power'] * 1e3:9.2f} "
                   f"{figures['cells']:9d} {figures['macros']:6d} {figures['area']:10.0f} "
                   f"{figures['utilization'] * 100:6.1f} {figures['drc']:5d}")
+        if outside:
+            print(f"{figures['design']:<10} earliest clock arrival at BC {earliest:.1f} ps "
+                  f"outside L in {input_insertion:.1f} to L out {output_insertion:.1f} ps")
+    legend = ("times in ps, clock is the earliest and latest arrival at a sink, "
+              "L in and L out the input and output insertion of the run's SDC; ")
     if signoff:
-        print("times in ps, clock is the earliest and latest arrival at a sink; "
-              "a negative slack, a DRC fault, a missing report or an unparsed line fails")
-    else:
-        print("times in ps, clock is the earliest and latest arrival at a sink; "
+        print(legend + "a negative slack, a DRC fault, an earliest arrival at BC outside L in to L out, "
               "a missing report or an unparsed line fails")
+    else:
+        print(legend + "a missing report or an unparsed line fails")
     return status
 
 

@@ -13,19 +13,24 @@ set_clock_uncertainty -hold 20 [get_clocks clk_i]
 set data_inputs [lsearch -all -inline -not -exact [all_inputs -no_clocks] $reset_port]
 set data_outputs [all_outputs]
 
+# Clock insertion
+# The block's tree brings the clock to the earliest flop of every unit at the
+# same time. Inputs are credited with input_insertion, which must not exceed
+# this unit's earliest clock arrival at BC, and outputs are held until
+# output_insertion, which must not fall below it ("Layout" in Microarchitecture).
+# Only the hold budget takes them, so setup is timed as before.
+set input_insertion 30.0
+set output_insertion 135.0
+
 # Input delays
-# The flops that drive the inputs get the clock about as late as this unit's
-# own, so the minimum delay adds their earliest clock arrival at BC. The
-# maximum delay leaves it out, which keeps the setup budget as it was.
-set launch_insertion 30.0
 set_input_delay -max [expr {0.30 * $clock_period}] -clock clk_i $data_inputs
-set_input_delay -min [expr {0.05 * $clock_period + $launch_insertion}] -clock clk_i $data_inputs
+set_input_delay -min [expr {0.05 * $clock_period + $input_insertion}] -clock clk_i $data_inputs
 set_input_delay -max [expr {0.30 * $clock_period}] -clock clk_i $reset_port
-set_input_delay -min [expr {0.05 * $clock_period + $launch_insertion}] -clock clk_i $reset_port
+set_input_delay -min [expr {0.05 * $clock_period + $input_insertion}] -clock clk_i $reset_port
 
 # Output delays
 set_output_delay -max [expr {0.30 * $clock_period}] -clock clk_i $data_outputs
-set_output_delay -min [expr {0.02 * $clock_period}] -clock clk_i $data_outputs
+set_output_delay -min [expr {-(0.05 * $clock_period + $output_insertion)}] -clock clk_i $data_outputs
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

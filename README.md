@@ -51,11 +51,15 @@ each lane's position and visibility from the step's region.
 the block is laid out unit by unit from one set of shared layout settings, and
 `make synth` times the paths between units at full size. Every unit is laid
 out against one port budget: 0.30 T on inputs and outputs for setup, and for
-hold 0.05 T plus the launching side's clock insertion on inputs (30 ps, 250 ps
-in the scratchpad) and 0.02 T on outputs ("Layout" in Microarchitecture). On
-this tree nine of the ten units (`fn_regs`, `fn_sched`, `fn_dma`, `fn_tensor`,
-`fn_vqdec`, `fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`) reach GDS and meet
-2.6 ns at WC and BC with no DRC fault. The scratchpad `fn_spad` was not laid
+hold a minimum input delay of 0.05 T + L_in (L_in = 30 ps, 250 ps in the
+scratchpad) and a minimum output delay of -(0.05 T + L_out), with L_out set per
+unit, so that every unit holds its outputs for as long as the units it drives
+credit their inputs. The sign-off check of `make pnr` fails a layout whose
+earliest clock arrival at BC lies outside L_in to L_out ("Layout" in
+Microarchitecture). On this tree nine of the ten units (`fn_regs`, `fn_sched`,
+`fn_dma`, `fn_tensor`, `fn_vqdec`, `fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`)
+reach GDS and meet 2.6 ns at WC and BC with no DRC fault against the former
+output hold budget (+0.02 T), and none is signed off against this one yet. The scratchpad `fn_spad` was not laid
 out, at full size or reduced, and no whole-block layout was made. Every unit's
 synthesized netlist is proved equal to its RTL, whole or part by part, except
 one part of the tensor engine (`fn_tensor_wfetch`), and the proof of `fn_spad`
