@@ -1675,17 +1675,14 @@ follow these readings:
   with prompt steps from position 0.
 * A draft model switch shows at the ports as a draft step that reads another
   model's gamma table, so every draft model of a case has its own tables.
-* The restart budget of 100 cycles holds also when the restarted step needs a
-  token-history read. The only such restart is the catch-up of a pending
+* The restart budget of 100 cycles after a squash holds also when the
+  restarted step needs a token-history read. The only such restart is the catch-up of a pending
   draft model switch, which takes its tokens from the history window read
   ahead from the load's start ("Program switch" in the speculation
   controller's page). ``tb_fn_npu_load_restart`` places the load's completion
   up to one read latency before the squash. It does not place a load whose
   start finds the history port busy for longer than the load takes beyond one
   read latency, which can still leave the restart waiting for the window.
-* Whether a host abort uses a retry is not stated. The tests give budgets
-  that allow the relaunch either way, and ``tb_fn_npu_sq01_epoch_alias``
-  accepts a park after its 256th abort with RETRY_BUDGET 255.
 * HANDOFF with no MATMUL in the step hands over channel 0 in every lane.
 * No top-level test makes a controller squash meet a fault at a chosen cycle,
   because that needs a draft that differs from the target at a chosen cycle.

@@ -1138,13 +1138,10 @@ module tb_fn_npu_abort;
     wait_abort_done(0, 20000, what);
     check_fault_info(0, CauseHostAbort, 255, what);
     ctx_status(0, state, epoch, value);
-    if (state == StateParked) begin
-      $display("%s: context parked after 256 host aborts with RETRY_BUDGET 255", what);
-    end else begin
-      if (index < 0) fail({what, ": no restarted load after the wrapping abort"});
-      wait_write(dst_addr(0, 1), dst_addr(0, 2), released, 20000, {what, " restarted store"},
-                 index);
-    end
+    // Host aborts use no retry, so the context relaunches after every one of them
+    if (state == StateParked) fail({what, ": context parked after 256 host aborts"});
+    if (index < 0) fail({what, ": no restarted load after the wrapping abort"});
+    wait_write(dst_addr(0, 1), dst_addr(0, 2), released, 20000, {what, " restarted store"}, index);
     stop_and_finish(100000, what);
     check_fault_info(0, CauseHostAbort, 255, what);
     host.read_expect(CtxBank[0] + CtxStatus, 32'h0, 32'h0000_FF00, RespOkay, {
