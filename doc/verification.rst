@@ -974,17 +974,19 @@ Test                                       Checks
                                            launches equal the model's
 ``tb_fn_npu_tree_first_launch_tree``       a draft program armed before START in a run that
                                            starts target-only and writes mode 3 and TREE_SHAPE
-                                           0x00210003 at round 2, so the draft's first launch
-                                           is a level-0 step: ARM and CTX_STATUS show bank 1
-                                           valid after it, with no fault and the model's
-                                           stream and counts
+                                           0x00210003 at the model's point for round 2, so the
+                                           draft's first launch is a level-0 step: ARM and
+                                           CTX_STATUS show bank 1 valid after it, with no
+                                           fault, the model's stream and the counts of the
+                                           ports (below)
 ``tb_fn_npu_tree_first_launch_switch``     scenario second_program: a sequential run with
                                            program A storing to br5, then program B storing to
                                            br6 armed while idle with its own BASE5 and BASE6,
                                            and a second run from target-only into tree mode at
-                                           round 2. B's first launch shows bank 0, and the
-                                           second run stores at B's BASE6 and never at B's
-                                           BASE5
+                                           the model's point for round 2. B's first launch
+                                           shows bank 0, the second run stores at B's BASE6
+                                           and never at B's BASE5, and its counts are those
+                                           of the ports (below)
 ``tb_fn_npu_tree_first_launch_slverr``     scenario history_error: tree mode from START,
                                            PROMPT_LEN 4, latency 60, the second history read
                                            (the draft's prompt read) answered SLVERR 1,000
@@ -1003,8 +1005,29 @@ Test                                       Checks
                                            tree mode entered at the second change
 =========================================  ====================================================
 
-Every run of the table passes on its seeds, except those in the known-issues list. In
-``tb_fn_npu_tree_switch_mid_tree`` the draft model switch written after the
+Every run of the table passes on its seeds, except those in the known-issues list.
+
+The two first-launch runs that change from target-only mode to tree mode do not
+compare their counts with the model's. Their change is written once STEPS
+reads the model's value for round 2, and STEPS holds that value from the
+retirement of round 0's target step, while the history write of its commit
+is still outstanding, until round 1's target step retires. RUN_CFG is read
+at step launch, so the write is taken at round 1 or at round 2 depending on
+the latencies of the register port and the memory, and the trees and counts
+follow. In seed 1 of the two runs the write is taken 49 and 63 cycles before
+the response to round 0's history write, so round 1 is already a tree verify
+and the design runs one target-only step fewer than the model (STEPS 12
+against 13, and in the second run 10 trees against 9 with REJECTED 30
+against 27). With
+``+counts_at_ports`` these runs check instead that every target step before
+the RUN_CFG write carries no draft and every one after it verifies a tree,
+that ACCEPTED equals the paths walked at the ports and ACCEPTED plus
+REJECTED the nodes verified, that STEPS equals the launches and SQUASHES is
+0, and that COMMITTED at done is root + 1 + min(m, t - 1) of the last verify.
+The stream, the bank, the fault, the stores and the port rules are checked
+as in the other runs.
+
+In ``tb_fn_npu_tree_switch_mid_tree`` the draft model switch written after the
 level-1 step of round 1's tree waits for that tree's verify, and the 38
 launches, ACCEPTED and REJECTED equal the model's (16 tokens in 287,755
 cycles). In seed 1 of ``tb_fn_npu_tree_random_changes`` a draft model switch

@@ -300,6 +300,7 @@ module tb_fn_npu_tree;
 
   // Run settings as the register port took them
   logic [31:0] run_cfg_now = '0;
+  longint unsigned run_cfg_written_at = 0;
   logic [31:0] shape_now = TreeShapeReset;
   logic [11:0] lite_aw_addr[$];
   logic [31:0] lite_w_data[$];
@@ -315,7 +316,10 @@ module tb_fn_npu_tree;
         addr = lite_aw_addr.pop_front();
         data = lite_w_data.pop_front();
         if (lite.rsp.b_resp == RespOkay) begin
-          if (addr == RegRunCfg) run_cfg_now = data;
+          if (addr == RegRunCfg) begin
+            run_cfg_now = data;
+            run_cfg_written_at = cycle;
+          end
           if (addr == RegTreeShape) shape_now = data;
         end
       end
@@ -1130,12 +1134,85 @@ module tb_fn_npu_tree;
     check_results(label, cycle - start);
   endtask
 
+  // Counts of a change from target-only mode, from the steps at the ports. STEPS already reads
+  // the change's value while round R - 2's commit waits for its history write, so the write may
+  // be taken at round R - 1 and the model's counts depend on timing.
+  task automatic check_port_counts(string label, logic [31:0] committed, logic [31:0] generated,
+                                   bit faulted);
+    int accepted = 0;
+    int nodes_total = 0;
+    int after = 0;
+    int first_after = -1;
+    int last_entry = int'(prompt_len + generated) - 1;
+    int kv_length = last_entry;
+    for (int i = 1; i < target_step_count(); i++) begin
+      verify_t v = target_steps[i];
+      int nodes = v.l.n - v.root_lane - 1;
+      if (v.at > run_cfg_written_at) begin
+        after++;
+        if (first_after < 0) first_after = i - 1;
+        if (nodes <= 0 || !v.tree_mode)
+          fail($sformatf(
+               "target step at %0d, launched after the RUN_CFG write, verifies no tree", v.l.p));
+      end else if (v.at < run_cfg_written_at && nodes > 0) begin
+        fail($sformatf("target step at %0d carries drafts before the RUN_CFG write", v.l.p));
+      end
+      if (nodes > 0) begin
+        accepted += v.accepted;
+        nodes_total += nodes;
+      end
+    end
+    if (target_step_count() > 1 && target_steps[$].tree_mode) begin
+      verify_t v = target_steps[$];
+      int kept = last_entry - v.root;
+      kv_length = v.root + 1 + (v.main < kept - 1 ? v.main : kept - 1);
+    end
+    $display(
+        "MEASURE %s: change taken at round %0d, %0d target steps after it, %0d walked accepted of %0d nodes",
+        label, first_after, after, accepted, nodes_total);
+    if (after == 0) fail({"no target step after the change in the ", label});
+    if (count[CountTrees] != after || count[CountVerifies] != after) begin
+      fail($sformatf(
+           "%0d verifies and %0d trees in the %s, %0d target steps after the change",
+           count[CountVerifies],
+           count[CountTrees],
+           label,
+           after
+           ));
+    end
+    if (int'(run_counts[0]) < accepted || int'(run_counts[0]) > accepted + cut_slack() ||
+        int'(run_counts[0] + run_counts[1]) != nodes_total) begin
+      fail($sformatf(
+           "ACCEPTED %0d REJECTED %0d in the %s, the verifies walk %0d accepted of %0d nodes",
+           run_counts[0],
+           run_counts[1],
+           label,
+           accepted,
+           nodes_total
+           ));
+    end
+    if (!faulted && run_counts[3] != launches_seen[0] + launches_seen[1]) begin
+      fail($sformatf(
+           "STEPS %0d in the %s, %0d launches at the ports",
+           run_counts[3],
+           label,
+           launches_seen[0] + launches_seen[1]
+           ));
+    end
+    if (int'(committed) != kv_length)
+      fail($sformatf(
+           "COMMITTED %0d at done in the %s, the last verify gives %0d", committed, label, kv_length
+           ));
+  endtask
+
   task automatic check_results(string label, longint unsigned cycles);
     logic [31:0] committed;
     logic [31:0] generated;
     bit faulted = faults[0] + faults[1] != 0;
-    host.read_expect(RegCommitted, expected_committed, '1, RespOkay, {"COMMITTED at done, ", label
-                     });
+    bit port_counts = $test$plusargs("counts_at_ports") && with_changes;
+    if (!port_counts)
+      host.read_expect(RegCommitted, expected_committed, '1, RespOkay, {"COMMITTED at done, ", label
+                       });
     host.read_expect(RegGenerated, expected_generated, '1, RespOkay, {"GENERATED at done, ", label
                      });
     host.read_expect(RegStatus, 32'h2, 32'h3, RespOkay, {"STATUS at done, ", label});
@@ -1156,6 +1233,7 @@ module tb_fn_npu_tree;
       if (i >= 2 && faulted) continue;
       // The draft's prompt step is lost with its failed history read, so only STEPS differs
       if (i == 3 && scenario == "history_error") continue;
+      if (port_counts && i != 2) continue;
       if (run_counts[i] != 32'(expected_run_counts[i])) begin
         fail($sformatf(
              "%s %0d in the %s, the run model gives %0d",
@@ -1173,7 +1251,9 @@ module tb_fn_npu_tree;
     host.read_value(RegGenerated, generated);
     count[CountPendingEnd] = int'(prompt_len + generated) - 1 - int'(committed);
     for (int i = 0; i < int'(TreeCounts); i++) begin
-      if (expected_tree[i] < 0 || parked || timed_steps || expected_run_counts[0] < 0) continue;
+      if (expected_tree[i] < 0 || parked || timed_steps || expected_run_counts[0] < 0 ||
+          port_counts)
+        continue;
       if (!count_matches(i, count[i], expected_tree[i])) begin
         fail($sformatf(
              "%s %0d at the ports in the %s, the run model gives %0d",
@@ -1184,6 +1264,7 @@ module tb_fn_npu_tree;
              ));
       end
     end
+    if (port_counts) check_port_counts(label, committed, generated, faulted);
     if (compare_launches) begin
       for (int c = 0; c < 2; c++) begin
         if (launch_index[c] != model_launches[c].size()) begin

@@ -162,7 +162,7 @@ of the requirements.
 | Softmax over tree regions, four region slots of one position at two rows per cycle | bit-exact | bit-exact to the C model over 204 commands per seed (seeds 1 to 3), and one verify case of 440 values equal to the Python model | `make test` (`tb_fn_vec_region`) |
 | Draft LM head with four ranks per lane, 4,096 channels back to back, first beat to HANDOFF completion | at most 1% more cycles than a greedy one | 4,100 cycles greedy and 4,129 stochastic, one cycle more than the argmax of one rank (0.02%) | `make test` (`tb_fn_spec_race_lm_head`) |
 | Tree drafts, token stream against target-only decoding (greedy) or sampling (stochastic) with the same seed: chain, wide, deep with side leaves, side nodes with children and random shapes, with the VQ, random and coarse drafts | bit-exact, the three invariant monitors on | bit-exact in every tree run, 6 to 16 tokens a run in 71,023 to 746,192 cycles. The chain shape commits as sequential mode does. `tb_fn_npu_tree_side_vq` sees 4 off-chain acceptances, 3 pending lanes and 3 trimmed trees | `make test` (`tb_fn_npu_tree_*`) |
-| Draft acceptance in tree mode against the reference model | equal, run by run | ACCEPTED, REJECTED and the tree counts taken at the ports (verifies, trees, trimmed trees, off-chain acceptances, pending tokens) equal the model's in every tree run whose steps do not depend on timing, the retried verify after an AXI error included. After an AXI error in a level step and in the random-change runs only the stream and the port rules are checked | `make test` (`tb_fn_npu_tree_*`) |
+| Draft acceptance in tree mode against the reference model | equal, run by run | ACCEPTED, REJECTED and the tree counts taken at the ports (verifies, trees, trimmed trees, off-chain acceptances, pending tokens) equal the model's in every tree run whose steps do not depend on timing, the retried verify after an AXI error included. After an AXI error in a level step and in the random-change runs only the stream and the port rules are checked, and the two runs that change from target-only mode to tree mode check their counts against the steps at the ports | `make test` (`tb_fn_npu_tree_*`) |
 | Verify of a 7-node tree against an 8-token chain verify, same position | within 1% | 7,680 against 7,691 cycles at position 5 (0.14% fewer) | `make test` (`tb_fn_npu_tree_figure_verify`) |
 | Draft steps of a tree of height h | h | 15 draft steps for 3 trees of height 5, and h for every tree of the other tree runs | `make test` (`tb_fn_npu_tree_figure_height`) |
 | Accepted tokens per verify, 7-node tree against 7-node chain, with the coarse VQ draft | tree above chain, both equal to the model | 0.700 (7 over 10 verifies) for the deep tree against 0.333 (4 over 12) for the chain, both equal to the model's counts | `make test` (`tb_fn_npu_tree_figure_accept`) |
