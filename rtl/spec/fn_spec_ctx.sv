@@ -4,8 +4,8 @@
 // follows either plans it again or parks the context until the next START. A squash of a wrong
 // draft step forgets it too and asks the scheduler to stop it, and then waits for the squash done
 // or for the END of a step that had already finished. A history read that fails is planned again
-// up to HistReadRetries times in a row, and the next failure raises a read fault and keeps the
-// context from planning until the abort it causes.
+// up to HistReadRetries times in a row for the same step, and the next failure raises a read fault
+// and keeps the context from planning until the abort it causes.
 
 `include "fn_assert.svh"
 
@@ -136,6 +136,12 @@ module fn_spec_ctx
     if (fault_abort_i || squash_i || squash_done_i || start_i) begin
       read_errors_d = '0;
       read_held_d   = 1'b0;
+    end
+
+    // A launch ends the row, because the next read is for another step. A lost level-0 read
+    // followed by a mode change is the usual case.
+    if (launch_accept_i) begin
+      read_errors_d = '0;
     end
 
     if (read_done_i) begin
