@@ -1439,6 +1439,12 @@ module tb_fn_spec_tree;
         fail("accepted or rejected outside a commit");
 
       check_parks();
+
+      // Lost level-0 reads are steps of their own, so only the faults scenario can fail one step
+      // three times in a row. No scenario here turns a read fault into an abort.
+      if (hist_read_fault_valid && scenario != ScenarioFaults)
+        fail($sformatf("history read fault %p", hist_read_fault));
+
       if (squash_req[Target]) fail("squash request for the target");
       if (squash_req[Draft] && run_cfg.mode != ModeParallel && scenario != ScenarioChanges)
         fail("squash request outside adaptive parallel mode");
