@@ -1537,9 +1537,11 @@ and 8 in `Command model`_:
 A token-history read that returns an error is issued again at most twice in a
 row for the same step. The third error in a row faults the context that reads,
 with cause 10 for SLVERR and 11 for DECERR and FAULT_ADDR the address of the
-failed burst (the first when both bursts of an access fail). The reads of the
-draft's history window count as the draft's. A read answered OKAY, a launch,
-a squash or an abort of the context, or START begins the count again.
+failed burst (the first when both bursts of an access fail). A read answered
+OKAY, a launch, a squash or an abort of the context, or START begins the count
+again. The reads that the draft's history window makes ahead of a draft model
+switch keep a count of their own in the same way, which a launch does not
+restart, and their third error in a row faults the draft.
 A failed history write faults the target with cause 12, so its step runs
 again from the previous commit. The watchdog of a context counts cycles in
 which it has work queued or issued but neither issues nor completes anything,
