@@ -22,7 +22,7 @@ def read(path):
 
 
 def endpoint_slacks(path):
-    """Slacks of an endpoint report (report_checks -format end)."""
+    """Slacks and verdicts of an endpoint report (report_checks -format end)."""
     slacks = []
     for line in read(path):
         text = line.strip()
@@ -35,7 +35,7 @@ def endpoint_slacks(path):
         match = re.match(rf"^\S+( \(\S+\))?\s+({NUMBER})\s+({NUMBER})\s+({NUMBER}) \((VIOLATED|MET)\)$", text)
         if not match:
             raise ReportError(f"{path}: unparsed line: {line}")
-        slacks.append(float(match.group(4)))
+        slacks.append((float(match.group(4)), match.group(5) == "VIOLATED"))
     return slacks
 
 
@@ -120,9 +120,11 @@ def design(run):
             failing = endpoint_slacks(prefix + "_failing.rpt")
             if not worst:
                 raise ReportError(f"{prefix}_worst.rpt: no path")
-            if any(slack >= 0 for slack in failing):
+            # A slack printed as 0.00 may still be violated by less than its last digit
+            if not all(violated for _, violated in failing):
                 raise ReportError(f"{prefix}_failing.rpt: lists a path that meets timing")
-            figures[corner, side] = (min(worst), sum(failing), len(failing))
+            figures[corner, side] = (min(slack for slack, _ in worst), sum(slack for slack, _ in failing),
+                                     len(failing))
         figures[corner, "power"] = power(os.path.join(reports, "6_finish.rpt"), corner)
         figures[corner, "clock"] = clock_latency(os.path.join(reports, f"signoff_{corner}_clock.rpt"))
 
@@ -159,7 +161,7 @@ def main():
         outside = not input_insertion <= earliest <= output_insertion
         for corner in CORNERS:
             setup, hold, clock = figures[corner, "setup"], figures[corner, "hold"], figures[corner, "clock"]
-            if signoff and (setup[0] < 0 or hold[0] < 0 or figures["drc"] > 0 or outside):
+            if signoff and (setup[0] < 0 or hold[0] < 0 or setup[2] or hold[2] or figures["drc"] > 0 or outside):
                 status = 1
             print(f"{figures['design']:<10} {corner:<6} {setup[0]:9.1f} {setup[1]:11.1f} {setup[2]:6d} "
                   f"{hold[0]:8.1f} {hold[1]:10.1f} {hold[2]:6d} {clock[0]:6.1f} {clock[1]:6.1f} "
