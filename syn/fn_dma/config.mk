@@ -10,3 +10,8 @@ export ADDITIONAL_LIBS = $(call FAKERAM_LIB,fakeregfile_128x64)
 # The die holds the 9,820 port pins only below 30% utilization
 export CORE_UTILIZATION = 25
 export PLACE_DENSITY = 0.60
+
+# Detailed routing takes some 35 ps of hold back from the outputs, so hold is
+# repaired with 60 ps in hand and past the flow's buffer cap
+export HOLD_SLACK_MARGIN = 60
+export HOLD_BUFFER_PERCENT = 50
