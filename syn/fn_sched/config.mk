@@ -9,3 +9,8 @@ export ADDITIONAL_LIBS = $(call FAKERAM_LIB,fakeram7_256x256)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Detailed routing takes some 35 ps of hold back from the outputs, so hold is
+# repaired with 60 ps in hand and past the flow's buffer cap
+export HOLD_SLACK_MARGIN = 60
+export HOLD_BUFFER_PERCENT = 50
