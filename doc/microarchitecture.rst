@@ -320,7 +320,8 @@ the second multiplier, -1.0 ps). The scheduler's paths run from a read
 pointer of a draft queue through the issue select to the storage of the
 target's completion queue, and two of their nets drive 186 and 179 loads
 before repair. The scheduler synthesized alone meets the clock with 206.5 ps
-to spare and after layout with 160.5 ps. The layout estimate of the whole
+to spare, and its layout meets these paths, although it misses setup by
+9.6 ps on a decoder path ("Layout"). The layout estimate of the whole
 design meets the clock with 275 ps to spare (``make synth``).
 
 The vector unit's table functions work in fixed point ("Table functions" in
@@ -472,9 +473,22 @@ whole macro, as the ``fakeram7`` abstracts do (``syn/layout/full_obstruction.py`
 called from ``syn/layout.mk``). The units with many RAMs (``fn_vqdec``,
 ``fn_vec``, ``fn_rot`` and ``fn_spad``) repair hold with 20 ps in hand
 (``HOLD_SLACK_MARGIN``), because detailed routing takes a few picoseconds from
-the RAM write data pins after hold repair. ``fn_regs`` and ``fn_dma`` need
-5,877 and 9,820 port pins, which set their die size, so their utilization is
-lower than elsewhere.
+the RAM write data pins after hold repair.
+
+Detailed routing takes some 35 ps of hold back from the outputs of a unit
+after the hold repair of global routing, and the flow's repair stops at its
+cap of new buffers. ``fn_sched``, ``fn_dma`` and ``fn_spec`` therefore repair
+hold with 60 ps in hand and once more after global routing with a cap of 50%
+(``HOLD_BUFFER_PERCENT``, ``syn/layout/hold_repair.tcl``), and ``fn_regs``,
+whose 5,877 outputs all come from registers, with a cap of 100%. The hold
+buffers take from the setup budget of the outputs, so the worst setup path of
+``fn_dma`` at WC ends at a token-history response output (50.1 ps). In
+``fn_sched`` the margin costs about 61,000 cells, and a path of the decoder
+misses setup (see below). With 30 ps in hand and 20 ps of setup margin
+(``SETUP_SLACK_MARGIN``) that layout met setup with 124.0 ps at WC, but hold
+missed by 6.9 ps at 338 outputs at BC. ``fn_fault`` needs only the flow's own
+repair. ``fn_regs`` and ``fn_dma`` need 5,877 and 9,820 port pins, which set their die size, so they are placed at a
+lower core utilization (30% and 25%) than the other units.
 
 ``scripts/layout_report.py`` reads the reports of each run and prints the
 worst slack, total negative slack and failing endpoints of setup and hold at
@@ -496,33 +510,33 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - Area (um²)
      - Utilization
    * - ``fn_sched``
-     - 160.5, 766.5
-     - 19.4, 6.1
-     - 24.50, 33.80
-     - 120,346
-     - 37,821
-     - 43.7%
+     - -9.6, 624.3
+     - 95.5, 5.4
+     - 26.00, 36.10
+     - 182,148
+     - 42,908
+     - 49.6%
    * - ``fn_spec``
-     - 405.5, 1,228.9
-     - 36.4, 4.8
-     - 111.00, 186.00
-     - 212,882
-     - 28,248
-     - 48.2%
+     - 188.4, 1,093.1
+     - 111.7, 11.2
+     - 129.00, 216.00
+     - 297,443
+     - 35,341
+     - 60.2%
    * - ``fn_regs``
-     - 625.3, 849.7
-     - 58.8, 15.6
-     - 7.44, 12.10
-     - 57,371
-     - 8,325
-     - 34.3%
+     - 386.9, 700.8
+     - 119.8, 13.9
+     - 7.80, 12.40
+     - 117,702
+     - 14,179
+     - 58.4%
    * - ``fn_fault``
-     - 659.5, 835.1
-     - 61.8, 17.8
-     - 0.20, 0.32
-     - 1,676
-     - 202
-     - 56.1%
+     - 241.5, 622.8
+     - 65.5, 11.8
+     - 0.31, 0.51
+     - 2,389
+     - 272
+     - 71.6%
    * - ``fn_vqdec``
      - 691.8, 1,285.0
      - 60.1, 12.9
@@ -531,12 +545,12 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 26,245
      - 43.5%
    * - ``fn_dma``
-     - 87.3, 718.0
-     - 38.8, 6.3
-     - 59.50, 74.70
-     - 141,883
-     - 22,493
-     - 29.4%
+     - 50.1, 595.2
+     - 117.8, 18.6
+     - 65.20, 83.70
+     - 217,083
+     - 29,162
+     - 38.1%
    * - ``fn_vec``
      - 327.0, 804.3
      - 39.1, 13.3
@@ -559,24 +573,26 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 89,015
      - 56.3%
 
-Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault. Every row
-comes from a layout with the launch insertion in the input budget, and the
-routed netlists of all but ``fn_vec`` and ``fn_tensor`` are proved again
-(``make eq-routed-UNIT``). The earliest clock arrival at BC is 34.6 ps in
-``fn_fault``, 125.3 ps in ``fn_regs``, 153.0 ps in ``fn_spec``, 102.5 ps in
-``fn_sched``, 157.0 ps in ``fn_vqdec``, 177.0 ps in ``fn_dma``, 230.8 ps in
-``fn_vec``, 199.9 ps in ``fn_rot`` and 266.0 ps in ``fn_tensor``, all above
-L = 30 ps. The rows of ``fn_regs``, ``fn_fault``, ``fn_spec``, ``fn_vqdec``,
-``fn_dma``, ``fn_sched``, ``fn_vec`` and ``fn_tensor`` are of the RTL with
-tree drafts, and that of ``fn_sched`` also has the bank hold input. Since its
-layout before the tree drafts, ``fn_spec`` grew from 167,988 to 212,882 cells
-and from 22,179 to 28,248 um². The setup slack of ``fn_dma`` at WC fell from
-409.8 ps to 87.3 ps, and its worst path now ends at the register that starts
-the KV window at the lowest lane position (``lift_q`` of a read generator),
-which came with the tree drafts. The setup slack of ``fn_sched`` at WC fell
-from 196.6 ps to 160.5 ps, on a path from the D2 register of the decoder to a
-base register in fetch. In the
+The rows of ``fn_regs``, ``fn_fault``, ``fn_sched``, ``fn_dma`` and
+``fn_spec`` are of the current RTL, laid out against the output hold budget
+above, and their routed netlists are proved (``make eq-routed-UNIT``).
+``fn_regs``, ``fn_fault``, ``fn_dma`` and ``fn_spec`` meet the clock at both
+corners with no failing endpoint, reset recovery and removal included, and no
+DRC fault, and pass the sign-off check. ``fn_sched`` meets hold but misses
+setup at WC by 9.6 ps on one path, from the D2 register of the decoder
+through an adder chain to a base register in fetch. The earliest clock
+arrival at BC is 37.9 ps in ``fn_fault``, 101.1 ps in ``fn_sched``, 125.8 ps
+in ``fn_regs``, 145.4 ps in ``fn_dma`` and 156.8 ps in ``fn_spec``, each
+within its budget.
+
+The rows of ``fn_vqdec``, ``fn_vec``, ``fn_rot`` and ``fn_tensor`` come from
+layouts against the former output hold budget (+0.02 T), with the launch
+insertion in the input budget. They meet the clock at both corners with no
+failing endpoint and no DRC fault, and their earliest clock arrival at BC is
+157.0 ps in ``fn_vqdec``, 230.8 ps in ``fn_vec``, 199.9 ps in ``fn_rot`` and
+266.0 ps in ``fn_tensor``. The routed netlists of ``fn_vqdec`` and
+``fn_rot`` are proved on those layouts, and those of ``fn_vec`` and
+``fn_tensor`` are not. In the
 ``fn_vqdec`` layout one hold buffer drives a slew of 326.6 ps, 6.6 ps over
 the limit of 320 ps, and the timing above is computed with that slew.
 ``fn_rot`` is placed at 35% core utilization. At 40%, which had routed

@@ -1470,17 +1470,15 @@ are not checked, because data registers have no reset.
 ============================  ==========================
 Test (``make gatesim``)       Cycles checked after reset
 ============================  ==========================
-``tb_fn_sched_gates``         64,718
+``tb_fn_sched_gates``         64,736
 ``tb_fn_spec_gates``          212,179
 ``tb_fn_fault_gates``         60,000
 ``tb_fn_regs_gates``          11,099
 ``tb_fn_vqdec_gates``         118,667
 ============================  ==========================
 
-Every row was measured on the RTL with tree drafts, the ``fn_sched`` row with
-``make gatesim GATESIM_UNITS=fn_sched`` and the other four with ``make gatesim
-GATESIM_UNITS="fn_spec fn_regs fn_fault fn_vqdec"``. The routed netlists are
-not simulated.
+Every row was measured by one run of ``make gatesim`` on the current RTL,
+which passes 5 of 5. The routed netlists are not simulated.
 
 Whole design
 ~~~~~~~~~~~~
