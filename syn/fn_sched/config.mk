@@ -14,3 +14,7 @@ export PLACE_DENSITY = 0.60
 # repaired with 60 ps in hand and past the flow's buffer cap
 export HOLD_SLACK_MARGIN = 60
 export HOLD_BUFFER_PERCENT = 50
+
+# The hold buffers took the last picoseconds of a WC path from the decoder to
+# the fetch stage's base registers, so repair keeps 20 ps of setup in hand
+export SETUP_SLACK_MARGIN = 20
