@@ -320,8 +320,7 @@ the second multiplier, -1.0 ps). The scheduler's paths run from a read
 pointer of a draft queue through the issue select to the storage of the
 target's completion queue, and two of their nets drive 186 and 179 loads
 before repair. The scheduler synthesized alone meets the clock with 206.5 ps
-to spare, and its layout meets these paths, although it misses setup by
-9.6 ps on a decoder path ("Layout"). The layout estimate of the whole
+to spare, and its layout meets these paths ("Layout"). The layout estimate of the whole
 design meets the clock with 275 ps to spare (``make synth``).
 
 The vector unit's table functions work in fixed point ("Table functions" in
@@ -510,19 +509,19 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - Area (um²)
      - Utilization
    * - ``fn_sched``
-     - -9.6, 624.3
-     - 95.5, 5.4
-     - 26.00, 36.10
-     - 182,148
-     - 42,908
-     - 49.6%
+     - 42.6, 557.1
+     - 93.8, 5.4
+     - 26.10, 36.20
+     - 183,028
+     - 43,021
+     - 49.7%
    * - ``fn_spec``
-     - 188.4, 1,093.1
-     - 111.7, 11.2
-     - 129.00, 216.00
-     - 297,443
-     - 35,341
-     - 60.2%
+     - 256.0, 1,085.0
+     - 120.0, 21.0
+     - 128.00, 214.00
+     - 297,494
+     - 35,370
+     - 60.3%
    * - ``fn_regs``
      - 386.9, 700.8
      - 119.8, 13.9
@@ -576,14 +575,14 @@ test, and the cell count includes tap cells, buffers and the clock tree.
 The rows of ``fn_regs``, ``fn_fault``, ``fn_sched``, ``fn_dma`` and
 ``fn_spec`` are of the current RTL, laid out against the output hold budget
 above, and their routed netlists are proved (``make eq-routed-UNIT``).
-``fn_regs``, ``fn_fault``, ``fn_dma`` and ``fn_spec`` meet the clock at both
-corners with no failing endpoint, reset recovery and removal included, and no
-DRC fault, and pass the sign-off check. ``fn_sched`` meets hold but misses
-setup at WC by 9.6 ps on one path, from the D2 register of the decoder
-through an adder chain to a base register in fetch. The earliest clock
-arrival at BC is 37.9 ps in ``fn_fault``, 101.1 ps in ``fn_sched``, 125.8 ps
-in ``fn_regs``, 145.4 ps in ``fn_dma`` and 156.8 ps in ``fn_spec``, each
-within its budget.
+All five meet the clock at both corners with no failing endpoint, reset
+recovery and removal included, and no DRC fault, and pass the sign-off check.
+``fn_sched`` keeps 20 ps of setup in hand in its repair, because without it
+the hold buffers left a path from the D2 register of the decoder through an
+adder chain to a base register in fetch 9.6 ps short at WC. The earliest
+clock arrival at BC is 37.9 ps in ``fn_fault``, 102.0 ps in ``fn_sched``,
+125.8 ps in ``fn_regs``, 145.4 ps in ``fn_dma`` and 163.8 ps in ``fn_spec``,
+each within its budget.
 
 The rows of ``fn_vqdec``, ``fn_vec``, ``fn_rot`` and ``fn_tensor`` come from
 layouts against the former output hold budget (+0.02 T), with the launch

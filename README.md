@@ -56,10 +56,9 @@ scratchpad) and a minimum output delay of -(0.05 T + L_out), with L_out set per
 unit, so that every unit holds its outputs for as long as the units it drives
 credit their inputs. The sign-off check of `make pnr` fails a layout whose
 earliest clock arrival at BC lies outside L_in to L_out ("Layout" in
-Microarchitecture). On this tree `fn_regs`, `fn_fault`, `fn_dma` and
-`fn_spec` are signed off against this budget, at 2.6 ns at WC and BC with no
-DRC fault, and `fn_sched` reaches GDS with hold met but misses setup at WC by
-9.6 ps on one path. `fn_tensor`, `fn_vqdec`, `fn_vec` and `fn_rot` reach GDS
+Microarchitecture). On this tree `fn_regs`, `fn_fault`, `fn_sched`,
+`fn_dma` and `fn_spec` are signed off against this budget, at 2.6 ns at WC
+and BC with no DRC fault. `fn_tensor`, `fn_vqdec`, `fn_vec` and `fn_rot` reach GDS
 and meet 2.6 ns at WC and BC with no DRC fault against the former output hold
 budget (+0.02 T), and are not signed off against this one yet. The scratchpad `fn_spad` was not laid
 out, at full size or reduced, and no whole-block layout was made. Every unit's
@@ -146,8 +145,8 @@ of the requirements.
 | Race against softmax(x/T) at the controller, 200,000 draws each, chi-square at 0.001 (critical 24.32, 7 degrees of freedom) | pass at three temperatures | 11.74 (1/T = 0.5), 10.11 (1/T = 1), 6.28 (1/T = 2); a deliberately biased noise table in a copy of the RTL fails all three (217, 789, 1,221) | `make test` (`tb_fn_spec_stoch_chi_*`), `make noise-bias` |
 | Acceptance at the controller against the exact coupling probability | within three standard deviations | 0.71539 over 34,349 trials against 0.71685 (0.6 standard deviations) | `make test` (`tb_fn_spec_stoch_accept`) |
 | Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
-| Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | not met after two attempts. Best run, with hold repaired to 60 ps in hand: setup slack -9.6 ps at one endpoint (WC) and 624.3 ps (BC), hold slack 95.5 ps (WC) and 5.4 ps (BC), 0 DRC faults, earliest clock arrival at BC 101.1 ps (L_out 135 ps), 182,148 cells, 42,908 um². The failing path runs from the decoder's D2 register through an adder chain to a base register in fetch. With the flow's own hold repair hold missed by 9.4 ps at 523 outputs at BC, and with 30 ps in hand and 20 ps of setup margin by 6.9 ps at 338 | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 188.4 ps (WC) and 1,093.1 ps (BC), hold slack 111.7 ps (WC) and 11.2 ps (BC), 0 DRC faults, earliest clock arrival at BC 156.8 ps (L_out 185 ps), 297,443 cells, 35,341 um², with hold repaired to 60 ps in hand (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
+| Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget, with hold repaired to 60 ps in hand and 20 ps of setup kept in hand: setup slack 42.6 ps (WC) and 557.1 ps (BC), hold slack 93.8 ps (WC) and 5.4 ps (BC), 0 DRC faults, earliest clock arrival at BC 102.0 ps (L_out 135 ps), 183,028 cells, 43,021 um². Without the setup margin the hold buffers left a decoder to fetch path 9.6 ps short at WC | `make pnr-fn_sched` |
+| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 256.0 ps (WC) and 1,085.0 ps (BC), hold slack 120.0 ps (WC) and 21.0 ps (BC), 0 DRC faults, earliest clock arrival at BC 163.8 ps (L_out 185 ps), 297,494 cells, 35,370 um², with hold repaired to 60 ps in hand (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 386.9 ps (WC) and 700.8 ps (BC), hold slack 119.8 ps (WC) and 13.9 ps (BC), 0 DRC faults, earliest clock arrival at BC 125.8 ps (L_out 155 ps), 117,702 cells, 14,179 um², with hold repaired to 60 ps in hand past the flow's buffer cap | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 241.5 ps (WC) and 622.8 ps (BC), hold slack 65.5 ps (WC) and 11.8 ps (BC), 0 DRC faults, earliest clock arrival at BC 37.9 ps (L_out 65 ps), 2,389 cells, 272 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the stale errors reported per context: setup slack 691.8 ps (WC) and 1,285.0 ps (BC), hold slack 60.1 ps (WC) and 12.9 ps (BC), 0 DRC faults, 84,206 cells, 26,245 um². One hold buffer's output slew is 6.6 ps over the 320 ps limit | `make pnr-fn_vqdec` |
@@ -156,8 +155,8 @@ of the requirements.
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the launch insertion in the input budget: setup slack 263.9 ps (WC) and 721.7 ps (BC), hold slack 41.1 ps (WC) and 12.8 ps (BC), 0 DRC faults, 349,821 cells, 63,425 um², at 35% core utilization, 12 minutes with synthesis. At 40% an earlier run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the drain's value delay as one register and the launch insertion in the input budget: setup slack 174.2 ps (WC) and 920.7 ps (BC), hold slack 45.0 ps (WC) and 6.8 ps (BC), 0 DRC faults, 647,925 cells, 89,015 um², with the drain RAMs placed by script, 12 minutes with synthesis | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault` (4 s), `fn_regs` (70 s), `fn_sched` (32 s), `fn_dma` (47 s) and `fn_spec` (389 s) proved on this tree, `fn_vqdec` and `fn_spad` proved on earlier runs. Part by part: `fn_dma` (4 proofs, 49 s with its synthesis) proved in every part on this tree, `fn_vqdec` (6) and `fn_rot` (75) in every part on earlier runs, `fn_vec` in all 53 with the region softmax (168 s of proofs, 4 minutes with its synthesis), `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (4 s), `fn_regs` (86 s), `fn_sched` (41 s), `fn_dma` (57 s) and `fn_spec` (396 s) proved on their layouts with the output hold budget, `fn_vqdec` (33 s) on its layout before that budget, `fn_rot` (170 s, on its layout with the launch insertion) proved, `fn_vec` no answer within 3,000 s and `fn_tensor` none within 1,800 s, both on earlier layouts and not run on the current ones | `make eq-routed-UNIT` |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault` (4 s), `fn_regs` (70 s), `fn_sched` (32 s), `fn_dma` (47 s) and `fn_spec` (395 s) proved on this tree, `fn_vqdec` and `fn_spad` proved on earlier runs. Part by part: `fn_dma` (4 proofs, 49 s with its synthesis) proved in every part on this tree, `fn_vqdec` (6) and `fn_rot` (75) in every part on earlier runs, `fn_vec` in all 53 with the region softmax (168 s of proofs, 4 minutes with its synthesis), `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (4 s), `fn_regs` (86 s), `fn_sched` (35 s), `fn_dma` (57 s) and `fn_spec` (375 s) proved on their layouts with the output hold budget, `fn_vqdec` (33 s) on its layout before that budget, `fn_rot` (170 s, on its layout with the launch insertion) proved, `fn_vec` no answer within 3,000 s and `fn_tensor` none within 1,800 s, both on earlier layouts and not run on the current ones | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on this tree, seed 1: `fn_sched` 64,736 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
@@ -180,7 +179,6 @@ reads.
 | Item | Reason |
 |---|---|
 | Whole-design synthesis misses 2.6 ns before layout repair | -81.2 ps over 32 endpoints with tree drafts, -103.6 ps over 17 endpoints with stochastic sampling, and -208.6 ps over 145 endpoints on release 1.0, after two attempts (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector and rotation lanes, a 32-bit ripple chain in the controller's switch gap, and with tree drafts a path of the scheduler from a draft queue's read pointer through two nets of 186 and 179 loads to the target's completion queue, which the scheduler alone meets with 206.5 ps in synthesis and also meets after layout, where a decoder path misses by 9.6 ps instead. The synthesis estimate of the layout, with buffers, meets them (275 ps to spare with tree drafts, 250 ps on release 1.0). Units whose RTL did not change (the DMA) moved by up to 31 ps between runs, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
-| `fn_sched` misses setup at WC after layout | -9.6 ps on one path, from the decoder's D2 register through an adder chain to a base register in fetch, after two attempts. Its outputs must hold for 135 ps of insertion, and detailed routing takes some 35 ps of hold back after repair, so hold is repaired with 60 ps in hand, which adds about 61,000 cells and leaves that path short. With 30 ps in hand and 20 ps of setup margin setup is met (124.0 ps) but hold misses by 6.9 ps at 338 outputs at BC ("Layout" in Microarchitecture) |
 | `fn_spad` not laid out | three attempts failed. The full-size run was stopped in global placement. The reduced top (`syn/fn_spad_reduced`, 80 macros) closed hold once its inputs were timed against the launching side's clock, but global routing overflows by 822,431 tracks: 48 ring banks converge on the four weight lanes' answer selects, nine write buses must reach every TB bank, and 11,439 nets must cross a line between the TB bank groups that has 11,437 tracks. The crossbar's structure has to change before it can route ("Layout" in Scratchpad) |
 | `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers (in the latest run, on the RTL with the drain's value delay as one register, its search ended at 501 s). The netlist of the same module synthesized alone proves in 26 s, so only the copy in the kept-hierarchy netlist is undecided ("Equivalence" in Verification) |
 | Routed netlists not proved for `fn_vec`, `fn_tensor`, `fn_spad` | on earlier layouts, `fn_vec` had no answer within 3,000 s (2,307 compare points left) and `fn_tensor` none within 1,800 s, the checker reading neither unit's synthesis stages as hints. Neither proof was run on the current layouts, and `fn_spad` has no routed netlist |
