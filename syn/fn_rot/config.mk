@@ -11,6 +11,8 @@ export ADDITIONAL_LIBS = $(call FAKERAM_LIB,fakeregfile_128x64)
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.60
 
-# Detailed routing took up to 10 ps of hold slack from RAM write data pins at
-# BC, so hold is repaired with 20 ps in hand
-export HOLD_SLACK_MARGIN = 20
+# Detailed routing gives the launching flops less clock insertion than the
+# global route estimate, which took up to 31 ps of hold slack from the outputs
+# at BC. Hold is repaired with 60 ps in hand and up to 50% new buffers.
+export HOLD_SLACK_MARGIN = 60
+export HOLD_BUFFER_PERCENT = 50
