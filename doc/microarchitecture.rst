@@ -469,12 +469,29 @@ halo of 2 um and without layout in the GDS. The abstract of
 its power stripes, and the router put pin access metal there, too close to the
 stripes. The flow therefore routes against a copy that blocks M4 over the
 whole macro, as the ``fakeram7`` abstracts do (``syn/layout/full_obstruction.py``,
-called from ``syn/layout.mk``). The units with many RAMs (``fn_vqdec``,
-``fn_vec``, ``fn_rot`` and ``fn_spad``) repair hold with 20 ps in hand
-(``HOLD_SLACK_MARGIN``), because detailed routing takes a few picoseconds from
-the RAM write data pins after hold repair. ``fn_regs`` and ``fn_dma`` need
-5,877 and 9,820 port pins, which set their die size, so their utilization is
-lower than elsewhere.
+called from ``syn/layout.mk``). ``fn_regs`` and ``fn_dma`` need 5,877 and
+9,820 port pins, which set their die size, so their utilization is lower than
+elsewhere.
+
+Hold repair delays every input by the unit's latest clock arrival less
+L\ :sub:`in` and every output to 0.05 T + L\ :sub:`out`, so a unit takes tens
+of thousands of hold buffers. The global route estimate, by which the flow
+repairs hold, gives the launching flops about a quarter more clock insertion
+than the routed tree has (227 ps against 182 ps at one flop of ``fn_dma`` at
+BC). A path between two flops loses little hold slack to that, because both of
+its clocks move together, but an output check has no clock of its own on the
+capture side, and outputs lost 31 to 97 ps after detailed routing, more where
+they carry more hold buffers. The units laid out against the insertion budget
+therefore repair hold with more in hand (``HOLD_SLACK_MARGIN``: 60 ps in
+``fn_vqdec``, ``fn_rot`` and ``fn_vec``, 70 ps in ``fn_dma``, 90 ps in
+``fn_tensor``). The flow's own repair stops at 20% new buffers, so a hook after
+global routing (``syn/layout/hold_repair.tcl``) repairs hold once more to the
+same margin with the cap that the unit sets in ``HOLD_BUFFER_PERCENT`` and
+places and routes the new buffers. The same estimate error pads input paths
+beyond need, so a larger margin takes setup from them, which is what
+``fn_dma`` misses. Hold repair after detailed routing has not
+been tried. The scratchpad repairs hold with 20 ps in hand, because detailed
+routing takes a few picoseconds from the RAM write data pins.
 
 ``scripts/layout_report.py`` reads the reports of each run and prints the
 worst slack, total negative slack and failing endpoints of setup and hold at
@@ -485,104 +502,127 @@ fails on a missing report or a line it cannot read, and with ``--signoff`` (as
 check above. Power is at the flow's default switching activity, not that of a
 test, and the cell count includes tap cells, buffers and the clock tree.
 
-.. list-table:: ``make pnr-UNIT``, routed, 2.6 ns
+.. list-table:: ``make pnr-UNIT``, routed, 2.6 ns, insertion budget
    :header-rows: 1
 
    * - Unit
      - Setup slack WC, BC (ps)
      - Hold slack WC, BC (ps)
+     - Earliest clock at BC (ps)
+     - Cells (hold buffers)
+     - Area (um²)
      - Power WC, BC (mW)
+     - Run time (min)
+   * - ``fn_vqdec``
+     - 568.6, 1,195.3
+     - 112.2, 18.3
+     - 157.8
+     - 131,991 (59,668)
+     - 30,408
+     - 136, 143
+     - 3
+   * - ``fn_dma``
+     - -72.0, 562.1
+     - 82.3, -27.3
+     - 178.7
+     - 217,576 (98,070)
+     - 29,137
+     - 63.8, 81.4
+     - 7
+   * - ``fn_rot``
+     - 295.1, 648.6
+     - 106.7, 28.3
+     - 171.8
+     - 467,859 (180,078)
+     - 73,686
+     - 200, 233
+     - 9
+   * - ``fn_vec``
+     - 49.4, 541.2
+     - 91.3, 1.2
+     - 231.1
+     - 505,735 (137,589)
+     - 68,771
+     - 115, 153
+     - 8 with synthesis
+   * - ``fn_tensor``
+     - 89.0, 888.8
+     - 58.8, 12.4
+     - 265.5
+     - 963,175 (380,659)
+     - 115,874
+     - 109, 171
+     - 14
+
+Every row is a layout against the insertion budget with no DRC fault, reset
+recovery and removal included, and in every one the earliest clock arrival at
+BC lies inside L\ :sub:`in` to L\ :sub:`out`. ``fn_vqdec``, ``fn_rot``,
+``fn_vec`` and ``fn_tensor`` meet the clock at both corners with no failing
+endpoint and pass ``layout_report.py --signoff``. ``fn_dma`` misses setup at WC by up to
+72.0 ps on 7 endpoints, the registers that start the KV window in its read
+generators (``lift_q``), and hold at BC by up to 27.3 ps on 73 outputs.
+That is the better of two attempts (see the hold repair above).
+``fn_tensor`` is placed at 45% core utilization and a placement density of
+0.55, which leaves room for its hold buffers.
+Hold buffers are the cells that hold repair added, counted in the routed
+netlist. Run times are those of the target on the shared machine, with
+synthesis where the table says so. The routed netlists of ``fn_vqdec`` (27 s),
+``fn_dma`` (56 s, of the layout in the table) and ``fn_rot`` (129 s) are
+proved equal to the RTL (``make eq-routed-UNIT``, ``EQ_BUDGET=600`` for
+``fn_rot``). In the ``fn_vqdec`` layout 8 hold buffers drive slews of up to
+482.7 ps, over the limit of 320 ps, and the timing above is computed with
+those slews. ``fn_rot`` is placed at 35% core utilization. At 40% a run of
+the same logic stopped in global routing with 16,267 tracks over 115%.
+
+.. list-table:: ``make pnr-UNIT``, routed, 2.6 ns, former output budget (+0.02 T)
+   :header-rows: 1
+
+   * - Unit
+     - Setup slack WC, BC (ps)
+     - Hold slack WC, BC (ps)
+     - Earliest clock at BC (ps)
      - Cells
      - Area (um²)
-     - Utilization
+     - Power WC, BC (mW)
    * - ``fn_sched``
      - 160.5, 766.5
      - 19.4, 6.1
-     - 24.50, 33.80
+     - 102.5
      - 120,346
      - 37,821
-     - 43.7%
+     - 24.50, 33.80
    * - ``fn_spec``
      - 405.5, 1,228.9
      - 36.4, 4.8
-     - 111.00, 186.00
+     - 153.0
      - 212,882
      - 28,248
-     - 48.2%
+     - 111.00, 186.00
    * - ``fn_regs``
      - 625.3, 849.7
      - 58.8, 15.6
-     - 7.44, 12.10
+     - 125.3
      - 57,371
      - 8,325
-     - 34.3%
+     - 7.44, 12.10
    * - ``fn_fault``
      - 659.5, 835.1
      - 61.8, 17.8
-     - 0.20, 0.32
+     - 34.6
      - 1,676
      - 202
-     - 56.1%
-   * - ``fn_vqdec``
-     - 691.8, 1,285.0
-     - 60.1, 12.9
-     - 134.00, 141.00
-     - 84,206
-     - 26,245
-     - 43.5%
-   * - ``fn_dma``
-     - 87.3, 718.0
-     - 38.8, 6.3
-     - 59.50, 74.70
-     - 141,883
-     - 22,493
-     - 29.4%
-   * - ``fn_vec``
-     - 327.0, 804.3
-     - 39.1, 13.3
-     - 112.00, 148.00
-     - 410,549
-     - 60,646
-     - 55.4%
-   * - ``fn_rot``
-     - 263.9, 721.7
-     - 41.1, 12.8
-     - 200.00, 234.00
-     - 349,821
-     - 63,425
-     - 40.1%
-   * - ``fn_tensor``
-     - 174.2, 920.7
-     - 45.0, 6.8
-     - 99.70, 157.00
-     - 647,925
-     - 89,015
-     - 56.3%
+     - 0.20, 0.32
 
-Every unit in the table meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, and no DRC fault. Every row
-comes from a layout with the launch insertion in the input budget, and the
-routed netlists of all but ``fn_vec`` and ``fn_tensor`` are proved again
-(``make eq-routed-UNIT``). The earliest clock arrival at BC is 34.6 ps in
-``fn_fault``, 125.3 ps in ``fn_regs``, 153.0 ps in ``fn_spec``, 102.5 ps in
-``fn_sched``, 157.0 ps in ``fn_vqdec``, 177.0 ps in ``fn_dma``, 230.8 ps in
-``fn_vec``, 199.9 ps in ``fn_rot`` and 266.0 ps in ``fn_tensor``, all above
-L = 30 ps. The rows of ``fn_regs``, ``fn_fault``, ``fn_spec``, ``fn_vqdec``,
-``fn_dma``, ``fn_sched``, ``fn_vec`` and ``fn_tensor`` are of the RTL with
-tree drafts, and that of ``fn_sched`` also has the bank hold input. Since its
-layout before the tree drafts, ``fn_spec`` grew from 167,988 to 212,882 cells
-and from 22,179 to 28,248 um². The setup slack of ``fn_dma`` at WC fell from
-409.8 ps to 87.3 ps, and its worst path now ends at the register that starts
-the KV window at the lowest lane position (``lift_q`` of a read generator),
-which came with the tree drafts. The setup slack of ``fn_sched`` at WC fell
-from 196.6 ps to 160.5 ps, on a path from the D2 register of the decoder to a
-base register in fetch. In the
-``fn_vqdec`` layout one hold buffer drives a slew of 326.6 ps, 6.6 ps over
-the limit of 320 ps, and the timing above is computed with that slew.
-``fn_rot`` is placed at 35% core utilization. At 40%, which had routed
-before, a run of the same logic stopped in global routing with 16,267 tracks
-over 115%.
-
+These four units are not laid out against the insertion budget, because
+their RTL is being changed. Their layouts hold outputs only against the former
+minimum output delay of +0.02 T and their SDC sets no insertion, so the
+sign-off check fails them, and the earliest arrivals above are those from
+which their L\ :sub:`out` was set. They meet the clock at both corners with
+no failing endpoint and no DRC fault, and their routed netlists are proved
+(``make eq-routed-UNIT``). The rows are of the RTL with tree drafts, and that
+of ``fn_sched`` also has the bank hold input. The worst setup path of
+``fn_sched`` at WC runs from the D2 register of the decoder to a base
+register in fetch.
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
 1,141 um, was stopped in global placement for lack of time and memory. A

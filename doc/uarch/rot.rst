@@ -157,8 +157,8 @@ runs of 29-bit values needs them. The buffer's address and write-enable
 registers drive all its macro columns, so they load every cycle and have
 nothing in front of them.
 
-Laid out alone (``make pnr-fn_rot``), with the input hold budget that counts
-the launching side's clock insertion ("Layout" in Microarchitecture), the unit
+Laid out alone (``make pnr-fn_rot``) against the insertion budget of "Layout"
+in Microarchitecture (L\ :sub:`in` = 30 ps, L\ :sub:`out` = 230 ps), the unit
 meets the clock at both corners.
 
 .. list-table:: ``make pnr-fn_rot``, routed, 2.6 ns
@@ -170,29 +170,29 @@ meets the clock at both corners.
      - Failing endpoints
      - Power (mW)
    * - WC
-     - 263.9
-     - 41.1
+     - 295.1
+     - 106.7
      - 0
      - 200
    * - BC
-     - 721.7
-     - 12.8
+     - 648.6
+     - 28.3
      - 0
-     - 234
+     - 233
 
-The routed unit has 349,821 cells and 67 macros in 63,425 um² (40.1%
-utilization, from 35% core utilization), and the router reports no DRC fault.
-Power is at the flow's default switching activity. The worst setup endpoint at
-WC is in the reciprocal of the scale pipeline (``u_scale.u_rcp.delta_q``), and
-the worst hold endpoints are FWHT stage registers. The earliest clock arrival
-at a sink is 199.9 ps at BC, above the 30 ps that the input budget assumes.
-The target took 12 minutes with its synthesis and 4.9 GB at most. Synthesized
+The routed unit has 467,859 cells, 180,078 of them hold buffers, and 67
+macros in 73,686 um² (46.6% utilization, from 35% core utilization), and the
+router reports no DRC fault. Power is at the flow's default switching
+activity. The worst setup endpoint at WC is the completion output
+``cpl_valid_o``, and the worst hold endpoint at BC is a scratchpad read output
+(``spad_rd_o``). The earliest clock arrival at a sink is 171.8 ps at BC,
+inside 30 to 230 ps. The layout took 9 minutes and 5.3 GB at most. Synthesized
 alone (``make synth-fn_rot``), the unit has 245,217 cells and 86.8 ps of slack
 before layout repair.
 
 The routed netlist of this layout is proved equal to the RTL (``make
-eq-routed-fn_rot``) in 164 s of the checker's time and 170 s for the target.
-The checker read none of the synthesis stages, which are written compressed
+eq-routed-fn_rot EQ_BUDGET=600``), and the target took 129 s. The checker
+read none of the synthesis stages, which are written compressed
 ("Notes" in "Team tools"), so it proved the netlist without hints.
 
 Abort

@@ -253,19 +253,20 @@ mirrored (MY), so its pin edge faces the logic on the right.
 
 The script puts each RAM where its M4 pins lie on M4 tracks and its pin edge on
 an M5 track. Rows stop 10 um short of every RAM edge (``MACRO_ROWS_HALO_X``),
-which leaves a channel on the pin side with no cells and no rail vias, and
-hold is repaired with 20 ps in hand, as in the other units with RAMs.
+which leaves a channel on the pin side with no cells and no rail vias. Hold
+is repaired with 90 ps in hand and a second pass after global routing, as in
+the other units laid out against the insertion budget ("Layout" in
+Microarchitecture), and the core is sized for 45% utilization at a placement
+density of 0.55 to leave room for the hold buffers.
 
 Results
 -------
 
 The synthesis, layout and part-by-part proof figures below are of the RTL
-with the drain's value delay as one register. The layout times input hold
-against the launching side's clock insertion ("Layout" in Microarchitecture).
-Its worst setup path at WC ends at the write lane's valid output
-(``spad_w_valid_o``), and its worst hold endpoint at BC is a write data pin of
-a partial sum RAM. ``make pnr-fn_tensor`` took 12 minutes with its synthesis
-on the shared machine and 7.9 GB at most.
+with the drain's value delay as one register. The layout is made against the
+insertion budget of "Layout" in Microarchitecture (L\ :sub:`in` = 30 ps,
+L\ :sub:`out` = 300 ps). ``make pnr-fn_tensor`` took 14 minutes on the
+shared machine without synthesis and 9.0 GB at most.
 
 .. list-table::
    :header-rows: 1
@@ -286,16 +287,17 @@ on the shared machine and 7.9 GB at most.
        estimate
      - ``make synth-fn_tensor``
    * - Layout at 2,604 ps, WC (slow cells, 0.63 V, 100 °C)
-     - setup worst slack 174.2 ps, hold 45.0 ps, no failing endpoint,
-       99.7 mW
+     - setup worst slack 89.0 ps, hold 58.8 ps, no failing endpoint,
+       109 mW
      - ``make pnr-fn_tensor``
    * - Layout at 2,604 ps, BC (fast cells, 0.77 V, 25 °C)
-     - setup worst slack 920.7 ps, hold 6.8 ps, no failing endpoint,
-       157.0 mW
+     - setup worst slack 888.8 ps, hold 12.4 ps, no failing endpoint,
+       171 mW
      - ``make pnr-fn_tensor``
    * - Layout size and routing
-     - 647,925 cells with the four RAMs, 89,015 um\ :sup:`2`, 56.3%
-       utilization, no DRC fault, earliest clock arrival at BC 266.0 ps
+     - 963,175 cells with the four RAMs, 380,659 of them hold buffers,
+       115,874 um\ :sup:`2`, 66.0% utilization, no DRC fault, earliest clock
+       arrival at BC 265.5 ps
      - ``make pnr-fn_tensor``
    * - Equivalence part by part, 600 s a part
      - 48 of the 49 modules of the kept-hierarchy netlist proved, the MAC

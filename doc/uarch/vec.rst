@@ -268,9 +268,9 @@ with 111 ps to spare and no failing endpoint. The latest endpoints are the
 reciprocal's Y and D in the lanes, then exp's U C1, and no path of the
 softmax region is among them.
 
-The layout below is of the same RTL, region included, with the input hold
-budget that counts the launching side's clock insertion ("Layout" in
-Microarchitecture).
+The layout below is of the same RTL, region included, with the insertion
+budget of "Layout" in Microarchitecture (L\ :sub:`in` = 30 ps,
+L\ :sub:`out` = 265 ps).
 
 .. list-table:: ``make pnr-fn_vec``, routed, 2.6 ns
    :header-rows: 1
@@ -281,24 +281,23 @@ Microarchitecture).
      - Failing endpoints
      - Power (mW)
    * - WC
-     - 327.0
-     - 39.1
+     - 49.4
+     - 91.3
      - 0
-     - 112
+     - 115
    * - BC
-     - 804.3
-     - 13.3
+     - 541.2
+     - 1.2
      - 0
-     - 148
+     - 153
 
-The routed unit has 410,549 cells and 25 macros in 60,646 um² (55.4%
-utilization), and the router reports no DRC fault. Power is at the flow's
-default switching activity, not that of a test. The worst setup endpoint at WC
-is the controller's lowest lane offset (``min_offset_q``), and the worst hold
-endpoint at BC is a write data pin of the feed's delay RAM. The earliest clock
-arrival at a sink is 230.8 ps at BC, above the 30 ps that the input budget
-assumes. The target took 18 minutes with its synthesis on the shared machine
-(11 minutes of layout) and 5.3 GB at most.
+The routed unit has 505,735 cells, 137,589 of them hold buffers, and 25
+macros in 68,771 um² (62.8% utilization), and the router reports no DRC
+fault. Power is at the flow's default switching activity, not that of a test.
+The worst setup endpoint at WC is the completion output ``cpl_valid_o``, and
+the worst hold endpoint at BC is a scratchpad write output (``spad_wr_o``). The earliest clock arrival at a sink
+is 231.1 ps at BC, inside 30 to 265 ps. The target took 8 minutes with its
+synthesis on the shared machine and 5.7 GB at most.
 
 The equivalence of the synthesized netlist is proved part by part
 (``make eq-parts-fn_vec EQ_BUDGET=600``), with the region softmax. All 53

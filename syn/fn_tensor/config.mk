@@ -7,8 +7,10 @@ export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
 export ADDITIONAL_LEFS = $(call FAKERAM_LEF,fakeregfile_128x64)
 export ADDITIONAL_LIBS = $(call FAKERAM_LIB,fakeregfile_128x64)
 
-export CORE_UTILIZATION = 50
-export PLACE_DENSITY = 0.62
+# Room for the hold buffers of the insertion budget, which the repair could
+# not place at 50% in rows that were packed
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.55
 
 # The RAMs are placed by hand, on tracks and with their pins towards the logic.
 # Rows stop 10 um short of every RAM edge, so the pin edge has a channel free of
@@ -16,6 +18,8 @@ export PLACE_DENSITY = 0.62
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 export MACRO_ROWS_HALO_X = 10
 
-# Detailed routing took up to 10 ps of hold slack from RAM write data pins at
-# BC in the other units with RAMs, so hold is repaired with 20 ps in hand
-export HOLD_SLACK_MARGIN = 20
+# Detailed routing gives the launching flops less clock insertion than the
+# global route estimate, which took up to 82 ps of hold slack from the outputs
+# at BC. Hold is repaired with 90 ps in hand and up to 60% new buffers.
+export HOLD_SLACK_MARGIN = 90
+export HOLD_BUFFER_PERCENT = 60

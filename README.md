@@ -56,17 +56,22 @@ scratchpad) and a minimum output delay of -(0.05 T + L_out), with L_out set per
 unit, so that every unit holds its outputs for as long as the units it drives
 credit their inputs. The sign-off check of `make pnr` fails a layout whose
 earliest clock arrival at BC lies outside L_in to L_out ("Layout" in
-Microarchitecture). On this tree nine of the ten units (`fn_regs`, `fn_sched`,
-`fn_dma`, `fn_tensor`, `fn_vqdec`, `fn_vec`, `fn_rot`, `fn_spec`, `fn_fault`)
-reach GDS and meet 2.6 ns at WC and BC with no DRC fault against the former
-output hold budget (+0.02 T), and none is signed off against this one yet. The scratchpad `fn_spad` was not laid
-out, at full size or reduced, and no whole-block layout was made. Every unit's
-synthesized netlist is proved equal to its RTL, whole or part by part, except
-one part of the tensor engine (`fn_tensor_wfetch`), and the proof of `fn_spad`
-at full size was made before the known-value checks gained their lane inputs,
-which only assertions read. The routed netlists of `fn_fault`, `fn_regs`,
-`fn_sched`, `fn_vqdec`, `fn_dma`, `fn_spec` and `fn_rot` are proved, and
-those of `fn_vec` and `fn_tensor` are not. The whole-design synthesis misses
+Microarchitecture). On this tree `fn_vqdec`, `fn_rot`, `fn_vec` and
+`fn_tensor` are laid out against this budget and meet 2.6 ns at WC and BC
+with no DRC fault. `fn_dma` is laid out against it with no DRC fault but
+misses hold at BC on outputs and setup at WC on a few paths. `fn_regs`, `fn_sched`,
+`fn_spec` and `fn_fault` have not been laid out against it: their layouts,
+which meet 2.6 ns at WC and BC with no DRC fault, hold their outputs only
+against the former minimum output delay of +0.02 T and fail the sign-off
+check. The scratchpad `fn_spad` was not laid out, at full size or reduced,
+and no whole-block layout was made. Every unit's synthesized netlist is
+proved equal to its RTL, whole or part by part, except one part of the tensor
+engine (`fn_tensor_wfetch`), and the proof of `fn_spad` at full size was made
+before the known-value checks gained their lane inputs, which only assertions
+read. The routed netlists of `fn_vqdec`, `fn_dma` and `fn_rot` are proved on
+their layouts against this budget, those of `fn_fault`, `fn_regs`,
+`fn_sched` and `fn_spec` on their former layouts, and those of `fn_vec` and
+`fn_tensor` are not. The whole-design synthesis misses
 the clock before layout repair. The known issues below give each miss with
 its reason.
 
@@ -143,18 +148,18 @@ of the requirements.
 | Race against softmax(x/T) at the controller, 200,000 draws each, chi-square at 0.001 (critical 24.32, 7 degrees of freedom) | pass at three temperatures | 11.74 (1/T = 0.5), 10.11 (1/T = 1), 6.28 (1/T = 2); a deliberately biased noise table in a copy of the RTL fails all three (217, 789, 1,221) | `make test` (`tb_fn_spec_stoch_chi_*`), `make noise-bias` |
 | Acceptance at the controller against the exact coupling probability | within three standard deviations | 0.71539 over 34,349 trials against 0.71685 (0.6 standard deviations) | `make test` (`tb_fn_spec_stoch_accept`) |
 | Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
-| Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the tree drafts and the bank hold: setup slack 160.5 ps (WC) and 766.5 ps (BC), hold slack 19.4 ps (WC) and 6.1 ps (BC), 0 DRC faults, 120,346 cells, 37,821 um² | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the tree drafts: setup slack 405.5 ps (WC) and 1,228.9 ps (BC), hold slack 36.4 ps (WC) and 4.8 ps (BC), 0 DRC faults, 212,882 cells, 28,248 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
-| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with TREE_SHAPE and SQUASH_FAULTS: setup slack 625.3 ps (WC) and 849.7 ps (BC), hold slack 58.8 ps (WC) and 15.6 ps (BC), 0 DRC faults, 57,371 cells, 8,325 um² | `make pnr-fn_regs` |
-| Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the dropped faults counted per context: setup slack 659.5 ps (WC) and 835.1 ps (BC), hold slack 61.8 ps (WC) and 17.8 ps (BC), 0 DRC faults, 1,676 cells, 202 um² | `make pnr-fn_fault` |
-| Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the stale errors reported per context: setup slack 691.8 ps (WC) and 1,285.0 ps (BC), hold slack 60.1 ps (WC) and 12.9 ps (BC), 0 DRC faults, 84,206 cells, 26,245 um². One hold buffer's output slew is 6.6 ps over the 320 ps limit | `make pnr-fn_vqdec` |
-| Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met on this tree, with the gather by lane position and the KV window from the lowest lane position: setup slack 87.3 ps (WC) and 718.0 ps (BC), hold slack 38.8 ps (WC) and 6.3 ps (BC), 0 DRC faults, 141,883 cells, 22,493 um². The worst path at WC ends at the KV window's new start register in a read generator | `make pnr-fn_dma` |
-| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the region softmax and the launch insertion in the input budget: setup slack 327.0 ps (WC) and 804.3 ps (BC), hold slack 39.1 ps (WC) and 13.3 ps (BC), 0 DRC faults, 410,549 cells, 60,646 um², 18 minutes with synthesis | `make pnr-fn_vec` |
-| Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the launch insertion in the input budget: setup slack 263.9 ps (WC) and 721.7 ps (BC), hold slack 41.1 ps (WC) and 12.8 ps (BC), 0 DRC faults, 349,821 cells, 63,425 um², at 35% core utilization, 12 minutes with synthesis. At 40% an earlier run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
-| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met with the drain's value delay as one register and the launch insertion in the input budget: setup slack 174.2 ps (WC) and 920.7 ps (BC), hold slack 45.0 ps (WC) and 6.8 ps (BC), 0 DRC faults, 647,925 cells, 89,015 um², with the drain RAMs placed by script, 12 minutes with synthesis | `make pnr-fn_tensor` |
+| Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | met against the former output budget (+0.02 T), not laid out against the insertion budget, with the tree drafts and the bank hold: setup slack 160.5 ps (WC) and 766.5 ps (BC), hold slack 19.4 ps (WC) and 6.1 ps (BC), 0 DRC faults, 120,346 cells, 37,821 um² | `make pnr-fn_sched` |
+| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault | met against the former output budget (+0.02 T), not laid out against the insertion budget, with the tree drafts: setup slack 405.5 ps (WC) and 1,228.9 ps (BC), hold slack 36.4 ps (WC) and 4.8 ps (BC), 0 DRC faults, 212,882 cells, 28,248 um² (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
+| Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met against the former output budget (+0.02 T), not laid out against the insertion budget, with TREE_SHAPE and SQUASH_FAULTS: setup slack 625.3 ps (WC) and 849.7 ps (BC), hold slack 58.8 ps (WC) and 15.6 ps (BC), 0 DRC faults, 57,371 cells, 8,325 um² | `make pnr-fn_regs` |
+| Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault | met against the former output budget (+0.02 T), not laid out against the insertion budget, with the dropped faults counted per context: setup slack 659.5 ps (WC) and 835.1 ps (BC), hold slack 61.8 ps (WC) and 17.8 ps (BC), 0 DRC faults, 1,676 cells, 202 um² | `make pnr-fn_fault` |
+| Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 190 ps): setup slack 568.6 ps (WC) and 1,195.3 ps (BC), hold slack 112.2 ps (WC) and 18.3 ps (BC), 0 DRC faults, earliest clock arrival at BC 157.8 ps, 131,991 cells of which 59,668 hold buffers, 30,408 um², 3 minutes | `make pnr-fn_vqdec` |
+| Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | not met against the insertion budget (L_in 30 ps, L_out 210 ps) in two attempts. The better one, with 70 ps of hold in hand: setup slack -72.0 ps (WC, 7 endpoints at the KV window's lift registers) and 562.1 ps (BC), hold slack 82.3 ps (WC) and -27.3 ps (BC, 73 outputs), 0 DRC faults, earliest clock arrival at BC 178.7 ps, 217,576 cells of which 98,070 hold buffers, 29,137 um², 7 minutes | `make pnr-fn_dma` |
+| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 265 ps): setup slack 49.4 ps (WC) and 541.2 ps (BC), hold slack 91.3 ps (WC) and 1.2 ps (BC), 0 DRC faults, earliest clock arrival at BC 231.1 ps, 505,735 cells of which 137,589 hold buffers, 68,771 um², 8 minutes with synthesis | `make pnr-fn_vec` |
+| Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 230 ps): setup slack 295.1 ps (WC) and 648.6 ps (BC), hold slack 106.7 ps (WC) and 28.3 ps (BC), 0 DRC faults, earliest clock arrival at BC 171.8 ps, 467,859 cells of which 180,078 hold buffers, 73,686 um², at 35% core utilization, 9 minutes. At 40% an earlier run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
+| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 300 ps) at 45% core utilization: setup slack 89.0 ps (WC) and 888.8 ps (BC), hold slack 58.8 ps (WC) and 12.4 ps (BC), 0 DRC faults, earliest clock arrival at BC 265.5 ps, 963,175 cells of which 380,659 hold buffers, 115,874 um², with the drain RAMs placed by script, 14 minutes | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
 | Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault`, `fn_regs`, `fn_vqdec`, `fn_dma` and `fn_spad` proved, and `fn_sched` (52 s) and `fn_spec` (402 s) on this tree. Part by part: `fn_vqdec` (6 proofs), `fn_dma` (4) and `fn_rot` (75) proved in every part, `fn_vec` in all 53 with the region softmax (168 s of proofs, 4 minutes with its synthesis), `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (5 s), `fn_regs` (36 s), `fn_vqdec` (33 s), `fn_dma` (54 s), `fn_sched` (49 s) and `fn_spec` (416 s) proved on this tree, `fn_rot` (170 s, on its layout with the launch insertion) proved, `fn_vec` no answer within 3,000 s and `fn_tensor` none within 1,800 s, both on earlier layouts and not run on the current ones | `make eq-routed-UNIT` |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | on layouts against the insertion budget: `fn_vqdec` (27 s), `fn_dma` (56 s, on the layout that misses hold) and `fn_rot` (129 s) proved. On the former layouts: `fn_fault` (5 s), `fn_regs` (36 s), `fn_sched` (49 s) and `fn_spec` (416 s) proved, `fn_vec` no answer within 3,000 s and `fn_tensor` none within 1,800 s, both on earlier layouts and not run on the current ones | `make eq-routed-UNIT` (`EQ_BUDGET=600` for `fn_rot`) |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on this tree, seed 1: `fn_sched` 64,718 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1) | `make gatesim-top` (`tb_fn_npu_gates`) |
@@ -177,6 +182,9 @@ reads.
 | Item | Reason |
 |---|---|
 | Whole-design synthesis misses 2.6 ns before layout repair | -81.2 ps over 32 endpoints with tree drafts, -103.6 ps over 17 endpoints with stochastic sampling, and -208.6 ps over 145 endpoints on release 1.0, after two attempts (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector and rotation lanes, a 32-bit ripple chain in the controller's switch gap, and with tree drafts a path of the scheduler from a draft queue's read pointer through two nets of 186 and 179 loads to the target's completion queue, which the scheduler alone meets with 206.5 ps in synthesis and 160.5 ps after layout. The synthesis estimate of the layout, with buffers, meets them (275 ps to spare with tree drafts, 250 ps on release 1.0). Units whose RTL did not change (the DMA) moved by up to 31 ps between runs, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
+| `fn_dma` misses the insertion budget | two attempts. The flow repairs hold by the global route estimate, which gives the launching flops about a quarter more clock insertion than the routed tree (227 ps against 182 ps at one `fn_dma` flop at BC), so an output that meets hold by the estimate loses 30 to 100 ps in detailed routing, and the more hold buffers a path carries, the more it loses. The same error inflates the hold padding of input paths, so a larger margin makes up the outputs but takes setup from the inputs: `fn_dma` with 70 ps in hand misses hold by 27.3 ps on 73 outputs and setup by 72.0 ps at its lift registers, and with 100 ps and repair on global routes alone its second repair reached its cap of 60% new buffers and stopped the flow. Hold repair after detailed routing, or an estimate that matches the routed tree, is untried ("Layout" in Microarchitecture) |
+| `fn_regs`, `fn_sched`, `fn_spec`, `fn_fault` not laid out against the insertion budget | their RTL is being changed, so they were not laid out again on this tree. Their layouts hold outputs only to the former +0.02 T, and their run folders set no insertion, so the sign-off check fails them |
+| Slew above the limit in `fn_vqdec` | 8 hold buffers drive slews of up to 482.7 ps against the limit of 320 ps. The timing is computed with those slews, and the sign-off check does not read slew |
 | `fn_spad` not laid out | three attempts failed. The full-size run was stopped in global placement. The reduced top (`syn/fn_spad_reduced`, 80 macros) closed hold once its inputs were timed against the launching side's clock, but global routing overflows by 822,431 tracks: 48 ring banks converge on the four weight lanes' answer selects, nine write buses must reach every TB bank, and 11,439 nets must cross a line between the TB bank groups that has 11,437 tracks. The crossbar's structure has to change before it can route ("Layout" in Scratchpad) |
 | `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers (in the latest run, on the RTL with the drain's value delay as one register, its search ended at 501 s). The netlist of the same module synthesized alone proves in 26 s, so only the copy in the kept-hierarchy netlist is undecided ("Equivalence" in Verification) |
 | Routed netlists not proved for `fn_vec`, `fn_tensor`, `fn_spad` | on earlier layouts, `fn_vec` had no answer within 3,000 s (2,307 compare points left) and `fn_tensor` none within 1,800 s, the checker reading neither unit's synthesis stages as hints. Neither proof was run on the current layouts, and `fn_spad` has no routed netlist |
