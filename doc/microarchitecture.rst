@@ -469,25 +469,34 @@ halo of 2 um and without layout in the GDS. The abstract of
 its power stripes, and the router put pin access metal there, too close to the
 stripes. The flow therefore routes against a copy that blocks M4 over the
 whole macro, as the ``fakeram7`` abstracts do (``syn/layout/full_obstruction.py``,
-called from ``syn/layout.mk``). The units with many RAMs (``fn_vqdec``,
-``fn_vec``, ``fn_rot`` and ``fn_spad``) repair hold with 20 ps in hand
-(``HOLD_SLACK_MARGIN``), because detailed routing takes a few picoseconds from
-the RAM write data pins after hold repair.
+called from ``syn/layout.mk``). ``fn_regs`` and ``fn_dma`` need 5,877 and
+9,820 port pins, which set their die size, so their utilization is lower than
+elsewhere.
 
-Detailed routing takes some 35 ps of hold back from the outputs of a unit
-after the hold repair of global routing, and the flow's repair stops at its
-cap of new buffers. ``fn_sched``, ``fn_dma`` and ``fn_spec`` therefore repair
-hold with 60 ps in hand and once more after global routing with a cap of 50%
-(``HOLD_BUFFER_PERCENT``, ``syn/layout/hold_repair.tcl``), and ``fn_regs``,
-whose 5,877 outputs all come from registers, with a cap of 100%. The hold
-buffers take from the setup budget of the outputs, so the worst setup path of
-``fn_dma`` at WC ends at a token-history response output (50.1 ps). In
-``fn_sched`` the margin costs about 61,000 cells, and a path of the decoder
-misses setup (see below). With 30 ps in hand and 20 ps of setup margin
-(``SETUP_SLACK_MARGIN``) that layout met setup with 124.0 ps at WC, but hold
-missed by 6.9 ps at 338 outputs at BC. ``fn_fault`` needs only the flow's own
-repair. ``fn_regs`` and ``fn_dma`` need 5,877 and 9,820 port pins, which set their die size, so they are placed at a
-lower core utilization (30% and 25%) than the other units.
+Hold repair delays every input by the unit's latest clock arrival less
+L\ :sub:`in` and every output to 0.05 T + L\ :sub:`out`, so a unit takes tens
+of thousands of hold buffers. The global route estimate, by which the flow
+repairs hold, gives the launching flops about a quarter more clock insertion
+than the routed tree has (227 ps against 182 ps at one flop of ``fn_dma`` at
+BC). A path between two flops loses little hold slack to that, because both of
+its clocks move together, but an output check has no clock of its own on the
+capture side, and outputs lost 31 to 97 ps after detailed routing, more where
+they carry more hold buffers. The units laid out against the insertion budget
+therefore repair hold with more in hand (``HOLD_SLACK_MARGIN``: 60 ps in
+``fn_regs``, ``fn_sched``, ``fn_dma``, ``fn_spec``, ``fn_vqdec``, ``fn_rot``
+and ``fn_vec``, 90 ps in ``fn_tensor``), and ``fn_fault`` needs only the
+flow's own repair. The flow's own repair stops at 20% new buffers, so a hook after
+global routing (``syn/layout/hold_repair.tcl``) repairs hold once more to the
+same margin with the cap that the unit sets in ``HOLD_BUFFER_PERCENT`` and
+places and routes the new buffers. The same estimate error pads input paths
+beyond need, so a larger margin takes setup from them. In ``fn_sched`` the
+hold buffers left a path from the D2 register of the decoder through an adder
+chain to a base register in fetch 9.6 ps short at WC, so its repair also
+keeps 20 ps of setup in hand (``SETUP_SLACK_MARGIN``). In ``fn_dma`` the worst
+setup path at WC ends at a token-history response output, whose hold buffers
+take from its output budget. Hold repair after detailed routing has not been
+tried. The scratchpad repairs hold with 20 ps in hand, because detailed
+routing takes a few picoseconds from the RAM write data pins.
 
 ``scripts/layout_report.py`` reads the reports of each run and prints the
 worst slack, total negative slack and failing endpoints of setup and hold at
@@ -498,106 +507,107 @@ fails on a missing report or a line it cannot read, and with ``--signoff`` (as
 check above. Power is at the flow's default switching activity, not that of a
 test, and the cell count includes tap cells, buffers and the clock tree.
 
-.. list-table:: ``make pnr-UNIT``, routed, 2.6 ns
+.. list-table:: ``make pnr-UNIT``, routed, 2.6 ns, insertion budget
    :header-rows: 1
 
    * - Unit
      - Setup slack WC, BC (ps)
      - Hold slack WC, BC (ps)
-     - Power WC, BC (mW)
-     - Cells
+     - Earliest clock at BC (ps)
+     - Cells (hold buffers)
      - Area (um²)
-     - Utilization
-   * - ``fn_sched``
-     - 42.6, 557.1
-     - 93.8, 5.4
-     - 26.10, 36.20
-     - 183,028
-     - 43,021
-     - 49.7%
-   * - ``fn_spec``
-     - 256.0, 1,085.0
-     - 120.0, 21.0
-     - 128.00, 214.00
-     - 297,494
-     - 35,370
-     - 60.3%
+     - Power WC, BC (mW)
+     - Run time (min)
    * - ``fn_regs``
      - 386.9, 700.8
      - 119.8, 13.9
-     - 7.80, 12.40
+     - 125.8
      - 117,702
      - 14,179
-     - 58.4%
+     - 7.80, 12.40
+     - not recorded
    * - ``fn_fault``
      - 241.5, 622.8
      - 65.5, 11.8
-     - 0.31, 0.51
+     - 37.9
      - 2,389
      - 272
-     - 71.6%
-   * - ``fn_vqdec``
-     - 691.8, 1,285.0
-     - 60.1, 12.9
-     - 134.00, 141.00
-     - 84,206
-     - 26,245
-     - 43.5%
+     - 0.31, 0.51
+     - not recorded
+   * - ``fn_sched``
+     - 42.6, 557.1
+     - 93.8, 5.4
+     - 102.0
+     - 183,028
+     - 43,021
+     - 26.1, 36.2
+     - 4 with synthesis
    * - ``fn_dma``
      - 50.1, 595.2
      - 117.8, 18.6
-     - 65.20, 83.70
+     - 145.4
      - 217,083
      - 29,162
-     - 38.1%
-   * - ``fn_vec``
-     - 327.0, 804.3
-     - 39.1, 13.3
-     - 112.00, 148.00
-     - 410,549
-     - 60,646
-     - 55.4%
+     - 65.2, 83.7
+     - not recorded
+   * - ``fn_spec``
+     - 256.0, 1,085.0
+     - 120.0, 21.0
+     - 163.8
+     - 297,494
+     - 35,370
+     - 128, 214
+     - 4 with synthesis
+   * - ``fn_vqdec``
+     - 568.6, 1,195.3
+     - 112.2, 18.3
+     - 157.8
+     - 131,991 (59,668)
+     - 30,408
+     - 136, 143
+     - 3
    * - ``fn_rot``
-     - 263.9, 721.7
-     - 41.1, 12.8
-     - 200.00, 234.00
-     - 349,821
-     - 63,425
-     - 40.1%
+     - 295.1, 648.6
+     - 106.7, 28.3
+     - 171.8
+     - 467,859 (180,078)
+     - 73,686
+     - 200, 233
+     - 9
+   * - ``fn_vec``
+     - 49.4, 541.2
+     - 91.3, 1.2
+     - 231.1
+     - 505,735 (137,589)
+     - 68,771
+     - 115, 153
+     - 8 with synthesis
    * - ``fn_tensor``
-     - 174.2, 920.7
-     - 45.0, 6.8
-     - 99.70, 157.00
-     - 647,925
-     - 89,015
-     - 56.3%
+     - 89.0, 888.8
+     - 58.8, 12.4
+     - 265.5
+     - 963,175 (380,659)
+     - 115,874
+     - 109, 171
+     - 14
 
-The rows of ``fn_regs``, ``fn_fault``, ``fn_sched``, ``fn_dma`` and
-``fn_spec`` are of the current RTL, laid out against the output hold budget
-above, and their routed netlists are proved (``make eq-routed-UNIT``).
-All five meet the clock at both corners with no failing endpoint, reset
-recovery and removal included, and no DRC fault, and pass the sign-off check.
-``fn_sched`` keeps 20 ps of setup in hand in its repair, because without it
-the hold buffers left a path from the D2 register of the decoder through an
-adder chain to a base register in fetch 9.6 ps short at WC. The earliest
-clock arrival at BC is 37.9 ps in ``fn_fault``, 102.0 ps in ``fn_sched``,
-125.8 ps in ``fn_regs``, 145.4 ps in ``fn_dma`` and 163.8 ps in ``fn_spec``,
-each within its budget.
-
-The rows of ``fn_vqdec``, ``fn_vec``, ``fn_rot`` and ``fn_tensor`` come from
-layouts against the former output hold budget (+0.02 T), with the launch
-insertion in the input budget. They meet the clock at both corners with no
-failing endpoint and no DRC fault, and their earliest clock arrival at BC is
-157.0 ps in ``fn_vqdec``, 230.8 ps in ``fn_vec``, 199.9 ps in ``fn_rot`` and
-266.0 ps in ``fn_tensor``. The routed netlists of ``fn_vqdec`` and
-``fn_rot`` are proved on those layouts, and those of ``fn_vec`` and
-``fn_tensor`` are not. In the
-``fn_vqdec`` layout one hold buffer drives a slew of 326.6 ps, 6.6 ps over
-the limit of 320 ps, and the timing above is computed with that slew.
-``fn_rot`` is placed at 35% core utilization. At 40%, which had routed
-before, a run of the same logic stopped in global routing with 16,267 tracks
-over 115%.
-
+Every row is a layout of the current RTL against the insertion budget with no
+DRC fault. Every unit meets the clock at both corners with no failing
+endpoint, reset recovery and removal included, its earliest clock arrival at
+BC lies inside L\ :sub:`in` to L\ :sub:`out`, and it passes
+``layout_report.py --signoff``.
+``fn_tensor`` is placed at 45% core utilization and a placement density of
+0.55, which leaves room for its hold buffers.
+Hold buffers are the cells that hold repair added, counted in the routed
+netlist where the run's records give them. Run times are those of the target on the shared machine, with
+synthesis where the table says so. The routed netlists of ``fn_regs`` (86 s),
+``fn_fault`` (4 s), ``fn_sched`` (35 s), ``fn_dma`` (57 s), ``fn_spec``
+(375 s), ``fn_vqdec`` (27 s) and ``fn_rot`` (129 s) are proved equal to the
+RTL (``make eq-routed-UNIT``, ``EQ_BUDGET=600`` for ``fn_rot``), and those of
+``fn_vec`` and ``fn_tensor`` were not run. In the ``fn_vqdec`` layout 8 hold buffers drive slews of up to
+482.7 ps, over the limit of 320 ps, and the timing above is computed with
+those slews. ``fn_rot`` is placed at 35% core utilization. At 40% a run of
+the same logic stopped in global routing with 16,267 tracks over 115%.
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
 1,141 um, was stopped in global placement for lack of time and memory. A
