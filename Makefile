@@ -281,14 +281,14 @@ synth-%: | platform-check
 	$(call syn_check,$(UNIT_SYN_OUT)/$*)
 
 # A unit's netlist is synthesized again when it is missing or older than any of the unit's
-# sources, its file lists, the SDC or the synthesis script. The old netlist is removed first, so
+# sources and include files, its file lists, the SDC or the synthesis script. The old netlist is removed first, so
 # that a failed run leaves none. A unit that misses timing in synthesis is still laid out, since
 # layout repair may close it.
 .NOTINTERMEDIATE: netlist-%
 netlist-%: | platform-check
 	@netlist=$(UNIT_SYN_OUT)/$*/$*.v; \
 	sources=$$($(FLIST) --files $(PREFIX_ARGS) $(call unit_list,$*)); \
-	newer=$$(for file in $$sources $(PREFIX_ARGS) $(call unit_list,$*) $(SYN_SDC) $(SYN_SCRIPT); do \
+	newer=$$(for file in $$sources $(PREFIX_ARGS) $(call unit_list,$*) $(wildcard rtl/*/*.svh) $(SYN_SDC) $(SYN_SCRIPT); do \
 	  if [ $$file -nt $$netlist ]; then echo $$file; fi; done); \
 	if [ -n "$$newer" ]; then \
 	  rm -f $$netlist; \
