@@ -281,9 +281,9 @@ synth-%: | platform-check
 	$(call syn_check,$(UNIT_SYN_OUT)/$*)
 
 # A unit's netlist is synthesized again when it is missing or older than any of the unit's
-# sources and include files, its file lists, the SDC or the synthesis script. The old netlist is removed first, so
-# that a failed run leaves none. A unit that misses timing in synthesis is still laid out, since
-# layout repair may close it.
+# sources and include files, its file lists, the SDC or the synthesis script. The old netlist is
+# removed first, so that a failed run leaves none. A unit that misses timing in synthesis is still
+# laid out, since layout repair may close it.
 .NOTINTERMEDIATE: netlist-%
 netlist-%: | platform-check
 	@netlist=$(UNIT_SYN_OUT)/$*/$*.v; \
