@@ -179,7 +179,7 @@ reads.
 |---|---|
 | Whole-design synthesis misses 2.6 ns before layout repair | -81.2 ps over 32 endpoints with tree drafts, -103.6 ps over 17 endpoints with stochastic sampling, and -208.6 ps over 145 endpoints on release 1.0, after two attempts (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector and rotation lanes, a 32-bit ripple chain in the controller's switch gap, and with tree drafts a path of the scheduler from a draft queue's read pointer through two nets of 186 and 179 loads to the target's completion queue, which the scheduler alone meets with 206.5 ps in synthesis and also meets after layout, where a decoder path misses by 9.6 ps instead. The synthesis estimate of the layout, with buffers, meets them (275 ps to spare with tree drafts, 250 ps on release 1.0). Units whose RTL did not change (the DMA) moved by up to 31 ps between runs, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
 | Slew above the limit in `fn_vqdec` | 8 hold buffers drive slews of up to 482.7 ps against the limit of 320 ps. The timing is computed with those slews, and the sign-off check does not read slew |
-| `fn_spad` not laid out | three attempts failed. The full-size run was stopped in global placement. The reduced top (`syn/fn_spad_reduced`, 80 macros) closed hold once its inputs were timed against the launching side's clock, but global routing overflows by 822,431 tracks: 48 ring banks converge on the four weight lanes' answer selects, nine write buses must reach every TB bank, and 11,439 nets must cross a line between the TB bank groups that has 11,437 tracks. The crossbar's structure has to change before it can route ("Layout" in Scratchpad) |
+| `fn_spad` not laid out | three attempts failed. The full-size run was stopped in global placement. The reduced top (`syn/fn_spad_reduced`, 80 macros) closed hold once its inputs were timed against the launching side's clock, but global routing overflows by 822,431 tracks: 48 ring banks converge on the four weight lanes' answer selects, nine write buses must reach every TB bank, and 11,439 nets must cross a line between the TB bank groups that has 11,437 tracks. The crossbar's structure has to change before it can route ("Layout" in Scratchpad). Its output insertion of 320 ps is below the about 480 ps at BC that the reduced top's last clock tree reached, so a scratchpad layout must set it again |
 | `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers (in the latest run, on the RTL with the drain's value delay as one register, its search ended at 501 s). The netlist of the same module synthesized alone proves in 26 s, so only the copy in the kept-hierarchy netlist is undecided ("Equivalence" in Verification) |
 | Routed netlists not proved for `fn_vec`, `fn_tensor`, `fn_spad` | on earlier layouts, `fn_vec` had no answer within 3,000 s (2,307 compare points left) and `fn_tensor` none within 1,800 s, the checker reading neither unit's synthesis stages as hints. Neither proof was run on the current layouts, and `fn_spad` has no routed netlist |
 | Synthesized `fn_rot`, `fn_vec` and `fn_tensor` proved part by part only | too large to prove whole, and the parts prove the netlist with the hierarchy kept, not the flat one that layout takes. For `fn_rot` the flat routed netlist is proved whole |
