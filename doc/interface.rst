@@ -1541,7 +1541,9 @@ failed burst (the first when both bursts of an access fail). A read answered
 OKAY, a launch, a squash or an abort of the context, or START begins the count
 again. The reads that the draft's history window makes ahead of a draft model
 switch keep a count of their own in the same way, which a launch does not
-restart, and their third error in a row faults the draft.
+restart, and their third error in a row faults the draft. The window then
+reads nothing until the draft's abort has ended. A parked context makes no
+token-history read until the next START.
 A failed history write faults the target with cause 12, so its step runs
 again from the previous commit. The watchdog of a context counts cycles in
 which it has work queued or issued but neither issues nor completes anything,

@@ -427,6 +427,7 @@ module fn_spec
       .rst_ni          (rst_ni),
       .start_i         (start_ok),
       .active_i        (run_active_q && !stopping_q),
+      .parked_i        (status[Draft].parked),
       .abort_i         (fault_abort_i[Draft]),
       .squash_done_i   (squash_done_i[Draft]),
       .load_start_i    (draft_load_start_i),

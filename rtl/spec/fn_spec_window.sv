@@ -5,7 +5,8 @@
 // The slots hold entries lo to hi - 1, each read extends hi by up to eight entries towards
 // min(F + 16, end of the history), and a commit that lands at hi adds its own tokens. The reads
 // are the draft's, so a read that fails more than HistReadRetries times in a row faults the draft,
-// and the window then waits for the abort.
+// and the window then waits for the squash done that ends the abort. A parked draft reads
+// nothing, so the window gives up a read not yet issued and makes no new one until START.
 
 `include "fn_assert.svh"
 
@@ -18,6 +19,7 @@ module fn_spec_window
 
     input logic start_i,
     input logic active_i,
+    input logic parked_i,
     input logic abort_i,
     input logic squash_done_i,
     input logic load_start_i,
@@ -81,7 +83,7 @@ module fn_spec_window
     end
   end
 
-  assign follow = active_i && (switch_pending_i || loading_q);
+  assign follow = active_i && !parked_i && (switch_pending_i || loading_q);
 
   // Next read, three stages from the floor and the end of the history. A decision formed from a
   // floor or end that has moved since still reads committed entries only, because the end never
@@ -175,6 +177,12 @@ module fn_spec_window
       request_d = 1'b0;
     end
 
+    if (parked_i && request_q) begin
+      request_d = 1'b0;
+      busy_d = 1'b0;
+      settle_d = SettleW'(SettleCycles);
+    end
+
     // A failed read is left out, and the next decision asks for the same entries again
     if (read_done_i) begin
       busy_d = 1'b0;
@@ -199,6 +207,8 @@ module fn_spec_window
     end
     if (abort_i || squash_done_i || start_i) begin
       read_errors_d = '0;
+    end
+    if (squash_done_i || start_i) begin
       held_d = 1'b0;
     end
 
@@ -270,20 +280,23 @@ module fn_spec_window
   assign covered_o = covered_q && floor_valid_q && floor_valid_i && settle_q == '0;
   assign busy_o = busy_q;
   assign tokens_o = slots_q;
-  assign read_request_o = request_q;
+  assign read_request_o = request_q && !parked_i;
   assign read_index_o = read_index_q;
   assign read_count_o = read_count_q;
 
   // Checks
   `FN_ASSERT(window_ordered_a, settle_q == '0 |-> low_q <= high_q)
   `FN_ASSERT(window_fits_a, settle_q == '0 |-> high_q - low_q <= pos_t'(DraftSlots))
-  `FN_ASSERT(issued_only_requested_a, read_issued_i |-> request_q)
+  `FN_ASSERT(issued_only_requested_a, read_issued_i |-> read_request_o)
   `FN_ASSERT(done_only_busy_a, read_done_i |-> busy_q && !request_q)
   `FN_ASSERT(read_count_range_a,
              request_q |-> read_count_q >= 4'd1 && read_count_q <= 4'(TokenLanes))
   `FN_ASSERT(append_not_reading_a, append |-> !read_done_i)
   `FN_ASSERT(read_errors_bound_a, read_errors_q <= HistRetryW'(HistReadRetries))
   `FN_ASSERT(held_not_busy_a, held_q |-> !request_q)
+  `FN_ASSERT(parked_no_read_a, parked_i |-> !read_issued_i)
+  `FN_ASSERT(parked_withdrawn_a, parked_i |=> !request_q)
   `FN_COVER(read_fault_c, read_fault_o)
+  `FN_COVER(parked_withdraw_c, parked_i && request_q)
 
 endmodule
