@@ -1219,8 +1219,10 @@ The target processes the PROMPT_LEN prompt tokens, read from the history, in ste
 onwards, and its argmax at the last prompt position is the first generated
 token. It is appended to the history and Lt becomes PROMPT_LEN. While the
 prompt runs, COMMITTED follows the end of each retired prompt step (8, 16 and
-so on), which commits no token. In sequential, adaptive parallel and tree
-mode the draft processes the prompt in the same way.
+so on), which commits no token. In sequential and adaptive parallel mode the
+draft processes the prompt in the same way. In tree mode it does so until
+the target commits its first token, and the prompt tokens that it has not
+planned by then go to the first tree's catch-up and level-0 steps.
 
 Each step is launched by the speculation controller with its parameters:
 token count n (1 to 8), start position P, window floor F and the n token ids.
