@@ -467,6 +467,14 @@ Test                                       Case
                                            first launch waits, memory latency 1
 ``tb_fn_npu_history_write_slverr``         the second history write SLVERR gives cause 12 and
                                            reruns its step
+``tb_fn_npu_history_window_slverr_park``   adaptive parallel, history SLVERR from entry 8 on
+                                           and a draft program armed at GENERATED 60: the
+                                           window's errors park the draft, which then reads
+                                           and faults nothing for 3,000 cycles with IRQ bit 2
+                                           and irq_o clear, until the next START
+``tb_fn_npu_history_window_park_other``    a data SLVERR parks the draft while its program
+                                           load is held, and no history read follows the park
+                                           over 24 more tokens
 =========================================  ==================================================
 
 Speculative runs

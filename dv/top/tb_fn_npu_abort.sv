@@ -693,14 +693,15 @@ module tb_fn_npu_abort;
     if (!arm[2]) fail($sformatf("context %0d active bank not valid after its load", c));
   endtask
 
-  task automatic configure(int mode, int depth, int prompt, int max_tokens);
+  task automatic configure(int mode, int depth, int prompt, int max_tokens,
+                           int unsigned size_log2 = HistSizeLog2);
     prompt_len = prompt;
-    u_monitor.set_history(HistBase, HistSizeLog2, prompt);
+    u_monitor.set_history(HistBase, size_log2, prompt);
     u_monitor.new_run();
     for (int i = 0; i < prompt; i++) u_lpddr.write_byte(HistBase + i * 4, 8'(100 + i));
     reg_write(RegHistBaseLo, lo32(HistBase));
     reg_write(RegHistBaseHi, hi32(HistBase));
-    reg_write(RegHistSizeLog2, HistSizeLog2);
+    reg_write(RegHistSizeLog2, size_log2);
     reg_write(RegPromptLen, prompt);
     reg_write(RegMaxTokens, max_tokens);
     reg_write(RegRunCfg, mode | (depth << 4));
@@ -2260,6 +2261,354 @@ module tb_fn_npu_abort;
     check_steps(steps_before, 5, what);
   endtask
 
+  // Parked draft and its token-history window
+
+  localparam int unsigned WindowSizeLog2 = 8;
+  localparam int unsigned WindowArmAt = 60;
+  localparam int unsigned ParkedCycles = 3000;
+  localparam int unsigned WindowCommits = 24;
+  localparam int unsigned MaxNops = 20;
+
+  function automatic void program_handoff(int nops, ref instr_t prog[$]);
+    prog.delete();
+    prog.push_back(handoff());
+    repeat (nops) prog.push_back(simple(OpNop));
+    prog.push_back(simple(OpEnd));
+  endfunction
+
+  // One word loaded ahead of the HANDOFF, so that every step of the context reads data
+  function automatic void program_load_handoff(int c, int nops, ref instr_t prog[$]);
+    prog.delete();
+    prog.push_back(move(OpLoad2d, 2, 0, tb_base(c), 1, MaskNone, MaskCmp));
+    prog.push_back(instr(OpHandoff, MaskLd, MaskNone, '0));
+    repeat (nops) prog.push_back(simple(OpNop));
+    prog.push_back(simple(OpEnd));
+  endfunction
+
+  function automatic longint first_history_read(longint unsigned since);
+    foreach (read_log[i]) begin
+      if (read_log[i].cycle >= since && read_log[i].id.client == ClientHistory) return longint'(i);
+    end
+    return -1;
+  endfunction
+
+  task automatic arm_draft_program(int version, instr_t prog[$]);
+    write_program(prog_addr(1, version), prog);
+    reg_write(CtxBank[1] + CtxProgBaseLo, lo32(prog_addr(1, version)));
+    reg_write(CtxBank[1] + CtxProgBaseHi, hi32(prog_addr(1, version)));
+    reg_write(CtxBank[1] + CtxProgLen, prog.size());
+    reg_write(CtxBank[1] + CtxArm, 32'h1);
+  endtask
+
+  // Polls until the draft reads parked; parked_at is the cycle after the read that saw it
+  task automatic wait_draft_parked(int timeout, string what, output longint unsigned parked_at,
+                                   output bit met);
+    int state;
+    int epoch;
+    logic [31:0] raw;
+    longint unsigned start = cycle;
+    met = 1'b0;
+    do begin
+      ctx_status(1, state, epoch, raw);
+      if (state == StateParked) begin
+        met = 1'b1;
+        parked_at = cycle;
+        return;
+      end
+      wait_cycles(4);
+    end while (cycle - start < timeout);
+    parked_at = cycle;
+    fail($sformatf("%s: draft not parked within %0d cycles, state %0d", what, timeout, state));
+  endtask
+
+  // The parked draft as it was at the park: state 4, the same epoch, FAULT_INFO and FAULT_ADDR,
+  // and no token-history read since. Every history read carries context 0 at the port, and after
+  // its prompt the target reads the history only for a relaunch, so while the target runs
+  // without a fault every history read after the park is the draft's.
+  task automatic check_still_parked(int epoch, logic [31:0] info, addr_t addr,
+                                    longint unsigned parked_at, string what);
+    int state;
+    int seen;
+    logic [31:0] raw;
+    longint first;
+    ctx_status(1, state, seen, raw);
+    if (state != StateParked || seen != epoch) begin
+      fail($sformatf(
+           "%s: draft at state %0d epoch %0d, expected parked (4) at epoch %0d",
+           what,
+           state,
+           seen,
+           epoch
+           ));
+    end
+    host.read_expect(CtxBank[1] + CtxFaultInfo, info, '1, RespOkay, {what, ": FAULT_INFO 1"});
+    check_fault_addr(1, addr, what);
+    first = first_history_read(parked_at);
+    if (first >= 0) begin
+      fail($sformatf(
+           "%s: %0d token-history reads after the park (%0d answered with an error), the first at 0x%010h in cycle %0d, %0d cycles after the park was seen",
+           what,
+           history_reads(
+               parked_at, 1'b0
+           ),
+           history_reads(
+               parked_at, 1'b1
+           ),
+           read_log[first].addr,
+           read_log[first].cycle,
+           read_log[first].cycle - parked_at
+           ));
+    end
+  endtask
+
+  // Release of a park by the next START, from a stopped run
+  task automatic check_park_released(string what);
+    int state;
+    int epoch;
+    logic [31:0] raw;
+    longint unsigned start;
+    u_lpddr.clear_error_ranges();
+    configure(ModeParallel, 1, prompt_len, 0, WindowSizeLog2);
+    clear_irq();
+    start_run();
+    start = cycle;
+    do begin
+      ctx_status(1, state, epoch, raw);
+      if (state != StateParked) break;
+      wait_cycles(4);
+    end while (cycle - start < 2000);
+    if (state == StateParked) fail({what, ": draft still parked 2000 cycles after START"});
+    else $display("%0d: %s: draft at state %0d after START", cycle, what, state);
+    wait_generated(4, 40000, {what, " after START"});
+    stop_and_finish(100000, {what, " after START"});
+  endtask
+
+  // Adaptive parallel decoding with every token-history read of entry 8 on (HIST_BASE + 32 up)
+  // answered SLVERR, RETRY_BUDGET 0 in both contexts and the draft's KV_CAP_LOG2 at reset (W =
+  // 48). In this mode the draft reads no committed entry, so nothing fails until a new draft
+  // program armed at GENERATED 60 starts the history window at F = Lt - 48. The third failed
+  // window read faults the draft with cause 10, which parks it. With IRQ_STATUS bit 2 cleared
+  // and enabled alone, the draft must then read no history and fault no more for 3,000 cycles,
+  // irq_o must stay low and the target must go on committing. STOP and the next START release
+  // the park.
+  task automatic test_history_window_slverr_park();
+    instr_t prog[$];
+    logic [31:0] info;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    addr_t fault_addr;
+    logic [31:0] generated;
+    logic [31:0] later;
+    longint unsigned armed_at;
+    longint unsigned parked_at;
+    int depth = $urandom_range(3, 1);
+    int prompt = $urandom_range(5, 1);
+    int state;
+    int epoch;
+    int failed;
+    int irq_high = 0;
+    longint unsigned irq_first = 0;
+    logic [31:0] raw;
+    bit met;
+    bit matched;
+    string what = "history_window_slverr_park";
+    configure(ModeParallel, depth, prompt, 0, WindowSizeLog2);
+    reg_write(RegIrqEnable, 32'h1 << IrqFault1);
+    program_handoff($urandom_range(MaxNops), prog);
+    load_program(0, 0, prog, 0);
+    program_handoff($urandom_range(MaxNops), prog);
+    load_program(1, 0, prog, 0);
+    u_lpddr.add_error_range(HistBase + 32, HistBase + (addr_t'(1) << WindowSizeLog2) * 4,
+                            RespSlverr, 1'b1, 1'b0, 0);
+    $display("%s: k %0d, PROMPT_LEN %0d", what, depth, prompt);
+    start_run();
+    wait_generated(WindowArmAt, 200000, what);
+    check_no_fault(1, {what, " before the arm"});
+    program_handoff($urandom_range(MaxNops), prog);
+    armed_at = cycle;
+    arm_draft_program(1, prog);
+
+    // Fault of the window and park
+    wait_draft_parked(20000, what, parked_at, met);
+    if (!met) begin
+      show_run_state(1, armed_at, what);
+      stop_run(what);
+      return;
+    end
+    reg_read(RegGenerated, generated);
+    reg_read(CtxBank[1] + CtxFaultInfo, info);
+    reg_read(CtxBank[1] + CtxFaultAddrLo, addr_lo);
+    reg_read(CtxBank[1] + CtxFaultAddrHi, addr_hi);
+    fault_addr = {addr_hi[7:0], addr_lo};
+    ctx_status(1, state, epoch, raw);
+    $display(
+        "%0d: %s: parked %0d cycles after the arm at GENERATED %0d, FAULT_INFO 0x%08h, FAULT_ADDR 0x%010h, %0d failed history reads since the arm",
+        cycle, what, parked_at - armed_at, generated, info, fault_addr, history_reads(
+        armed_at, 1'b1));
+    if (!info[31] || info[3:0] != CauseSlverr) begin
+      fail($sformatf("%s: FAULT_INFO 1 0x%08h, expected a valid cause 10", what, info));
+    end
+    if (epoch != (int'(info[15:8]) + 1) % 256) begin
+      fail($sformatf(
+           "%s: parked draft at epoch %0d, expected one past the fault's epoch %0d",
+           what,
+           epoch,
+           info[15:8]
+           ));
+    end
+    failed  = 0;
+    matched = 1'b0;
+    foreach (read_log[i]) begin
+      if (read_log[i].cycle >= armed_at && read_log[i].cycle < parked_at &&
+          read_log[i].id.client == ClientHistory && read_log[i].done != 0 &&
+          read_log[i].resp == RespSlverr) begin
+        failed++;
+        if (read_log[i].addr == fault_addr) matched = 1'b1;
+      end
+    end
+    if (failed < int'(HistoryErrorsToFault)) begin
+      fail($sformatf(
+           "%s: %0d failed history reads between the arm and the park, expected %0d or more",
+           what,
+           failed,
+           HistoryErrorsToFault
+           ));
+    end
+    if (!matched) begin
+      fail($sformatf("%s: FAULT_ADDR 0x%010h is no failed history read", what, fault_addr));
+    end
+    check_irq_bits((32'h1 << IrqFault1) | (32'h1 << IrqParked1), 32'h1E, what);
+    host.read_expect(RegStatus, 32'h1 | (StateParked << 8), 32'h701, RespOkay, {
+                     what, ": STATUS parked"});
+
+    // IRQ_STATUS bit 2 cleared, then 3,000 cycles
+    reg_write(RegIrqStatus, 32'h1 << IrqFault1);
+    check_irq_bits(32'h1 << IrqParked1, 32'h1E, {what, " after the clear"});
+    repeat (ParkedCycles) begin
+      @(posedge clk);
+      if (irq) begin
+        if (irq_high == 0) irq_first = cycle;
+        irq_high++;
+      end
+    end
+    if (irq_high != 0) begin
+      fail($sformatf(
+           "%s: irq_o high in %0d of %0d cycles after IRQ_STATUS bit 2 was cleared, first in cycle %0d",
+           what,
+           irq_high,
+           ParkedCycles,
+           irq_first
+           ));
+    end
+    check_irq_bits(32'h1 << IrqParked1, 32'h1E, {what, " after 3000 cycles"});
+    check_still_parked(epoch, info, fault_addr, parked_at, {what, " after 3000 cycles"});
+    if (irq) fail({what, ": irq_o high after 3000 cycles"});
+    reg_read(RegGenerated, later);
+    $display("%0d: %s: GENERATED %0d at the park and %0d after 3000 cycles", cycle, what,
+             generated, later);
+    if (later <= generated)
+      fail($sformatf("%s: GENERATED stayed at %0d while parked", what, later));
+    check_no_fault(0, what);
+    show_run_state(1, parked_at, what);
+
+    // STOP, then START releases the park
+    stop_and_finish(100000, what);
+    check_still_parked(epoch, info, fault_addr, parked_at, {what, " after STOP"});
+    check_park_released(what);
+  endtask
+
+  // Adaptive parallel decoding with every token-history read answered OKAY and RETRY_BUDGET 0 in
+  // both contexts. Each draft step loads one data word. At GENERATED 60 a new draft program is
+  // armed and its load is held in memory, so the history window reads from F = Lt - 48 while the
+  // load waits. An SLVERR on the draft's data word then faults and parks the draft. Once the load
+  // is released the switch stays pending, and while 24 more tokens move F on, the parked draft
+  // must make no token-history read.
+  task automatic test_history_window_park_other();
+    instr_t prog[$];
+    instr_t next[$];
+    logic [31:0] info;
+    logic [31:0] generated;
+    logic [31:0] released;
+    longint unsigned armed_at;
+    longint unsigned parked_at;
+    longint index;
+    int depth = $urandom_range(3, 1);
+    int prompt = $urandom_range(5, 1);
+    int state;
+    int epoch;
+    logic [31:0] raw;
+    bit met;
+    addr_t held_lo;
+    addr_t held_hi;
+    string what = "history_window_park_other";
+    configure(ModeParallel, depth, prompt, 0, WindowSizeLog2);
+    reg_write(RegIrqEnable, 32'h1 << IrqFault1);
+    program_handoff($urandom_range(MaxNops), prog);
+    load_program(0, 0, prog, 0);
+    program_load_handoff(1, $urandom_range(MaxNops), prog);
+    load_program(1, 0, prog, 0);
+    $display("%s: k %0d, PROMPT_LEN %0d", what, depth, prompt);
+    start_run();
+    wait_generated(WindowArmAt, 400000, what);
+    check_no_fault(1, {what, " before the arm"});
+
+    // New program held in memory, then the draft's data word fails
+    program_handoff($urandom_range(MaxNops), next);
+    held_lo = prog_addr(1, 1);
+    held_hi = held_lo + ((next.size() + 1) / 2) * 32;
+    u_lpddr.add_hold_range(held_lo, held_hi, 1'b1, 1'b0);
+    armed_at = cycle;
+    arm_draft_program(1, next);
+    wait_read(held_lo, held_hi, armed_at, 5000, {what, " program load"}, index, ClientProgram);
+    if (index < 0) begin
+      u_lpddr.release_hold_range(held_lo, held_hi);
+      stop_run(what);
+      return;
+    end
+    u_lpddr.add_error_range(src_addr(1, 0), src_addr(1, 0) + 32, RespSlverr, 1'b1, 1'b0, 0);
+    wait_draft_parked(40000, what, parked_at, met);
+    if (!met) begin
+      u_lpddr.release_hold_range(held_lo, held_hi);
+      show_run_state(1, armed_at, what);
+      stop_run(what);
+      return;
+    end
+    reg_read(CtxBank[1] + CtxFaultInfo, info);
+    ctx_status(1, state, epoch, raw);
+    reg_read(RegGenerated, generated);
+    $display(
+        "%0d: %s: parked %0d cycles after the arm at GENERATED %0d, FAULT_INFO 0x%08h, %0d history reads since the arm",
+        cycle, what, parked_at - armed_at, generated, info, history_reads(armed_at, 1'b0));
+    if (!info[31] || info[3:0] != CauseSlverr) begin
+      fail($sformatf("%s: FAULT_INFO 1 0x%08h, expected a valid cause 10", what, info));
+    end
+    if (epoch != (int'(info[15:8]) + 1) % 256) begin
+      fail($sformatf(
+           "%s: parked draft at epoch %0d, expected one past the fault's epoch %0d",
+           what,
+           epoch,
+           info[15:8]
+           ));
+    end
+    check_fault_addr(1, src_addr(1, 0), what);
+    check_irq_bits((32'h1 << IrqFault1) | (32'h1 << IrqParked1), 32'h1E, what);
+
+    // Load released: its set becomes active while the draft is parked and the switch waits
+    u_lpddr.release_hold_range(held_lo, held_hi);
+    host.poll(CtxBank[1] + CtxArm, 32'h7, 32'h4, 5000, met);
+    if (!met) fail({what, ": new draft program not loaded while parked"});
+    reg_read(RegGenerated, released);
+    wait_generated(released + WindowCommits, 40000, {what, " while parked"});
+    reg_read(RegGenerated, generated);
+    $display("%0d: %s: GENERATED %0d at the load and %0d at the end", cycle, what, released,
+             generated);
+    check_still_parked(epoch, info, src_addr(1, 0), parked_at, {what, " while parked"});
+    check_no_fault(0, what);
+    show_run_state(1, parked_at, what);
+    stop_and_finish(100000, what);
+    check_still_parked(epoch, info, src_addr(1, 0), parked_at, {what, " after STOP"});
+  endtask
+
   // Main
 
   initial begin
@@ -2301,6 +2650,8 @@ module tb_fn_npu_abort;
       "abort_budget0_idle": test_abort_budget0_idle();
       "abort_first_launch": test_abort_first_launch();
       "history_write_slverr": test_history_write_error();
+      "history_window_slverr_park": test_history_window_slverr_park();
+      "history_window_park_other": test_history_window_park_other();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (20) @(posedge clk);
