@@ -1,11 +1,12 @@
 // Step tracking of one context of the speculation controller. A planned step waits here for its
 // history read and then for the launch port, and is held from the launch until its END retires
-// it, together with the argmax results. A fault abort forgets the step, and the squash done that
-// follows either plans it again or parks the context until the next START. A squash of a wrong
-// draft step forgets it too and asks the scheduler to stop it, and then waits for the squash done
-// or for the END of a step that had already finished. A history read that fails is planned again
-// up to HistReadRetries times in a row for the same step, and the next failure raises a read fault
-// and keeps the context from planning until the abort it causes.
+// it, together with the argmax results. A fault abort forgets the step and gives up a read not
+// yet issued, and the squash done that follows either plans it again or parks the context until
+// the next START. A squash of a wrong draft step forgets it too and asks the scheduler to stop
+// it, and then waits for the squash done or for the END of a step that had already finished. A
+// history read that fails is planned again up to HistReadRetries times in a row for the same
+// step, and the next failure raises a read fault and keeps the context from planning until the
+// abort it causes.
 
 `include "fn_assert.svh"
 
@@ -182,8 +183,15 @@ module fn_spec_ctx
       if (plan_q == PlanLaunch || plan_d == PlanLaunch) begin
         plan_d = PlanIdle;
       end
+
+      // A read still waiting for the port is given up, because the squash done may park us
+      // before the port is free
       if (plan_d == PlanRead) begin
-        drop_d = 1'b1;
+        if (sent_d) begin
+          drop_d = 1'b1;
+        end else begin
+          plan_d = PlanIdle;
+        end
       end
     end
 
@@ -322,6 +330,7 @@ module fn_spec_ctx
   `FN_ASSERT(squash_not_reading_a, squash_i |-> plan_q != PlanRead)
   `FN_ASSERT(read_errors_bound_a, read_errors_q <= HistRetryW'(HistReadRetries))
   `FN_ASSERT(held_not_reading_a, read_held_q |-> plan_q == PlanIdle && !busy_q)
+  `FN_ASSERT(aborted_no_read_a, abort_q || parked_q |-> !read_request_o)
   `FN_ASSERT_KNOWN(end_known_a, end_i)
   `FN_COVER(read_fault_c, read_fault_o)
   `FN_COVER(read_retry_ok_c,

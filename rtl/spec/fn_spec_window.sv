@@ -138,8 +138,10 @@ module fn_spec_window
 
   assign issue = wanted_c && ahead_c && follow && !busy_q && settle_q == '0 && !held_q;
   assign append = commit_i && !issue && !busy_q && settle_q == '0 && commit_entry_i == high_q;
+  // The count starts again at an abort or squash done, also for an error in the same cycle. A
+  // squash done may park the draft, which then faults no more.
   assign read_fault_o = read_done_i && read_error_i && !cancel_q
-      && read_errors_q == HistRetryW'(HistReadRetries) && !abort_i;
+      && read_errors_q == HistRetryW'(HistReadRetries) && !abort_i && !squash_done_i;
   assign room = RoomW'(DraftSlots) - (RoomW'(high_q) - RoomW'(low_q));
   assign append_count = RoomW'(commit_count_i) < room ? commit_count_i : 4'(room);
 
