@@ -244,7 +244,11 @@ Testbench          Checks
                    and history client (``_big_vocab``, ``_mode_change``, ``_zero_commit``,
                    ``_planned_read_abort``)
 ``tb_fn_spec_*``   ``_parallel``: adaptive parallel runs against the run model, squash
-                   requests, faults, switches and changes, ``_argmax``: argmax and HANDOFF,
+                   requests, faults, switches and changes (``_window_park``: a draft parked
+                   after its window's third failed read or with a window read waiting for
+                   the port, which reads and faults nothing more until START, and
+                   ``_window_park_race``: a window read failing in the cycle of the park),
+                   ``_argmax``: argmax and HANDOFF,
                    ``_tree``: tree runs against a model of the tree rules with mode
                    changes, parks, switches, faults and a level-0 read withdrawn by a
                    commit (``_withdraw``), where every run that MAX_TOKENS or an EOS of
@@ -1286,6 +1290,9 @@ the window start) and ``tb_fn_vec_region`` (regions with four slots of one
 position). ``tb_fn_spec_tree_withdraw`` counts its case inside the controller,
 as the commits that find the draft's level-0 read still planned, and fails
 when there was none or no tree started again from the new root after one.
+``tb_fn_spec_parallel_window_park`` counts its parks inside the controller
+too, as those that find the window's read still waiting for the port, and
+fails when a run meant to place one has none.
 ``make coverage`` over the whole list has not been run to its end.
 
 Formal proofs

@@ -12,8 +12,30 @@ module tb_fn_spec_parallel;
     ScenarioParallel,
     ScenarioFaults,
     ScenarioSwitch,
-    ScenarioChanges
+    ScenarioChanges,
+    ScenarioWindowPark
   } scenario_e;
+
+  // Runs of the window park scenario, in turn, and the steps of each
+  typedef enum {
+    ParkWindowFault,
+    ParkRecover,
+    ParkPortBusy,
+    ParkAbortRace
+  } park_case_e;
+
+  typedef enum {
+    PhaseWait,
+    PhaseFailing,
+    PhaseFaulted,
+    PhaseArming,
+    PhaseHeld,
+    PhaseRace,
+    PhaseParkedHeld,
+    PhaseParked,
+    PhaseLoaded,
+    PhaseSwitched
+  } park_phase_e;
 
   `include "spec_tb_harness.svh"
 
@@ -207,6 +229,36 @@ module tb_fn_spec_parallel;
   int stat_switches, stat_races;
   int stat_dropped_switches = 0;
 
+  // Window park scenario. A run of the first case fails every history read from its program load
+  // on, with the floor at zero or past entry 8, so the window's third failed read faults the
+  // draft, which the abort then parks. A run of the second case holds the history port on a
+  // commit write across the load, so the window's first read still waits when an abort with no
+  // retry parks the draft. From the fault or the park to the end of the run no history read may
+  // go out, and the next run must switch programs again. With +park_race the parking runs are of
+  // a third case instead. Their reads fail as in the first, but the draft is aborted for another
+  // cause at the load's start, so the window goes on reading during the abort, and the squash done
+  // that parks the draft comes in the cycle in which its third failed read comes back.
+  bit park_race;
+  park_case_e p_case;
+  park_phase_e p_phase;
+  int p_load_lt;
+  int p_errors;
+  int p_fault_at;
+  int p_release_at;
+  int p_park_lt;
+  int p_commits;
+  int p_reads;
+  bit p_read_seen;
+  bit p_waiting_seen;
+  bit h_expect_fault;
+  int h_expect_deadline;
+  fault_t h_expect;
+  int stat_window_faults = 0;
+  int stat_window_parks = 0;
+  int stat_waiting_parks = 0;
+  int stat_race_parks = 0;
+  int stat_recovered_switches = 0;
+
   // Statistics
   int stat_runs, stat_verifies, stat_squashes, stat_squash_merged, stat_squash_dropped;
   int stat_reject_first, stat_faults, stat_parks, stat_continued, stat_draft_ahead;
@@ -399,6 +451,7 @@ module tb_fn_spec_parallel;
           m_floor = int'(step.floor);
           m_v = m_floor;
           stat_switches++;
+          if (p_phase == PhaseLoaded) p_phase = PhaseSwitched;
         end else if (!w_race) begin
           // The load completed while this launch waited: it runs the new program with the old
           // floor, and the controller must ignore it and move the floor afterwards
@@ -510,6 +563,7 @@ module tb_fn_spec_parallel;
     if (pc_stop) m_stopping = 1'b1;
     pc_valid = 1'b0;
     stat_commits++;
+    if (p_phase == PhaseParked) p_commits++;
     if (trace)
       $display(
           "%0d commit Lt %0d -> %0d a %0d k %0d par %0d cut %0d",
@@ -619,6 +673,11 @@ module tb_fn_spec_parallel;
     end else begin
       for (int lane = 0; lane < 8; lane++)
       h_rsp.data[lane] = lane < count ? memory[(index+lane)&ring_mask()] : $urandom;
+      if (p_case inside {ParkWindowFault, ParkAbortRace} && p_phase != PhaseWait) begin
+        h_rsp.error = 1'b1;
+        h_rsp.error_addr = request.addr;
+      end
+      if (p_phase == PhaseLoaded) p_reads++;
     end
   endfunction
 
@@ -672,8 +731,33 @@ module tb_fn_spec_parallel;
       default: fault_rate = 0;
     endcase
     if (scenario == ScenarioChanges) run_cfg.mode = spec_mode_e'($urandom_range(2, 1));
+    if (scenario == ScenarioWindowPark) configure_park();
     seed_history();
     if (scenario == ScenarioParallel) model_expect();
+  endfunction
+
+  // A parked run goes on long enough for the floor to move well past the park, so it has no EOS
+  // and runs its target steps quickly. It drafts without error in the first case, because a
+  // squash done would clear the window's count of failed reads.
+  function automatic void configure_park();
+    case (run_index % 4)
+      0: p_case = park_race ? ParkAbortRace : ParkWindowFault;
+      2: p_case = park_race ? ParkAbortRace : ParkPortBusy;
+      default: p_case = ParkRecover;
+    endcase
+    run_cfg.eos_enable = 1'b0;
+    if (p_case == ParkRecover) begin
+      run_cfg.max_tokens = $urandom_range(120, 60);
+    end else begin
+      run_cfg.max_tokens = $urandom_range(260, 200);
+      cap_log2 = 4'd6;
+      target_delay = $urandom_range(30, 0);
+      draft_delay = $urandom_range(30, 0);
+    end
+    if (p_case inside {ParkWindowFault, ParkAbortRace}) accept_percent = 100;
+    p_load_lt = p_case != ParkRecover && $urandom_range(1, 0) ?
+        window_of() + $urandom_range(40, 8) : 0;
+    w_load_at = -1;
   endfunction
 
   function automatic void model_start();
@@ -705,6 +789,15 @@ module tb_fn_spec_parallel;
     merge_at = 0;
     parallel_seen = -100;
     run_cycles = 0;
+    p_phase = PhaseWait;
+    p_errors = 0;
+    p_fault_at = -1;
+    p_release_at = -1;
+    p_commits = 0;
+    p_reads = 0;
+    p_read_seen = 1'b0;
+    p_waiting_seen = 1'b0;
+    h_expect_fault = 1'b0;
     stat_runs++;
   endfunction
 
@@ -735,19 +828,134 @@ module tb_fn_spec_parallel;
              x_squashes
              ));
     end
+    if (scenario == ScenarioWindowPark) check_park_run();
     m_active = 1'b0;
   endfunction
+
+  function automatic void check_park_run();
+    case (p_case)
+      ParkRecover: begin
+        if (p_phase != PhaseSwitched) fail("no program switch in the run after a park");
+        else if (p_reads == 0) fail("the window read nothing ahead of the switch");
+        else stat_recovered_switches++;
+      end
+      default: begin
+        if (p_phase != PhaseParked) begin
+          fail($sformatf("%s run ended in %s", p_case.name(), p_phase.name()));
+        end else if (p_commits < 100 || m_lt - p_park_lt < 100) begin
+          fail($sformatf(
+               "only %0d commits and %0d entries after the park", p_commits, m_lt - p_park_lt));
+        end
+        if (p_case == ParkPortBusy && !p_waiting_seen)
+          fail("coverage: no window read waiting when the draft parked");
+        if (p_case == ParkWindowFault) stat_window_parks++;
+        if (p_case == ParkPortBusy && p_waiting_seen) stat_waiting_parks++;
+        if (p_case == ParkAbortRace) stat_race_parks++;
+      end
+    endcase
+  endfunction
+
+  // The window's fault, answered by the fault unit's abort in the next cycle, and the reads that
+  // a faulted or parked draft must not make
+  function automatic void check_park_reads();
+    if (hist_read_fault_valid) begin
+      if (!h_expect_fault) begin
+        fail($sformatf(
+             "history read fault %p in %s of a %s run, which the model does not expect",
+             hist_read_fault,
+             p_phase.name(),
+             p_case.name()
+             ));
+      end else begin
+        if (hist_read_fault !== h_expect)
+          fail($sformatf("history read fault %p, expected %p", hist_read_fault, h_expect));
+        h_expect_fault = 1'b0;
+        p_fault_at = cycle;
+        stat_window_faults++;
+      end
+    end else if (h_expect_fault && cycle > h_expect_deadline) begin
+      fail("no history read fault after the window's third failed read");
+      h_expect_fault = 1'b0;
+    end
+    if (p_phase inside {PhaseFaulted, PhaseParkedHeld, PhaseParked} && hist_req_valid &&
+        !hist_req.write && !p_read_seen) begin
+      fail($sformatf(
+           "history read at entry %0d in %s of a %s run",
+           int'(hist_req.addr - run_cfg.hist_base) >>> 2,
+           p_phase.name(),
+           p_case.name()
+           ));
+      p_read_seen = 1'b1;
+    end
+  endfunction
+
+  // Host steps of the window park scenario. Every load here has a start, so the window reads
+  // from then on, and a load of a parking run completes well after the park. A load that
+  // completed at once could go with a draft launch that waits, and then the window would not
+  // read at all. A read that shows while the port is being held is let through, so only a commit
+  // write waits there.
+  task automatic start_load();
+    load_start <= 1'b1;
+    w_load_at = cycle +
+        (p_case == ParkRecover ? $urandom_range(120, 20) : $urandom_range(300, 150));
+  endtask
+
+  task automatic park_host();
+    case (p_phase)
+      PhaseWait: begin
+        if (m_prompt_done && !m_stopping && !w_pending && w_load_at < 0 && m_lt >= p_load_lt &&
+            stat_verifies > w_verifies + 1 && !m_abort[Draft] && d_timer[Draft] == 0) begin
+          case (p_case)
+            ParkWindowFault: begin
+              start_load();
+              p_phase = PhaseFailing;
+            end
+            ParkAbortRace: begin
+              start_load();
+              p_fault_at = cycle + 1;
+              p_phase = PhaseRace;
+            end
+            ParkRecover: begin
+              start_load();
+              p_phase = PhaseLoaded;
+            end
+            default: p_phase = PhaseArming;
+          endcase
+        end
+      end
+      PhaseArming: begin
+        if (hist_req_valid && hist_req.write && !hist_req_ready) begin
+          start_load();
+          p_fault_at = cycle + $urandom_range(16, 8);
+          p_phase = PhaseHeld;
+        end
+      end
+      PhaseParkedHeld: begin
+        if (parked[Draft] && dut.u_window.request_q) p_waiting_seen = 1'b1;
+        if (cycle >= p_release_at) p_phase = PhaseParked;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic park_hold_port();
+    if (p_phase inside {PhaseHeld, PhaseParkedHeld} ||
+        (p_phase == PhaseArming && !(hist_req_valid && !hist_req.write)))
+      hist_req_ready <= 1'b0;
+  endtask
 
   initial begin
     string name;
     if (!$value$plusargs("runs=%d", runs)) runs = 12;
+    park_race = $test$plusargs("park_race");
     trace = $test$plusargs("trace");
     if (!$value$plusargs("scenario=%s", name)) name = "parallel";
     case (name)
-      "faults":  scenario = ScenarioFaults;
-      "switch":  scenario = ScenarioSwitch;
+      "faults": scenario = ScenarioFaults;
+      "switch": scenario = ScenarioSwitch;
       "changes": scenario = ScenarioChanges;
-      default:   scenario = ScenarioParallel;
+      "window_park": scenario = ScenarioWindowPark;
+      default: scenario = ScenarioParallel;
     endcase
     drive_idle(7);
     m_active = 1'b0;
@@ -806,6 +1014,7 @@ module tb_fn_spec_parallel;
       end
       check_parks();
       check_run_done();
+      check_park_reads();
 
       // Pulses end
       end_pulses();
@@ -851,7 +1060,20 @@ module tb_fn_spec_parallel;
 
       // Faults, and the squash done that ends each abort
       for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        bit park_fault;
+        park_fault = ctx == Draft && p_fault_at == cycle;
         if (d_timer[ctx] != 0) begin
+          // The fault merges into a squash in progress, and waits a cycle for one that ends now
+          if (park_fault && d_timer[ctx] > 1 && !d_fault[ctx]) begin
+            fault_abort[ctx] <= 1'b1;
+            d_fault[ctx] = 1'b1;
+            d_retry[ctx] = 1'b0;
+            m_abort[ctx] = 1'b1;
+            draft_abort_clamp();
+            stat_faults++;
+          end else if (park_fault) begin
+            p_fault_at++;
+          end
           if (scenario == ScenarioFaults && ctx == Draft && !d_fault[ctx] && $urandom_range(
                   7, 0
               ) == 0 && d_timer[ctx] > 1) begin
@@ -871,22 +1093,27 @@ module tb_fn_spec_parallel;
               m_parked[ctx] = 1'b1;
               expect_parked[ctx] = 4;
               stat_parks++;
+              if (ctx == Draft && p_phase inside {PhaseFaulted, PhaseHeld, PhaseRace}) begin
+                p_park_lt = m_lt;
+                p_release_at = cycle + $urandom_range(12, 4);
+                p_phase = p_phase == PhaseHeld ? PhaseParkedHeld : PhaseParked;
+              end
             end else if (ctx == Draft && !d_fault[ctx] && !m_stopping) begin
               restart_from = cycle;
             end
           end
-        end else if (m_active && fault_rate != 0 && !m_parked[ctx] && !m_abort[ctx] &&
-                     ($urandom_range(
+        end else if (m_active && !m_parked[ctx] && !m_abort[ctx] && ((fault_rate != 0 && (
+            $urandom_range(
                 fault_rate, 0
-            ) == 0 || (ctx == Draft && fault_at_commit == cycle))) begin
+            ) == 0 || (ctx == Draft && fault_at_commit == cycle))) || park_fault)) begin
           fault_now[ctx] = 1'b1;
           fault_abort[ctx] <= 1'b1;
           epoch[ctx] <= epoch[ctx] + epoch_t'(1);
           if (cmd_valid && !cmd_ready && s_cmd_owner == ctx) cmd_valid <= 1'b0;
           model_abort(ctx);
-          d_timer[ctx] = $urandom_range(40, 4);
+          d_timer[ctx] = park_fault && p_case == ParkAbortRace ? 400 : $urandom_range(40, 4);
           d_fault[ctx] = 1'b1;
-          d_retry[ctx] = ctx == Target || $urandom_range(9, 0) != 0;
+          d_retry[ctx] = park_fault ? 1'b0 : ctx == Target || $urandom_range(9, 0) != 0;
           stat_faults++;
         end
       end
@@ -902,6 +1129,21 @@ module tb_fn_spec_parallel;
         hist_rsp_valid <= 1'b1;
         hist_rsp <= h_rsp;
         h_busy = 1'b0;
+        // The abort cleared the window's count, so its third failure since then comes back in the
+        // cycle after this answer, and the abort's squash done is moved to that cycle
+        if (!h_rsp.write && p_phase == PhaseRace && m_abort[Draft] && ++p_errors == 3)
+          d_timer[Draft] = 1;
+        if (!h_rsp.write && p_phase == PhaseFailing && ++p_errors == 3) begin
+          p_phase = PhaseFaulted;
+          h_expect_fault = 1'b1;
+          h_expect_deadline = cycle + 6;
+          h_expect = '{
+              ctx: ctx_t'(Draft),
+              epoch: epoch[Draft],
+              cause: FaultAxiSlverr,
+              addr: h_rsp.error_addr
+          };
+        end
         if (h_commit_part && pc_valid) begin
           pc_in_flight -= h_part_count;
           pc_written += h_part_count;
@@ -914,11 +1156,13 @@ module tb_fn_spec_parallel;
       end
 
       drive_ready();
+      park_hold_port();
 
       // Host: program loads of the draft, and RUN_CFG changes while a draft step runs
       if (m_active) begin
         run_cycles++;
         if (run_cfg.mode == ModeParallel) parallel_seen = cycle;
+        if (scenario == ScenarioWindowPark) park_host();
         // A new program only after the draft has caught up with the last one and drafted
         // Most loads complete a while after their start, and some at once
         if (scenario == ScenarioSwitch && !w_pending && w_load_at < 0 && m_prompt_done &&
@@ -979,6 +1223,16 @@ module tb_fn_spec_parallel;
               fail("coverage: no fault met a squash");
             if (scenario == ScenarioSwitch && stat_switches == 0)
               fail("coverage: no program switch");
+            if (scenario == ScenarioWindowPark) begin
+              $display(
+                  "tb_fn_spec_parallel: %0d window faults, %0d parks after one, %0d parks with a window read waiting, %0d at a failed read, %0d switches after a park",
+                  stat_window_faults, stat_window_parks, stat_waiting_parks, stat_race_parks,
+                  stat_recovered_switches);
+              if (park_race ? stat_race_parks == 0 :
+                  stat_window_parks == 0 || stat_waiting_parks == 0)
+                fail("coverage: no park of each case");
+              if (stat_recovered_switches == 0) fail("coverage: no switch after a park");
+            end
             finish_test("tb_fn_spec_parallel");
           end else begin
             start_run();
