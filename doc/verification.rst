@@ -242,7 +242,8 @@ Testbench          Checks
                    every codebook and index beat (``_rate``, ``_sweep``)
 ``tb_fn_spec``     target-only and sequential runs against models of the scheduler, drain
                    and history client (``_big_vocab``, ``_mode_change``, ``_zero_commit``,
-                   ``_planned_read_abort``)
+                   ``_planned_read_abort``, ``_planned_read_park``: a context parked while
+                   its planned read waits behind another access, which then reads nothing)
 ``tb_fn_spec_*``   ``_parallel``: adaptive parallel runs against the run model, squash
                    requests, faults, switches and changes (``_window_park``: a draft parked
                    after its window's third failed read or with a window read waiting for
@@ -1291,8 +1292,9 @@ target's launch and a history window read back to place it.
 The tests aimed at hard cases count the situation they aim at from the ports
 they drive and fail when the count is zero: ``tb_fn_npu_fault_at_abort`` and
 ``tb_fn_sched_squash_fault``, ``tb_fn_spec_zero_commit``,
-``tb_fn_spec_planned_read_abort``, ``tb_fn_npu_depth_zero`` (the refusal of
-depth 0 during a run), ``tb_fn_tensor_limits``, ``tb_fn_rot_held_writes``,
+``tb_fn_spec_planned_read_abort``, ``tb_fn_spec_planned_read_park`` (per
+run), ``tb_fn_npu_depth_zero`` (the refusal of depth 0 during a run),
+``tb_fn_tensor_limits``, ``tb_fn_rot_held_writes``,
 ``tb_fn_npu_rotate_busy``, ``tb_fn_sched_region`` (steps whose region moves
 the window start) and ``tb_fn_vec_region`` (regions with four slots of one
 position). ``tb_fn_spec_tree_withdraw`` counts its case inside the controller,

@@ -19,6 +19,7 @@ module tb_fn_spec;
   bit mode_change;
   bit zero_commit;
   bit planned_read_faults;
+  bit planned_read_parks;
 
   // Token-history reads that fail: 1 every read, 2 the first two issues of every read. A read that
   // fails for the third time in a row must fault its context (cause 10 or 11, the failed burst's
@@ -49,6 +50,16 @@ module tb_fn_spec;
   int stat_zero_commits = 0;
   int stat_planned_read_faults = 0;
   int stat_offered_read_faults = 0;
+
+  // One abort a run with no retry of a context whose planned history read waits behind another
+  // access, and the parks that landed while that access still held the port
+  int run_park_ctx;
+  int run_park_aim;
+  int run_waiting_parks;
+  int plan_age[NumCtx] = '{0, 0};
+  int h_held = 0;
+  int park_serial[NumCtx] = '{-1, -1};
+  int stat_waiting_parks = 0;
 
   // RUN_CFG changes during a run
   typedef enum {
@@ -124,6 +135,44 @@ module tb_fn_spec;
   bit a_round;
   int a_j;
   int a_k;
+
+  // Owners of the history reads, -1 for a write or no known context and -2 for either of them. A
+  // context's read counts as taken from its acceptance to its launch, its abort or an error
+  // answer, so while it is taken a read of the same entry is the other context's. A read cut at
+  // the ring end is followed by its second part from entry 0.
+  bit r_taken[NumCtx] = '{0, 0};
+  int h_serial = 0;
+  int h_read_owner = -1;
+  bit h_read_cut = 1'b0;
+  bit h_second_due = 1'b0;
+  int stat_unowned_reads = 0;
+
+  // Reads after an abort. The controller has one history access in flight at a time, from its
+  // issue to its answer, and the port takes them in that order. A context aborted while the port
+  // was free may have issued its read in the abort's cycle at the latest, and that read is then
+  // the next access the port takes. A context aborted while the port held an access has issued
+  // nothing that the port has not taken, so every later read of it breaks the abort or the park.
+  int a_entry[NumCtx] = '{-1, -1};
+  int a_cycle[NumCtx] = '{0, 0};
+  int p_cycle[NumCtx] = '{0, 0};
+  bit a_read_allowed[NumCtx] = '{0, 0};
+  int stat_reads_after_abort = 0;
+
+  // Matches of a read against both contexts
+  bit r_match[NumCtx];
+  bit r_left[NumCtx];
+  int r_most[NumCtx];
+
+  // A read of an entry that both contexts were due to read, made by either. A second read of
+  // that entry while one of them is aborted is given to the healthy one, until its launch shows
+  // which read was its own.
+  bit pend_active = 1'b0;
+  int pend_index;
+  int pend_second;
+  int pend_second_at;
+  int pend_healthy;
+  int pend_blocked;
+  bit pend_parked;
 
   // Draft KV cache: the input token each position was last written with, or -1 when an aborted
   // step may have left it half written
@@ -306,6 +355,8 @@ module tb_fn_spec;
     end
     m_step_active[ctx] = 1'b1;
     m_step[ctx] = step;
+    resolve_launch(ctx);
+    r_taken[ctx] = 1'b0;
   endfunction
 
   // The argmax a draft step must produce in one lane
@@ -373,6 +424,12 @@ module tb_fn_spec;
   endfunction
 
   function automatic void model_abort(int ctx);
+    int most;
+    if (r_taken[ctx] || !next_read(ctx, a_entry[ctx], most)) a_entry[ctx] = -1;
+    a_cycle[ctx] = cycle;
+    a_read_allowed[ctx] = !h_busy;
+    r_taken[ctx] = 1'b0;
+    if (pend_active && pend_second >= 0 && ctx == pend_healthy) pend_active = 1'b0;
     if (ctx == Draft && m_step_active[ctx]) begin
       for (int lane = 0; lane < int'(m_step[ctx].tokens); lane++) begin
         m_draft_kv[int'(m_step[ctx].position)+lane] = -1;
@@ -409,18 +466,41 @@ module tb_fn_spec;
     return s_phase[ctx] != SchedIdle || $urandom_range(7, 0) == 0;
   endfunction
 
-  // Next plan of an idle context that reads the history, and the entry it reads from
-  function automatic bit planned_read(int ctx, output int entry);
+  // Next history read of an idle context by the run state alone, whatever its abort or park: the
+  // entry it starts from and the most entries it takes
+  function automatic bit next_read(int ctx, output int entry, output int most);
     entry = -1;
-    if (!m_active || m_stopping || m_step_active[ctx] || m_abort[ctx] || m_parked[ctx]) return 1'b0;
+    most  = 0;
+    if (!m_active || m_step_active[ctx]) return 1'b0;
     if (ctx == Target) begin
       if (m_prompt_done || pc_valid) return 1'b0;
       entry = m_lt;
+      most  = prompt_len - m_lt < 8 ? prompt_len - m_lt : 8;
       return 1'b1;
     end
-    if (!sequential_now() || !draft_usable() || m_v >= limit_now()) return 1'b0;
+    if (!sequential_now() || !bank_valid[Draft] || m_v >= limit_now()) return 1'b0;
     entry = m_v;
+    most  = limit_now() - m_v < 8 ? limit_now() - m_v : 8;
     return 1'b1;
+  endfunction
+
+  // Next plan of an idle context that reads the history, and the entry it reads from
+  function automatic bit planned_read(int ctx, output int entry);
+    int most;
+    entry = -1;
+    if (m_stopping || m_abort[ctx] || m_parked[ctx]) return 1'b0;
+    return next_read(ctx, entry, most);
+  endfunction
+
+  // Whether the answer to the other context's read waits for the run's park, while the context
+  // to be parked may still plan a read
+  function automatic bit park_hold();
+    int ctx;
+    ctx = run_park_ctx;
+    if (!planned_read_parks || ctx < 0 || h_held >= 1000 || h_read_owner != NumCtx - 1 - ctx)
+      return 1'b0;
+    if (!m_active || m_stopping || m_abort[ctx] || m_parked[ctx]) return 1'b0;
+    return ctx == Target ? !m_prompt_done : m_step_active[Draft] || m_v < limit_now();
   endfunction
 
   // The context whose planned read the history request is, or -1
@@ -454,6 +534,184 @@ module tb_fn_spec;
   int h_last_end;
   int read_fault_ctx = -1;
 
+  function automatic bit blocked(int ctx);
+    return m_abort[ctx] || m_parked[ctx];
+  endfunction
+
+  // Contexts that may have made a read from ring entry index: a healthy one by the read it would
+  // plan now, an aborted or parked one also by the read it had planned at its abort
+  function automatic void find_matches(int index);
+    int entry;
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      r_match[ctx] = next_read(ctx, entry, r_most[ctx]) && (entry & ring_mask()) == index;
+      if (!r_match[ctx]) r_most[ctx] = 8;
+      r_left[ctx]  = blocked(ctx) && a_entry[ctx] >= 0 && (a_entry[ctx] & ring_mask()) == index;
+      r_match[ctx] = r_match[ctx] || r_left[ctx];
+    end
+  endfunction
+
+  // A launch of a context that either made the first read of the pair or was given the second.
+  // If it was given the second and that read is still out, its own read was the first, so the
+  // second was made by the aborted or parked context.
+  function automatic void resolve_launch(int ctx);
+    if (!pend_active) return;
+    if (pend_second < 0) begin
+      pend_active = 1'b0;
+      return;
+    end
+    if (ctx != pend_healthy) return;
+    pend_active = 1'b0;
+    if (!h_busy || h_serial != pend_second) return;
+    if (pend_parked) begin
+      fail($sformatf(
+           "history read at entry %0d by ctx %0d at cycle %0d, parked at cycle %0d after its abort at cycle %0d",
+           pend_index,
+           pend_blocked,
+           pend_second_at,
+           p_cycle[pend_blocked],
+           a_cycle[pend_blocked]
+           ));
+    end else begin
+      fail($sformatf(
+           "history read at entry %0d by ctx %0d at cycle %0d, after a read of that entry since its abort at cycle %0d",
+           pend_index,
+           pend_blocked,
+           pend_second_at,
+           a_cycle[pend_blocked]
+           ));
+    end
+  endfunction
+
+  function automatic void take_read(int ctx);
+    if (!a_read_allowed[ctx]) r_taken[ctx] = 1'b1;
+  endfunction
+
+  // Owner of a read that both contexts match, -2 for either of them or -1 for neither. A
+  // healthy context with no read taken is free.
+  function automatic int owner_of_two(int index);
+    bit free[NumCtx];
+    for (int ctx = 0; ctx < NumCtx; ctx++) free[ctx] = !blocked(ctx) && !r_taken[ctx];
+
+    // Second read of the pair's entry
+    if (pend_active && pend_second < 0 && index == pend_index) begin
+      if (free[Target] && free[Draft]) begin
+        pend_active = 1'b0;
+        take_read(Target);
+        take_read(Draft);
+        return -2;
+      end
+      for (int ctx = 0; ctx < NumCtx; ctx++) begin
+        int other;
+        other = NumCtx - 1 - ctx;
+        if (free[ctx] && blocked(other) && !a_read_allowed[other]) begin
+          pend_second = h_serial;
+          pend_second_at = cycle;
+          pend_healthy = ctx;
+          pend_blocked = other;
+          pend_parked = m_parked[other];
+          return ctx;
+        end
+      end
+      pend_active = 1'b0;
+    end
+
+    // First read of an entry that a free context and the other, free or just aborted, may
+    // both have made
+    for (int ctx = 0; ctx < NumCtx; ctx++) begin
+      int other;
+      other = NumCtx - 1 - ctx;
+      if (free[ctx] && (free[other] || blocked(other) && a_read_allowed[other])) begin
+        pend_active = 1'b1;
+        pend_index  = index;
+        pend_second = -1;
+        return -2;
+      end
+    end
+
+    for (int ctx = 0; ctx < NumCtx; ctx++) if (free[ctx]) return ctx;
+    for (int ctx = 0; ctx < NumCtx; ctx++) if (blocked(ctx) && a_read_allowed[ctx]) return ctx;
+    for (int ctx = 0; ctx < NumCtx; ctx++) if (r_left[ctx]) return ctx;
+    for (int ctx = 0; ctx < NumCtx; ctx++) if (blocked(ctx)) return ctx;
+    return -1;
+  endfunction
+
+  // The other reading of a read that a healthy context with a read of that entry taken also
+  // matches
+  function automatic string other_reader(int owner);
+    int other;
+    other = NumCtx - 1 - owner;
+    if (!r_match[other] || blocked(other)) return "";
+    return $sformatf(", or a second read of ctx %0d before its launch", other);
+  endfunction
+
+  function automatic void check_read_owner(hist_req_t request, int index, int count);
+    int owner;
+    string alternative;
+    h_serial++;
+    if (request.write) begin
+      h_read_owner = -1;
+      h_read_cut = 1'b0;
+      h_second_due = 1'b0;
+      a_read_allowed = '{0, 0};
+      return;
+    end
+    if (h_second_due && index == 0) begin
+      h_second_due = 1'b0;
+      h_read_cut = 1'b0;
+      a_read_allowed = '{0, 0};
+      return;
+    end
+    h_second_due = 1'b0;
+
+    find_matches(index);
+    if (r_match[Target] != r_match[Draft]) owner = r_match[Target] ? Target : Draft;
+    else if (r_match[Target]) owner = owner_of_two(index);
+    else owner = -1;
+
+    if (owner == -1) begin
+      stat_unowned_reads++;
+    end else if (owner >= 0 && blocked(owner)) begin
+      alternative = other_reader(owner);
+      if (a_read_allowed[owner]) begin
+        stat_reads_after_abort++;
+      end else if (r_match[Target] && r_match[Draft] && blocked(NumCtx - 1 - owner)) begin
+        fail($sformatf(
+             "history read at entry %0d at cycle %0d, with ctx 0 %s since cycle %0d and ctx 1 %s since cycle %0d",
+             index,
+             cycle,
+             m_parked[Target] ? "parked" : "aborted",
+             m_parked[Target] ? p_cycle[Target] : a_cycle[Target],
+             m_parked[Draft] ? "parked" : "aborted",
+             m_parked[Draft] ? p_cycle[Draft] : a_cycle[Draft]
+             ));
+      end else if (m_parked[owner]) begin
+        fail($sformatf(
+             "history read at entry %0d by ctx %0d at cycle %0d, parked at cycle %0d after its abort at cycle %0d%s",
+             index,
+             owner,
+             cycle,
+             p_cycle[owner],
+             a_cycle[owner],
+             alternative
+             ));
+      end else begin
+        fail($sformatf(
+             "history read at entry %0d by ctx %0d at cycle %0d, aborted at cycle %0d while the port was busy%s",
+             index,
+             owner,
+             cycle,
+             a_cycle[owner],
+             alternative
+             ));
+      end
+    end else if (owner >= 0) begin
+      take_read(owner);
+    end
+    h_read_owner = owner;
+    h_read_cut = index + count == ring_mask() + 1 && count < (owner >= 0 ? r_most[owner] : 8);
+    a_read_allowed = '{0, 0};
+  endfunction
+
   function automatic void hist_accept(hist_req_t request);
     int offset, index, count;
     offset = request.addr < run_cfg.hist_base ? -1 : int'(request.addr - run_cfg.hist_base);
@@ -464,10 +722,12 @@ module tb_fn_spec;
       fail($sformatf("history address %0h outside the ring", request.addr));
     if (count < 1 || count > 8) fail($sformatf("history request of %0d entries", count));
     if (index + count > ring_mask() + 1) fail("history request runs past the end of the ring");
+    check_read_owner(request, index, count);
     if (index == 0 && h_last_end == ring_mask() + 1) stat_wraps++;
     h_last_end = index + count;
     h_busy = 1'b1;
     h_timer = $urandom_range(20, 1);
+    h_held = 0;
 
     // One read in eight gets a fault on one context while it is out, which hits the context
     // whose step waits for it half the time
@@ -509,6 +769,14 @@ module tb_fn_spec;
   endfunction
 
   function automatic void hist_respond();
+    if (!h_rsp.write) begin
+      if (h_rsp.error) begin
+        if (h_read_owner >= 0) r_taken[h_read_owner] = 1'b0;
+        if (h_read_owner == -2) r_taken = '{0, 0};
+        pend_active = 1'b0;
+      end
+      h_second_due = h_read_cut && !h_rsp.error;
+    end
     if (!h_commit_part || !pc_valid) return;
     pc_in_flight -= h_part_count;
     if (h_rsp.error) begin
@@ -765,11 +1033,24 @@ module tb_fn_spec;
       run_stop_at = 30000;
       if (run_cfg.max_tokens == 0) run_stop_planned = 1'b1;
     end
-    if (planned_read_faults) begin
+    if (planned_read_faults || planned_read_parks) begin
       // Long prompts and catch-ups keep reads planned often
       prompt_len = $urandom_range(60, 20);
       run_cfg.prompt_len = prompt_len;
       run_cfg.mode = ModeSequential;
+    end
+
+    // Three runs in four park the draft behind the target's read or a commit write, and the
+    // fourth parks the target behind the draft's read. The draft starts off the target's steps
+    // of eight, so their reads never start at one entry and each read has one owner.
+    run_park_ctx = -1;
+    if (planned_read_parks) begin
+      run_park_ctx = run_index % 4 == 3 ? Target : Draft;
+      run_park_aim = run_park_ctx;
+      run_faults = 1'b0;
+      run_stop_planned = 1'b0;
+      kv_seed_len[Target] = 8 * $urandom_range(1, 0);
+      kv_seed_len[Draft] = kv_seed_len[Target] + $urandom_range(7, 1);
     end
     change = ChangeNone;
     change_phase = 0;
@@ -810,6 +1091,9 @@ module tb_fn_spec;
     m_draft_stale = 1'b0;
     m_parked[0] = 1'b0;
     m_parked[1] = 1'b0;
+    r_taken = '{0, 0};
+    pend_active = 1'b0;
+    run_waiting_parks = 0;
     m_draft_faulted = 1'b0;
     m_draft_kv.delete();
     run_cycles = 0;
@@ -820,6 +1104,9 @@ module tb_fn_spec;
   function automatic void check_run_end();
     int first_generated;
     if (!m_stopping) fail("run done without a stop condition");
+    if (planned_read_parks && run_waiting_parks == 0)
+      fail($sformatf(
+           "coverage: no park of ctx %0d while its planned history read waited", run_park_aim));
     if (m_step_active[0] || m_step_active[1] || pc_valid) fail("run done with work in flight");
     if (committed != 32'(m_lt))
       fail($sformatf("COMMITTED %0d at the end, expected %0d", committed, m_lt));
@@ -884,6 +1171,7 @@ module tb_fn_spec;
     if (!$value$plusargs("mode_change=%d", mode_change)) mode_change = 1'b0;
     if (!$value$plusargs("zero_commit=%d", zero_commit)) zero_commit = 1'b0;
     if (!$value$plusargs("planned_read_faults=%d", planned_read_faults)) planned_read_faults = 1'b0;
+    if (!$value$plusargs("planned_read_parks=%d", planned_read_parks)) planned_read_parks = 1'b0;
     if (!$value$plusargs("hist_fail=%d", hist_fail)) hist_fail = 0;
     if (hist_fail != 0) fault_rate = 0;
     if (!$value$plusargs("seed_clamp=%d", seed_clamp)) seed_clamp = 1'b0;
@@ -919,6 +1207,7 @@ module tb_fn_spec;
       bit fault_now[NumCtx];
       int retired;
       int planned_fault;
+      bit park_fault;
 
       // Observe the cycle that just ended
       if (cpl_valid) check_completion('{25, 25});
@@ -1033,6 +1322,23 @@ module tb_fn_spec;
           run_planned_faults++;
         end
       end
+
+      // The run's park of a context whose read waits behind another access. A read planned for a
+      // few cycles has reached the controller's plan, and the port answers the access it holds
+      // only after the squash done.
+      park_fault = 1'b0;
+      if (planned_read_parks) begin
+        int entry;
+        for (int ctx = 0; ctx < NumCtx; ctx++) begin
+          plan_age[ctx] = planned_read(ctx, entry) && !r_taken[ctx] ? plan_age[ctx] + 1 : 0;
+        end
+        if (planned_fault < 0 && run_park_ctx >= 0 && h_busy &&
+            (h_rsp.write || h_read_owner == NumCtx - 1 - run_park_ctx) &&
+            plan_age[run_park_ctx] >= 3 && abort_timer[run_park_ctx] == 0) begin
+          park_fault = $urandom_range(2, 0) == 0;
+          if (park_fault) planned_fault = run_park_ctx;
+        end
+      end
       if (hist_read_fault_valid) begin
         if (hist_fail == 0) begin
           fail("history read fault without a failing history");
@@ -1058,12 +1364,20 @@ module tb_fn_spec;
             squash_done[ctx]   <= 1'b1;
             retry_allowed[ctx] <= abort_retry[ctx];
             m_abort[ctx] = 1'b0;
+            r_taken[ctx] = 1'b0;
+            if (abort_retry[ctx]) pend_active = 1'b0;
             restart_from[ctx] = abort_retry[ctx] && !m_stopping ? cycle : 0;
             if (!abort_retry[ctx]) begin
               m_parked[ctx] = 1'b1;
+              p_cycle[ctx] = cycle;
               expect_parked[ctx] = 4;
               stat_parks++;
+              if (park_serial[ctx] == h_serial && h_busy) begin
+                stat_waiting_parks++;
+                run_waiting_parks++;
+              end
             end
+            park_serial[ctx] = -1;
           end
         end else if (planned_fault == ctx || m_active && run_faults && !m_parked[ctx] &&
                      !m_abort[ctx] && ((read_fault_ctx == ctx && h_busy) || random_fault_due(
@@ -1090,6 +1404,13 @@ module tb_fn_spec;
             abort_retry[ctx] = run_read_faults < 2;
             h_fail_count = 0;
           end
+          if (park_fault && ctx == planned_fault) begin
+            abort_retry[ctx] = 1'b0;
+            abort_timer[ctx] = $urandom_range(8, 4);
+            if (h_timer < abort_timer[ctx] + 3) h_timer = abort_timer[ctx] + $urandom_range(8, 3);
+            park_serial[ctx] = h_serial;
+            run_park_ctx = -1;
+          end
           stat_faults++;
         end
       end
@@ -1109,9 +1430,13 @@ module tb_fn_spec;
       issue_handoff(cmd_valid && !cmd_ready && !cmd_dropped, fault_now);
       cmd_dropped = 1'b0;
 
-      // History responses
+      // History responses. Until the run's park, the answer to a read of the other context waits
+      // up to 1000 cycles, about a target step of the largest vocabulary, for the context to be
+      // parked to plan its own read behind it.
       if (h_busy) begin
-        if (--h_timer == 0) begin
+        if (h_timer == 1 && park_hold()) begin
+          h_held++;
+        end else if (--h_timer == 0) begin
           hist_rsp_valid <= 1'b1;
           hist_rsp <= h_rsp;
           h_busy = 1'b0;
@@ -1182,6 +1507,9 @@ module tb_fn_spec;
                      stat_eos_stops, stat_limit_stops, stat_user_stops, stat_ignored_starts);
             $display("tb_fn_spec: %0d verifies launched in the cycle of a draft abort",
                      stat_verifies_at_draft_abort);
+            $display(
+                "tb_fn_spec: %0d history reads taken just after their context's abort, %0d of no known context",
+                stat_reads_after_abort, stat_unowned_reads);
             // A pulse driven at one edge is seen by the controller in the next cycle, and its
             // launch is seen here one edge after it rises, so one edge is taken off
             $display("tb_fn_spec: fastest relaunch offered %0d cycles after squash done",
@@ -1212,16 +1540,23 @@ module tb_fn_spec;
               if (hist_fail == 2 && stat_recovered_reads == 0)
                 fail("no read answered after two errors");
             end
+            if (planned_read_parks) begin
+              $display(
+                  "tb_fn_spec: %0d parks while a planned history read waited behind another access",
+                  stat_waiting_parks);
+            end
             if (seed_clamp) begin
               $display("tb_fn_spec: %0d first draft steps at PROMPT_LEN - 1 below a longer seed",
                        stat_seed_steps);
               if (stat_seed_steps == 0) fail("coverage: no draft step at PROMPT_LEN - 1");
             end
-            if (!big && !mode_change && hist_fail == 0 && !seed_clamp && restart_best - 1 > 2)
+            if (!big && !mode_change && hist_fail == 0 && !seed_clamp && !planned_read_parks &&
+                restart_best - 1 > 2)
               fail("no relaunch within 2 cycles of squash done");
             // The zero-commit runs end early, so few of them reach the end of the ring
             if (hist_fail == 2 && stat_commits == 0) fail("coverage: no commits");
-            if (hist_fail == 0 && (stat_commits == 0 || (!big && !mode_change && !seed_clamp && (
+            if (hist_fail == 0 && (stat_commits == 0 || (!big && !mode_change && !seed_clamp &&
+                !planned_read_parks && (
                 stat_verifies == 0 || (stat_wraps == 0 && !zero_commit) || stat_faults == 0))))
               fail("coverage: no commits, verifies, ring splits or faults");
             finish_test("tb_fn_spec");
