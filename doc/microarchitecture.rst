@@ -230,10 +230,10 @@ A few structures exist only to meet the clock:
 
 The whole design is synthesized with every unit in it and each unit kept apart
 (``make synth``, slow corner, 2.6 ns, built for 90% of the period). It has
-1,573,336 cells, of them 315,576 registers, and 916,763 um² with the RAM
-macros, and the run peaks at 11.2 GB. The worst slack is -208.6 ps over 145
-failing endpoints (-7,293 ps in total), and the layout estimate of synthesis
-meets the clock with 250 ps to spare.
+1,742,165 cells, of them 345,261 registers, and 940,284 um² with the RAM
+macros, and the run peaks at 12.0 GB. The worst slack is -56.9 ps over 14
+failing endpoints (-156.4 ps in total), and the layout estimate of synthesis
+meets the clock with 205 ps to spare.
 
 .. list-table:: Whole design, ``make synth``, instances kept apart
    :header-rows: 1
@@ -243,85 +243,62 @@ meets the clock with 250 ps to spare.
      - Failing endpoints
      - Worst slack (ps)
    * - ``u_vec``
-     - 337,909
-     - 103
-     - -89.8
+     - 339,666
+     - 6
+     - -56.9
    * - ``u_rot``
-     - 241,890
-     - 26
-     - -134.2
-   * - ``u_spec``
-     - 25,965
-     - 12
-     - -208.6
-   * - ``u_dma``
-     - 99,535
+     - 242,370
      - 4
-     - -31.6
+     - -10.3
+   * - ``u_spec``
+     - 189,914
+     - 4
+     - -1.7
+   * - ``u_dma``
+     - 99,964
+     - 0
+     - 63.8
    * - ``u_tensor``
-     - 516,521
+     - 518,989
      - 0
-     - 179.5
+     - 199.4
    * - ``u_regs``
-     - 42,131
+     - 42,953
      - 0
-     - 264.9
+     - 359.3
    * - ``u_spad``
-     - 174,005
+     - 171,632
      - 0
-     - 443.0
+     - 574.7
    * - ``u_vqdec``
-     - 54,765
+     - 54,614
      - 0
-     - 348.9
+     - 169.9
    * - ``u_sched``, ``u_fault``
-     - 79,157, 1,204
+     - 80,650, 1,157
      - 0
-     - 128.7, 960.1
+     - 259.0, 903.6
 
 The failing endpoints form three groups. In each the logic alone fits the
 period, and nets of high fan-out that layout buffers make up the rest:
 
-* Operand selects of the lane multipliers in the vector unit (lane settings
-  and their decoded select flops) and in the rotation unit's output lanes
-  (``source_q``), each driving 32 operand bits into the partial products of
-  the first multiplier stage, -134 ps worst.
-* The reciprocal and exp stages of the vector lanes and token unit, up to
-  -87 ps.
-* The switch gap of the controller's planner, a 32-bit subtraction from the
-  window floor that synthesis built as a ripple chain behind a net of 173
-  loads (-208.6 ps), and two gather address adders of the DMA (-31.6 ps).
+* Operand selects of the lane multipliers in the vector unit (the SWIGLU
+  select flops of a lane), each driving 32 operand bits into the carry-save
+  registers of the first multiplier stage (-56.9 ps), and an exp and a
+  reciprocal square root stage (up to -4.3 ps).
+* The rotation unit's fifth FWHT stage from its stage count ``k_q``
+  (-10.3 ps).
+* The controller's planner, whose gaps from the committed length
+  (``to_committed_q``, ``root_fits_q``) miss by up to 1.7 ps. The controller
+  laid out alone meets them (``make pnr-fn_spec``).
 
-Two changes closed the paths of the run before: the exp polynomial of the
-lanes is split over more stages, and the register port decodes the bank and
-shadow word of an access as it takes the request. A run with those two
-changes gave -88.5 ps over 9 endpoints, all lane operand selects, and each
-operand mux of a lane then got its own select flop. The later run above
-includes that change and the merges that followed it. The DMA, whose RTL did
-not change between the two runs, went from no failing endpoint to four, so
-the slack before repair moves by a few tens of picoseconds from run to run.
-
-With stochastic sampling, added after release 1.0, the whole design has
-1,704,140 cells, of them 336,902 registers, and 934,054 um², and the
-controller grows to 148,776 cells. The worst slack is -103.6 ps over 17
-endpoints: 15 in the vector lanes (the carry-save registers of the second
-multiplier from its operand select, exp and the reciprocal), one row pointer
-of the tensor engine's weight fetch (-20.6 ps) and one noise product of the
-controller (-2.7 ps). The layout estimate meets the clock with 268 ps to
-spare. A run of the tree before the weight fetch kept only its row pointers
-gave -78.2 ps over 2 endpoints, which shows again how far the slack before
-repair moves between runs.
-
-With tree drafts the whole design has 1,739,191 cells, of them 345,150
-registers, and 939,843 um², and the controller grows to 187,973 cells. The
-worst slack is -81.2 ps over 32 endpoints: 30 in the scheduler and 2 in the
-vector lanes (the reciprocal's delta, -20.0 ps, and a carry-save register of
-the second multiplier, -1.0 ps). The scheduler's paths run from a read
-pointer of a draft queue through the issue select to the storage of the
-target's completion queue, and two of their nets drive 186 and 179 loads
-before repair. The scheduler synthesized alone meets the clock with 206.5 ps
-to spare, and its layout meets these paths ("Layout"). The layout estimate of the whole
-design meets the clock with 275 ps to spare (``make synth``).
+Changes on earlier trees closed worse paths of these groups: the exp
+polynomial of the lanes is split over more stages, the register port decodes
+the bank and shadow word of an access as it takes the request, and each
+operand mux of a lane has its own select flop. The slack before repair moves
+by a few tens of picoseconds from run to run. A run one commit before this
+one, whose RTL differed only in a few gates of the controller, gave -104.2 ps
+over 8 endpoints, all in the vector lanes.
 
 The vector unit's table functions work in fixed point ("Table functions" in
 the vector unit's numerics). Their multipliers are only as wide as the error

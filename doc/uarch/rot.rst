@@ -146,8 +146,9 @@ suggests.
 Area and timing
 ---------------
 
-In the whole design's synthesis (``make synth``) the unit takes 244,409 cells
-and meets the clock with 89 ps to spare. It has 67 register-file macros (58
+In the whole design's synthesis (``make synth``) the unit takes 242,370 cells,
+and four endpoints of its fifth FWHT stage miss the clock by up to 10.3 ps
+before layout repair, which the unit's own layout meets. It has 67 register-file macros (58
 for the block buffer, 9 for the write queue). The order-m stage is the largest
 part, and its 128 adders set the rate of a pass: halving them would halve the
 rate for m of 16 and more, and the 1,792-channel case would then take about

@@ -158,7 +158,7 @@ of the requirements.
 | Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | on their layouts against the insertion budget: `fn_fault` (4 s), `fn_regs` (86 s), `fn_sched` (35 s), `fn_dma` (57 s), `fn_spec` (375 s), `fn_vqdec` (27 s) and `fn_rot` (129 s) proved. `fn_vec` had no answer within 3,000 s and `fn_tensor` none within 1,800 s on earlier layouts, and neither was run on the current ones | `make eq-routed-UNIT` (`EQ_BUDGET=600` for `fn_rot`) |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on this tree, seed 1: `fn_sched` 64,736 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
-| Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1), on the netlist of the last `make synth`, which predates the mends of the walk, the bank hold and the history read faults | `make gatesim-top` (`tb_fn_npu_gates`) |
+| Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,520 cycles to done (RTL 18,520), outputs known over 18,945 cycles (seed 1), on the netlist of `make synth` of this tree | `make gatesim-top` (`tb_fn_npu_gates`) |
 | Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +110.9 ps, 336,175 cells and 54,863 um² with the region softmax, against the tensor engine's 79,165 um² | `make synth-fn_vec` |
 | Softmax over tree regions, four region slots of one position at two rows per cycle | bit-exact | bit-exact to the C model over 204 commands per seed (seeds 1 to 3), and one verify case of 440 values equal to the Python model | `make test` (`tb_fn_vec_region`) |
 | Draft LM head with four ranks per lane, 4,096 channels back to back, first beat to HANDOFF completion | at most 1% more cycles than a greedy one | 4,100 cycles greedy and 4,129 stochastic, one cycle more than the argmax of one rank (0.02%) | `make test` (`tb_fn_spec_race_lm_head`) |
@@ -167,7 +167,7 @@ of the requirements.
 | Verify of a 7-node tree against an 8-token chain verify, same position | within 1% | 7,680 against 7,691 cycles at position 5 (0.14% fewer) | `make test` (`tb_fn_npu_tree_figure_verify`) |
 | Draft steps of a tree of height h | h | 15 draft steps for 3 trees of height 5, and h for every tree of the other tree runs | `make test` (`tb_fn_npu_tree_figure_height`) |
 | Accepted tokens per verify, 7-node tree against 7-node chain, with the coarse VQ draft | tree above chain, both equal to the model | 0.700 (7 over 10 verifies) for the deep tree against 0.333 (4 over 12) for the chain, both equal to the model's counts | `make test` (`tb_fn_npu_tree_figure_accept`) |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -208.6 ps worst over 145 endpoints (vector unit 103, rotation unit 26, controller 12, DMA 4), met by the synthesis estimate of the layout with 250 ps. 1,573,336 cells, 916,763 um² with the RAM macros, 11.2 GB. The better of the two runs after the exp and register port fixes gave -88.5 ps over 9 endpoints, all in the vector lanes, on the tree before the later merges. On this tree, with stochastic sampling: -103.6 ps over 17 endpoints (vector lanes 15, the tensor engine's weight fetch 1, the controller's noise 1), 1,704,140 cells, 934,054 um², 11.5 GB, layout estimate met with 268 ps. A run before the weight fetch change gave -78.2 ps over 2 endpoints. With tree drafts: -81.2 ps over 32 endpoints (scheduler 30, vector lanes 2), 1,739,191 cells, 939,843 um², 12.1 GB, layout estimate met with 275 ps. Not run again after the mends of the walk, the bank hold, the history read faults and the output hold budget | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -56.9 ps worst over 14 endpoints (vector unit 6, rotation unit 4, the controller's planner 4), met by the synthesis estimate of the layout with 205 ps. 1,742,165 cells, 940,284 um² with the RAM macros, 12.0 GB. A run one commit earlier, whose RTL differed only in a few gates of the controller, gave -104.2 ps over 8 endpoints, all in the vector lanes | `make synth` |
 
 ## Known issues
 
@@ -177,7 +177,7 @@ reads.
 
 | Item | Reason |
 |---|---|
-| Whole-design synthesis misses 2.6 ns before layout repair | -81.2 ps over 32 endpoints with tree drafts, -103.6 ps over 17 endpoints with stochastic sampling, and -208.6 ps over 145 endpoints on release 1.0, after two attempts (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector and rotation lanes, a 32-bit ripple chain in the controller's switch gap, and with tree drafts a path of the scheduler from a draft queue's read pointer through two nets of 186 and 179 loads to the target's completion queue, which the scheduler alone meets with 206.5 ps in synthesis and also meets after layout, where a decoder path misses by 9.6 ps instead. The synthesis estimate of the layout, with buffers, meets them (275 ps to spare with tree drafts, 250 ps on release 1.0). Units whose RTL did not change (the DMA) moved by up to 31 ps between runs, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
+| Whole-design synthesis misses 2.6 ns before layout repair | -56.9 ps over 14 endpoints on this tree, after two attempts on earlier trees (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector lanes, the rotation unit's FWHT stage, and the planner's gaps from the committed length, which the controller alone meets after layout. The synthesis estimate of the layout, with buffers, meets them with 205 ps to spare. Two runs on RTL that differed only in a few controller gates gave -56.9 and -104.2 ps, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
 | Slew above the limit in `fn_vqdec` | 8 hold buffers drive slews of up to 482.7 ps against the limit of 320 ps. The timing is computed with those slews, and the sign-off check does not read slew |
 | `fn_spad` not laid out | three attempts failed. The full-size run was stopped in global placement. The reduced top (`syn/fn_spad_reduced`, 80 macros) closed hold once its inputs were timed against the launching side's clock, but global routing overflows by 822,431 tracks: 48 ring banks converge on the four weight lanes' answer selects, nine write buses must reach every TB bank, and 11,439 nets must cross a line between the TB bank groups that has 11,437 tracks. The crossbar's structure has to change before it can route ("Layout" in Scratchpad). Its output insertion of 320 ps is below the about 480 ps at BC that the reduced top's last clock tree reached, so a scratchpad layout must set it again |
 | `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers (in the latest run, on the RTL with the drain's value delay as one register, its search ended at 501 s). The netlist of the same module synthesized alone proves in 26 s, so only the copy in the kept-hierarchy netlist is undecided ("Equivalence" in Verification) |
