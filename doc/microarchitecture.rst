@@ -296,8 +296,8 @@ Changes on earlier trees closed worse paths of these groups: the exp
 polynomial of the lanes is split over more stages, the register port decodes
 the bank and shadow word of an access as it takes the request, and each
 operand mux of a lane has its own select flop. The slack before repair moves
-by a few tens of picoseconds from run to run. A run one commit before this
-one, whose RTL differed only in a few gates of the controller, gave -104.2 ps
+by a few tens of picoseconds from run to run. A run on an earlier commit,
+whose RTL differed only in a few gates of the controller, gave -104.2 ps
 over 8 endpoints, all in the vector lanes.
 
 The vector unit's table functions work in fixed point ("Table functions" in

@@ -167,7 +167,7 @@ of the requirements.
 | Verify of a 7-node tree against an 8-token chain verify, same position | within 1% | 7,680 against 7,691 cycles at position 5 (0.14% fewer) | `make test` (`tb_fn_npu_tree_figure_verify`) |
 | Draft steps of a tree of height h | h | 15 draft steps for 3 trees of height 5, and h for every tree of the other tree runs | `make test` (`tb_fn_npu_tree_figure_height`) |
 | Accepted tokens per verify, 7-node tree against 7-node chain, with the coarse VQ draft | tree above chain, both equal to the model | 0.700 (7 over 10 verifies) for the deep tree against 0.333 (4 over 12) for the chain, both equal to the model's counts | `make test` (`tb_fn_npu_tree_figure_accept`) |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -56.9 ps worst over 14 endpoints (vector unit 6, rotation unit 4, the controller's planner 4), met by the synthesis estimate of the layout with 205 ps. 1,742,165 cells, 940,284 um² with the RAM macros, 12.0 GB. A run one commit earlier, whose RTL differed only in a few gates of the controller, gave -104.2 ps over 8 endpoints, all in the vector lanes | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -56.9 ps worst over 14 endpoints (vector unit 6, rotation unit 4, the controller's planner 4), met by the synthesis estimate of the layout with 205 ps. 1,742,165 cells, 940,284 um² with the RAM macros, 12.0 GB. A run on an earlier commit whose RTL differed only in a few gates of the controller gave -104.2 ps over 8 endpoints, all in the vector lanes | `make synth` |
 
 ## Known issues
 
