@@ -551,13 +551,13 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 65.2, 83.7
      - not recorded
    * - ``fn_spec``
-     - 256.0, 1,085.0
-     - 120.0, 21.0
-     - 163.8
-     - 297,494
-     - 35,370
-     - 128, 214
-     - 4 with synthesis
+     - 305.1, 1,074.6
+     - 91.9, 30.0
+     - 155.6
+     - 295,268 (92,344)
+     - 35,267
+     - 130, 218
+     - 4.1 with synthesis
    * - ``fn_vqdec``
      - 568.6, 1,195.3
      - 112.2, 18.3
@@ -602,7 +602,7 @@ Hold buffers are the cells that hold repair added, counted in the routed
 netlist where the run's records give them. Run times are those of the target on the shared machine, with
 synthesis where the table says so. The routed netlists of ``fn_regs`` (86 s),
 ``fn_fault`` (4 s), ``fn_sched`` (35 s), ``fn_dma`` (57 s), ``fn_spec``
-(375 s), ``fn_vqdec`` (27 s) and ``fn_rot`` (129 s) are proved equal to the
+(580 s), ``fn_vqdec`` (27 s) and ``fn_rot`` (129 s) are proved equal to the
 RTL (``make eq-routed-UNIT``, ``EQ_BUDGET=600`` for ``fn_rot``), and those of
 ``fn_vec`` and ``fn_tensor`` were not run. In the ``fn_vqdec`` layout 8 hold buffers drive slews of up to
 482.7 ps, over the limit of 320 ps, and the timing above is computed with

@@ -145,7 +145,7 @@ of the requirements.
 | Acceptance at the controller against the exact coupling probability | within three standard deviations | 0.71539 over 34,349 trials against 0.71685 (0.6 standard deviations) | `make test` (`tb_fn_spec_stoch_accept`) |
 | Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget, with hold repaired to 60 ps in hand and 20 ps of setup kept in hand: setup slack 42.6 ps (WC) and 557.1 ps (BC), hold slack 93.8 ps (WC) and 5.4 ps (BC), 0 DRC faults, earliest clock arrival at BC 102.0 ps (L_out 135 ps), 183,028 cells, 43,021 um². Without the setup margin the hold buffers left a decoder to fetch path 9.6 ps short at WC | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 256.0 ps (WC) and 1,085.0 ps (BC), hold slack 120.0 ps (WC) and 21.0 ps (BC), 0 DRC faults, earliest clock arrival at BC 163.8 ps (L_out 185 ps), 297,494 cells, 35,370 um², with hold repaired to 60 ps in hand (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
+| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met on this tree against the output hold budget, and passes `scripts/layout_report.py --signoff`: setup slack 305.1 ps (WC) and 1,074.6 ps (BC), hold slack 91.9 ps (WC) and 30.0 ps (BC), 0 DRC faults, earliest clock arrival at BC 155.6 ps (L_in 30 ps, L_out 185 ps), 295,268 cells of which 92,344 hold buffers, 35,267 um², with hold repaired to 60 ps in hand past the flow's buffer cap, 4.1 minutes with synthesis (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 386.9 ps (WC) and 700.8 ps (BC), hold slack 119.8 ps (WC) and 13.9 ps (BC), 0 DRC faults, earliest clock arrival at BC 125.8 ps (L_out 155 ps), 117,702 cells, 14,179 um², with hold repaired to 60 ps in hand past the flow's buffer cap | `make pnr-fn_regs` |
 | Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 241.5 ps (WC) and 622.8 ps (BC), hold slack 65.5 ps (WC) and 11.8 ps (BC), 0 DRC faults, earliest clock arrival at BC 37.9 ps (L_out 65 ps), 2,389 cells, 272 um² | `make pnr-fn_fault` |
 | Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 190 ps): setup slack 568.6 ps (WC) and 1,195.3 ps (BC), hold slack 112.2 ps (WC) and 18.3 ps (BC), 0 DRC faults, earliest clock arrival at BC 157.8 ps, 131,991 cells of which 59,668 hold buffers, 30,408 um², 3 minutes | `make pnr-fn_vqdec` |
@@ -154,8 +154,8 @@ of the requirements.
 | Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 230 ps): setup slack 295.1 ps (WC) and 648.6 ps (BC), hold slack 106.7 ps (WC) and 28.3 ps (BC), 0 DRC faults, earliest clock arrival at BC 171.8 ps, 467,859 cells of which 180,078 hold buffers, 73,686 um², at 35% core utilization, 9 minutes. At 40% an earlier run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
 | Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 300 ps) at 45% core utilization: setup slack 89.0 ps (WC) and 888.8 ps (BC), hold slack 58.8 ps (WC) and 12.4 ps (BC), 0 DRC faults, earliest clock arrival at BC 265.5 ps, 963,175 cells of which 380,659 hold buffers, 115,874 um², with the drain RAMs placed by script, 14 minutes | `make pnr-fn_tensor` |
 | Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault` (4 s), `fn_regs` (70 s), `fn_sched` (32 s), `fn_dma` (47 s) and `fn_spec` (395 s) proved on this tree, `fn_vqdec` and `fn_spad` proved on earlier runs. Part by part: `fn_dma` (4 proofs, 49 s with its synthesis) proved in every part on this tree, `fn_vqdec` (6) and `fn_rot` (75) in every part on earlier runs, `fn_vec` in all 53 with the region softmax (168 s of proofs, 4 minutes with its synthesis), `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | on their layouts against the insertion budget: `fn_fault` (4 s), `fn_regs` (86 s), `fn_sched` (35 s), `fn_dma` (57 s), `fn_spec` (375 s), `fn_vqdec` (27 s) and `fn_rot` (129 s) proved. `fn_vec` had no answer within 3,000 s and `fn_tensor` none within 1,800 s on earlier layouts, and neither was run on the current ones | `make eq-routed-UNIT` (`EQ_BUDGET=600` for `fn_rot`) |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault` (4 s), `fn_regs` (70 s), `fn_sched` (32 s), `fn_dma` (47 s) and `fn_spec` (567 s, beside a test run on the machine) proved on this tree, `fn_vqdec` and `fn_spad` proved on earlier runs. Part by part: `fn_dma` (4 proofs, 49 s with its synthesis) proved in every part on this tree, `fn_vqdec` (6) and `fn_rot` (75) in every part on earlier runs, `fn_vec` in all 53 with the region softmax (168 s of proofs, 4 minutes with its synthesis), `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | on their layouts against the insertion budget: `fn_fault` (4 s), `fn_regs` (86 s), `fn_sched` (35 s), `fn_dma` (57 s), `fn_spec` (580 s, beside a test run on the machine), `fn_vqdec` (27 s) and `fn_rot` (129 s) proved. `fn_vec` had no answer within 3,000 s and `fn_tensor` none within 1,800 s on earlier layouts, and neither was run on the current ones | `make eq-routed-UNIT` (`EQ_BUDGET=600` for `fn_rot`) |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on this tree, seed 1: `fn_sched` 64,736 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,759 cycles to done (RTL 18,758), outputs known over 19,184 cycles (seed 1), on the netlist of the last `make synth`, which predates the mends of the walk, the bank hold and the history read faults | `make gatesim-top` (`tb_fn_npu_gates`) |
