@@ -194,7 +194,7 @@ reads.
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator has stopped `tb_fn_dma` with an internal fault and run on far slower, so the run could pass its time-out. It did not recur in about 300 runs under heavy load, CPU quotas and each part of the testbench alone, so the case could not be reduced and the testbench is unchanged (Team tools, `tools/README.rst`) |
 | Restart after a draft load that starts while the token-history port is busy | no test places it. If the history window's first read waits at the load's start for an access that outlasts the load by more than one read latency, the switch's catch-up after a squash can still wait for that read ("Program switch" in Speculation controller) |
 | Token-history bursts name context 0 | the controller's history client carries no context, so every token-history burst names context 0 in its ID, the draft's reads included. The interface specification does not say which context a history burst names. The controller itself assigns history read faults to their reader |
-| `tb_fn_spec` fails on some seeds outside the list | with 4% of history reads failing at random, seeds 6, 26 and 37 of `tb_fn_spec` and `tb_fn_spec_planned_read_abort` meet three failures in a row on one read, which the controller rightly faults, and the testbench, which expects no history read fault in these runs, fails. The listed seeds do not meet it |
+| `tb_fn_spec` fails on some seeds outside the list | with history reads failing at random, seed 26 of `tb_fn_spec` and seeds 6 and 37 of `tb_fn_spec_planned_read_abort` meet three failures in a row on one read, which the controller rightly faults, and the testbench, which expects no history read fault in these runs, fails. The listed seeds do not meet it |
 
 ## Building and testing
 
