@@ -2361,6 +2361,21 @@ module tb_fn_npu_abort;
     end
   endtask
 
+  // The draft's fault at its park: a valid cause 10, and the epoch one past the fault's
+  task automatic check_park_fault(logic [31:0] info, int epoch, string what);
+    if (!info[31] || info[3:0] != CauseSlverr) begin
+      fail($sformatf("%s: FAULT_INFO 1 0x%08h, expected a valid cause 10", what, info));
+    end
+    if (epoch != (int'(info[15:8]) + 1) % 256) begin
+      fail($sformatf(
+           "%s: parked draft at epoch %0d, expected one past the fault's epoch %0d",
+           what,
+           epoch,
+           info[15:8]
+           ));
+    end
+  endtask
+
   // Release of a park by the next START, from a stopped run
   task automatic check_park_released(string what);
     int state;
@@ -2445,17 +2460,7 @@ module tb_fn_npu_abort;
         "%0d: %s: parked %0d cycles after the arm at GENERATED %0d, FAULT_INFO 0x%08h, FAULT_ADDR 0x%010h, %0d failed history reads since the arm",
         cycle, what, parked_at - armed_at, generated, info, fault_addr, history_reads(
         armed_at, 1'b1));
-    if (!info[31] || info[3:0] != CauseSlverr) begin
-      fail($sformatf("%s: FAULT_INFO 1 0x%08h, expected a valid cause 10", what, info));
-    end
-    if (epoch != (int'(info[15:8]) + 1) % 256) begin
-      fail($sformatf(
-           "%s: parked draft at epoch %0d, expected one past the fault's epoch %0d",
-           what,
-           epoch,
-           info[15:8]
-           ));
-    end
+    check_park_fault(info, epoch, what);
     failed  = 0;
     matched = 1'b0;
     foreach (read_log[i]) begin
@@ -2579,17 +2584,7 @@ module tb_fn_npu_abort;
     $display(
         "%0d: %s: parked %0d cycles after the arm at GENERATED %0d, FAULT_INFO 0x%08h, %0d history reads since the arm",
         cycle, what, parked_at - armed_at, generated, info, history_reads(armed_at, 1'b0));
-    if (!info[31] || info[3:0] != CauseSlverr) begin
-      fail($sformatf("%s: FAULT_INFO 1 0x%08h, expected a valid cause 10", what, info));
-    end
-    if (epoch != (int'(info[15:8]) + 1) % 256) begin
-      fail($sformatf(
-           "%s: parked draft at epoch %0d, expected one past the fault's epoch %0d",
-           what,
-           epoch,
-           info[15:8]
-           ));
-    end
+    check_park_fault(info, epoch, what);
     check_fault_addr(1, src_addr(1, 0), what);
     check_irq_bits((32'h1 << IrqFault1) | (32'h1 << IrqParked1), 32'h1E, what);
 
