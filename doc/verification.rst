@@ -1249,23 +1249,23 @@ at ``-O0`` and each of their testbenches adds a build of 10 to 17 minutes.
 the speculative testbench, so the CI run reports them as outside its tests
 (``COVERAGE_CI_OUTSIDE``).
 
-.. table:: Coverage per unit (``make coverage-ci``, 87 runs)
+.. table:: Coverage per unit (``make coverage-ci``, 89 runs)
 
    ======  ====================  ====================
    Unit    Lines                 Branches
    ======  ====================  ====================
    common  415/431 (96.3%)       127/130 (97.7%)
-   dma     1,149/1,161 (99.0%)   334/341 (97.9%)
-   fault   97/97 (100.0%)        18/18 (100.0%)
+   dma     1,159/1,175 (98.6%)   336/345 (97.4%)
+   fault   97/97 (100.0%)        20/20 (100.0%)
    regs    515/522 (98.7%)       236/238 (99.2%)
    rot     527/527 (100.0%)      219/220 (99.5%)
    sched   850/861 (98.7%)       247/255 (96.9%)
    spad    67/67 (100.0%)        22/22 (100.0%)
-   spec    1,402/1,406 (99.7%)   420/422 (99.5%)
+   spec    1,468/1,473 (99.7%)   453/456 (99.3%)
    tensor  729/729 (100.0%)      217/217 (100.0%)
    vec     1,026/1,029 (99.7%)   357/360 (99.2%)
    vqdec   601/607 (99.0%)       235/241 (97.5%)
-   Total   7,378/7,437 (99.2%)   2,432/2,464 (98.7%)
+   Total   7,454/7,518 (99.1%)   2,469/2,504 (98.6%)
    ======  ====================  ====================
 
 What the subset leaves unreached falls into two groups:
@@ -1284,7 +1284,7 @@ of the scale product leave one stage between them, and an elaboration check
 stops the build if they change. The draft depth of zero in ``fn_spec_draft``,
 which the register port refuses, is no longer handled, and an assertion checks
 that it never arrives. A commit that withdraws the level-0 step of a tree
-whose history read has not gone out (``fn_spec_ctx``, lines 180 and 181) needs
+whose history read has not gone out (the withdrawal in ``fn_spec_ctx``) needs
 a target-only step, run while the draft was down, to commit just as the
 recovered draft starts its tree. ``tb_fn_spec_tree_withdraw`` holds the
 target's launch and a history window read back to place it.

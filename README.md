@@ -131,10 +131,10 @@ of the requirements.
 | KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
-| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.9% of branches over the 87 runs of the CI subset (total 99.1% and 98.5%), and every test plan cover point of the subset is hit | `make coverage-ci` |
+| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.9% of branches over the 89 runs of the CI subset (total 99.1% and 98.6%), and every test plan cover point of the subset is hit | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 112 rows: 93 killed, 17 proved equivalent, 2 waived, none open. 11 of them (M118 to M128) are in the tree logic (9 killed, 2 proved), 11 (M105 to M115) in the sampling logic | `make mutants-ci` |
-| CI run from a clean clone with an empty HOME | under 60 minutes on this machine | 34 minutes on this tree before its last coverage waiver was moved: lint 32 s, model tests 84 s, 359 test runs 1,036 s, elab 1 s, proofs 64 s, mutants 269 s, biased noise 30 s, coverage 423 s, which failed there on a waiver whose line had moved and passed when run again alone after the fix (`make coverage-ci`, 99.1% of lines and 98.5% of branches); 35 minutes 9 seconds on the merge of tree drafts (release 1.0: 27 minutes 46 seconds) | `.ci/run` (`make ci`) |
+| CI run from a clean clone with an empty HOME | under 60 minutes on this machine | 41 minutes 41 seconds on commit 7767219 of this tree, while a layout and two equivalence proofs of the controller shared the machine: lint 56 s, model tests 127 s, 372 test runs 1,412 s, elab 1 s, proofs 75 s, mutants 332 s, biased noise 31 s, coverage 459 s. After it only document figures and one shared check of the two window park tests changed, and those tests passed again (4 of 4 runs); 35 minutes 9 seconds on the merge of tree drafts (release 1.0: 27 minutes 46 seconds) | `.ci/run` (`make ci`) |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
 | Restart after a rejection just after a draft program load, adaptive parallel mode, the load completing 5, 77 and 154 cycles before the squash request | within 100 cycles of the last write response | 14 cycles by LAST_RESTART, equal to the testbench's own count, in each placement, and the restarted draft's first read 20 cycles after the last write response (seeds 1 to 3) | `make test` (`tb_fn_npu_load_restart`) |
 | Faults that meet a squash, counted per context | SQUASH_FAULTS equals the faults dropped | 32 failing draft reads over 2 squashes per seed counted for the draft, 0 for the target, both 0 after PERF_CTRL clear (seeds 1 to 3) | `make test` (`tb_fn_npu_squash_fault`) |
