@@ -289,7 +289,7 @@ module fn_spec_window
   // Checks
   `FN_ASSERT(window_ordered_a, settle_q == '0 |-> low_q <= high_q)
   `FN_ASSERT(window_fits_a, settle_q == '0 |-> high_q - low_q <= pos_t'(DraftSlots))
-  `FN_ASSERT(issued_only_requested_a, read_issued_i |-> read_request_o)
+  `FN_ASSERT(issued_only_requested_a, read_issued_i |-> request_q)
   `FN_ASSERT(done_only_busy_a, read_done_i |-> busy_q && !request_q)
   `FN_ASSERT(read_count_range_a,
              request_q |-> read_count_q >= 4'd1 && read_count_q <= 4'(TokenLanes))
