@@ -944,6 +944,15 @@ module tb_fn_spec_parallel;
       hist_req_ready <= 1'b0;
   endtask
 
+  // A fault of the draft during its squash, which merges into it
+  task automatic merge_draft_fault();
+    fault_abort[Draft] <= 1'b1;
+    d_fault[Draft] = 1'b1;
+    m_abort[Draft] = 1'b1;
+    draft_abort_clamp();
+    stat_faults++;
+  endtask
+
   initial begin
     string name;
     if (!$value$plusargs("runs=%d", runs)) runs = 12;
@@ -1065,12 +1074,8 @@ module tb_fn_spec_parallel;
         if (d_timer[ctx] != 0) begin
           // The fault merges into a squash in progress, and waits a cycle for one that ends now
           if (park_fault && d_timer[ctx] > 1 && !d_fault[ctx]) begin
-            fault_abort[ctx] <= 1'b1;
-            d_fault[ctx] = 1'b1;
+            merge_draft_fault();
             d_retry[ctx] = 1'b0;
-            m_abort[ctx] = 1'b1;
-            draft_abort_clamp();
-            stat_faults++;
           end else if (park_fault) begin
             p_fault_at++;
           end
@@ -1078,12 +1083,8 @@ module tb_fn_spec_parallel;
                   7, 0
               ) == 0 && d_timer[ctx] > 1) begin
             // A fault during the squash merges into it
-            fault_abort[ctx] <= 1'b1;
-            d_fault[ctx] = 1'b1;
-            m_abort[ctx] = 1'b1;
-            draft_abort_clamp();
+            merge_draft_fault();
             stat_squash_merged++;
-            stat_faults++;
           end
           if (--d_timer[ctx] == 0) begin
             squash_done[ctx]   <= 1'b1;
