@@ -738,6 +738,24 @@ module tb_fn_spad_xbar;
   endtask
 
   task automatic final_checks();
+    int read_pairs = 0, write_pairs = 0;
+    int unsigned read_least = '1, write_least = '1;
+    for (int lane = 0; lane < NumSpadLanes; lane++) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (!reaches(lane, bank)) continue;
+        if (WriteLanes[lane]) begin
+          write_pairs++;
+          if (write_seen[lane][bank] < write_least) write_least = write_seen[lane][bank];
+        end else begin
+          read_pairs++;
+          if (read_seen[lane][bank] < read_least) read_least = read_seen[lane][bank];
+        end
+      end
+    end
+    $display("%0d pairs of a read lane and a bank, each read %0d times or more", read_pairs,
+             read_least);
+    $display("%0d pairs of a write lane and a bank, each read back %0d times or more", write_pairs,
+             write_least);
     for (int lane = 0; lane < NumSpadLanes; lane++) begin
       if (taken_count[lane] == 0) fail($sformatf("lane %0d never took a request", lane));
       if (ready_lows[lane] == 0) fail($sformatf("lane %0d was never held off", lane));
