@@ -13,7 +13,7 @@ module tb_fn_spad_xbar;
   localparam int RingBanks = NumBanks - TbBanks;
   localparam int TbRows = TbWords / TbBanks;
   localparam int RingRows = WbHalfWords / WbBanksPerHalf;
-  localparam int SetRows = 8;
+  localparam int SetRows = 14;
   localparam int RoundCycles = 4;
   localparam int SweepRounds = 2 * RingBanks;
   localparam int HistoryDepth = 8;
@@ -692,14 +692,17 @@ module tb_fn_spad_xbar;
       if (RingReadLanes[lane]) ring_position[lane] = ring_count++;
     end
 
-    // Rows: both ends, alternating bits, and random rows of the seed
+    // Rows: both ends, one row per row bit, so that a lost or stuck bit folds two rows of the
+    // set together, and random rows of the seed
     for (int region = 0; region < 2; region++) begin
       int top = region == 0 ? TbRows - 1 : RingRows - 1;
+      int count = 2;
       set_rows[region][0] = 0;
       set_rows[region][1] = top;
-      set_rows[region][2] = 'h155 & top;
-      set_rows[region][3] = 'h2AA & top;
-      for (int i = 4; i < SetRows; i++) begin
+      for (int bit_index = 0; (1 << bit_index) < top; bit_index++) begin
+        set_rows[region][count++] = 1 << bit_index;
+      end
+      for (int i = count; i < SetRows; i++) begin
         bit fresh;
         do begin
           set_rows[region][i] = $urandom_range(top);
