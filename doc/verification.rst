@@ -230,7 +230,9 @@ Testbench          Checks
 ``tb_fn_dma``      moves, history, KV windows and appends, aborts, errors, reset and the
                    weight stream with the scratchpad and the LPDDR model (``_s1``: a full
                    ring, ``_abort_queued``: words queued for the scratchpad at an abort)
-``tb_fn_spad``     the lane protocol, write-to-read order and bank arbitration (below)
+``tb_fn_spad``     the lane protocol, write-to-read order and bank arbitration (below), and
+                   in ``tb_fn_spad_xbar`` every lane against every bank it reaches, at the
+                   ports only, with the grants rebuilt from the answers and reports
 ``tb_fn_tensor``   every weight source, format, group and scale mode against a C model,
                    aborts and a reset in mid-work (``_long``: K = 14,336, ``_limits``:
                    V rows, held scale reads and held WB streams)

@@ -351,6 +351,37 @@ computes each bank's winner from the stage heads every cycle (DMA first in the
 rings, then round robin) and compares it with the grant. On seed 1 it checks
 471,064 reads and 144,410 contended grants.
 
+``dv/spad/tb_fn_spad_xbar.sv`` checks the crossbar at the ports alone, so it
+holds whatever the inner structure of the selects. It first writes 14 rows of
+every bank (both ends, one row for each row bit and rows drawn from the seed).
+Then every lane gets a bank of its own, which moves on every four cycles until
+each lane has met every bank it reaches, and after that all 21 lanes run
+uniform, boundary, hot-word and streaming traffic and three resets in
+mid-traffic. The boundary traffic aims at the banks on either side of each
+group edge (7 and 8, 15 and 16, 23 and 24, 31 and 32, and the edges of the WB
+and KVB halves). Each written word is made from the number of its write, its
+address and its lane, so an error names the write that a wrong bank, row or
+lane, or a stale word, came from.
+
+The testbench knows the grant of every request from its answer (two cycles
+later) or its report (one cycle later). From the grants it rebuilds, three
+cycles behind, the stage of every lane and the heads that ask each bank, and
+it checks the following:
+
+* A bank with a head grants exactly one of them, the DMA write lanes first in
+  the WB and KVB, and in the TB no lane twice while another waits.
+* ``req_ready_o`` is high exactly when the stage holds fewer than two
+  requests, and it is low in reset and in the first cycle after.
+* A lane alone on its bank answers a read three cycles after taking it and
+  reports a write two cycles after.
+* A read returns the last word written before its grant, and never a word
+  older than the last write reported when the read was taken.
+
+At the end every read lane must have read a checked word from every bank it
+reaches (448 pairs) and a word of every write lane must have been read back
+from every bank it reaches (384 pairs). Seed 1 runs 42,493 cycles and checks
+264,250 reads, 19,991 exact latencies and 111,029 contended grants.
+
 The DMA testbench (see :doc:`dma`) runs the scratchpad with real traffic. All
 DMA data passes through it, the ring consumers read the WB and KVB behind the
 DMA writes on the four tensor weight lanes, a checker lane reads back every TB
