@@ -39,20 +39,54 @@ module fn_spec_plan
     output pos_t                   switch_end_o
 );
 
+  localparam int unsigned CountW = 4;
+  localparam int unsigned PartW = 4;
+  localparam int unsigned Parts = PosW / PartW;
+  localparam int unsigned HighW = PosW - CountW;
+
   // Distance from a start to a limit, in steps of up to eight tokens
   typedef struct packed {
     logic ahead;
     logic last;
-    logic [3:0] count;
+    logic [CountW-1:0] count;
   } gap_t;
 
+  // Magnitude compare in four-bit parts, so that no borrow runs the full width
+  function automatic logic later(pos_t limit, pos_t start);
+    logic [Parts-1:0] above, same;
+    logic result;
+    for (int part = 0; part < Parts; part++) begin
+      above[part] = limit[part*PartW+:PartW] > start[part*PartW+:PartW];
+      same[part]  = limit[part*PartW+:PartW] == start[part*PartW+:PartW];
+    end
+    result = above[0];
+    for (int part = 1; part < Parts; part++) begin
+      result = above[part] || same[part] && result;
+    end
+    return result;
+  endfunction
+
+  // Upper is lower plus one exactly when the two differ in a run of low bits and upper holds a
+  // one at the top of that run and zeros below it. This needs no carry chain.
+  function automatic logic one_above(logic [HighW-1:0] upper, logic [HighW-1:0] lower);
+    logic [HighW-1:0] differ, run_top;
+    differ  = upper ^ lower;
+    run_top = differ & ~(differ >> 1);
+    return differ[0] && ((differ >> 1) & ~differ) == '0 && (upper & differ) == run_top;
+  endfunction
+
+  // The gap is short when the high parts are equal, or one apart with a borrow from the low
+  // part, and the low difference is at most eight
   function automatic gap_t gap_of(pos_t limit, pos_t start);
-    logic [32:0] difference;
+    logic [CountW:0] low;
+    logic near;
     gap_t gap;
-    difference = {1'b0, limit} - {1'b0, start};
-    gap.ahead  = !difference[32] && difference[31:0] != '0;
-    gap.last   = difference <= 33'(TokenLanes);
-    gap.count  = gap.last ? difference[3:0] : 4'(TokenLanes);
+    low = {1'b0, limit[CountW-1:0]} - {1'b0, start[CountW-1:0]};
+    near = low[CountW] ? one_above(limit[PosW-1:CountW], start[PosW-1:CountW]) :
+        limit[PosW-1:CountW] == start[PosW-1:CountW];
+    gap.ahead = later(limit, start);
+    gap.last = near && low[CountW-1:0] <= CountW'(TokenLanes);
+    gap.count = gap.last ? low[CountW-1:0] : CountW'(TokenLanes);
     return gap;
   endfunction
 
@@ -64,7 +98,8 @@ module fn_spec_plan
   gap_t to_prompt_end_d, to_prompt_end_q;
   gap_t draft_gap;
   pos_t prompt_full_end_q, catch_up_full_end_q, chain_finish_q;
-  logic [33:0] root_behind_d;
+  logic root_past_d;
+  logic [2:0] root_behind_d;
   logic root_fits_q, root_past_q;
   logic [2:0] root_behind_q;
   pos_t root_finish_q;
@@ -95,9 +130,10 @@ module fn_spec_plan
 
   // The level-0 step of a tree reads from the draft's valid length up to the root, c, or the
   // root alone when a chain was drafted above it
-  assign root_behind_d = {2'b00, run_i.committed} - {2'b00, draft_i.length};
+  assign root_past_d = later(draft_i.length, run_i.committed);
+  assign root_behind_d = run_i.committed[2:0] - draft_i.length[2:0];
 
-  // A subtraction and a compare take most of a cycle, so the gaps and the step ends are
+  // The gaps and the step ends do not fit the cycle together with the plan select, so they are
   // registered. They hold for a plan only while the lengths they came from are unchanged, which
   // costs a plan one cycle after every commit, prompt step, draft retirement and START. The
   // drafts above Lt are never more than 15, so their count needs only the low bits.
@@ -108,9 +144,9 @@ module fn_spec_plan
     prompt_full_end_q <= run_i.committed + pos_t'(TokenLanes);
     catch_up_full_end_q <= draft_i.length + pos_t'(TokenLanes);
     chain_finish_q <= draft_i.length + pos_t'(1);
-    root_past_q <= root_behind_d[33];
-    root_fits_q <= root_behind_d[33] || root_behind_d < 34'(TokenLanes);
-    root_behind_q <= root_behind_d[2:0];
+    root_past_q <= root_past_d;
+    root_fits_q <= root_past_d || to_committed_d.last && to_committed_d.count < CountW'(TokenLanes);
+    root_behind_q <= root_behind_d;
     root_finish_q <= run_i.committed + pos_t'(1);
     ahead_q <= draft_i.length[AheadW-1:0] - run_i.committed[AheadW-1:0];
     seen_prompt_len_q <= prompt_len_i;
