@@ -152,7 +152,7 @@ module fn_rot
   // Pass registers
   logic pass_lower_q;
   logic [1:0] passes_done_q;
-  logic [2:0] k_q;
+  logic [2:0] k_q, k_next;
   logic [5:0] m_q;
   logic [BlockRowW-1:0] rows_q;
   logic [7:0] blocks_left_q;
@@ -301,6 +301,7 @@ module fn_rot
       .rst_ni(rst_ni),
       .clear_i(fwht_clear),
       .k_i(k_q),
+      .k_next_i(k_next),
       .in_valid_i(convert_valid),
       .in_last_i(convert_last),
       .in_i(convert_out),
@@ -550,6 +551,7 @@ module fn_rot
   assign next_lower = passes_done_q[0] || !upper_active_q;
   assign next_pass = next_lower ? cfg_q.lower : cfg_q.upper;
   assign next_exponent = next_lower ? exponent_lower : exponent_upper;
+  assign k_next = state_q == StatePass ? next_pass.k : k_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

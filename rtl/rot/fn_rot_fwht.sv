@@ -12,6 +12,7 @@ module fn_rot_fwht
     input logic rst_ni,
     input logic clear_i,
     input logic [2:0] k_i,
+    input logic [2:0] k_next_i,
 
     input logic      in_valid_i,
     input logic      in_last_i,
@@ -28,9 +29,23 @@ module fn_rot_fwht
 
   typedef logic [CountW-1:0] count_t;
 
+  // Stage phase after a number of advances, each earlier active stage adding its delay line
+  function automatic logic stage_first_half(int unsigned stage, count_t count, logic [2:0] k);
+    count_t entry_offset;
+    count_t position;
+    entry_offset = count_t'(stage);
+    for (int earlier = 1; earlier < Stages - 1; earlier++) begin
+      if (earlier < stage && 3'(earlier) < k) begin
+        entry_offset = entry_offset + count_t'(1 << (earlier - 1));
+      end
+    end
+    position = count - entry_offset;
+    return !position[stage-1];
+  endfunction
+
   // Advance and flush
   logic advance;
-  count_t advance_count_q;
+  count_t advance_count_q, advance_count_d;
   logic [FlushW-1:0] flush_q;
   logic [FlushW-1:0] flush_length;
 
@@ -38,21 +53,46 @@ module fn_rot_fwht
   assign flush_length = FlushW'(Stages - 2) + (FlushW'(1) << (k_i - 3'd1));
   assign advance = in_valid_i || flush_q != '0;
 
+  always_comb begin
+    advance_count_d = advance_count_q;
+    if (clear_i) begin
+      advance_count_d = '0;
+    end else if (advance) begin
+      advance_count_d = advance_count_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       advance_count_q <= '0;
       flush_q <= '0;
-    end else if (clear_i) begin
-      advance_count_q <= '0;
-      flush_q <= '0;
     end else begin
-      if (advance) begin
-        advance_count_q <= advance_count_q + 1'b1;
-      end
-      if (in_valid_i && in_last_i) begin
+      advance_count_q <= advance_count_d;
+      if (clear_i) begin
+        flush_q <= '0;
+      end else if (in_valid_i && in_last_i) begin
         flush_q <= flush_length;
       end else if (flush_q != '0) begin
         flush_q <= flush_q - 1'b1;
+      end
+    end
+  end
+
+  // A stage takes the first half of each pair while bit stage-1 of its position is clear, the
+  // position counting advances from the stage's first input. The phase and active flags are
+  // registered from the next count and the next order, so the selects of the wide stage adders
+  // start at flops.
+  logic [Stages-1:1] active_q, first_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      // The order resets to 1, where every stage is inactive and in its second half
+      active_q <= '0;
+      first_half_q <= '0;
+    end else begin
+      for (int stage = 1; stage < Stages; stage++) begin
+        active_q[stage] <= 3'(stage) < k_next_i;
+        first_half_q[stage] <= stage_first_half(stage, advance_count_d, k_next_i);
       end
     end
   end
@@ -85,28 +125,13 @@ module fn_rot_fwht
     localparam int unsigned Half = 1 << (stage - 1);
 
     logic active, first_half;
-    count_t entry_offset;
-    /* verilator lint_off UNUSEDSIGNAL */
-    count_t position;
-    /* verilator lint_on UNUSEDSIGNAL */
     fwht_step_t head, result, stored;
     logic head_tag, result_tag, stored_tag;
     fwht_step_t line_q[Half];
     logic [Half-1:0] line_tag_q;
 
-    // Advances between the first input and this stage's input
-    always_comb begin
-      entry_offset = count_t'(stage);
-      for (int earlier = 1; earlier < stage; earlier++) begin
-        if (3'(earlier) < k_i) begin
-          entry_offset = entry_offset + count_t'(1 << (earlier - 1));
-        end
-      end
-    end
-
-    assign active = 3'(stage) < k_i;
-    assign position = advance_count_q - entry_offset;
-    assign first_half = !position[stage-1];
+    assign active = active_q[stage];
+    assign first_half = first_half_q[stage];
     assign head = line_q[Half-1];
     assign head_tag = line_tag_q[Half-1];
 
@@ -178,5 +203,10 @@ module fn_rot_fwht
   `FN_ASSERT(k_in_range_a, in_valid_i |-> k_i inside {[3'd1 : 3'd6]})
   `FN_ASSERT(no_input_while_flushing_a, in_valid_i |-> flush_q == '0)
   `FN_ASSERT_KNOWN(in_valid_known_a, in_valid_i)
+
+  for (genvar stage = 1; stage < Stages; stage++) begin : g_phase_check
+    `FN_ASSERT(active_a, active_q[stage] == (3'(stage) < k_i))
+    `FN_ASSERT(first_half_a, first_half_q[stage] == stage_first_half(stage, advance_count_q, k_i))
+  end
 
 endmodule

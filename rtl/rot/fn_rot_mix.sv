@@ -263,19 +263,31 @@ module fn_rot_mix
       (select_valid_q && select_last_q);
 
   // Accumulate
+  localparam int unsigned LowW = AccW / 2;
+  localparam int unsigned HighW = AccW - LowW;
+
   acc_value_t [WordRows-1:0][Tokens-1:0] acc_q, acc_next, out_q;
+  logic [WordRows-1:0][Tokens-1:0] carry_q, carry_next, out_carry_q;
   logic [5:0] out_rows_q;
   logic [GroupW-1:0] out_group_q;
   logic [BeatW-1:0] out_beat_q;
   logic out_take, out_beat_last;
 
+  // Each sum is kept as two halves, with the carry out of the lower half held in a register and
+  // added into the upper half one term later, so no carry ripples through all 34 bits in a cycle.
+  // A negative term is complemented and takes its sign as the carry in.
   always_comb begin
     for (int row = 0; row < WordRows; row++) begin
       for (int token = 0; token < Tokens; token++) begin
         acc_value_t term;
-        term = AccW'(select_q[row][token]);
-        acc_next[row][token] = select_negate_q[row] ? acc_q[row][token] - term :
-            acc_q[row][token] + term;
+        logic [LowW:0] low;
+        term = AccW'(select_q[row][token]) ^ {AccW{select_negate_q[row]}};
+        low = (LowW + 1)'(acc_q[row][token][LowW-1:0]) + (LowW + 1)'(term[LowW-1:0]) +
+            (LowW + 1)'(select_negate_q[row]);
+        acc_next[row][token][LowW-1:0] = low[LowW-1:0];
+        acc_next[row][token][AccW-1:LowW] = acc_q[row][token][AccW-1:LowW] +
+            term[AccW-1:LowW] + HighW'(carry_q[row][token]);
+        carry_next[row][token] = low[LowW];
       end
     end
   end
@@ -283,12 +295,15 @@ module fn_rot_mix
   // A group's last term leaves the sums zero for the next group
   always_ff @(posedge clk_i) begin
     if (clear_i || start_i || (select_valid_q && select_last_q)) begin
-      acc_q <= '0;
+      acc_q   <= '0;
+      carry_q <= '0;
     end else if (select_valid_q) begin
-      acc_q <= acc_next;
+      acc_q   <= acc_next;
+      carry_q <= carry_next;
     end
     if (select_valid_q && select_last_q) begin
       out_q <= acc_next;
+      out_carry_q <= carry_next;
       out_rows_q <= select_rows_q;
       out_group_q <= select_group_q;
     end
@@ -318,10 +333,17 @@ module fn_rot_mix
     end
   end
 
+  // The last carry of each sum joins its upper half on the way out
   assign out_valid_o = out_full_q;
   always_comb begin
     for (int row = 0; row < StepRows; row++) begin
-      out_o[row] = out_q[StepRows*out_beat_q+row];
+      for (int token = 0; token < Tokens; token++) begin
+        acc_value_t value;
+        value = out_q[StepRows*out_beat_q+row][token];
+        out_o[row][token][LowW-1:0] = value[LowW-1:0];
+        out_o[row][token][AccW-1:LowW] = value[AccW-1:LowW] +
+            HighW'(out_carry_q[StepRows*out_beat_q+row][token]);
+      end
     end
   end
   assign out_row_o = BlockRowW'({out_group_q, 4'd0}) + BlockRowW'({out_beat_q, 1'b0});
