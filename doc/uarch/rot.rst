@@ -67,7 +67,9 @@ sums at once and stores the differences, and those leave while the next group's
 first half is stored. Stages at or above k pass their input through, so one
 array serves k = 1 to 6. Every stage has its own output register, and a
 stage knows its place in the group from a count of pipeline advances since the
-block started. The pipeline advances only with input, so a stall anywhere
+block started. Its half of the group and whether it is active are registered a
+cycle ahead, from the next count and the next k, so the selects in front of the
+stage adders come straight from flip-flops. The pipeline advances only with input, so a stall anywhere
 upstream freezes it, and after a block's last step it advances 4 + 2^(k-1)
 more times to flush the delay lines.
 
@@ -83,7 +85,11 @@ sixteen rows of eight tokens and written to the block buffer, 128 words of
 row as the signed sum over the m runs a of the rows at the same place in run
 a. A group of sixteen output rows reads one buffer word per run, so it takes m
 cycles with 128 adders of 34 bits, and then moves to an output buffer that
-leaves two rows per cycle while the next group accumulates. When k is below 4
+leaves two rows per cycle while the next group accumulates. Each sum is kept in
+two halves of 17 bits. The carry out of the lower half is registered and enters
+the upper half with the next term, and the last such carry is added as the row
+leaves the output buffer, so no carry runs through all 34 bits in one cycle. A
+term with a negative sign is complemented and takes the sign as its carry in. When k is below 4
 a run is shorter than a word, and a group packs 16 / 2^k output runs: every
 run a is read once from its place in the word and added into all of them, each
 row with the sign of its own run.
@@ -146,9 +152,11 @@ suggests.
 Area and timing
 ---------------
 
-In the whole design's synthesis (``make synth``) the unit takes 242,370 cells,
-and four endpoints of its fifth FWHT stage miss the clock by up to 10.3 ps
-before layout repair, which the unit's own layout meets. It has 67 register-file macros (58
+In the whole design's synthesis (``make synth``) the unit's latest paths ran
+from k through the half selects of the fifth FWHT stage into its adders, and
+from the sign of an order-m term through all 34 bits of its sum. Both selects
+now start at registers, and an order-m carry crosses 17 bits at most, so
+neither family is near the clock in the unit's own synthesis. It has 67 register-file macros (58
 for the block buffer, 9 for the write queue). The order-m stage is the largest
 part, and its 128 adders set the rate of a pass: halving them would halve the
 rate for m of 16 and more, and the 1,792-channel case would then take about
@@ -188,7 +196,7 @@ activity. The worst setup endpoint at WC is the completion output
 ``cpl_valid_o``, and the worst hold endpoint at BC is a scratchpad read output
 (``spad_rd_o``). The earliest clock arrival at a sink is 171.8 ps at BC,
 inside 30 to 230 ps. The layout took 9 minutes and 5.3 GB at most. Synthesized
-alone (``make synth-fn_rot``), the unit has 245,217 cells and 86.8 ps of slack
+alone (``make synth-fn_rot``), the unit has 238,285 cells and 57.0 ps of slack
 before layout repair.
 
 The routed netlist of this layout is proved equal to the RTL (``make
