@@ -356,8 +356,10 @@ EQ_PARTS_fn_dma := fn_dma_hist fn_dma_rd fn_dma_wr
 EQ_HINTS_fn_dma := fn_dma_wr
 EQ_PARTS_fn_rot := fn_rot_convert fn_rot_fwht fn_rot_mix fn_rot_post fn_rot_track fn_vec_qscale fn_vec_rcp \
   fn_fp32_mul fn_fp16_to_fp32 fn_fp32_to_fp16 fn_fp32_to_int8 fn_int32_to_fp32
+EQ_HINTS_fn_rot := fn_vec_rcp
 EQ_PARTS_fn_vec := fn_vec_ctrl fn_vec_feed fn_vec_lane fn_vec_token fn_vec_output fn_vec_transpose fn_vec_exp \
   fn_vec_rcp fn_vec_rsqrt fn_vec_qscale fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_fp32_to_fp16 fn_fp32_to_int8
+EQ_HINTS_fn_vec := fn_vec_rcp
 EQ_PARTS_fn_tensor := fn_tensor_wfetch fn_tensor_afetch fn_tensor_scales fn_tensor_issue fn_tensor_array \
   fn_tensor_mac fn_tensor_drain fn_fp32_mul fn_fp32_add fn_fp16_to_fp32 fn_int32_to_fp32
 EQ_HINTS_fn_tensor := fn_tensor_wfetch
