@@ -155,8 +155,6 @@ module fn_vec
         .b2_i(operand[lane].b2),
         .side_i(operand[lane].side),
         .mask_i(mask[lane] && func == VecSoftmax),
-        .late_g_i(operand[lane].late_g),
-        .late_u_i(operand[lane].late_u),
         .token_rcp_valid_i(token_rcp_valid && Half == 0),
         .token_rcp_i(token_rcp_value[Token]),
         .rcp_valid_o(rcp_valid[lane]),

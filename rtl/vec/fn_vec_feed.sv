@@ -256,6 +256,7 @@ module fn_vec_feed
   // Operand stage
   logic operand_valid_q;
   fp32_t [Lanes-1:0] a1_q, b1_q, a2_q, b2_q, side_q;
+  logic [Lanes-1:0][63:0] delay_out;
   logic [1:0][RowW:0] row_q;
   word_t gamma_q, gamma_word;
   word_t [ReadLanes-1:0] lane_data;
@@ -327,8 +328,15 @@ module fn_vec_feed
             end
           end
           VecRequant, VecScale: b1_q[lane] <= ops.imm;
+          VecToFp32: a1_q[lane] <= FpPosZero;
           default: ;
         endcase
+      end
+    end
+    if (func == VecSwiglu) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        b1_q[lane]   <= delay_out[lane][63:32];
+        side_q[lane] <= delay_out[lane][31:0];
       end
     end
   end
@@ -360,17 +368,22 @@ module fn_vec_feed
   assign mask_o = mask_q;
   assign partial_o = partial_q;
 
-  // FP16 inputs of TOFP32, converted alongside the operand stage
+  // FP16 inputs of TOFP32, converted alongside the operand stage. Other functions convert
+  // zero, and TOFP32 loads zero into a1, so the lanes take the OR of the two with no select.
   fp32_t [Lanes-1:0] converted;
+  fp16_t [Lanes-1:0] convert_in;
 
   /* verilator lint_off PINCONNECTEMPTY */
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_convert
+    assign convert_in[lane] = (func == VecToFp32) ?
+        read_data[0][(lane/Tokens)*128+(lane%Tokens)*16+:16] : '0;
+
     fn_fp16_to_fp32 u_convert (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(read_pop && func == VecToFp32),
         .used_i(token_used_i[lane%Tokens]),
-        .value_i(read_data[0][(lane/Tokens)*128+(lane%Tokens)*16+:16]),
+        .value_i(convert_in[lane]),
         .valid_o(),
         .result_o(converted[lane])
     );
@@ -378,28 +391,17 @@ module fn_vec_feed
 
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The converted operand is selected by a registered flag, so the function decode stays off the
-  // first multiplier's operand. The function is fixed long before the first operand arrives.
-  logic use_converted_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      use_converted_q <= 1'b0;
-    end else begin
-      use_converted_q <= func == VecToFp32;
-    end
-  end
-
   // SWIGLU keeps g and u in a RAM until the reciprocal is done. The read pointer runs as a
   // register of its own, a fixed distance behind the write pointer, because both drive the
-  // address pins of every macro of the RAM.
+  // address pins of every macro of the RAM. It reads a cycle ahead, and g and u then wait in
+  // b1 and side, which SWIGLU does not use otherwise, so the lanes need no select for them.
   logic [DelayAddressW-1:0] delay_write_q, delay_read_q;
-  logic [Lanes-1:0][63:0] delay_in, delay_out;
+  logic [Lanes-1:0][63:0] delay_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       delay_write_q <= '0;
-      delay_read_q  <= '0 - DelayAddressW'(SwigluRcpDelay - 1);
+      delay_read_q  <= '0 - DelayAddressW'(SwigluRcpDelay - 2);
     end else begin
       delay_write_q <= delay_write_q + 1'b1;
       delay_read_q  <= delay_read_q + 1'b1;
@@ -432,20 +434,18 @@ module fn_vec_feed
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       operand_o[lane] = '{
-          a1: use_converted_q ? converted[lane] : a1_q[lane],
+          a1: converted[lane] | a1_q[lane],
           b1: b1_q[lane],
           a2: a2_q[lane],
           b2: b2_q[lane],
-          side: side_q[lane],
-          late_g: delay_out[lane][63:32],
-          late_u: delay_out[lane][31:0]
+          side: side_q[lane]
       };
     end
   end
 
   // Checks
-  `FN_ASSERT(converted_select_settled_a, operand_valid_q |-> use_converted_q == (func == VecToFp32))
-  `FN_ASSERT(delay_distance_a, delay_write_q - delay_read_q == DelayAddressW'(SwigluRcpDelay - 1))
+  `FN_ASSERT(converted_alone_a, operand_valid_q && func != VecToFp32 |-> converted == '0)
+  `FN_ASSERT(delay_distance_a, delay_write_q - delay_read_q == DelayAddressW'(SwigluRcpDelay - 2))
   `FN_ASSERT(reserve_bound_a, reserved_q <= queue_free_i)
   `FN_ASSERT(take_only_valid_a, read_pop |-> read_valid)
 

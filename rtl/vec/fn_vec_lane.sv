@@ -19,8 +19,6 @@ module fn_vec_lane
     input  fp32_t             b2_i,
     input  fp32_t             side_i,
     input  logic              mask_i,
-    input  fp32_t             late_g_i,
-    input  fp32_t             late_u_i,
     input  logic              token_rcp_valid_i,
     input  fp32_t             token_rcp_i,
     output logic              rcp_valid_o,
@@ -58,27 +56,34 @@ module fn_vec_lane
   assign mul_first_b = cfg_q.tap inside {TapAdd, TapExp};
 
   // Operand selects of the multipliers, decoded as the settings are registered. Each select
-  // drives 32 operand bits straight into the first partial products, so every operand mux gets
-  // its own flop to keep the decode and the fan-out tree out of that stage.
-  (* keep *)logic [2:0] swiglu_select_q;
-  (* keep *)logic [1:0] first_b_select_q;
+  // drives its operand bits straight into the first partial products, so every byte of every
+  // operand mux gets its own flop to keep the decode and the fan-out tree out of that stage.
+  // SWIGLU's late g and u need no select here, because the feed loads them into b1 and side.
+  localparam int unsigned Bytes = FP32_WIDTH / 8;
+
+  (* keep *)logic [Bytes-1:0] rcp_select_q;
+  (* keep *)logic [Bytes-1:0] a2_select_q;
+  (* keep *)logic [Bytes-1:0] b2_select_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      swiglu_select_q  <= '0;
-      first_b_select_q <= '0;
+      rcp_select_q <= '0;
+      a2_select_q  <= '0;
+      b2_select_q  <= '0;
     end else begin
-      swiglu_select_q  <= {3{cfg_i.tap == TapMulE}};
-      first_b_select_q <= {2{cfg_i.tap inside {TapAdd, TapExp}}};
+      rcp_select_q <= {Bytes{cfg_i.tap == TapMulE}};
+      a2_select_q  <= {Bytes{cfg_i.tap inside {TapAdd, TapExp}}};
+      b2_select_q  <= {Bytes{cfg_i.tap inside {TapAdd, TapExp}}};
     end
   end
 
   // First multiplier: x times a factor, or the reciprocal times g in SWIGLU
   logic mul_a_valid;
-  fp32_t mul_a, mul_a_in_a, mul_a_in_b;
+  fp32_t mul_a, mul_a_in_a;
 
-  assign mul_a_in_a = swiglu_select_q[0] ? rcp_o : a1_i;
-  assign mul_a_in_b = swiglu_select_q[1] ? late_g_i : b1_i;
+  for (genvar index = 0; index < Bytes; index++) begin : g_mul_a_byte
+    assign mul_a_in_a[8*index+:8] = rcp_select_q[index] ? rcp_o[8*index+:8] : a1_i[8*index+:8];
+  end
 
   fn_fp32_mul u_mul_a (
       .clk_i(clk_i),
@@ -86,14 +91,14 @@ module fn_vec_lane
       .valid_i(swiglu ? rcp_valid_o : valid_i),
       .used_i(used_i),
       .a_i(mul_a_in_a),
-      .b_i(mul_a_in_b),
+      .b_i(b1_i),
       .valid_o(mul_a_valid),
       .result_o(mul_a)
   );
 
   // Second multiplier: beside the first for the adder, or after it for (x r) gamma and (g s) u
   logic mul_b_valid;
-  fp32_t mul_b, mul_b_in_a, mul_b_in_b, side_delayed, u_delayed;
+  fp32_t mul_b, mul_b_in_a, mul_b_in_b, side_delayed;
 
   fn_vec_delay #(
       .WIDTH(32),
@@ -104,17 +109,11 @@ module fn_vec_lane
       .data_o(side_delayed)
   );
 
-  fn_vec_delay #(
-      .WIDTH(32),
-      .DEPTH(M)
-  ) u_u_delay (
-      .clk_i (clk_i),
-      .data_i(late_u_i),
-      .data_o(u_delayed)
-  );
-
-  assign mul_b_in_a = first_b_select_q[0] ? a2_i : mul_a;
-  assign mul_b_in_b = first_b_select_q[1] ? b2_i : (swiglu_select_q[2] ? u_delayed : side_delayed);
+  for (genvar index = 0; index < Bytes; index++) begin : g_mul_b_byte
+    assign mul_b_in_a[8*index+:8] = a2_select_q[index] ? a2_i[8*index+:8] : mul_a[8*index+:8];
+    assign mul_b_in_b[8*index+:8] =
+        b2_select_q[index] ? b2_i[8*index+:8] : side_delayed[8*index+:8];
+  end
 
   fn_fp32_mul u_mul_b (
       .clk_i(clk_i),
@@ -248,8 +247,9 @@ module fn_vec_lane
 
   `FN_ASSERT_KNOWN(valid_known_a, valid_i)
   `FN_ASSERT(settings_settled_a, (valid_i || token_rcp_valid_i) |-> cfg_i == cfg_q)
-  `FN_ASSERT(select_copies_a,
-             swiglu_select_q == {3{swiglu}} && first_b_select_q == {2{mul_first_b}})
+  `FN_ASSERT(rcp_select_copies_a, rcp_select_q == {Bytes{swiglu}})
+  `FN_ASSERT(mul_b_select_copies_a,
+             a2_select_q == {Bytes{mul_first_b}} && b2_select_q == {Bytes{mul_first_b}})
   `FN_ASSERT(token_rcp_idle_a, token_rcp_valid_i |-> !(add_valid && swiglu))
   `FN_ASSERT(mul_pair_a, mul_first_b && mul_b_valid |-> mul_a_valid)
 

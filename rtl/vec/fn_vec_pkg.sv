@@ -175,8 +175,6 @@ package fn_vec_pkg;
     fp32_t a2;
     fp32_t b2;
     fp32_t side;
-    fp32_t late_g;
-    fp32_t late_u;
   } operand_t;
 
 endpackage
