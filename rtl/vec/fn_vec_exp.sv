@@ -35,9 +35,7 @@ module fn_vec_exp
   localparam int unsigned UcW = UW - 14;  // U >> 14
   localparam int unsigned UcC3W = UcW + 5;  // (U >> 14) C3
   localparam int unsigned C1W = 25;
-  localparam int unsigned C1SplitW = 15;  // C1 is multiplied in two halves of five set bits each
-  localparam int unsigned C1HighW = UW + C1W - C1SplitW;
-  localparam int unsigned C1LowW = UW + C1SplitW;
+  localparam int unsigned C1ProductW = UW + 26;
   localparam int unsigned PSplitW = 12;  // (Tj >> 9) P is formed in two halves
   localparam int unsigned TpHighW = TW - 9 + PW - PSplitW + 1;
   localparam int unsigned TpLowW = TW - 9 + PSplitW;
@@ -49,6 +47,57 @@ module fn_vec_exp
     SpecialInfinity = 2'd2,
     SpecialZero     = 2'd3
   } special_e;
+
+  typedef logic [C1ProductW-1:0] c1_row_t;
+
+  // Rows of U C1, one for each set bit of C1
+  function automatic int unsigned c1_rows();
+    int unsigned rows;
+    rows = 0;
+    for (int unsigned position = 0; position < C1W; position++) begin
+      rows += int'(EXP_C1[position]);
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned c1_row_shift(int unsigned row);
+    int unsigned seen, found;
+    seen  = 0;
+    found = 0;
+    for (int unsigned position = 0; position < C1W; position++) begin
+      if (EXP_C1[position]) begin
+        if (seen == row) begin
+          found = position;
+        end
+        seen++;
+      end
+    end
+    return found;
+  endfunction
+
+  // Rows left after each level of the carry-save tree: every full group of three becomes two
+  function automatic int unsigned c1_tree_rows(int unsigned level);
+    int unsigned rows;
+    rows = c1_rows();
+    for (int unsigned step = 0; step < level; step++) begin
+      rows = 2 * (rows / 3) + rows % 3;
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned c1_tree_levels();
+    int unsigned levels;
+    levels = 0;
+    while (c1_tree_rows(
+        levels
+    ) > 2) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned C1Rows = c1_rows();
+  localparam int unsigned C1Levels = c1_tree_levels();
 
   logic [ExpLatency-1:0] valid_q;
   special_e special_d;
@@ -104,9 +153,11 @@ module fn_vec_exp
   assign n_d = NW'(v >>> 24);
   assign u_d = {~v[23], v[22:0]};
 
-  // Stage 6: U C1 in two halves, the squares of U >> 8 and U >> 14, and (U >> 14) C3
-  logic signed [C1HighW-1:0] u_c1_high_d, u_c1_high_q;
-  logic signed [C1LowW-1:0] u_c1_low_d, u_c1_low_q;
+  // Stage 6: U C1 as a sum and a carry word, the squares of U >> 8 and U >> 14, and
+  // (U >> 14) C3. The rows of U C1 are only compressed here, and the carries are left to the
+  // add of stage 7, which keeps the long carry chain out of this stage.
+  c1_row_t [C1Levels:0][C1Rows-1:0] c1_tree;
+  c1_row_t c1_sum_q, c1_carry_q;
   logic signed [UsW-1:0] us;
   logic signed [UcW-1:0] uc;
   logic [2*UsW-1:0] us2_d, us2_q;
@@ -116,8 +167,31 @@ module fn_vec_exp
   logic signed [UcC3W-1:0] uc_c3_d, uc_c3_q;
   logic signed [9:0] k_q[5];
 
-  assign u_c1_high_d = u_q * signed'({1'b0, EXP_C1[C1W-1:C1SplitW]});
-  assign u_c1_low_d = u_q * signed'({1'b0, EXP_C1[C1SplitW-1:0]});
+  for (genvar row = 0; row < C1Rows; row++) begin : g_c1_row
+    assign c1_tree[0][row] = {{(C1ProductW - UW) {u_q[UW-1]}}, u_q} << c1_row_shift(row);
+  end
+
+  for (genvar level = 0; level < C1Levels; level++) begin : g_c1_level
+    localparam int unsigned Count = c1_tree_rows(level);
+    localparam int unsigned Groups = Count / 3;
+    localparam int unsigned Next = c1_tree_rows(level + 1);
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      c1_row_t x, y, z;
+      assign x = c1_tree[level][3*group];
+      assign y = c1_tree[level][3*group+1];
+      assign z = c1_tree[level][3*group+2];
+      assign c1_tree[level+1][2*group] = x ^ y ^ z;
+      assign c1_tree[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+    for (genvar row = 3 * Groups; row < Count; row++) begin : g_pass
+      assign c1_tree[level+1][row-Groups] = c1_tree[level][row];
+    end
+    for (genvar row = Next; row < C1Rows; row++) begin : g_unused
+      assign c1_tree[level+1][row] = '0;
+    end
+  end
+
   assign us = u_q[UW-1:8];
   assign uc = u_q[UW-1:14];
   assign us_square = us * us;
@@ -134,7 +208,7 @@ module fn_vec_exp
   logic [PW-1:0] c2_term_d, c2_term_q;
   logic signed [PW-1:0] c3_term_d, c3_term_q;
 
-  assign u_c1 = ((UW + 26)'(u_c1_high_q) <<< C1SplitW) + (UW + 26)'(u_c1_low_q);
+  assign u_c1 = signed'(c1_sum_q + c1_carry_q);
   assign t1_d = T1W'(u_c1 >>> 26);
   assign us2_c2 = us2_q * EXP_C2;
   assign uc3_c3 = signed'({1'b0, uc2_q}) * uc_c3_q;
@@ -201,8 +275,8 @@ module fn_vec_exp
     a_q <= a_d;
     n_q <= n_d;
     u_q <= u_d;
-    u_c1_high_q <= u_c1_high_d;
-    u_c1_low_q <= u_c1_low_d;
+    c1_sum_q <= c1_tree[C1Levels][0];
+    c1_carry_q <= c1_tree[C1Levels][1];
     t1_q <= t1_d;
     us2_q <= us2_d;
     uc2_q <= uc2_d;
