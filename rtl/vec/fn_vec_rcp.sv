@@ -2,7 +2,8 @@
 // cycles ("Table functions" of the vector numerics). A 9-bit table entry R0 about 1/m gives the
 // exact residual D = 2^32 - M R0, the series S = 1 + d + d^2 + d^3 follows from one 16-bit
 // square and one 11 x 10 product, and Y = R0 S is rounded once. Zeros, infinities and NaNs
-// bypass the datapath through a flag.
+// bypass the datapath through a flag. R0 is recoded into radix-4 digits a stage before Y, so
+// the product of stage five starts from registered digit selects.
 
 `include "fn_assert.svh"
 
@@ -24,6 +25,16 @@ module fn_vec_rcp
   localparam int unsigned Q2W = 29;  // Q2 < 2^29
   localparam int unsigned DeltaW = 26;  // S - 2^30, |S - 2^30| < 2^24
   localparam int unsigned YF = 39;
+  localparam int unsigned Digits = R0W / 2 + 1;  // radix-4 digits of R0, the top one never negative
+
+  // One digit of R0 in -2 to 2
+  typedef struct packed {
+    logic negative;
+    logic one;
+    logic two;
+  } digit_t;
+
+  typedef logic [YF:0] y_t;
 
   // Sign, exponent and special case, carried to the rounding
   typedef struct packed {
@@ -84,12 +95,46 @@ module fn_vec_rcp
   assign q3 = q2_high * d_high;
   assign delta_d = DeltaW'(d_q[1] >>> 2) + DeltaW'({1'b0, q2_q}) + DeltaW'(q3 >>> 12);
 
-  // Stage 5: Y = R0 S = R0 2^30 + R0 (S - 2^30)
-  logic [YF:0] y_d, y_q;
-  logic signed [YF:0] r0_delta;
+  // Digits of R0 for stage 5, from the bit pairs of {R0, 0}
+  digit_t [Digits-1:0] digit_d, digit_q;
 
-  assign r0_delta = (YF + 1)'(signed'({1'b0, r0_q[3]}) * delta_q);
-  assign y_d = ((YF + 1)'(r0_q[3]) << 30) + r0_delta;
+  always_comb begin
+    logic [2*Digits:0] padded;
+    padded = (2 * Digits + 1)'({r0_q[2], 1'b0});
+    for (int index = 0; index < Digits; index++) begin
+      logic [2:0] bits;
+      bits = padded[2*index+:3];
+      digit_d[index].negative = bits[2];
+      digit_d[index].one = bits[1] ^ bits[0];
+      digit_d[index].two = (bits == 3'b011) || (bits == 3'b100);
+    end
+  end
+
+  // Stage 5: Y = R0 S = R0 2^30 + R0 (S - 2^30), with one row of +-delta or +-2 delta for each
+  // digit. A negative row is inverted here and takes its 1 in the low word.
+  y_t y_d, y_q;
+  y_t delta_wide, low_word;
+  y_t [Digits-1:0] row;
+
+  always_comb begin
+    delta_wide = y_t'(delta_q);
+    low_word   = y_t'(r0_q[3]) << 30;
+    for (int index = 0; index < Digits; index++) begin
+      y_t magnitude;
+      magnitude = '0;
+      if (digit_q[index].one) begin
+        magnitude = delta_wide;
+      end else if (digit_q[index].two) begin
+        magnitude = delta_wide << 1;
+      end
+      row[index] = (digit_q[index].negative ? ~magnitude : magnitude) << (2 * index);
+      low_word[2*index] = digit_q[index].negative;
+    end
+    y_d = low_word;
+    for (int index = 0; index < Digits; index++) begin
+      y_d = y_d + row[index];
+    end
+  end
 
   // Stage 6: round
   fp32_t result_d, result_q;
@@ -111,6 +156,7 @@ module fn_vec_rcp
     r0_q[1] <= r0_q[0];
     r0_q[2] <= r0_q[1];
     r0_q[3] <= r0_q[2];
+    digit_q <= digit_d;
     q2_q <= (Q2W - 14)'(q2_d >> 14);
     delta_q <= delta_d;
     y_q <= y_d;
