@@ -61,6 +61,16 @@ the operand selects already decoded, so the decode and its fan-out stay off
 the paths into the multipliers. The copies are marked to be kept, because
 synthesis would otherwise merge the equal registers of the sixteen lanes.
 
+The multiplier inputs feed the partial products of their first stage
+directly, so we keep selects off them where we can. Three operand muxes are
+left (the reciprocal or a1, a2 or the first product, b2 or the delayed side
+operand), and each byte of each of them has its own select register, so one
+register drives eight bits. The late g and u of SWIGLU pass no mux in the
+lane, because the feed loads them into b1 and side, which SWIGLU does not use
+otherwise. TOFP32 needs no select either. The feed converts zero for every
+other function and loads zero into a1 for TOFP32, so it hands the lane the OR
+of the converted value and a1.
+
 .. list-table:: Result taps
    :header-rows: 1
 
@@ -114,8 +124,9 @@ splits its wider products in two halves and adds them in the next stage.
    * - 5
      - n and U from one 39-bit add
    * - 6
-     - U times both halves of the 25-bit C1 (five set bits each), the squares
-       of U >> 8 (16 bits) and U >> 14 (10 bits), and (U >> 14) C3
+     - U C1 as a sum and a carry word, from a carry-save tree over one row of U
+       for each of the ten set bits of C1, the squares of U >> 8 (16 bits) and
+       U >> 14 (10 bits), and (U >> 14) C3
    * - 7
      - U C1 as one 50-bit add, us^2 C2, and the cube term as a 20 x 15 product
    * - 8
@@ -127,10 +138,17 @@ splits its wider products in two halves and adds them in the next stage.
    * - 11
      - rounding
 
+Exp leaves the carries of U C1 to the add of stage 7, which has to add two
+words anyway, so stage 6 holds no carry chain for it.
+
 Reciprocal takes D = 2^32 - M R0 from a 24 x 9 product, a 16-bit square,
-an 11 x 10 product and a 9 x 26 product. Reciprocal square root takes R0^2
-(10 x 10), M R0^2 as two 25 x 10 products, a 17-bit square, a 16 x 11 product
-and a 10 x 25 product.
+an 11 x 10 product and a 9 x 26 product. The last one uses R0 as radix-4
+digits (five rows of 0, +-delta or +-2 delta), recoded and registered a stage
+earlier, so the product starts from the digit selects. Reciprocal square root
+reads R0^2 from a second table in its first stage, then takes M R0^2 as two
+25 x 10 products, a 17-bit square and a 16 x 11 product. The stage saved on
+R0^2 goes to the 10 x 25 product, formed as two 5 x 25 halves of R0 and
+added up with R0 2^30 in the next stage.
 
 The tables and constants are ROMs in ``fn_vec_table_pkg.sv``, which
 ``fn_vec_table_gen.py`` writes. Run the script again after any change of the
@@ -139,7 +157,9 @@ table rules and commit both files.
 SWIGLU needs g and u again 22 cycles after the lane entry, when the
 reciprocal is done. We write them into a 128 x 1,024-bit RAM every cycle and
 read them back at a fixed address offset, so the delay costs 16 register file
-macros (8.36 x 33.6 um each) instead of about 1,400 flops per lane.
+macros (8.36 x 33.6 um each) instead of about 1,400 flops per lane. The read
+runs a cycle ahead, and the feed registers g into b1 and u into side, so u
+reaches the second multiplier through the delay line of the side operand.
 
 Masked softmax rows are forced to -inf at the exp input, which gives the +0 of
 the numerics without a separate path. The maximum pass drops masked rows with
