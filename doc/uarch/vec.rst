@@ -105,7 +105,8 @@ in integers and round once at the end (``fn_vec_round``), instead of chaining
 FP32 operators. Exp takes 11 cycles and reciprocal 6, and reciprocal square
 root 8, in the token unit. Each stage holds at most about one 16 x 16 multiply
 or one wide add, which is what fits the period at the slow corner, so exp
-splits its wider products in two halves and adds them in the next stage.
+splits its wider products in two halves, or leaves them as a sum and a carry
+word, and adds them up in the next stage.
 
 .. list-table:: Exp pipeline
    :header-rows: 1
@@ -132,14 +133,19 @@ splits its wider products in two halves and adds them in the next stage.
    * - 8
      - P as the sum of its three terms, and the table entry Tj
    * - 9
-     - (Tj >> 9) P as a 22 x 13 and a 22 x 12 product
+     - Tj 2^20 + (Tj >> 9) P as a sum and a carry word, from a carry-save tree
+       over one row of Tj >> 9 for each of the 25 bits of P and a row of Tj
    * - 10
-     - Y as one 51-bit sum of Tj and both halves
+     - Y as one 51-bit add of the two words
    * - 11
      - rounding
 
 Exp leaves the carries of U C1 to the add of stage 7, which has to add two
-words anyway, so stage 6 holds no carry chain for it.
+words anyway, so stage 6 holds no carry chain for it. Stage 9 works the same
+way for Y, so the product of Tj and P has no carry chain of its own and stage
+10 adds just two words. P is signed, and its sign bit weighs -2^24. We
+subtract that row as the complement of Tj >> 9 and add the 1 of the negation
+as one more row.
 
 Reciprocal takes D = 2^32 - M R0 from a 24 x 9 product, a 16-bit square,
 an 11 x 10 product and a 9 x 26 product. The last one uses R0 as radix-4

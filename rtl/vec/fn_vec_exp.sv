@@ -36,9 +36,7 @@ module fn_vec_exp
   localparam int unsigned UcC3W = UcW + 5;  // (U >> 14) C3
   localparam int unsigned C1W = 25;
   localparam int unsigned C1ProductW = UW + 26;
-  localparam int unsigned PSplitW = 12;  // (Tj >> 9) P is formed in two halves
-  localparam int unsigned TpHighW = TW - 9 + PW - PSplitW + 1;
-  localparam int unsigned TpLowW = TW - 9 + PSplitW;
+  localparam int unsigned TjW = TW - 9;  // Tj >> 9
   localparam int unsigned SumW = YF + 21;
 
   typedef enum logic [1:0] {
@@ -49,6 +47,7 @@ module fn_vec_exp
   } special_e;
 
   typedef logic [C1ProductW-1:0] c1_row_t;
+  typedef logic [SumW-1:0] y_row_t;
 
   // Rows of U C1, one for each set bit of C1
   function automatic int unsigned c1_rows();
@@ -75,21 +74,21 @@ module fn_vec_exp
     return found;
   endfunction
 
-  // Rows left after each level of the carry-save tree: every full group of three becomes two
-  function automatic int unsigned c1_tree_rows(int unsigned level);
-    int unsigned rows;
-    rows = c1_rows();
+  // Rows left after each level of a carry-save tree: every full group of three becomes two
+  function automatic int unsigned tree_rows(int unsigned rows, int unsigned level);
+    int unsigned left;
+    left = rows;
     for (int unsigned step = 0; step < level; step++) begin
-      rows = 2 * (rows / 3) + rows % 3;
+      left = 2 * (left / 3) + left % 3;
     end
-    return rows;
+    return left;
   endfunction
 
-  function automatic int unsigned c1_tree_levels();
+  function automatic int unsigned tree_levels(int unsigned rows);
     int unsigned levels;
     levels = 0;
-    while (c1_tree_rows(
-        levels
+    while (tree_rows(
+        rows, levels
     ) > 2) begin
       levels++;
     end
@@ -97,7 +96,9 @@ module fn_vec_exp
   endfunction
 
   localparam int unsigned C1Rows = c1_rows();
-  localparam int unsigned C1Levels = c1_tree_levels();
+  localparam int unsigned C1Levels = tree_levels(C1Rows);
+  localparam int unsigned TpRows = PW + 2;
+  localparam int unsigned TpLevels = tree_levels(TpRows);
 
   logic [ExpLatency-1:0] valid_q;
   special_e special_d;
@@ -172,9 +173,9 @@ module fn_vec_exp
   end
 
   for (genvar level = 0; level < C1Levels; level++) begin : g_c1_level
-    localparam int unsigned Count = c1_tree_rows(level);
+    localparam int unsigned Count = tree_rows(C1Rows, level);
     localparam int unsigned Groups = Count / 3;
-    localparam int unsigned Next = c1_tree_rows(level + 1);
+    localparam int unsigned Next = tree_rows(C1Rows, level + 1);
 
     for (genvar group = 0; group < Groups; group++) begin : g_group
       c1_row_t x, y, z;
@@ -218,23 +219,53 @@ module fn_vec_exp
   // Stage 8: P = t1 + c2 + c3, and the table entry
   logic signed [PW-1:0] p_d, p_q;
   logic [IndexW-1:0] index_q[2];
-  logic [TW-1:0] tj_q[2];
+  logic [TW-1:0] tj_q;
 
   assign p_d = PW'(t1_q) + c2_term_q + c3_term_q;
 
-  // Stage 9: (Tj >> 9) times both halves of P
-  logic signed [TpHighW-1:0] tp_high_d, tp_high_q;
-  logic [TpLowW-1:0] tp_low_d, tp_low_q;
+  // Stage 9: Tj 2^20 + (Tj >> 9) P as a sum and a carry word, from a carry-save tree over one
+  // row of Tj >> 9 for each bit of P and a row of Tj. The sign bit of P weighs -2^24, so its row
+  // holds the complement of Tj >> 9 and the row after it the +1 of the negation.
+  logic [TjW-1:0] tj_top;
+  y_row_t [TpLevels:0][TpRows-1:0] tp_tree;
+  y_row_t tp_sum_q, tp_carry_q;
 
-  assign tp_high_d = signed'({1'b0, tj_q[0][TW-1:9]}) * signed'(p_q[PW-1:PSplitW]);
-  assign tp_low_d  = tj_q[0][TW-1:9] * p_q[PSplitW-1:0];
+  assign tj_top = tj_q[TW-1:9];
 
-  // Stage 10: Y = Tj + ((Tj >> 9) P >> 20). Both halves are summed at full width, since their
-  // low bits carry into Y.
-  logic [SumW-1:0] y_sum;
+  for (genvar row = 0; row < PW - 1; row++) begin : g_tp_row
+    assign tp_tree[0][row] = p_q[row] ? y_row_t'(tj_top) << row : '0;
+  end
+  assign tp_tree[0][PW-1] = p_q[PW-1] ? ~y_row_t'(tj_top) << (PW - 1) : '0;
+  assign tp_tree[0][PW]   = y_row_t'(p_q[PW-1]) << (PW - 1);
+  assign tp_tree[0][PW+1] = y_row_t'(tj_q) << 20;
+
+  for (genvar level = 0; level < TpLevels; level++) begin : g_tp_level
+    localparam int unsigned Count = tree_rows(TpRows, level);
+    localparam int unsigned Groups = Count / 3;
+    localparam int unsigned Next = tree_rows(TpRows, level + 1);
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      y_row_t x, y, z;
+      assign x = tp_tree[level][3*group];
+      assign y = tp_tree[level][3*group+1];
+      assign z = tp_tree[level][3*group+2];
+      assign tp_tree[level+1][2*group] = x ^ y ^ z;
+      assign tp_tree[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+    for (genvar row = 3 * Groups; row < Count; row++) begin : g_pass
+      assign tp_tree[level+1][row-Groups] = tp_tree[level][row];
+    end
+    for (genvar row = Next; row < TpRows; row++) begin : g_unused
+      assign tp_tree[level+1][row] = '0;
+    end
+  end
+
+  // Stage 10: Y = (sum + carry) >> 20. The words are added at full width, since their low bits
+  // carry into Y.
+  y_row_t y_sum;
   logic [YF:0] y_d, y_q;
 
-  assign y_sum = (SumW'(tj_q[1]) << 20) + (SumW'(tp_high_q) << PSplitW) + SumW'(tp_low_q);
+  assign y_sum = tp_sum_q + tp_carry_q;
   assign y_d   = (YF + 1)'(y_sum >> 20);
 
   // Stage 11: round
@@ -286,14 +317,13 @@ module fn_vec_exp
     p_q <= p_d;
     index_q[0] <= n_q[IndexW-1:0];
     index_q[1] <= index_q[0];
-    tj_q[0] <= EXP_TABLE[index_q[1]];
-    tj_q[1] <= tj_q[0];
+    tj_q <= EXP_TABLE[index_q[1]];
     k_q[0] <= 10'(n_q >>> 6);
     for (int stage = 1; stage < 5; stage++) begin
       k_q[stage] <= k_q[stage-1];
     end
-    tp_high_q <= tp_high_d;
-    tp_low_q <= tp_low_d;
+    tp_sum_q <= tp_tree[TpLevels][0];
+    tp_carry_q <= tp_tree[TpLevels][1];
     y_q <= y_d;
     result_q <= result_d;
     special_q <= {special_q[ExpLatency-3:0], special_d};
