@@ -35,12 +35,8 @@ module fn_vec_exp
   localparam int unsigned UcW = UW - 14;  // U >> 14
   localparam int unsigned UcC3W = UcW + 5;  // (U >> 14) C3
   localparam int unsigned C1W = 25;
-  localparam int unsigned C1SplitW = 15;  // C1 is multiplied in two halves of five set bits each
-  localparam int unsigned C1HighW = UW + C1W - C1SplitW;
-  localparam int unsigned C1LowW = UW + C1SplitW;
-  localparam int unsigned PSplitW = 12;  // (Tj >> 9) P is formed in two halves
-  localparam int unsigned TpHighW = TW - 9 + PW - PSplitW + 1;
-  localparam int unsigned TpLowW = TW - 9 + PSplitW;
+  localparam int unsigned C1ProductW = UW + 26;
+  localparam int unsigned TjW = TW - 9;  // Tj >> 9
   localparam int unsigned SumW = YF + 21;
 
   typedef enum logic [1:0] {
@@ -49,6 +45,60 @@ module fn_vec_exp
     SpecialInfinity = 2'd2,
     SpecialZero     = 2'd3
   } special_e;
+
+  typedef logic [C1ProductW-1:0] c1_row_t;
+  typedef logic [SumW-1:0] y_row_t;
+
+  // Rows of U C1, one for each set bit of C1
+  function automatic int unsigned c1_rows();
+    int unsigned rows;
+    rows = 0;
+    for (int unsigned position = 0; position < C1W; position++) begin
+      rows += int'(EXP_C1[position]);
+    end
+    return rows;
+  endfunction
+
+  function automatic int unsigned c1_row_shift(int unsigned row);
+    int unsigned seen, found;
+    seen  = 0;
+    found = 0;
+    for (int unsigned position = 0; position < C1W; position++) begin
+      if (EXP_C1[position]) begin
+        if (seen == row) begin
+          found = position;
+        end
+        seen++;
+      end
+    end
+    return found;
+  endfunction
+
+  // Rows left after each level of a carry-save tree: every full group of three becomes two
+  function automatic int unsigned tree_rows(int unsigned rows, int unsigned level);
+    int unsigned left;
+    left = rows;
+    for (int unsigned step = 0; step < level; step++) begin
+      left = 2 * (left / 3) + left % 3;
+    end
+    return left;
+  endfunction
+
+  function automatic int unsigned tree_levels(int unsigned rows);
+    int unsigned levels;
+    levels = 0;
+    while (tree_rows(
+        rows, levels
+    ) > 2) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned C1Rows = c1_rows();
+  localparam int unsigned C1Levels = tree_levels(C1Rows);
+  localparam int unsigned TpRows = PW + 2;
+  localparam int unsigned TpLevels = tree_levels(TpRows);
 
   logic [ExpLatency-1:0] valid_q;
   special_e special_d;
@@ -104,9 +154,11 @@ module fn_vec_exp
   assign n_d = NW'(v >>> 24);
   assign u_d = {~v[23], v[22:0]};
 
-  // Stage 6: U C1 in two halves, the squares of U >> 8 and U >> 14, and (U >> 14) C3
-  logic signed [C1HighW-1:0] u_c1_high_d, u_c1_high_q;
-  logic signed [C1LowW-1:0] u_c1_low_d, u_c1_low_q;
+  // Stage 6: U C1 as a sum and a carry word, the squares of U >> 8 and U >> 14, and
+  // (U >> 14) C3. The rows of U C1 are only compressed here, and the carries are left to the
+  // add of stage 7, which keeps the long carry chain out of this stage.
+  c1_row_t [C1Levels:0][C1Rows-1:0] c1_tree;
+  c1_row_t c1_sum_q, c1_carry_q;
   logic signed [UsW-1:0] us;
   logic signed [UcW-1:0] uc;
   logic [2*UsW-1:0] us2_d, us2_q;
@@ -116,8 +168,31 @@ module fn_vec_exp
   logic signed [UcC3W-1:0] uc_c3_d, uc_c3_q;
   logic signed [9:0] k_q[5];
 
-  assign u_c1_high_d = u_q * signed'({1'b0, EXP_C1[C1W-1:C1SplitW]});
-  assign u_c1_low_d = u_q * signed'({1'b0, EXP_C1[C1SplitW-1:0]});
+  for (genvar row = 0; row < C1Rows; row++) begin : g_c1_row
+    assign c1_tree[0][row] = {{(C1ProductW - UW) {u_q[UW-1]}}, u_q} << c1_row_shift(row);
+  end
+
+  for (genvar level = 0; level < C1Levels; level++) begin : g_c1_level
+    localparam int unsigned Count = tree_rows(C1Rows, level);
+    localparam int unsigned Groups = Count / 3;
+    localparam int unsigned Next = tree_rows(C1Rows, level + 1);
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      c1_row_t x, y, z;
+      assign x = c1_tree[level][3*group];
+      assign y = c1_tree[level][3*group+1];
+      assign z = c1_tree[level][3*group+2];
+      assign c1_tree[level+1][2*group] = x ^ y ^ z;
+      assign c1_tree[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+    for (genvar row = 3 * Groups; row < Count; row++) begin : g_pass
+      assign c1_tree[level+1][row-Groups] = c1_tree[level][row];
+    end
+    for (genvar row = Next; row < C1Rows; row++) begin : g_unused
+      assign c1_tree[level+1][row] = '0;
+    end
+  end
+
   assign us = u_q[UW-1:8];
   assign uc = u_q[UW-1:14];
   assign us_square = us * us;
@@ -134,7 +209,7 @@ module fn_vec_exp
   logic [PW-1:0] c2_term_d, c2_term_q;
   logic signed [PW-1:0] c3_term_d, c3_term_q;
 
-  assign u_c1 = ((UW + 26)'(u_c1_high_q) <<< C1SplitW) + (UW + 26)'(u_c1_low_q);
+  assign u_c1 = signed'(c1_sum_q + c1_carry_q);
   assign t1_d = T1W'(u_c1 >>> 26);
   assign us2_c2 = us2_q * EXP_C2;
   assign uc3_c3 = signed'({1'b0, uc2_q}) * uc_c3_q;
@@ -144,23 +219,53 @@ module fn_vec_exp
   // Stage 8: P = t1 + c2 + c3, and the table entry
   logic signed [PW-1:0] p_d, p_q;
   logic [IndexW-1:0] index_q[2];
-  logic [TW-1:0] tj_q[2];
+  logic [TW-1:0] tj_q;
 
   assign p_d = PW'(t1_q) + c2_term_q + c3_term_q;
 
-  // Stage 9: (Tj >> 9) times both halves of P
-  logic signed [TpHighW-1:0] tp_high_d, tp_high_q;
-  logic [TpLowW-1:0] tp_low_d, tp_low_q;
+  // Stage 9: Tj 2^20 + (Tj >> 9) P as a sum and a carry word, from a carry-save tree over one
+  // row of Tj >> 9 for each bit of P and a row of Tj. The sign bit of P weighs -2^24, so its row
+  // holds the complement of Tj >> 9 and the row after it the +1 of the negation.
+  logic [TjW-1:0] tj_top;
+  y_row_t [TpLevels:0][TpRows-1:0] tp_tree;
+  y_row_t tp_sum_q, tp_carry_q;
 
-  assign tp_high_d = signed'({1'b0, tj_q[0][TW-1:9]}) * signed'(p_q[PW-1:PSplitW]);
-  assign tp_low_d  = tj_q[0][TW-1:9] * p_q[PSplitW-1:0];
+  assign tj_top = tj_q[TW-1:9];
 
-  // Stage 10: Y = Tj + ((Tj >> 9) P >> 20). Both halves are summed at full width, since their
-  // low bits carry into Y.
-  logic [SumW-1:0] y_sum;
+  for (genvar row = 0; row < PW - 1; row++) begin : g_tp_row
+    assign tp_tree[0][row] = p_q[row] ? y_row_t'(tj_top) << row : '0;
+  end
+  assign tp_tree[0][PW-1] = p_q[PW-1] ? ~y_row_t'(tj_top) << (PW - 1) : '0;
+  assign tp_tree[0][PW]   = y_row_t'(p_q[PW-1]) << (PW - 1);
+  assign tp_tree[0][PW+1] = y_row_t'(tj_q) << 20;
+
+  for (genvar level = 0; level < TpLevels; level++) begin : g_tp_level
+    localparam int unsigned Count = tree_rows(TpRows, level);
+    localparam int unsigned Groups = Count / 3;
+    localparam int unsigned Next = tree_rows(TpRows, level + 1);
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      y_row_t x, y, z;
+      assign x = tp_tree[level][3*group];
+      assign y = tp_tree[level][3*group+1];
+      assign z = tp_tree[level][3*group+2];
+      assign tp_tree[level+1][2*group] = x ^ y ^ z;
+      assign tp_tree[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+    for (genvar row = 3 * Groups; row < Count; row++) begin : g_pass
+      assign tp_tree[level+1][row-Groups] = tp_tree[level][row];
+    end
+    for (genvar row = Next; row < TpRows; row++) begin : g_unused
+      assign tp_tree[level+1][row] = '0;
+    end
+  end
+
+  // Stage 10: Y = (sum + carry) >> 20. The words are added at full width, since their low bits
+  // carry into Y.
+  y_row_t y_sum;
   logic [YF:0] y_d, y_q;
 
-  assign y_sum = (SumW'(tj_q[1]) << 20) + (SumW'(tp_high_q) << PSplitW) + SumW'(tp_low_q);
+  assign y_sum = tp_sum_q + tp_carry_q;
   assign y_d   = (YF + 1)'(y_sum >> 20);
 
   // Stage 11: round
@@ -201,8 +306,8 @@ module fn_vec_exp
     a_q <= a_d;
     n_q <= n_d;
     u_q <= u_d;
-    u_c1_high_q <= u_c1_high_d;
-    u_c1_low_q <= u_c1_low_d;
+    c1_sum_q <= c1_tree[C1Levels][0];
+    c1_carry_q <= c1_tree[C1Levels][1];
     t1_q <= t1_d;
     us2_q <= us2_d;
     uc2_q <= uc2_d;
@@ -212,14 +317,13 @@ module fn_vec_exp
     p_q <= p_d;
     index_q[0] <= n_q[IndexW-1:0];
     index_q[1] <= index_q[0];
-    tj_q[0] <= EXP_TABLE[index_q[1]];
-    tj_q[1] <= tj_q[0];
+    tj_q <= EXP_TABLE[index_q[1]];
     k_q[0] <= 10'(n_q >>> 6);
     for (int stage = 1; stage < 5; stage++) begin
       k_q[stage] <= k_q[stage-1];
     end
-    tp_high_q <= tp_high_d;
-    tp_low_q <= tp_low_d;
+    tp_sum_q <= tp_tree[TpLevels][0];
+    tp_carry_q <= tp_tree[TpLevels][1];
     y_q <= y_d;
     result_q <= result_d;
     special_q <= {special_q[ExpLatency-3:0], special_d};
