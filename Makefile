@@ -295,19 +295,29 @@ netlist-%: | platform-check
 	  $(MAKE) --no-print-directory synth-$* || { test -f $$netlist && echo "netlist: $* missed timing in synthesis"; }; \
 	fi
 
-# Layout: the stock flow, one run per unit in its own folder, with the router in place of OpenROAD
-PNR_DESIGNS ?= fn_regs fn_spec fn_fault fn_sched fn_dma fn_vqdec fn_rot fn_vec fn_spad fn_tensor
+# Layout: the stock flow, one run per unit in its own folder, with the router in place of OpenROAD.
+# make pnr synthesizes the units one at a time, lays out PNR_JOBS of them at once with
+# PNR_CORES threads each, goes on past a unit that fails, and then fails unless every unit
+# passes sign-off. The largest units come first, so that they do not start last. The scratchpad
+# is laid out through its reduced top.
+PNR_DESIGNS ?= fn_tensor fn_vec fn_rot fn_spad_reduced fn_spec fn_dma fn_sched fn_vqdec fn_regs fn_fault
 PNR_OUT := $(BUILD)/pnr
-PNR_CORES ?= 4
-pnr: $(addprefix pnr-,$(PNR_DESIGNS)) | platform-check
-	$(PYTHON) scripts/layout_report.py --signoff $(addprefix $(PNR_OUT)/,$(PNR_DESIGNS))
+PNR_JOBS ?= 3
+PNR_CORES ?= 2
+pnr: | platform-check
+	@rm -rf $(addprefix $(PNR_OUT)/,$(PNR_DESIGNS))
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix netlist-,$(PNR_DESIGNS)) || status=1; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) --output-sync=target $(addprefix pnr-,$(PNR_DESIGNS)) || status=1; \
+	$(PYTHON) scripts/layout_report.py --signoff $(addprefix $(PNR_OUT)/,$(PNR_DESIGNS)) || status=1; \
+	exit $$status
 
 pnr-%: netlist-% | platform-check
 	@test -f syn/$*/config.mk || { echo "pnr: no syn/$*/config.mk"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*
 	@mkdir -p $(PNR_OUT)/$*
 	@echo "pnr: $* in $(PNR_OUT)/$*, log in $(PNR_OUT)/$*/flow.log"
-	cd $(PNR_OUT)/$* && MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
+	cd $(PNR_OUT)/$* && MAKEFLAGS= /usr/bin/time -v -o time.txt make -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/$*/config.mk) WORK_HOME=$(abspath $(PNR_OUT)/$*) \
 	  OPENROAD_EXE=$(ROUTER_EXE) SYNTH_NETLIST_FILES=$(abspath $(UNIT_SYN_OUT)/$*/$*.v) \
 	  NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1
