@@ -321,7 +321,7 @@ pnr-%: netlist-% | platform-check
 	  DESIGN_CONFIG=$(abspath syn/$*/config.mk) WORK_HOME=$(abspath $(PNR_OUT)/$*) \
 	  OPENROAD_EXE=$(ROUTER_EXE) SYNTH_NETLIST_FILES=$(abspath $(UNIT_SYN_OUT)/$*/$*.v) \
 	  NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1
-	$(PYTHON) scripts/layout_report.py $(PNR_OUT)/$*
+	$(PYTHON) scripts/layout_report.py --signoff $(PNR_OUT)/$*
 
 # Equivalence of each unit's synthesized netlist, and of its routed netlist where
 # layout has written one, with the RTL. Only a proof counts: a difference, no

@@ -30,5 +30,5 @@ export PRE_FINAL_REPORT_TCL = $(LAYOUT_SCRIPTS)/reset_timing.tcl
 # Sign-off figures per corner
 export POST_FINAL_REPORT_TCL = $(LAYOUT_SCRIPTS)/signoff_report.tcl
 
-# Hold repair past the buffer cap, where a unit sets HOLD_BUFFER_PERCENT
+# Hold repair past the buffer cap, where a unit sets HOLD_BUFFER_PERCENT, then slew and load repair
 export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_SCRIPTS)/hold_repair.tcl
