@@ -321,8 +321,18 @@ units at full size. No whole-block layout is made.
 
 Each unit is placed and routed by the stock OpenROAD-flow-scripts flow for
 ASAP7, with the router in place of OpenROAD and the netlist of ``make
-synth-UNIT`` as its input (``make pnr-UNIT``, or ``make pnr`` for the units in
-``PNR_DESIGNS``). The flow runs in ``build/pnr/UNIT``.
+synth-UNIT`` as its input. The flow runs in ``build/pnr/UNIT``, and ``make
+pnr-UNIT`` lays out one unit and fails unless it passes sign-off.
+
+``make pnr`` takes every unit in ``PNR_DESIGNS``, with the scratchpad as its
+reduced top ``fn_spad_reduced``. It removes their old run folders, synthesizes
+the units one after another and then lays out ``PNR_JOBS`` of them at a time
+with ``PNR_CORES`` threads each, the largest units first so that none of them
+starts last. A unit whose synthesis misses timing is still laid out, and a
+unit whose synthesis or layout fails does not stop the others. At the end
+``make pnr`` prints the sign-off table of every unit, with a FAILED line for a
+unit whose run is missing or incomplete, and fails if any unit failed or
+missed sign-off. PNR_JOBS_TEXT
 
 Every unit's ``constraint.sdc`` and the whole design's ``syn/fn_npu.sdc`` give
 one clock, ``clk_i``, at 2,604 ps (384 MHz) with 50 ps of setup and 20 ps of
@@ -464,8 +474,15 @@ therefore repair hold with more in hand (``HOLD_SLACK_MARGIN``: 60 ps in
 and ``fn_vec``, 90 ps in ``fn_tensor``), and ``fn_fault`` needs only the
 flow's own repair. The flow's own repair stops at 20% new buffers, so a hook after
 global routing (``syn/layout/hold_repair.tcl``) repairs hold once more to the
-same margin with the cap that the unit sets in ``HOLD_BUFFER_PERCENT`` and
-places and routes the new buffers. The same estimate error pads input paths
+same margin with the cap that the unit sets in ``HOLD_BUFFER_PERCENT``. The
+flow repairs slew and load only before its hold repair, and hold repair does
+not keep to the library's slew limit. In ``fn_vqdec`` it put ``BUFx2`` cells
+ahead of nets with eight loads, and 8 of them drove slews of up to 482.7 ps
+against the limit of 320 ps at WC. The same hook therefore repairs slew and
+load once more in every unit, with ``SLEW_MARGIN`` and ``CAP_MARGIN`` where a
+unit sets them, and then places and routes the new and resized cells. In
+``fn_vqdec`` it resized 29 cells and added 24 buffers, and hold at BC went
+from 18.3 to 16.1 ps. The same estimate error pads input paths
 beyond need, so a larger margin takes setup from them. In ``fn_sched`` the
 hold buffers left a path from the D2 register of the decoder through an adder
 chain to a base register in fetch 9.6 ps short at WC, so its repair also
@@ -477,11 +494,22 @@ routing takes a few picoseconds from the RAM write data pins.
 
 ``scripts/layout_report.py`` reads the reports of each run and prints the
 worst slack, total negative slack and failing endpoints of setup and hold at
-both corners, the clock insertion and the insertion budget, the cells, area
-and utilization, the router's DRC count and the power at each corner. It
-fails on a missing report or a line it cannot read, and with ``--signoff`` (as
-``make pnr`` calls it) also on a negative slack, a DRC fault or the insertion
-check above. Power is at the flow's default switching activity, not that of a
+both corners, the pins past the library's slew and capacitance limits at each
+corner, the clock insertion and the insertion budget, the cells, area and
+utilization, the router's DRC count, the unrouted nets, the power at each
+corner, and the wall time and peak memory of the flow call. It fails on a
+missing report or a line it cannot read, and with ``--signoff`` (as ``make
+pnr`` and ``make pnr-UNIT`` call it) also on a negative slack, a slew or
+capacitance violation, a DRC fault, an unrouted net or the insertion check
+above.
+
+The sign-off hook of the flow (``syn/layout/signoff_report.tcl``) writes the
+limit checks of each corner twice, the worst pin of each limit and every
+violating pin, and the report script fails a run unless both reports list
+both limits and agree. The flow's metrics give no count of open nets, and its
+own check after detailed routing only stops the run, so the hook counts every
+signal net with two or more pins and no wire, names each one, and adds the
+flow's own verdict on the routed design (``signoff_routing.rpt``). Power is at the flow's default switching activity, not that of a
 test, and the cell count includes tap cells, buffers and the clock tree.
 
 .. list-table:: ``make pnr-UNIT``, routed, 2.6 ns, insertion budget
@@ -581,9 +609,7 @@ synthesis where the table says so. The routed netlists of ``fn_regs`` (86 s),
 ``fn_fault`` (4 s), ``fn_sched`` (35 s), ``fn_dma`` (57 s), ``fn_spec``
 (580 s), ``fn_vqdec`` (27 s) and ``fn_rot`` (129 s) are proved equal to the
 RTL (``make eq-routed-UNIT``, ``EQ_BUDGET=600`` for ``fn_rot``), and those of
-``fn_vec`` and ``fn_tensor`` were not run. In the ``fn_vqdec`` layout 8 hold buffers drive slews of up to
-482.7 ps, over the limit of 320 ps, and the timing above is computed with
-those slews. ``fn_rot`` is placed at 35% core utilization. At 40% a run of
+``fn_vec`` and ``fn_tensor`` were not run. ``fn_rot`` is placed at 35% core utilization. At 40% a run of
 the same logic stopped in global routing with 16,267 tracks over 115%.
 
 ``fn_spad`` has no layout. The full-size run, with 224 macros on a die of

@@ -54,13 +54,14 @@ out against one port budget: 0.30 T on inputs and outputs for setup, and for
 hold a minimum input delay of 0.05 T + L_in (L_in = 30 ps, 250 ps in the
 scratchpad) and a minimum output delay of -(0.05 T + L_out), with L_out set per
 unit, so that every unit holds its outputs for as long as the units it drives
-credit their inputs. The sign-off check of `make pnr` fails a layout whose
-earliest clock arrival at BC lies outside L_in to L_out ("Layout" in
-Microarchitecture). On this tree every unit but the scratchpad is laid out
-against this budget and signed off at 2.6 ns at WC and BC with no DRC fault
-(`fn_regs`, `fn_fault`, `fn_sched`, `fn_dma`, `fn_spec`, `fn_vqdec`, `fn_rot`,
-`fn_vec` and `fn_tensor`). The scratchpad `fn_spad` was not laid out, at full
-size or reduced, and no whole-block layout was made. Every unit's
+credit their inputs. `make pnr` lays out every unit, the scratchpad through
+its reduced top `fn_spad_reduced`, several at a time. It goes on past a unit
+that fails, prints the sign-off table of all of them and fails if any unit
+failed or missed sign-off. A layout misses sign-off with a negative setup or
+hold slack at WC or BC, a pin past the library's slew or capacitance limit at
+either corner, a router DRC fault, an unrouted net, or an earliest clock
+arrival at BC outside L_in to L_out ("Layout" in Microarchitecture). Which layouts were made on this tree is given below. The scratchpad `fn_spad` was not laid out, at full size or
+reduced, and no whole-block layout was made. Every unit's
 synthesized netlist is proved equal to its RTL, whole or part by part, except
 one part of the tensor engine (`fn_tensor_wfetch`), and the proof of `fn_spad`
 at full size was made before the known-value checks gained their lane inputs,
@@ -232,7 +233,7 @@ other targets:
 | `make coverage`, `make coverage-ci` | line and branch coverage and the cover points, over the whole list or the subset of `dv/coverage_ci.list` |
 | `make mutants UNITS="unit ..."`, `make mutants-ci` | the mutants of `dv/mutants.tsv`, deliberate test bugs applied to copies of the RTL |
 | `make synth`, `make synth-UNIT` | synthesis of the whole design or of one unit at the ASAP7 slow corner |
-| `make pnr`, `make pnr-UNIT` | layout of every unit or of one unit, with its sign-off figures |
+| `make pnr`, `make pnr-UNIT` | layout of every unit (`PNR_JOBS` at a time, `PNR_CORES` threads each) or of one unit, with the sign-off table; fails on any unit that failed or missed sign-off |
 | `make eq`, `make eq-UNIT`, `make eq-parts-UNIT`, `make eq-routed-UNIT` | equivalence of the netlists with the RTL |
 | `make eq-mutant-UNIT MUTANT_TREE=DIR` | the unit of a mutated copy of the tree, synthesized and proved equal to this tree's RTL (a mutant's proof) |
 | `make gatesim`, `make gatesim-top` | gate-level simulation of the control units and of a short decode on the whole netlist |
