@@ -64,15 +64,55 @@ if [ -d "$stages" ]; then
 
   # The stages name the macros without defining them, and eqcheck drops every
   # stage it cannot read, so each copy gets the box modules of the reference.
-  # gatesyn compresses the stages of a large design, and text appended to a
-  # gzip file spoils it, so those are unpacked first.
+  # A packed stage is gzip text in a short form, marked by its first line, with
+  # nothing allowed behind its one module. Its header holds gatesyn's stamp in
+  # the comment and a bound on the unpacked text in the time field, and eqcheck
+  # drops the stage without either. The boxes therefore go in after the first
+  # line, and the stage is packed again under its own header, with the bound
+  # raised by their length.
   if grep -q '^module' "$out/in/ref.v.boxes"; then
     for stage in "$out"/in/stages/*.v; do
       if gzip -t "$stage" 2> /dev/null; then
-        gzip -dc "$stage" > "$stage.text"
-        mv "$stage.text" "$stage"
+        python3 - "$stage" "$out/in/ref.v.boxes" <<'PACK'
+import struct
+import sys
+import zlib
+
+stage, boxes = sys.argv[1], sys.argv[2]
+with open(stage, "rb") as handle:
+    packed = handle.read()
+
+# Header: fixed part, then the optional extra, name, comment and header CRC
+flags = packed[3]
+start = 10
+if flags & 4:
+    start += 2 + struct.unpack("<H", packed[start:start + 2])[0]
+for flag in (8, 16):
+    if flags & flag:
+        start = packed.index(b"\0", start) + 1
+if flags & 2:
+    start += 2
+
+with open(boxes, "rb") as handle:
+    extra = handle.read()
+header = bytearray(packed[:start])
+bound = struct.unpack("<I", header[4:8])[0] + len(extra)
+header[4:8] = struct.pack("<I", bound & 0xFFFFFFFF)
+if flags & 2:
+    header[start - 2:start] = struct.pack("<H", zlib.crc32(header[:start - 2]) & 0xFFFF)
+
+text = zlib.decompressobj(-zlib.MAX_WBITS).decompress(packed[start:])
+first, rest = text.split(b"\n", 1)
+text = first + b"\n" + extra + rest
+packer = zlib.compressobj(6, zlib.DEFLATED, -zlib.MAX_WBITS)
+body = packer.compress(text) + packer.flush()
+trailer = struct.pack("<II", zlib.crc32(text), len(text) & 0xFFFFFFFF)
+with open(stage, "wb") as handle:
+    handle.write(bytes(header) + body + trailer)
+PACK
+      else
+        cat "$out/in/ref.v.boxes" >> "$stage"
       fi
-      cat "$out/in/ref.v.boxes" >> "$stage"
     done
   fi
 fi
