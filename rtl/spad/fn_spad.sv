@@ -2,7 +2,9 @@
 // Words are interleaved across banks on their low address bits. Every lane enters a request stage
 // of two entries, and each bank grants one stage head a cycle, the DMA write lanes first in the
 // WB and KVB and round robin elsewhere. A read returns two cycles after its grant and a write
-// pulses wr_done_o one cycle after it, in request order on each lane.
+// pulses wr_done_o one cycle after it, in request order on each lane. A bank gates its read word
+// onto each lane with a select registered from its grant, and the gated words are ORed group by
+// group, so a bank's data is used only beside it.
 
 `include "fn_assert.svh"
 
@@ -34,6 +36,11 @@ module fn_spad
   localparam int unsigned KvbBankWords = KvbWords / KvbBanks;
   localparam int unsigned RowW = $clog2(TbBankWords);
   localparam int unsigned NumDmaLanes = 2;
+
+  // Read answers are ORed in groups of eight neighbouring banks, two groups to a column
+  localparam int unsigned GroupBanks = 8;
+  localparam int unsigned NumGroups = NumBanks / GroupBanks;
+  localparam int unsigned NumColumns = NumGroups / 2;
 
   typedef logic [BankW-1:0] bank_t;
   typedef logic [RowW-1:0] row_t;
@@ -155,7 +162,7 @@ module fn_spad
   assign req_ready_o = stage_in_ready & {NumSpadLanes{enable_q}};
 
   // Banks
-  logic [NumBanks-1:0][NumSpadLanes-1:0] grant;
+  logic [NumBanks-1:0][NumSpadLanes-1:0] grant, answer_select;
   word_t [NumBanks-1:0] bank_read_data;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -216,8 +223,66 @@ module fn_spad
         .read_data_o (bank_read_data[bank])
     );
 
+    // The grant of a read is exactly the bank that answers its lane in the next cycle
+    logic [NumSpadLanes-1:0] answer_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        answer_q <= '0;
+      end else begin
+        answer_q <= grant[bank] & ReadLanes;
+      end
+    end
+
+    assign answer_select[bank] = answer_q;
+
     `FN_ASSERT_ONEHOT0(grant_onehot_a, grant[bank])
     `FN_ASSERT(grant_when_requested_a, |request |-> enable)
+  end
+
+  // Read words gated by their selects, ORed by group and then by column. The group and column
+  // answers are kept, because synthesis would otherwise regroup each OR across the floorplan and
+  // carry every bank's read word to distant groups.
+  word_t [NumGroups-1:0][NumSpadLanes-1:0] group_answer;
+
+  for (genvar group = 0; group < NumGroups; group++) begin : g_group
+    localparam int unsigned FirstBank = group * GroupBanks;
+    localparam logic [NumSpadLanes-1:0] Reach = FirstBank < FirstWbBank ? TbLanes : RingLanes;
+
+    for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_lane
+      if (ReadLanes[lane] && Reach[lane]) begin : g_read
+        (* keep *) word_t answer;
+
+        always_comb begin
+          answer = '0;
+          for (int index = 0; index < GroupBanks; index++) begin
+            if (answer_select[FirstBank+index][lane]) answer |= bank_read_data[FirstBank+index];
+          end
+        end
+
+        assign group_answer[group][lane] = answer;
+      end else begin : g_none
+        assign group_answer[group][lane] = '0;
+      end
+    end
+  end
+
+  word_t [NumColumns-1:0][NumSpadLanes-1:0] column_answer;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : g_column
+    localparam logic [NumSpadLanes-1:0] Reach =
+        2 * column * GroupBanks < FirstWbBank ? TbLanes : RingLanes;
+
+    for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_lane
+      if (ReadLanes[lane] && Reach[lane]) begin : g_read
+        (* keep *) word_t answer;
+
+        assign answer = group_answer[2*column][lane] | group_answer[2*column+1][lane];
+        assign column_answer[column][lane] = answer;
+      end else begin : g_none
+        assign column_answer[column][lane] = '0;
+      end
+    end
   end
 
   // A head leaves its stage when its bank grants it
@@ -246,29 +311,20 @@ module fn_spad
     end
   end
 
-  // Each read lane selects its answer among the banks it reaches
-  word_t [TbBanks-1:0] tb_read_data;
-  word_t [63:0] ring_read_data;
-
-  assign tb_read_data = bank_read_data[TbBanks-1:0];
-  assign ring_read_data = {
-    {(64 - WbBanks - KvbBanks) {word_t'('0)}}, bank_read_data[NumBanks-1:FirstWbBank]
-  };
-
+  // Each read lane takes the OR of the column answers
   for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_response
-    if (ReadLanes[lane] && TbLanes[lane]) begin : g_tb_read
-      logic [$clog2(TbBanks)-1:0] read_bank_q;
+    if (ReadLanes[lane]) begin : g_read
+      word_t answer;
 
-      always_ff @(posedge clk_i) begin
-        read_bank_q <= head_place[lane].bank[$clog2(TbBanks)-1:0];
-        if (read_q[lane]) rsp_q[lane].rdata <= tb_read_data[read_bank_q];
+      always_comb begin
+        answer = '0;
+        for (int column = 0; column < NumColumns; column++) begin
+          answer |= column_answer[column][lane];
+        end
       end
-    end else if (ReadLanes[lane]) begin : g_ring_read
-      logic [5:0] read_bank_q;
 
       always_ff @(posedge clk_i) begin
-        read_bank_q <= 6'(head_place[lane].bank - bank_t'(FirstWbBank));
-        if (read_q[lane]) rsp_q[lane].rdata <= ring_read_data[read_bank_q];
+        if (read_q[lane]) rsp_q[lane].rdata <= answer;
       end
     end else begin : g_write
       assign rsp_q[lane] = '0;
@@ -294,6 +350,16 @@ module fn_spad
   `FN_COVER(
       dma_beats_tensor_c,
       head_valid[LaneDmaWrite0] && head_valid[LaneTensorW0] && !granted[LaneTensorW0] && head_place[LaneDmaWrite0].bank == head_place[LaneTensorW0].bank)
+  for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_answer_checks
+    logic [NumBanks-1:0] answering;
+
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_answering
+      assign answering[bank] = answer_select[bank][lane];
+    end
+
+    `FN_ASSERT_ONEHOT0(one_answer_a, answering)
+    `FN_ASSERT(answer_when_read_a, read_q[lane] == |answering)
+  end
   `FN_COVER(stage_full_c, head_valid[LaneDmaWrite1] && !req_ready_o[LaneDmaWrite1] && enable_q)
 
 endmodule
