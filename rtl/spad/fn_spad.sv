@@ -285,12 +285,33 @@ module fn_spad
     end
   end
 
-  // A head leaves its stage when its bank grants it
+  // A head leaves its stage when its bank grants it. The DMA lanes win every ring bank they ask
+  // for, lane 0 before lane 1, so their ring grants are decoded beside their stages, and only the
+  // TB arbiters lie on the loop from a DMA head back to its stage.
+  localparam logic [NumSpadLanes-1:0] DmaLanes = NumSpadLanes'((1 << NumDmaLanes) - 1);
+
+  logic [NumDmaLanes-1:0] dma_in_ring, dma_ring_granted, dma_ring_grants;
+
+  for (genvar lane = 0; lane < NumDmaLanes; lane++) begin : g_dma_ring
+    assign dma_in_ring[lane] = head_valid[lane] && head_place[lane].bank >= bank_t'(FirstWbBank) &&
+        head_place[lane].bank < bank_t'(NumBanks);
+  end
+
+  assign dma_ring_granted[0] = dma_in_ring[0];
+  assign dma_ring_granted[1] = dma_in_ring[1] &&
+      !(dma_in_ring[0] && head_place[0].bank == head_place[1].bank);
+
   always_comb begin
     granted = '0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
+    dma_ring_grants = '0;
+    for (int bank = 0; bank < FirstWbBank; bank++) begin
       granted |= grant[bank];
     end
+    for (int bank = FirstWbBank; bank < NumBanks; bank++) begin
+      granted |= grant[bank] & ~DmaLanes;
+      dma_ring_grants |= grant[bank][NumDmaLanes-1:0];
+    end
+    granted[NumDmaLanes-1:0] |= dma_ring_granted;
   end
 
   // Read responses and write completions
@@ -347,6 +368,7 @@ module fn_spad
     `FN_ASSERT_KNOWN(valid_known_a, req_valid_i[lane])
     `FN_ASSERT_KNOWN(address_known_a, req_valid_i[lane] ? req_i[lane].addr : '0)
   end
+  `FN_ASSERT(dma_ring_grant_a, dma_ring_grants == dma_ring_granted)
   `FN_COVER(
       dma_beats_tensor_c,
       head_valid[LaneDmaWrite0] && head_valid[LaneTensorW0] && !granted[LaneTensorW0] && head_place[LaneDmaWrite0].bank == head_place[LaneTensorW0].bank)

@@ -1,13 +1,15 @@
 # Bank placement of the reduced scratchpad
 
 # Channel width of each group column and the street between the rows, in um
-set channels {60 60 60 100 100}
-set street 60.0
+set channels {70 70 70 220 220}
+set street 140.0
 
 # Banks of each group column, top group first: WB half 0, WB half 1, the KVB
 # (context 0 above) and the TB in two columns. A group is two columns of four
-# macros with their pin edges facing a channel, where the stages, arbiters and
-# selects of those banks can sit.
+# macros with their pin edges facing a channel, where the selects of those
+# banks sit and the group's share of the buses runs vertically. The two groups
+# of a column are the ones whose answers the scratchpad ORs first, and their
+# channels meet across the street, which carries the lane buses sideways.
 set regions {
   {{32 33 34 35 36 37 38 39} {40 41 42 43 44 45 46 47}}
   {{48 49 50 51 52 53 54 55} {56 57 58 59 60 61 62 63}}
