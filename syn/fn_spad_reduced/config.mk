@@ -6,8 +6,8 @@ export DESIGN_NICKNAME = fn_spad_reduced
 # Banks in groups around channels, with a street across the middle. The die
 # leaves 30 um around the array for the pin wires.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 1049 879
-export CORE_AREA = 2 2 1047 877
+export DIE_AREA = 0 0 1139 879
+export CORE_AREA = 2 2 1137 877
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 export MACRO_ROWS_HALO_X = 10
 

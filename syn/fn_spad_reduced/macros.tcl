@@ -1,8 +1,15 @@
 # Bank placement of the reduced scratchpad
 
 # Channel width of each group column and the street between the rows, in um
-set channels {70 70 70 220 220}
+set channels {70 70 70 260 260}
 set street 140.0
+
+# Gaps between stacked macros and between the back edges of neighbouring group
+# columns. Abutted macros left the wire to each bottom pin (rd_out[0], 48 nm
+# above the edge) short to the macro below, and back-to-back columns broke the
+# spacing rules of their obstructions.
+set stack_gap 1.0
+set column_gap 2.0
 
 # Banks of each group column, top group first: WB half 0, WB half 1, the KVB
 # (context 0 above) and the TB in two columns. A group is two columns of four
@@ -56,11 +63,12 @@ set horizontal_grid [[$block findTrackGrid [$tech findLayer $pin_layer]] getGrid
 set vertical_grid [[$block findTrackGrid [$tech findLayer M5]] getGridX]
 
 # Array size, centred in the core
-set column_height [expr {4 * $height}]
+set column_height [expr {4 * $height + 3 * round($stack_gap * $dbu)}]
 set array_width 0
 foreach channel $channels {
   set array_width [expr {$array_width + 2 * $width + round($channel * $dbu)}]
 }
+set array_width [expr {$array_width + ([llength $channels] - 1) * round($column_gap * $dbu)}]
 set array_height [expr {2 * $column_height + round($street * $dbu)}]
 set core [$block getCoreArea]
 if {$array_width > [$core dx] || $array_height > [$core dy]} {
@@ -90,11 +98,11 @@ foreach channel $channels region $regions {
     for {set level 0} {$level < 4} {incr level} {
       place_bank [dict get $banks [lindex $group $level]] $left_x $y MY
       place_bank [dict get $banks [lindex $group [expr {$level + 4}]]] $right_x $y R0
-      set y [on_track [expr {$y + $height}] $pin_y $horizontal_grid]
+      set y [on_track [expr {$y + $height + round($stack_gap * $dbu)}] $pin_y $horizontal_grid]
     }
   }
   puts [format "macros.tcl: banks %s to %s in columns at x %.3f and %.3f, channel %.3f um" \
     [lindex $region 0 0] [lindex $region 1 end] [expr {double($left_x) / $dbu}] \
     [expr {double($right_x) / $dbu}] [expr {double($right_x - $left_x - $width) / $dbu}]]
-  set x [expr {$right_x + $width}]
+  set x [expr {$right_x + $width + round($column_gap * $dbu)}]
 }
