@@ -2,7 +2,9 @@
 // Words are interleaved across banks on their low address bits. Every lane enters a request stage
 // of two entries, and each bank grants one stage head a cycle, the DMA write lanes first in the
 // WB and KVB and round robin elsewhere. A read returns two cycles after its grant and a write
-// pulses wr_done_o one cycle after it, in request order on each lane.
+// pulses wr_done_o one cycle after it, in request order on each lane. A bank gates its read word
+// onto each lane with a select registered from its grant, and the gated words are ORed group by
+// group, so a bank's data is used only beside it.
 
 `include "fn_assert.svh"
 
@@ -34,6 +36,11 @@ module fn_spad
   localparam int unsigned KvbBankWords = KvbWords / KvbBanks;
   localparam int unsigned RowW = $clog2(TbBankWords);
   localparam int unsigned NumDmaLanes = 2;
+
+  // Read answers are ORed in groups of eight neighbouring banks, two groups to a column
+  localparam int unsigned GroupBanks = 8;
+  localparam int unsigned NumGroups = NumBanks / GroupBanks;
+  localparam int unsigned NumColumns = NumGroups / 2;
 
   typedef logic [BankW-1:0] bank_t;
   typedef logic [RowW-1:0] row_t;
@@ -155,7 +162,7 @@ module fn_spad
   assign req_ready_o = stage_in_ready & {NumSpadLanes{enable_q}};
 
   // Banks
-  logic [NumBanks-1:0][NumSpadLanes-1:0] grant;
+  logic [NumBanks-1:0][NumSpadLanes-1:0] grant, answer_select;
   word_t [NumBanks-1:0] bank_read_data;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -216,16 +223,95 @@ module fn_spad
         .read_data_o (bank_read_data[bank])
     );
 
+    // The grant of a read is exactly the bank that answers its lane in the next cycle
+    logic [NumSpadLanes-1:0] answer_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        answer_q <= '0;
+      end else begin
+        answer_q <= grant[bank] & ReadLanes;
+      end
+    end
+
+    assign answer_select[bank] = answer_q;
+
     `FN_ASSERT_ONEHOT0(grant_onehot_a, grant[bank])
     `FN_ASSERT(grant_when_requested_a, |request |-> enable)
   end
 
-  // A head leaves its stage when its bank grants it
+  // Read words gated by their selects, ORed by group and then by column. The group and column
+  // answers are kept, because synthesis would otherwise regroup each OR across the floorplan and
+  // carry every bank's read word to distant groups.
+  word_t [NumGroups-1:0][NumSpadLanes-1:0] group_answer;
+
+  for (genvar group = 0; group < NumGroups; group++) begin : g_group
+    localparam int unsigned FirstBank = group * GroupBanks;
+    localparam logic [NumSpadLanes-1:0] Reach = FirstBank < FirstWbBank ? TbLanes : RingLanes;
+
+    for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_lane
+      if (ReadLanes[lane] && Reach[lane]) begin : g_read
+        (* keep *) word_t answer;
+
+        always_comb begin
+          answer = '0;
+          for (int index = 0; index < GroupBanks; index++) begin
+            if (answer_select[FirstBank+index][lane]) answer |= bank_read_data[FirstBank+index];
+          end
+        end
+
+        assign group_answer[group][lane] = answer;
+      end else begin : g_none
+        assign group_answer[group][lane] = '0;
+      end
+    end
+  end
+
+  word_t [NumColumns-1:0][NumSpadLanes-1:0] column_answer;
+
+  for (genvar column = 0; column < NumColumns; column++) begin : g_column
+    localparam logic [NumSpadLanes-1:0] Reach =
+        2 * column * GroupBanks < FirstWbBank ? TbLanes : RingLanes;
+
+    for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_lane
+      if (ReadLanes[lane] && Reach[lane]) begin : g_read
+        (* keep *) word_t answer;
+
+        assign answer = group_answer[2*column][lane] | group_answer[2*column+1][lane];
+        assign column_answer[column][lane] = answer;
+      end else begin : g_none
+        assign column_answer[column][lane] = '0;
+      end
+    end
+  end
+
+  // A head leaves its stage when its bank grants it. The DMA lanes win every ring bank they ask
+  // for, lane 0 before lane 1, so their ring grants are decoded beside their stages, and only the
+  // TB arbiters lie on the loop from a DMA head back to its stage.
+  localparam logic [NumSpadLanes-1:0] DmaLanes = NumSpadLanes'((1 << NumDmaLanes) - 1);
+
+  logic [NumDmaLanes-1:0] dma_in_ring, dma_ring_granted, dma_ring_grants;
+
+  for (genvar lane = 0; lane < NumDmaLanes; lane++) begin : g_dma_ring
+    assign dma_in_ring[lane] = head_valid[lane] && head_place[lane].bank >= bank_t'(FirstWbBank) &&
+        head_place[lane].bank < bank_t'(NumBanks);
+  end
+
+  assign dma_ring_granted[0] = dma_in_ring[0];
+  assign dma_ring_granted[1] = dma_in_ring[1] &&
+      !(dma_in_ring[0] && head_place[0].bank == head_place[1].bank);
+
   always_comb begin
     granted = '0;
-    for (int bank = 0; bank < NumBanks; bank++) begin
+    dma_ring_grants = '0;
+    for (int bank = 0; bank < FirstWbBank; bank++) begin
       granted |= grant[bank];
     end
+    for (int bank = FirstWbBank; bank < NumBanks; bank++) begin
+      granted |= grant[bank] & ~DmaLanes;
+      dma_ring_grants |= grant[bank][NumDmaLanes-1:0];
+    end
+    granted[NumDmaLanes-1:0] |= dma_ring_granted;
   end
 
   // Read responses and write completions
@@ -246,29 +332,20 @@ module fn_spad
     end
   end
 
-  // Each read lane selects its answer among the banks it reaches
-  word_t [TbBanks-1:0] tb_read_data;
-  word_t [63:0] ring_read_data;
-
-  assign tb_read_data = bank_read_data[TbBanks-1:0];
-  assign ring_read_data = {
-    {(64 - WbBanks - KvbBanks) {word_t'('0)}}, bank_read_data[NumBanks-1:FirstWbBank]
-  };
-
+  // Each read lane takes the OR of the column answers
   for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_response
-    if (ReadLanes[lane] && TbLanes[lane]) begin : g_tb_read
-      logic [$clog2(TbBanks)-1:0] read_bank_q;
+    if (ReadLanes[lane]) begin : g_read
+      word_t answer;
 
-      always_ff @(posedge clk_i) begin
-        read_bank_q <= head_place[lane].bank[$clog2(TbBanks)-1:0];
-        if (read_q[lane]) rsp_q[lane].rdata <= tb_read_data[read_bank_q];
+      always_comb begin
+        answer = '0;
+        for (int column = 0; column < NumColumns; column++) begin
+          answer |= column_answer[column][lane];
+        end
       end
-    end else if (ReadLanes[lane]) begin : g_ring_read
-      logic [5:0] read_bank_q;
 
       always_ff @(posedge clk_i) begin
-        read_bank_q <= 6'(head_place[lane].bank - bank_t'(FirstWbBank));
-        if (read_q[lane]) rsp_q[lane].rdata <= ring_read_data[read_bank_q];
+        if (read_q[lane]) rsp_q[lane].rdata <= answer;
       end
     end else begin : g_write
       assign rsp_q[lane] = '0;
@@ -291,9 +368,20 @@ module fn_spad
     `FN_ASSERT_KNOWN(valid_known_a, req_valid_i[lane])
     `FN_ASSERT_KNOWN(address_known_a, req_valid_i[lane] ? req_i[lane].addr : '0)
   end
+  `FN_ASSERT(dma_ring_grant_a, dma_ring_grants == dma_ring_granted)
   `FN_COVER(
       dma_beats_tensor_c,
       head_valid[LaneDmaWrite0] && head_valid[LaneTensorW0] && !granted[LaneTensorW0] && head_place[LaneDmaWrite0].bank == head_place[LaneTensorW0].bank)
+  for (genvar lane = 0; lane < NumSpadLanes; lane++) begin : g_answer_checks
+    logic [NumBanks-1:0] answering;
+
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_answering
+      assign answering[bank] = answer_select[bank][lane];
+    end
+
+    `FN_ASSERT_ONEHOT0(one_answer_a, answering)
+    `FN_ASSERT(answer_when_read_a, read_q[lane] == |answering)
+  end
   `FN_COVER(stage_full_c, head_valid[LaneDmaWrite1] && !req_ready_o[LaneDmaWrite1] && enable_q)
 
 endmodule
