@@ -229,76 +229,58 @@ A few structures exist only to meet the clock:
   equal copies into one flop that drives every lane.
 
 The whole design is synthesized with every unit in it and each unit kept apart
-(``make synth``, slow corner, 2.6 ns, built for 90% of the period). It has
-1,742,165 cells, of them 345,261 registers, and 940,284 um² with the RAM
-macros, and the run peaks at 12.0 GB. The worst slack is -56.9 ps over 14
-failing endpoints (-156.4 ps in total), and the layout estimate of synthesis
-meets the clock with 205 ps to spare.
+(``make synth``, slow corner, 2.6 ns, built for 90% of the period). The last
+run, on the RTL before exp's stage 9 became a carry-save tree, has 1,761,622
+cells, of them 346,639 registers, and 941,643 um² with the RAM macros, and it
+peaks at 11.8 GB. The worst slack is -32.5 ps over 3 failing endpoints
+(-64.9 ps in total), and the layout estimate of synthesis meets the clock with
+282 ps to spare.
 
-.. list-table:: Whole design, ``make synth``, instances kept apart
+.. list-table:: Whole design, ``make synth``, instances kept apart, before exp's stage 9 change
    :header-rows: 1
 
    * - Instance
      - Cells
      - Failing endpoints
-     - Worst slack (ps)
    * - ``u_vec``
-     - 339,666
-     - 6
-     - -56.9
-   * - ``u_rot``
-     - 242,370
-     - 4
-     - -10.3
-   * - ``u_spec``
-     - 189,914
-     - 4
-     - -1.7
-   * - ``u_dma``
-     - 99,964
-     - 0
-     - 63.8
+     - 341,432
+     - 3
    * - ``u_tensor``
-     - 518,989
+     - 527,148
      - 0
-     - 199.4
-   * - ``u_regs``
-     - 42,953
+   * - ``u_rot``
+     - 239,598
      - 0
-     - 359.3
+   * - ``u_spec``
+     - 188,585
+     - 0
    * - ``u_spad``
-     - 171,632
+     - 185,581
      - 0
-     - 574.7
-   * - ``u_vqdec``
-     - 54,614
+   * - ``u_dma``, ``u_vqdec``, ``u_regs``
+     - 99,968, 54,367, 42,956
      - 0
-     - 169.9
    * - ``u_sched``, ``u_fault``
-     - 80,650, 1,157
+     - 80,548, 1,172
      - 0
-     - 259.0, 903.6
 
-The failing endpoints form three groups. In each the logic alone fits the
-period, and nets of high fan-out that layout buffers make up the rest:
+The three failing endpoints are exp's Tj P product in lanes 6 and 7, a signed
+product in one stage. Stage 9 now forms it as a carry-save tree whose two
+words stage 10 adds, which leaves those endpoints more than 1,100 ps when the
+vector unit is synthesized alone, but the whole design was not synthesized
+again on this RTL.
 
-* Operand selects of the lane multipliers in the vector unit (the SWIGLU
-  select flops of a lane), each driving 32 operand bits into the carry-save
-  registers of the first multiplier stage (-56.9 ps), and an exp and a
-  reciprocal square root stage (up to -4.3 ps).
-* The rotation unit's fifth FWHT stage from its stage count ``k_q``
-  (-10.3 ps).
-* The controller's planner, whose gaps from the committed length
-  (``to_committed_q``, ``root_fits_q``) miss by up to 1.7 ps. The controller
-  laid out alone meets them (``make pnr-fn_spec``).
-
-Changes on earlier trees closed worse paths of these groups: the exp
-polynomial of the lanes is split over more stages, the register port decodes
-the bank and shadow word of an access as it takes the request, and each
-operand mux of a lane has its own select flop. The slack before repair moves
-by a few tens of picoseconds from run to run. A run on an earlier commit,
-whose RTL differed only in a few gates of the controller, gave -104.2 ps
-over 8 endpoints, all in the vector lanes.
+The groups that failed on earlier trees were mended in the RTL. The planner
+forms its gaps from a four-bit difference and compares of four-bit parts
+instead of a 33-bit borrow chain. The FWHT registers each stage's phase and
+active flags a cycle ahead from the next count and order. The order-m sums
+keep two halves with a registered carry. In the vector lanes the late SWIGLU
+operands are loaded into operand registers that need no select, each byte of
+the remaining operand muxes has its own select flop, exp's U C1 and rsqrt's Y
+are carry-save or split over a stage, and the reciprocal's last product takes
+R0 as radix-4 digits recoded a stage earlier. The slack before repair moves
+by a few tens of picoseconds from run to run, because synthesis trades spare
+time for area.
 
 The vector unit's table functions work in fixed point ("Table functions" in
 the vector unit's numerics). Their multipliers are only as wide as the error

@@ -1455,9 +1455,13 @@ Unit           Whole (``eq-UNIT``)   Parts (``eq-parts-UNIT``)   Routed (``eq-ro
 The synthesized rotation, vector and tensor units (250,000 to 540,000 cells)
 are proved part by part only, with ``EQ_BUDGET=600``. The routed ``fn_rot`` is
 proved whole in 170 s, without hints. The routed ``fn_vec`` had no answer
-within 3,000 s and the routed ``fn_tensor`` none within 1,800 s. For both the
-checker could read none of the synthesis stages as hints, because the stages
-of these units are written compressed (``tools/README.rst``).
+within 3,000 s and the routed ``fn_tensor`` none within 1,800 s on earlier
+layouts, when the checker could read none of the packed synthesis stages as
+hints. The proof setup now reads them (Team tools), and with them the whole
+synthesized ``fn_tensor`` is proved in 447 s (``make eq-fn_tensor``). The
+routed proofs were not run again. The reciprocal's copies in the rotation and
+vector units prove with the stages of the reciprocal synthesized alone as
+hints (``EQ_HINTS_fn_vec``, ``EQ_HINTS_fn_rot``).
 
 Synthesis, layout, the equivalence targets and gate-level simulation read the
 ASAP7 platform of the layout flow (cell libraries, RAM macro libraries and

@@ -167,42 +167,43 @@ registers drive all its macro columns, so they load every cycle and have
 nothing in front of them.
 
 Laid out alone (``make pnr-fn_rot``) against the insertion budget of "Layout"
-in Microarchitecture (L\ :sub:`in` = 30 ps, L\ :sub:`out` = 230 ps), the unit
-meets the clock at both corners.
+in Microarchitecture (L\ :sub:`in` = 30 ps, L\ :sub:`out` = 230 ps), the
+current RTL misses hold at BC by 1.5 ps on one path, so the unit does not pass
+sign-off.
 
-.. list-table:: ``make pnr-fn_rot``, routed, 2.6 ns
+.. list-table:: ``make pnr-fn_rot``, routed, 2.6 ns, before the reciprocal's radix-4 change
    :header-rows: 1
 
    * - Corner
      - Setup worst slack (ps)
      - Hold worst slack (ps)
      - Failing endpoints
-     - Power (mW)
    * - WC
-     - 295.1
-     - 106.7
+     - 171.1
+     - 112.0
      - 0
-     - 200
    * - BC
-     - 648.6
-     - 28.3
-     - 0
-     - 233
+     - 628.8
+     - -1.5
+     - 1
 
-The routed unit has 467,859 cells, 180,078 of them hold buffers, and 67
-macros in 73,686 um² (46.6% utilization, from 35% core utilization), and the
-router reports no DRC fault. Power is at the flow's default switching
-activity. The worst setup endpoint at WC is the completion output
-``cpl_valid_o``, and the worst hold endpoint at BC is a scratchpad read output
-(``spad_rd_o``). The earliest clock arrival at a sink is 171.8 ps at BC,
-inside 30 to 230 ps. The layout took 9 minutes and 5.3 GB at most. Synthesized
-alone (``make synth-fn_rot``), the unit has 238,285 cells and 57.0 ps of slack
-before layout repair.
+The failing path runs from the state register ``state_q[4]`` to the output
+``busy_o[0]``, whose flop sees its clock at 238 ps at BC, 40 ps after the
+earliest sink (197.8 ps), and it has no hold buffer. The routed unit has
+477,313 cells and 67 macros in 74,098 um², with no DRC fault, and the layout
+took 26 minutes on two threads. A second run with hold repaired to 80 ps in
+hand met hold (+52.5 ps at BC) but missed setup at WC by 205.5 ps on the
+magnitude register of the tracker, so it was not kept. Its routed netlist was
+proved equal to the RTL in 4 minutes 50 s. Neither run has the reciprocal's
+radix-4 digits, which the rotation unit shares with the vector unit, and no
+layout of the current RTL was made. Synthesized alone (``make synth-fn_rot``)
+before that change, the unit has 238,285 cells and 57.0 ps of slack before
+layout repair.
 
-The routed netlist of this layout is proved equal to the RTL (``make
-eq-routed-fn_rot EQ_BUDGET=600``), and the target took 129 s. The checker
-read none of the synthesis stages, which are written compressed
-("Notes" in "Team tools"), so it proved the netlist without hints.
+The part proofs (``make eq-parts-fn_rot EQ_BUDGET=600``) proved all 75 parts
+before the reciprocal change. The reciprocal is now synthesized alone for
+hints (``EQ_HINTS_fn_rot``), with which its copies in the vector unit prove in
+23 s.
 
 Abort
 -----

@@ -136,9 +136,21 @@ request are decoded before the stage, so each bank compares flops only.
 Read responses
 --------------
 
-The bank of a granted read is registered beside it, and in the next cycle the
-bank's output word is registered into the lane's response. Every lane therefore
-gets its answers in request order, two cycles after the grant.
+Each bank registers its grant of a read (``answer_q``), which in the next
+cycle selects the lane that its output word goes to. The word is gated with
+that select beside the bank, and the gated words of a lane are ORed first over
+a group of eight neighbouring banks, then over the two groups of a column and
+then over the columns, and the result is registered into the lane's response.
+The group and column answers are kept through synthesis, because it would
+otherwise regroup each OR across the floorplan. A bank's read data is
+therefore used only beside its macro, and one partial answer per lane leaves a
+group. Every lane gets its answers in request order, two cycles after the
+grant.
+
+A DMA lane always wins a ring bank that it asks for, lane 0 before lane 1, so
+its ring grants are also decoded from the two DMA stage heads beside the
+stages, and an assertion checks them against the arbiters. Only the TB
+arbiters then lie on the loop from a DMA head back to its stage.
 
 Timing and area
 ---------------
@@ -226,109 +238,72 @@ do different work (14 and 16 steps), and its cycles are compared per step.
 Layout
 ------
 
-The scratchpad has not reached GDS, at full size or reduced. The full
-scratchpad (``make pnr-fn_spad``) was tried once. It placed the 224 macros on
-a die of 1,141 um square (50% utilization) in 12 minutes and was stopped 25
-minutes into global placement, at 5.4 GB, with the shared machine at a load of
-45 to 56 and 2 GB of memory left. It has not been run again, because the
-reduced top below does not route and the full size has the same crossbar
-around more macros.
-
-We lay out a reduced scratchpad instead (``make pnr-fn_spad_reduced``). Its
-top in ``syn/fn_spad_reduced`` sets the ``BANK_DEPTH_MAX`` parameter of
+The scratchpad is laid out through a reduced top (``make
+pnr-fn_spad_reduced``), which ``make pnr`` takes in place of the full size.
+Its top in ``syn/fn_spad_reduced`` sets the ``BANK_DEPTH_MAX`` parameter of
 ``fn_spad`` to 256, so every bank holds 256 words in one ``fakeram7_256x256``
 macro, 80 macros instead of 224. A TB bank keeps a quarter of its 1,024 words
 and a WB or KVB bank half of its 512, and the rows above 256 alias. Every
 bank, lane, request stage and arbiter, and the write data and answer selects,
 are those of the product. Only the row bits above the eighth and the select
 between the macros of a bank are gone. The product's default keeps the full
-depth, and nothing outside layout sets the parameter. Synthesis gives 137,317
-cells, 9,186 of them registers, and 239,455 um² with the macros, with 405 ps
-to spare at the slow corner. The synthesized netlist is proved equal to its RTL
-(``make eq-fn_spad_reduced``, 63 s).
+depth, and nothing outside layout sets the parameter.
 
 Floorplan
 ~~~~~~~~~
 
 The banks are placed by ``syn/fn_spad_reduced/macros.tcl`` in ten groups of
-eight, five across and two high, with a street of 60 um between the rows. A
-group is two columns of four macros, the left one mirrored, so both pin edges
-face a channel between them and the stages, arbiters and selects of those
-banks can sit there. From left to right the group columns hold WB half 0, WB
-half 1, the KVB (context 0 above, context 1 below), TB banks 0 to 15 and TB
-banks 16 to 31. The WB and KVB channels are 60 um wide and the TB channels
-100 um, because a TB bank takes the write data of nine lanes. Rows stop 10 um
-short of the pin edges (``MACRO_ROWS_HALO_X``) and every macro sits with its
-pins on tracks, as for the tensor engine's drain RAMs. The core is 798 by
-822 um at 37% utilization, which leaves about 40 um around the array.
+eight, five group columns across and two groups high, with a street of 140 um
+between the two rows of groups. A group is two columns of four macros, the
+left one mirrored, so both pin edges face a channel between them where the
+gates and ORs of those banks sit. From left to right the group columns hold
+WB half 0, WB half 1, the KVB (context 0 above, context 1 below), TB banks 0
+to 15 and TB banks 16 to 31, the groups of a column being those whose answers
+are ORed first. The WB and KVB channels are 70 um wide and the TB channels
+260 um, because a TB bank takes the write data of nine lanes and answers
+eight. Stacked macros stand 1 um apart and neighbouring group columns 2 um
+apart, and every macro sits with its pins on tracks. The lane pins are kept
+off the side edges, so their wires reach the street vertically over the
+macros, where M5 and M7 run, instead of crossing the macro columns on M6
+alone. The die is 1,139 by 879 um, and placement density is 0.45.
 
 Results
 ~~~~~~~
 
-The second run of the reduced top, with this floorplan and the input hold
-budget of "Layout" in Microarchitecture, stopped in global routing.
-
 .. list-table:: ``make pnr-fn_spad_reduced``
    :header-rows: 1
 
-   * - Step
-     - First run (macro placer, 699 um die)
-     - Second run (bank groups, 800 by 824 um die)
-   * - Clock tree
-     - 470 to 790 ps at WC
-     - 789 to 852 ps at WC and 482 to 550 ps at BC, with placement parasitics
-   * - Hold repair after clock tree synthesis
-     - stopped at its buffer limit after 54,380 buffers, 5,550 endpoints
-       short, worst -306 ps
-     - met with 40,886 buffers (20 ps in hand)
-   * - Worst slack after clock tree synthesis (setup WC, BC; hold WC, BC)
-     - setup +2.5 ps at WC, hold -306 ps
-     - +3.1 ps, +762.4 ps; +116.9 ps, +20.1 ps
-   * - Global routing, first routes
-     - 2,795,056 tracks over on 1,162,776 gcell edges
-     - 2,507,494 tracks over on 825,544 gcell edges
-   * - Global routing, last round
-     - 1,435,310 tracks over on 969,712 edges after 14 rounds, stopped
-     - 822,431 tracks over when rerouting ended at the limit of 10 rounds
-       set in ``config.mk`` (843,597 on 570,993 edges after the eighth).
-       17% of the die is above what detailed routing can fill, at worst 284%
-       near (620, 325) um
-
-Hold closed because the inputs are now timed against the launching side's
-clock. The 40,886 buffers that remain make up the difference between the
-clock at the flops (482 ps at BC and 789 ps at WC, at the least) and the
-250 ps that the constraints take for the launching side, which was set from
-the first run before this tree existed. By the tree of this run, L would be
-480 ps.
-
-The overflow is the crossbar. ``congestion.rpt`` lists the 20,000 worst of
-the overflowing gcell edges, and nearly all of them lie on two spots:
-
-* About two thirds are in and above the lower group of WB half 1: vertically
-  in its channel and horizontally in the street above it. Those wires carry
-  WB and KVB read data into the answer selects of the four tensor weight
-  lanes, where 48 banks of 256 bits meet four 256-bit answers. Of the
-  overflow there, the WB read data is about two fifths, the select's own
-  inner nets under a third and the KVB read data an eighth. The rest is
-  answers on their way to the output pins and DMA write data.
-* About a quarter are in the group of TB banks 16 to 31, horizontally across
-  its macro columns and the street. Half of that is the write data of the
-  nine write lanes on the way to the TB banks' write selects, and a third is
-  TB read data on the way to the answers of the eight TB read lanes.
-
-The router also reports a hard cut. 11,439 nets have to cross the line x = 590
-um, between the two TB group columns, where two macro columns stand back to
-back, so wires can cross only on M6 above the macros, in the street and in the
-margins. The router counts 11,437 tracks there. So this floorplan cannot be
-routed whatever the router does. The TB needs all nine write buses at every
-one of its banks and all 32 banks at each of eight answer selects, and the
-ring banks need all 48 at each of four, so any arrangement of single-port
-banks with one select per lane has to carry several times 256 bits across
-every boundary between bank groups. The choice of the crossbar's structure
-(selects split per bank group, fewer wide answer selects, or the TB and ring
-regions laid out as separate blocks) is left open. No routed netlist was
-written, so there is no DRC count, sign-off timing or proof of the routed
-netlist, and ``make eq-routed-fn_spad_reduced`` fails for lack of the netlist.
+   * - Run
+     - Structure and floorplan
+     - Result
+   * - Earlier tree
+     - one answer select per lane over its banks, 60 um channels, 60 um street,
+       798 by 822 um
+     - global routing overflowed by 822,431 tracks after 10 rounds
+   * - First on this tree
+     - gated words ORed by group and column, 70 and 120 um channels, 140 um
+       street, 849 by 879 um
+     - global routing overflowed by 95,339 tracks after 10 rounds, nearly all
+       in the TB channels and the lower TB groups, and none left in the rings
+   * - Second
+     - DMA ring grants decoded at the stages, lane pins off the side edges,
+       TB channels 220 um, 1,049 by 879 um
+     - routed in 40 minutes on four threads (detailed routing 11.0 GB at
+       most), but 840 DRC faults were left: 438 spacing faults between
+       abutted macros, 290 at the lowest read pin of stacked macros, where
+       the macro below abuts, and 112 shorts and end-of-line faults on M6 in
+       the TB channels. The final report stopped on the shorts, so there are
+       no sign-off figures
+   * - Third
+     - 1 um between stacked macros, 2 um between group columns, TB channels
+       260 um, 1,139 by 879 um
+     - routed with 0 DRC faults and no unrouted net in 89 minutes on a shared
+       machine, but misses sign-off: setup -659.7 ps at WC over 841
+       endpoints, 824 and 773 pins past the slew limit at WC and BC, and the
+       earliest clock arrival at BC of 538.6 ps is past the output insertion
+       of 320 ps. Hold meets (+66.6 ps WC, +19.7 ps BC), setup at BC meets
+       (+485.5 ps); 472,050 cells, 268,411 um². The netlist of this top is
+       proved equal to its RTL (``make eq-fn_spad_reduced``, about 4 minutes)
 
 Checks
 ------

@@ -289,14 +289,15 @@ Implementation
 --------------
 
 Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
-336,175 cells, 58,983 of them registers, and 54,863 um². It meets the clock
-with 111 ps to spare and no failing endpoint. The latest endpoints are the
-reciprocal's Y and D in the lanes, then exp's U C1, and no path of the
-softmax region is among them.
+344,685 cells and 56,005 um². It meets the clock with 20.7 ps to spare and no
+failing endpoint. The latest endpoints are the lane-offset minimum of the
+control (``min_offset_q``, from the step input) and the reciprocal's Y. Exp's
+stage 9 and 10 endpoints have more than 240 ps, and the multiplier inputs
+more than 190 ps.
 
-The layout below is of the same RTL, region included, with the insertion
-budget of "Layout" in Microarchitecture (L\ :sub:`in` = 30 ps,
-L\ :sub:`out` = 265 ps).
+The layout below is of this RTL, with the insertion budget of "Layout" in
+Microarchitecture (L\ :sub:`in` = 30 ps, L\ :sub:`out` = 265 ps). It was made
+before the sign-off flow repaired slew and load after its last hold repair.
 
 .. list-table:: ``make pnr-fn_vec``, routed, 2.6 ns
    :header-rows: 1
@@ -305,33 +306,32 @@ L\ :sub:`out` = 265 ps).
      - Setup worst slack (ps)
      - Hold worst slack (ps)
      - Failing endpoints
-     - Power (mW)
+     - Pins past the slew limit
    * - WC
-     - 49.4
-     - 91.3
+     - 100.2
+     - 100.9
      - 0
-     - 115
+     - 6
    * - BC
-     - 541.2
-     - 1.2
+     - 603.9
+     - 12.6
      - 0
-     - 153
+     - 0
 
-The routed unit has 505,735 cells, 137,589 of them hold buffers, and 25
-macros in 68,771 um² (62.8% utilization), and the router reports no DRC
-fault. Power is at the flow's default switching activity, not that of a test.
-The worst setup endpoint at WC is the completion output ``cpl_valid_o``, and
-the worst hold endpoint at BC is a scratchpad write output (``spad_wr_o``). The earliest clock arrival at a sink
-is 231.1 ps at BC, inside 30 to 265 ps. The target took 8 minutes with its
-synthesis on the shared machine and 5.7 GB at most.
+The routed unit has 527,242 cells, 146,739 of them hold buffers, and 25
+macros in 70,716 um² (63.3% utilization), with no DRC fault and no unrouted
+net. The six slew faults at WC fail the sign-off check, so this layout does
+not pass it, and the unit was not laid out again with the repair. The
+earliest clock arrival at a sink is 162.2 ps at BC, inside 30 to 265 ps. The
+target took 18 minutes with its synthesis on three threads.
 
 The equivalence of the synthesized netlist is proved part by part
-(``make eq-parts-fn_vec EQ_BUDGET=600``), with the region softmax. All 53
-modules of the netlist with the parts kept are proved: every copy of the FP32
-operators and conversions, both copies of the reciprocal, the other parts and
-the top with its parts as boxes. The proofs took 168 s in all, the longest
-being the transpose with 32 s, and the target took 4 minutes with its
-synthesis.
+(``make eq-parts-fn_vec EQ_BUDGET=600``). On this RTL 51 of the 53 modules
+of the netlist with the parts kept proved without hints, and the two copies of
+the reciprocal had no answer. The reciprocal is therefore also synthesized
+alone, and with its stages as hints (``EQ_HINTS_fn_vec``) both copies proved
+in 23 s each, in a run on the RTL before exp's stage 9 change that proved all
+53 parts.
 
 The routed netlist is not proved, and its proof was not run on this layout. On
 an earlier layout ``make eq-routed-fn_vec EQ_BUDGET=1500`` ended without an

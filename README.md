@@ -55,22 +55,25 @@ hold a minimum input delay of 0.05 T + L_in (L_in = 30 ps, 250 ps in the
 scratchpad) and a minimum output delay of -(0.05 T + L_out), with L_out set per
 unit, so that every unit holds its outputs for as long as the units it drives
 credit their inputs. `make pnr` lays out every unit, the scratchpad through
-its reduced top `fn_spad_reduced`, several at a time. It goes on past a unit
-that fails, prints the sign-off table of all of them and fails if any unit
-failed or missed sign-off. A layout misses sign-off with a negative setup or
-hold slack at WC or BC, a pin past the library's slew or capacitance limit at
-either corner, a router DRC fault, an unrouted net, or an earliest clock
-arrival at BC outside L_in to L_out ("Layout" in Microarchitecture). Which layouts were made on this tree is given below. The scratchpad `fn_spad` was not laid out, at full size or
-reduced, and no whole-block layout was made. Every unit's
-synthesized netlist is proved equal to its RTL, whole or part by part, except
-one part of the tensor engine (`fn_tensor_wfetch`), and the proof of `fn_spad`
-at full size was made before the known-value checks gained their lane inputs,
-which only assertions read. The routed netlists of `fn_fault`, `fn_regs`,
-`fn_sched`, `fn_dma`, `fn_spec`, `fn_vqdec` and `fn_rot` are proved on their
-layouts against this budget, and those of `fn_vec` and `fn_tensor` are not.
-The whole-design synthesis misses
-the clock before layout repair. The known issues below give each miss with
-its reason.
+its reduced top `fn_spad_reduced` (one 256-word macro per bank, every lane,
+arbiter and select kept, "Layout" in Scratchpad), `PNR_JOBS` units at a time.
+It goes on past a unit that fails, prints the sign-off table of all of them
+and fails if any unit failed or missed sign-off. A layout misses sign-off with
+a negative setup or hold slack at WC or BC, a pin past the library's slew or
+capacitance limit at either corner, a router DRC fault, an unrouted net, or an
+earliest clock arrival at BC outside L_in to L_out ("Layout" in
+Microarchitecture). On this tree `make pnr` does not pass, and it was not run
+as a whole: `fn_fault` and `fn_vqdec` pass the whole check, `fn_spec` and
+`fn_tensor` meet timing and DRC on layouts made before the check read slew,
+load and unrouted nets, `fn_regs`, `fn_sched` and `fn_dma` were not laid out
+again, `fn_vec` has 6 slew faults, `fn_rot` has no layout of its current RTL,
+and the scratchpad does not pass. Every unit's synthesized netlist is proved
+equal to its RTL, whole or part by part, except one part of the tensor engine
+(`fn_tensor_wfetch`) in the part proofs. The routed netlists of `fn_fault`
+and `fn_vqdec` are proved on their layouts of this tree, that of `fn_spec` on
+its layout of this RTL, and those of `fn_regs`, `fn_sched` and `fn_dma` on
+earlier layouts of the same RTL. The whole-design synthesis was not run on this RTL.
+The known issues below give each miss with its reason.
 
 ## Features
 
@@ -135,7 +138,7 @@ of the requirements.
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.9% of branches over the 89 runs of the CI subset (total 99.1% and 98.6%), and every test plan cover point of the subset is hit | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 112 rows: 93 killed, 17 proved equivalent, 2 waived, none open. 11 of them (M118 to M128) are in the tree logic (9 killed, 2 proved), 11 (M105 to M115) in the sampling logic | `make mutants-ci` |
-| CI run from a clean clone with an empty HOME | under 60 minutes on this machine | 41 minutes 41 seconds on commit 7767219 of this tree, while a layout and two equivalence proofs of the controller shared the machine: lint 56 s, model tests 127 s, 372 test runs 1,412 s, elab 1 s, proofs 75 s, mutants 332 s, biased noise 31 s, coverage 459 s. After it only document figures and one shared check of the two window park tests changed, and those tests passed again (4 of 4 runs); 35 minutes 9 seconds on the merge of tree drafts (release 1.0: 27 minutes 46 seconds) | `.ci/run` (`make ci`) |
+| CI run from a clean clone with an empty HOME | under 60 minutes on this machine | not met on this tree: 63 minutes 30 seconds on commit 07ef296, with the scratchpad layout and proofs sharing the machine, all steps passed (376 of 376 test runs, mutants 96 killed, 16 proved, 2 waived, coverage-ci 776 s). Only documents changed after it | `.ci/run` (`make ci`) |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
 | Restart after a rejection just after a draft program load, adaptive parallel mode, the load completing 5, 77 and 154 cycles before the squash request | within 100 cycles of the last write response | 14 cycles by LAST_RESTART, equal to the testbench's own count, in each placement, and the restarted draft's first read 20 cycles after the last write response (seeds 1 to 3) | `make test` (`tb_fn_npu_load_restart`) |
 | Faults that meet a squash, counted per context | SQUASH_FAULTS equals the faults dropped | 32 failing draft reads over 2 squashes per seed counted for the draft, 0 for the target, both 0 after PERF_CTRL clear (seeds 1 to 3) | `make test` (`tb_fn_npu_squash_fault`) |
@@ -146,17 +149,17 @@ of the requirements.
 | Acceptance at the controller against the exact coupling probability | within three standard deviations | 0.71539 over 34,349 trials against 0.71685 (0.6 standard deviations) | `make test` (`tb_fn_spec_stoch_accept`) |
 | Noise G against float64, every 32-bit word | at most 2^-18 | 9.44e-7 (2^-20.01) worst in FP32, 3.34e-8 in the integer noise | `make model-test` (`test_sampling.py`), `make sample-scan` |
 | Layout of `fn_sched` alone with its 8 program bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget, with hold repaired to 60 ps in hand and 20 ps of setup kept in hand: setup slack 42.6 ps (WC) and 557.1 ps (BC), hold slack 93.8 ps (WC) and 5.4 ps (BC), 0 DRC faults, earliest clock arrival at BC 102.0 ps (L_out 135 ps), 183,028 cells, 43,021 um². Without the setup margin the hold buffers left a decoder to fetch path 9.6 ps short at WC | `make pnr-fn_sched` |
-| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met on this tree against the output hold budget, and passes `scripts/layout_report.py --signoff`: setup slack 305.1 ps (WC) and 1,074.6 ps (BC), hold slack 91.9 ps (WC) and 30.0 ps (BC), 0 DRC faults, earliest clock arrival at BC 155.6 ps (L_in 30 ps, L_out 185 ps), 295,268 cells of which 92,344 hold buffers, 35,267 um², with hold repaired to 60 ps in hand past the flow's buffer cap, 4.1 minutes with synthesis (release 1.0: 30,939 cells, 4,116 um²) | `make pnr-fn_spec` |
+| Layout of `fn_spec` alone, with the race pipeline, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met on this RTL with the flow before its slew and load repair after hold repair: setup slack 143.2 ps (WC) and 1,005.6 ps (BC), hold slack 113.2 ps (WC) and 22.6 ps (BC), 0 DRC faults, earliest clock arrival at BC 154.1 ps (L_in 30 ps, L_out 185 ps), 294,871 cells of which 91,906 hold buffers, 35,278 um², 9.6 minutes with synthesis on two threads. Slew, load and unrouted nets were not yet read by the sign-off check | `make pnr-fn_spec` |
 | Layout of `fn_regs` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 386.9 ps (WC) and 700.8 ps (BC), hold slack 119.8 ps (WC) and 13.9 ps (BC), 0 DRC faults, earliest clock arrival at BC 125.8 ps (L_out 155 ps), 117,702 cells, 14,179 um², with hold repaired to 60 ps in hand past the flow's buffer cap | `make pnr-fn_regs` |
-| Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 241.5 ps (WC) and 622.8 ps (BC), hold slack 65.5 ps (WC) and 11.8 ps (BC), 0 DRC faults, earliest clock arrival at BC 37.9 ps (L_out 65 ps), 2,389 cells, 272 um² | `make pnr-fn_fault` |
-| Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 190 ps): setup slack 568.6 ps (WC) and 1,195.3 ps (BC), hold slack 112.2 ps (WC) and 18.3 ps (BC), 0 DRC faults, earliest clock arrival at BC 157.8 ps, 131,991 cells of which 59,668 hold buffers, 30,408 um², 3 minutes | `make pnr-fn_vqdec` |
+| Layout of `fn_fault` alone, 2.6 ns at WC and BC | no negative slack, no DRC fault, no slew or load fault, no unrouted net, earliest clock arrival at BC within L_in to L_out | passes the whole sign-off check on this tree: setup slack 241.5 ps (WC) and 622.8 ps (BC), hold slack 65.5 ps (WC) and 11.8 ps (BC), no slew, load, DRC or routing fault, earliest clock arrival at BC 37.9 ps (L_out 65 ps), 2,389 cells, 272 um², 45 s | `make pnr-fn_fault` |
+| Layout of `fn_vqdec` alone with its 56 lane and codebook RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, no slew or load fault, no unrouted net, earliest clock arrival at BC within L_in to L_out | passes the whole sign-off check on this tree, with slew and load repaired after the last hold repair: setup slack 568.9 ps (WC) and 1,194.7 ps (BC), hold slack 111.5 ps (WC) and 16.1 ps (BC), no slew, load, DRC or routing fault, earliest clock arrival at BC 158.0 ps (L_in 30 ps, L_out 190 ps), 132,015 cells, 30,410 um², 8.6 minutes on two threads and 1.8 GB | `make pnr-fn_vqdec` |
 | Layout of `fn_dma` alone with its 16 staging RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the output hold budget: setup slack 50.1 ps (WC) and 595.2 ps (BC), hold slack 117.8 ps (WC) and 18.6 ps (BC), 0 DRC faults, earliest clock arrival at BC 145.4 ps (L_out 210 ps), 217,083 cells, 29,162 um², with hold repaired to 60 ps in hand. The worst path at WC ends at a token-history response output, whose hold buffers take from its 0.30 T output budget | `make pnr-fn_dma` |
-| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 265 ps): setup slack 49.4 ps (WC) and 541.2 ps (BC), hold slack 91.3 ps (WC) and 1.2 ps (BC), 0 DRC faults, earliest clock arrival at BC 231.1 ps, 505,735 cells of which 137,589 hold buffers, 68,771 um², 8 minutes with synthesis | `make pnr-fn_vec` |
-| Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 230 ps): setup slack 295.1 ps (WC) and 648.6 ps (BC), hold slack 106.7 ps (WC) and 28.3 ps (BC), 0 DRC faults, earliest clock arrival at BC 171.8 ps, 467,859 cells of which 180,078 hold buffers, 73,686 um², at 35% core utilization, 9 minutes. At 40% an earlier run on this tree stopped in global routing for congestion | `make pnr-fn_rot` |
-| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met against the insertion budget (L_in 30 ps, L_out 300 ps) at 45% core utilization: setup slack 89.0 ps (WC) and 888.8 ps (BC), hold slack 58.8 ps (WC) and 12.4 ps (BC), 0 DRC faults, earliest clock arrival at BC 265.5 ps, 963,175 cells of which 380,659 hold buffers, 115,874 um², with the drain RAMs placed by script, 14 minutes | `make pnr-fn_tensor` |
-| Layout of `fn_spad` with its 224 bank macros, 2.6 ns at WC and BC | no negative slack, no DRC fault | not met in three attempts. The full-size run was stopped in global placement for lack of time and memory. The layout-only top with one macro per bank (80 macros), with the banks in groups around channels and the inputs timed against the launching side's clock, met setup (+3.1 ps WC, +762.4 ps BC) and hold (+116.9 ps, +20.1 ps, with 40,886 hold buffers) after clock tree synthesis, and stopped in global routing with 822,431 tracks of overflow, on the tensor weight lanes' answer selects and the TB write data. Its synthesized netlist is proved equal to its RTL (63 s) | `make pnr-fn_spad`, `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
-| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_fault` (4 s), `fn_regs` (70 s), `fn_sched` (32 s), `fn_dma` (47 s) and `fn_spec` (567 s, beside a test run on the machine) proved on this tree, `fn_vqdec` and `fn_spad` proved on earlier runs. Part by part: `fn_dma` (4 proofs, 49 s with its synthesis) proved in every part on this tree, `fn_vqdec` (6) and `fn_rot` (75) in every part on earlier runs, `fn_vec` in all 53 with the region softmax (168 s of proofs, 4 minutes with its synthesis), `fn_tensor` in 48 of its 49 parts after the drain change, with the MAC cell (1 s) and the array with the cells as boxes (3 s), 625 s in all | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
-| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | on their layouts against the insertion budget: `fn_fault` (4 s), `fn_regs` (86 s), `fn_sched` (35 s), `fn_dma` (57 s), `fn_spec` (580 s, beside a test run on the machine), `fn_vqdec` (27 s) and `fn_rot` (129 s) proved. `fn_vec` had no answer within 3,000 s and `fn_tensor` none within 1,800 s on earlier layouts, and neither was run on the current ones | `make eq-routed-UNIT` (`EQ_BUDGET=600` for `fn_rot`) |
+| Layout of `fn_vec` alone with its 25 delay and writer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, no slew or load fault, no unrouted net, earliest clock arrival at BC within L_in to L_out | not met on this RTL: setup slack 100.2 ps (WC) and 603.9 ps (BC), hold slack 100.9 ps (WC) and 12.6 ps (BC), 0 DRC faults, no unrouted net, earliest clock arrival at BC 162.2 ps (L_out 265 ps), 527,242 cells of which 146,739 hold buffers, 70,716 um², but 6 pins past the slew limit at WC. The layout was made before the flow repaired slew and load after hold repair, and it was not repeated with that repair | `make pnr-fn_vec` |
+| Layout of `fn_rot` alone with its 67 block buffer RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | not met, and not laid out on the current RTL. Before the reciprocal's radix-4 change: setup slack 171.1 ps (WC) and 628.8 ps (BC), hold slack 112.0 ps (WC) and -1.5 ps (BC) on `busy_o[0]`, 0 DRC faults, earliest clock arrival at BC 197.8 ps (L_out 230 ps), 477,313 cells, 74,098 um², 26 minutes on two threads. Hold repaired to 80 ps in hand met hold but missed setup at WC by 205.5 ps | `make pnr-fn_rot` |
+| Layout of `fn_tensor` alone with its 4 drain RAM macros, 2.6 ns at WC and BC | no negative slack, no DRC fault, earliest clock arrival at BC within L_in to L_out | met on this RTL, with the flow before its slew and load repair after hold repair, and laid out again on this tree with the same figures: setup slack 89.0 ps (WC) and 888.8 ps (BC), hold slack 58.8 ps (WC) and 12.4 ps (BC), 0 DRC faults, earliest clock arrival at BC 265.5 ps (L_out 300 ps), 963,175 cells of which 380,659 hold buffers, 115,874 um², 27 minutes on two threads and 8.5 GB. Slew, load and unrouted nets were not yet read by the sign-off check | `make pnr-fn_tensor` |
+| Layout of `fn_spad` through its reduced top (80 bank macros), 2.6 ns at WC and BC | no negative slack, no DRC fault, no slew or load fault, earliest clock arrival at BC within L_in to L_out | not met: routed with 0 DRC faults, setup -659.7 ps (WC) and +485.5 ps (BC), hold +66.6 ps and +19.7 ps, 824 and 773 slew faults, earliest BC clock arrival 538.6 ps against L_out 320 ps, 472,050 cells, 268,411 um². Its synthesized netlist is proved equal to its RTL | `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
+| Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_spec` (12.4 minutes) and `fn_tensor` (447 s, with the packed stages as hints) on this RTL, `fn_fault`, `fn_regs`, `fn_sched`, `fn_dma` and `fn_vqdec` on earlier runs of the same RTL, `fn_spad` before the crossbar change. Part by part: `fn_rot` in all 75 parts before the reciprocal change, `fn_vec` in 51 of 53 parts on this RTL without hints and in all 53 with the reciprocal's stages as hints on the RTL before exp's stage 9 change (the reciprocal unchanged since), `fn_dma` and `fn_vqdec` on earlier runs, `fn_tensor` in 48 of its 49 parts on an earlier run | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
+| Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (4 s) and `fn_vqdec` (about 3 minutes with the machine shared) on their layouts of this tree, `fn_spec` (9.9 minutes) on its layout of this RTL, `fn_regs` (86 s), `fn_sched` (35 s) and `fn_dma` (57 s) on earlier layouts of the same RTL. `fn_rot` was proved (4 minutes 50 s) on a layout before the reciprocal change that missed setup. `fn_vec` and `fn_tensor` were not run on their current layouts | `make eq-routed-UNIT` |
 | Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on this tree, seed 1: `fn_sched` 64,736 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
 | Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,520 cycles to done (RTL 18,520), outputs known over 18,945 cycles (seed 1), on the netlist of `make synth` of this tree | `make gatesim-top` (`tb_fn_npu_gates`) |
@@ -168,7 +171,7 @@ of the requirements.
 | Verify of a 7-node tree against an 8-token chain verify, same position | within 1% | 7,680 against 7,691 cycles at position 5 (0.14% fewer) | `make test` (`tb_fn_npu_tree_figure_verify`) |
 | Draft steps of a tree of height h | h | 15 draft steps for 3 trees of height 5, and h for every tree of the other tree runs | `make test` (`tb_fn_npu_tree_figure_height`) |
 | Accepted tokens per verify, 7-node tree against 7-node chain, with the coarse VQ draft | tree above chain, both equal to the model | 0.700 (7 over 10 verifies) for the deep tree against 0.333 (4 over 12) for the chain, both equal to the model's counts | `make test` (`tb_fn_npu_tree_figure_accept`) |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not met before layout repair: -56.9 ps worst over 14 endpoints (vector unit 6, rotation unit 4, the controller's planner 4), met by the synthesis estimate of the layout with 205 ps. 1,742,165 cells, 940,284 um² with the RAM macros, 12.0 GB. A run on an earlier commit whose RTL differed only in a few gates of the controller gave -104.2 ps over 8 endpoints, all in the vector lanes | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not shown on this RTL. The last run, before exp's stage 9 change, missed by -32.5 ps over 3 endpoints, all exp's Tj P product in vector lanes 6 and 7 (the 14 endpoints of -56.9 ps before no longer fail), and the synthesis estimate of the layout met with 282 ps. 1,761,622 cells, 941,643 um² with the RAM macros, 11.8 GB | `make synth` |
 
 ## Known issues
 
@@ -178,11 +181,11 @@ reads.
 
 | Item | Reason |
 |---|---|
-| Whole-design synthesis misses 2.6 ns before layout repair | -56.9 ps over 14 endpoints on this tree, after two attempts on earlier trees (exp polynomial split, register port decode registered, lane operand selects given their own flops). The failing paths are operand selects with high fan-out into the first multiplier stage of the vector lanes, the rotation unit's FWHT stage, and the planner's gaps from the committed length, which the controller alone meets after layout. The synthesis estimate of the layout, with buffers, meets them with 205 ps to spare. Two runs on RTL that differed only in a few controller gates gave -56.9 and -104.2 ps, so the figure before repair is not stable to a few tens of picoseconds, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
-| Slew above the limit in `fn_vqdec` | 8 hold buffers drive slews of up to 482.7 ps against the limit of 320 ps. The timing is computed with those slews, and the sign-off check does not read slew |
-| `fn_spad` not laid out | three attempts failed. The full-size run was stopped in global placement. The reduced top (`syn/fn_spad_reduced`, 80 macros) closed hold once its inputs were timed against the launching side's clock, but global routing overflows by 822,431 tracks: 48 ring banks converge on the four weight lanes' answer selects, nine write buses must reach every TB bank, and 11,439 nets must cross a line between the TB bank groups that has 11,437 tracks. The crossbar's structure has to change before it can route ("Layout" in Scratchpad). Its output insertion of 320 ps is below the about 480 ps at BC that the reduced top's last clock tree reached, so a scratchpad layout must set it again |
-| `make eq` fails on `fn_tensor` | `fn_tensor_wfetch` has no answer within 600 s, also with the stages of its own synthesis as hints, because the checker finds no relation between its registers (in the latest run, on the RTL with the drain's value delay as one register, its search ended at 501 s). The netlist of the same module synthesized alone proves in 26 s, so only the copy in the kept-hierarchy netlist is undecided ("Equivalence" in Verification) |
-| Routed netlists not proved for `fn_vec`, `fn_tensor`, `fn_spad` | on earlier layouts, `fn_vec` had no answer within 3,000 s (2,307 compare points left) and `fn_tensor` none within 1,800 s, the checker reading neither unit's synthesis stages as hints. Neither proof was run on the current layouts, and `fn_spad` has no routed netlist |
+| Whole-design synthesis misses 2.6 ns before layout repair | `make synth` was last run on the RTL before exp's stage 9 change: -32.5 ps over 3 endpoints, all exp's Tj P product in vector lanes 6 and 7 (1,761,622 cells, 941,643 um², 11.8 GB). The planner's gaps, the FWHT phases, the order-m sums, the multiplier operand selects, exp's U C1, rsqrt's Y and the reciprocal's last product, which made up the 14 failing endpoints of -56.9 ps before, no longer fail. Stage 9 is now a carry-save tree (more than 1,100 ps of slack in `make synth-fn_vec`), but the whole design was not synthesized again on this RTL, so `make synth` is not shown to pass ("Timing and area" in Microarchitecture) |
+| `fn_vec` layout past the slew limit | 6 pins at WC, on the layout of this RTL that was made before the flow repaired slew and load after its last hold repair. The repair cleared the same fault in `fn_vqdec`, but `fn_vec` was not laid out again with it |
+| `fn_spad` layout does not pass | three runs on this tree (`make pnr-fn_spad_reduced`, "Layout" in Scratchpad). With answers gated at the banks and ORed by group, wider channels and gaps between macros, the third run routes with 0 DRC faults and no unrouted net, but misses setup at WC by 659.7 ps over 841 endpoints, has 824 (WC) and 773 (BC) pins past the slew limit, and its earliest BC clock arrival (538.6 ps) is past the output insertion of 320 ps. Its routed netlist was not proved |
+| `make eq` fails on `fn_tensor` | the proof setup now hands the checker the packed synthesis stages with the box modules inside, and with them the whole synthesized `fn_tensor` is proved in 447 s (`make eq-fn_tensor`). `make eq` still proves the tensor engine part by part, and that run, with `fn_tensor_wfetch` undecided before, was not repeated ("Equivalence" in Verification) |
+| Routed netlists not proved for `fn_vec`, `fn_tensor`, `fn_spad`, `fn_rot` | the proofs of `fn_vec` and `fn_tensor` were not run on their current layouts (on earlier ones they had no answer within 3,000 s and 1,800 s, before the checker read packed stages as hints). `fn_spad_reduced` has no routed netlist that passes, and `fn_rot` has no layout of the current RTL |
 | Synthesized `fn_rot`, `fn_vec` and `fn_tensor` proved part by part only | too large to prove whole, and the parts prove the netlist with the hierarchy kept, not the flat one that layout takes. For `fn_rot` the flat routed netlist is proved whole |
 | Gate-level simulation covers little of the whole design | only one short decode (two tokens, one layer of hidden 64) runs on the whole netlist, and the routed netlists are not simulated |
 | Layout power is not that of a test | the figures use the flow's default switching activity |
@@ -195,6 +198,7 @@ reads.
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator has stopped `tb_fn_dma` with an internal fault and run on far slower, so the run could pass its time-out. It did not recur in about 300 runs under heavy load, CPU quotas and each part of the testbench alone, so the case could not be reduced and the testbench is unchanged (Team tools, `tools/README.rst`) |
 | Restart after a draft load that starts while the token-history port is busy | no test places it. If the history window's first read waits at the load's start for an access that outlasts the load by more than one read latency, the switch's catch-up after a squash can still wait for that read ("Program switch" in Speculation controller) |
 | Token-history bursts name context 0 | the controller's history client carries no context, so every token-history burst names context 0 in its ID, the draft's reads included. The interface specification does not say which context a history burst names. The controller itself assigns history read faults to their reader |
+| `make pnr` not run as a whole | every change of this tree was laid out unit by unit, but plain `make pnr` was not run from a clean checkout after it. Its layouts of `fn_rot`, `fn_vec` and the scratchpad do not pass (rows above), and `fn_regs`, `fn_sched`, `fn_dma`, `fn_spec` and `fn_tensor` were laid out before the sign-off check read slew, load and unrouted nets and before the flow repaired slew and load after hold repair, so `make pnr` is expected to fail |
 | `tb_fn_spec` fails on some seeds outside the list | with history reads failing at random, seed 26 of `tb_fn_spec` and seeds 6 and 37 of `tb_fn_spec_planned_read_abort` meet three failures in a row on one read, which the controller rightly faults, and the testbench, which expects no history read fault in these runs, fails. The listed seeds do not meet it |
 
 ## Building and testing
