@@ -154,7 +154,7 @@ Notes). The slacks are those of the netlist as synthesis writes it, with ideal
 clocks, wire loads by fan-out and no sizing or buffering, so they bound what
 placement and routing have to repair.
 
-.. list-table:: Units synthesized alone at the slow corner, 2.6 ns
+.. list-table:: Units synthesized alone at the slow corner, 2.6 ns, on commit 8a6cd4a
    :header-rows: 1
 
    * - Make target
@@ -162,46 +162,71 @@ placement and routing have to repair.
      - Area (um²)
      - Worst slack (ps)
      - Failing endpoints
+     - Layout estimate, spare (ps)
    * - ``make synth-fn_regs``
      - 42,454
      - 7,295
      - 206.8
      - 0
+     - 302
    * - ``make synth-fn_sched``
      - 80,473
      - 34,325
      - 206.5
      - 0
+     - 282
    * - ``make synth-fn_spec``
-     - 187,847
-     - 26,327
-     - 132.8
+     - 189,077
+     - 26,444
+     - 145.8
      - 0
+     - 273
    * - ``make synth-fn_dma``
-     - 98,794
-     - 19,066
-     - 97.9
+     - 97,764
+     - 19,073
+     - 113.7
      - 0
+     - 261
    * - ``make synth MAIN_BUILD=fn_spad SYN_UNITS=``
-     - 172,952
-     - 640,016
-     - 364
+     - 185,437
+     - 640,911
+     - 274.0
      - 0
+     - 295
    * - ``make synth-fn_vqdec``
      - 54,123
      - 23,854
      - 272.7
      - 0
+     - 358
    * - ``make synth-fn_tensor``
-     - 519,379
-     - 79,165
-     - 122
+     - 518,653
+     - 79,063
+     - 81.4
      - 0
+     - 231
    * - ``make synth-fn_vec``
-     - 335,137
-     - 54,751
-     - 69.4
+     - 344,685
+     - 56,005
+     - 20.7
      - 0
+     - 269
+   * - ``make synth-fn_rot``
+     - 238,713
+     - 54,372
+     - 1.5
+     - 0
+     - 269
+   * - ``make synth-fn_fault``
+     - 1,161
+     - 173
+     - 345.9
+     - 0
+     - 304
+
+The scratchpad's area includes its 224 RAM macros. The layout estimate is
+synthesis's own estimate of the netlist after layout, with wires, a clock
+tree and buffers at the ports, timed against the full period.
 
 A few structures exist only to meet the clock:
 
@@ -229,58 +254,53 @@ A few structures exist only to meet the clock:
   equal copies into one flop that drives every lane.
 
 The whole design is synthesized with every unit in it and each unit kept apart
-(``make synth``, slow corner, 2.6 ns, built for 90% of the period). The last
-run, on the RTL before exp's stage 9 became a carry-save tree, has 1,761,622
-cells, of them 346,639 registers, and 941,643 um² with the RAM macros, and it
-peaks at 11.8 GB. The worst slack is -32.5 ps over 3 failing endpoints
-(-64.9 ps in total), and the layout estimate of synthesis meets the clock with
-282 ps to spare.
+(``make synth``, slow corner, 2.6 ns, built for 90% of the period). On commit
+8a6cd4a it has 1,761,929 cells, of them 346,638 registers, and 942,203 um²
+with the RAM macros, and it peaks at 11.0 GB. It meets the clock with 16.0 ps
+to spare and no failing endpoint, the latest endpoints being the order
+register of the FP32 adder in vector lane 6, and the layout estimate of
+synthesis meets it with 278 ps to spare. The slack before repair moves by a
+few tens of picoseconds from run to run, because synthesis trades spare time
+for area, so 16.0 ps is a thin margin.
 
-.. list-table:: Whole design, ``make synth``, instances kept apart, before exp's stage 9 change
+.. list-table:: Whole design, ``make synth``, instances kept apart, commit 8a6cd4a
    :header-rows: 1
 
    * - Instance
      - Cells
      - Failing endpoints
    * - ``u_vec``
-     - 341,432
-     - 3
+     - 350,840
+     - 0
    * - ``u_tensor``
-     - 527,148
+     - 517,027
      - 0
    * - ``u_rot``
-     - 239,598
+     - 240,347
      - 0
    * - ``u_spec``
-     - 188,585
+     - 188,694
      - 0
    * - ``u_spad``
-     - 185,581
+     - 185,000
      - 0
    * - ``u_dma``, ``u_vqdec``, ``u_regs``
-     - 99,968, 54,367, 42,956
+     - 99,776, 54,814, 43,012
      - 0
    * - ``u_sched``, ``u_fault``
-     - 80,548, 1,172
+     - 80,997, 1,168
      - 0
 
-The three failing endpoints are exp's Tj P product in lanes 6 and 7, a signed
-product in one stage. Stage 9 now forms it as a carry-save tree whose two
-words stage 10 adds, which leaves those endpoints more than 1,100 ps when the
-vector unit is synthesized alone, but the whole design was not synthesized
-again on this RTL.
-
-The groups that failed on earlier trees were mended in the RTL. The planner
-forms its gaps from a four-bit difference and compares of four-bit parts
-instead of a 33-bit borrow chain. The FWHT registers each stage's phase and
-active flags a cycle ahead from the next count and order. The order-m sums
-keep two halves with a registered carry. In the vector lanes the late SWIGLU
-operands are loaded into operand registers that need no select, each byte of
-the remaining operand muxes has its own select flop, exp's U C1 and rsqrt's Y
-are carry-save or split over a stage, and the reciprocal's last product takes
-R0 as radix-4 digits recoded a stage earlier. The slack before repair moves
-by a few tens of picoseconds from run to run, because synthesis trades spare
-time for area.
+Paths that failed in synthesis of earlier trees were mended in the RTL. The
+planner forms its gaps from a four-bit difference and compares of four-bit
+parts instead of a 33-bit borrow chain. The FWHT registers each stage's phase
+and active flags a cycle ahead from the next count and order. The order-m
+sums keep two halves with a registered carry. In the vector lanes the late
+SWIGLU operands are loaded into operand registers that need no select, each
+byte of the remaining operand muxes has its own select flop, exp's U C1 and
+rsqrt's Y are carry-save or split over a stage, exp's stage 9 forms
+Tj 2^20 + (Tj >> 9) P as a sum and a carry word that stage 10 adds, and the
+reciprocal's last product takes R0 as radix-4 digits recoded a stage earlier.
 
 The vector unit's table functions work in fixed point ("Table functions" in
 the vector unit's numerics). Their multipliers are only as wide as the error
@@ -288,8 +308,8 @@ budget needs (the widest is 24 x 25, the reduced argument times ln 2 / 64 in
 exp), and each result is rounded once. A lane keeps two FP32 multipliers and
 one adder beside exp and the reciprocal, which is what SWIGLU needs at one
 element per cycle, and the settings of a pass route them. The FP32 multipliers
-are now the largest single part of the unit. Its area of 54,751 um² is below
-the tensor engine's 79,165 um², as required, but above the aim of half.
+are now the largest single part of the unit. Its area of 56,005 um² is below
+the tensor engine's 79,063 um², as required, but above the aim of half.
 
 Layout
 ------
@@ -314,7 +334,8 @@ starts last. A unit whose synthesis misses timing is still laid out, and a
 unit whose synthesis or layout fails does not stop the others. At the end
 ``make pnr`` prints the sign-off table of every unit, with a FAILED line for a
 unit whose run is missing or incomplete, and fails if any unit failed or
-missed sign-off. PNR_JOBS_TEXT
+missed sign-off. ``PNR_JOBS`` is 3 and ``PNR_CORES`` 2 unless the command
+line sets them.
 
 Every unit's ``constraint.sdc`` and the whole design's ``syn/fn_npu.sdc`` give
 one clock, ``clk_i``, at 2,604 ps (384 MHz) with 50 ps of setup and 20 ps of
@@ -505,6 +526,7 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - Area (um²)
      - Power WC, BC (mW)
      - Run time (min)
+     - Sign-off
    * - ``fn_regs``
      - 386.9, 700.8
      - 119.8, 13.9
@@ -513,6 +535,7 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 14,179
      - 7.80, 12.40
      - not recorded
+     - met, before the checks of slew, load and unrouted nets
    * - ``fn_fault``
      - 241.5, 622.8
      - 65.5, 11.8
@@ -520,7 +543,8 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 2,389
      - 272
      - 0.31, 0.51
-     - not recorded
+     - 0.75
+     - passes
    * - ``fn_sched``
      - 42.6, 557.1
      - 93.8, 5.4
@@ -529,6 +553,7 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 43,021
      - 26.1, 36.2
      - 4 with synthesis
+     - met, before the checks of slew, load and unrouted nets
    * - ``fn_dma``
      - 50.1, 595.2
      - 117.8, 18.6
@@ -537,38 +562,44 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 29,162
      - 65.2, 83.7
      - not recorded
+     - met, before the checks of slew, load and unrouted nets
    * - ``fn_spec``
-     - 305.1, 1,074.6
-     - 91.9, 30.0
-     - 155.6
-     - 295,268 (92,344)
-     - 35,267
-     - 130, 218
-     - 4.1 with synthesis
+     - 143.2, 1,005.6
+     - 113.2, 22.6
+     - 154.1
+     - 294,871 (91,906)
+     - 35,278
+     - not recorded
+     - 9.6 with synthesis
+     - met, before the checks of slew, load and unrouted nets
    * - ``fn_vqdec``
-     - 568.6, 1,195.3
-     - 112.2, 18.3
-     - 157.8
-     - 131,991 (59,668)
-     - 30,408
-     - 136, 143
-     - 3
+     - 568.9, 1,194.7
+     - 111.5, 16.1
+     - 158.0
+     - 132,015
+     - 30,410
+     - not recorded
+     - 8.6
+     - passes
    * - ``fn_rot``
-     - 295.1, 648.6
-     - 106.7, 28.3
-     - 171.8
-     - 467,859 (180,078)
-     - 73,686
-     - 200, 233
-     - 9
+     - 171.1, 628.8
+     - 112.0, -1.5
+     - 197.8
+     - 477,313
+     - 74,098
+     - not recorded
+     - 26
+     - fails: hold at BC on ``busy_o[0]``; RTL before the reciprocal's
+       radix-4 change
    * - ``fn_vec``
-     - 49.4, 541.2
-     - 91.3, 1.2
-     - 231.1
-     - 505,735 (137,589)
-     - 68,771
-     - 115, 153
-     - 8 with synthesis
+     - 100.2, 603.9
+     - 100.9, 12.6
+     - 162.2
+     - 527,242 (146,739)
+     - 70,716
+     - not recorded
+     - 18 with synthesis
+     - fails: 6 pins past the slew limit at WC
    * - ``fn_tensor``
      - 89.0, 888.8
      - 58.8, 12.4
@@ -576,33 +607,55 @@ test, and the cell count includes tap cells, buffers and the clock tree.
      - 963,175 (380,659)
      - 115,874
      - 109, 171
-     - 14
+     - 14 and 27
+     - met, before the checks of slew, load and unrouted nets
+   * - ``fn_spad_reduced``
+     - -659.7, 485.5
+     - 66.6, 19.7
+     - 538.6
+     - 472,050
+     - 268,411
+     - not recorded
+     - 89
+     - fails: setup at WC over 841 endpoints, 824 and 773 pins past the slew
+       limit, earliest clock past L\ :sub:`out`
 
-Every row is a layout of the current RTL against the insertion budget with no
-DRC fault. Every unit meets the clock at both corners with no failing
-endpoint, reset recovery and removal included, its earliest clock arrival at
-BC lies inside L\ :sub:`in` to L\ :sub:`out`, and it passes
-``layout_report.py --signoff``.
-``fn_tensor`` is placed at 45% core utilization and a placement density of
-0.55, which leaves room for its hold buffers.
-Hold buffers are the cells that hold repair added, counted in the routed
-netlist where the run's records give them. Run times are those of the target on the shared machine, with
-synthesis where the table says so. The routed netlists of ``fn_regs`` (86 s),
-``fn_fault`` (4 s), ``fn_sched`` (35 s), ``fn_dma`` (57 s), ``fn_spec``
-(580 s), ``fn_vqdec`` (27 s) and ``fn_rot`` (129 s) are proved equal to the
-RTL (``make eq-routed-UNIT``, ``EQ_BUDGET=600`` for ``fn_rot``), and those of
-``fn_vec`` and ``fn_tensor`` were not run. ``fn_rot`` is placed at 35% core utilization. At 40% a run of
-the same logic stopped in global routing with 16,267 tracks over 115%.
+Every row but ``fn_rot`` is a layout of the unit's RTL in this tree, with no
+DRC fault. The ``fn_rot`` row is a layout of its RTL before the reciprocal's
+radix-4 digits, which the rotation unit shares with the vector unit, and no
+layout of its current RTL was made. "Passes" means the whole check of
+``layout_report.py --signoff``: no negative slack at either corner, reset
+recovery and removal included, no slew, capacitance or DRC fault, no unrouted
+net, and the earliest clock arrival at BC inside L\ :sub:`in` to
+L\ :sub:`out`. "Met" means a run made before that check read slew, load and
+unrouted nets and before the flow repaired slew and load after its last hold
+repair: it has no negative slack and no DRC fault, and its earliest clock
+arrival lies inside the budget, but the rest was not checked. ``fn_tensor``
+is placed at 45% core utilization and a placement density of 0.55, which
+leaves room for its hold buffers. ``fn_rot`` is placed at 35% core
+utilization. At 40% a run of the same logic stopped in global routing with
+16,267 tracks over 115%. Hold buffers are the cells that hold repair added,
+counted in the routed netlist where the run's records give them. Run times
+are those of the target on the shared machine, with synthesis where the table
+says so. Power is not recorded for the runs whose reports are no longer
+kept.
 
-``fn_spad`` has no layout. The full-size run, with 224 macros on a die of
-1,141 um, was stopped in global placement for lack of time and memory. A
-layout-only top with one macro per bank (``make pnr-fn_spad_reduced``, 80
-macros) keeps every bank, lane, request stage and arbiter. Its second run,
-with the banks placed in groups around channels and the inputs timed against
-the launching side's clock, met setup and hold after clock tree synthesis but
-stopped in global routing with 822,431 tracks of overflow, on the answer
-selects of the weight lanes and the TB write data, so no routed netlist
-exists ("Layout" in the scratchpad's page).
+The routed netlists of ``fn_fault`` (4 s), ``fn_vqdec`` (about 3 minutes) and
+``fn_spec`` (9.9 minutes) are proved equal to the RTL on the layouts of the
+table, and those of ``fn_regs`` (86 s), ``fn_sched`` (35 s) and ``fn_dma``
+(57 s) on earlier layouts of the same RTL (``make eq-routed-UNIT``). The
+routed ``fn_rot`` was proved (4 minutes 50 s, ``EQ_BUDGET=600``) on a second
+layout of its RTL before the reciprocal change, with hold repaired to 80 ps
+in hand, which missed setup at WC by 205.5 ps. Those of ``fn_vec`` and
+``fn_tensor`` were not run on the layouts of the table, and
+``fn_spad_reduced`` has no routed netlist that passes.
+
+The scratchpad is laid out through a layout-only top with one macro per bank
+(``make pnr-fn_spad_reduced``, 80 macros), which keeps every bank, lane,
+request stage and arbiter. The full-size run, with 224 macros on a die of
+1,141 um, was stopped in global placement for lack of time and memory. The
+reduced top's three runs on this tree and the earlier one are described in
+"Layout" of :doc:`uarch/spad`.
 
 The four drain RAMs of ``fn_tensor`` are placed by a script
 (``syn/fn_tensor/macros.tcl``, run as ``MACRO_PLACEMENT_TCL``) instead of the

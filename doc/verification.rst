@@ -1225,8 +1225,8 @@ We count as follows:
   ``fn_fp32_max`` and ``fn_spec_argmax``. They stay in the figures as missed.
   Functions in packages are not instrumented.
 * Functions that only set localparams run at elaboration, so the mask function
-  of ``fn_regs_ctx`` and the adder tree depth of ``fn_fp32_mul`` count as
-  missed.
+  of ``fn_regs_ctx``, the adder tree depth of ``fn_fp32_mul`` and the row
+  counts of the carry-save trees of ``fn_vec_exp`` count as missed.
 
 Exclusions are kept in ``dv/coverage_waivers``, one a line with the file, the
 lines, the kind and a reason. Only the default of a case that lists every
@@ -1243,7 +1243,7 @@ Coverage in CI
 with the same checks, as the last step of ``make ci``. The list holds one seed
 of every unit testbench test, except those of the controller's sampling
 testbench and the LM head measurement, the register and reset tests of
-``tb_fn_npu`` and every test of the abort testbench, 87 runs in all. The
+``tb_fn_npu`` and every test of the abort testbench, 90 runs in all. The
 decoding, tree, rotation, speculative and rate runs are left to ``make
 coverage``, because an instrumented decoding run takes more than half an hour
 at ``-O0`` and each of their testbenches adds a build of 10 to 17 minutes.
@@ -1251,7 +1251,7 @@ at ``-O0`` and each of their testbenches adds a build of 10 to 17 minutes.
 the speculative testbench, so the CI run reports them as outside its tests
 (``COVERAGE_CI_OUTSIDE``).
 
-.. table:: Coverage per unit (``make coverage-ci``, 89 runs)
+.. table:: Coverage per unit (``make coverage-ci``, 90 runs, commit 8a6cd4a)
 
    ======  ====================  ====================
    Unit    Lines                 Branches
@@ -1260,14 +1260,14 @@ the speculative testbench, so the CI run reports them as outside its tests
    dma     1,159/1,175 (98.6%)   336/345 (97.4%)
    fault   97/97 (100.0%)        20/20 (100.0%)
    regs    515/522 (98.7%)       236/238 (99.2%)
-   rot     527/527 (100.0%)      219/220 (99.5%)
+   rot     557/557 (100.0%)      223/224 (99.6%)
    sched   850/861 (98.7%)       247/255 (96.9%)
-   spad    67/67 (100.0%)        22/22 (100.0%)
-   spec    1,468/1,473 (99.7%)   453/456 (99.3%)
+   spad    81/81 (100.0%)        24/24 (100.0%)
+   spec    1,486/1,491 (99.7%)   455/458 (99.3%)
    tensor  729/729 (100.0%)      217/217 (100.0%)
-   vec     1,026/1,029 (99.7%)   357/360 (99.2%)
+   vec     1,066/1,089 (97.9%)   366/369 (99.2%)
    vqdec   601/607 (99.0%)       235/241 (97.5%)
-   Total   7,454/7,518 (99.1%)   2,469/2,504 (98.6%)
+   Total   7,556/7,640 (98.9%)   2,486/2,521 (98.6%)
    ======  ====================  ====================
 
 What the subset leaves unreached falls into two groups:
@@ -1277,6 +1277,14 @@ What the subset leaves unreached falls into two groups:
 * Code that no legal input can reach, such as the zero-length cases of
   ``fn_dma_rd_gen`` and ``fn_dma_wr_gen`` and a copy beat of ``fn_rot_track``
   outside both passes, which decode refuses.
+
+The subset also leaves unreached the error handling of token-history bursts:
+the error capture of ``fn_dma_hist``, the failure count of a step's history
+read in ``fn_spec_ctx`` with its two cover properties ``read_fault_c`` and
+``read_retry_ok_c``, and the choice of the faulting context in ``fn_spec``.
+The tests aimed at them, ``tb_fn_spec_hist_read_fault``,
+``tb_fn_spec_hist_read_retry`` and the ``tb_fn_npu_history_*`` runs of the
+abort testbench, are outside the subset, and their coverage was not measured.
 
 Four cases that no test used to reach are gone. The abort of a command while
 the tensor issue stage waits for the first scale words of its WB stream is now
@@ -1437,31 +1445,67 @@ layout made elsewhere.
 ``EQ_UNITS``, ``EQ_PARTS_UNITS`` and ``EQ_ROUTED_UNITS`` in the Makefile name
 the units that ``make eq`` proves whole, part by part and routed.
 
-=============  ====================  ==========================  ============================
-Unit           Whole (``eq-UNIT``)   Parts (``eq-parts-UNIT``)   Routed (``eq-routed-UNIT``)
-=============  ====================  ==========================  ============================
-``fn_fault``   proved                not listed                  proved
-``fn_spec``    proved                not listed                  proved
-``fn_regs``    proved                not listed                  proved
-``fn_sched``   proved                not listed                  proved
-``fn_vqdec``   proved                6 of 6 proved               proved
-``fn_dma``     proved                4 of 4 proved               proved
-``fn_spad``    proved                not listed                  not listed, no layout
-``fn_rot``     not listed            75 of 75 proved             proved
-``fn_vec``     not listed            53 of 53 proved             not listed, no answer
-``fn_tensor``  not listed            48 of 49 proved             not listed, no answer
-=============  ====================  ==========================  ============================
+.. list-table:: Equivalence results, on this tree's RTL unless the entry says otherwise
+   :header-rows: 1
 
-The synthesized rotation, vector and tensor units (250,000 to 540,000 cells)
-are proved part by part only, with ``EQ_BUDGET=600``. The routed ``fn_rot`` is
-proved whole in 170 s, without hints. The routed ``fn_vec`` had no answer
-within 3,000 s and the routed ``fn_tensor`` none within 1,800 s on earlier
-layouts, when the checker could read none of the packed synthesis stages as
-hints. The proof setup now reads them (Team tools), and with them the whole
-synthesized ``fn_tensor`` is proved in 447 s (``make eq-fn_tensor``). The
-routed proofs were not run again. The reciprocal's copies in the rotation and
-vector units prove with the stages of the reciprocal synthesized alone as
-hints (``EQ_HINTS_fn_vec``, ``EQ_HINTS_fn_rot``).
+   * - Unit
+     - Whole (``eq-UNIT``)
+     - Parts (``eq-parts-UNIT``)
+     - Routed (``eq-routed-UNIT``)
+   * - ``fn_fault``
+     - proved
+     - not listed
+     - proved
+   * - ``fn_spec``
+     - proved
+     - not listed
+     - proved
+   * - ``fn_regs``
+     - proved
+     - not listed
+     - proved, on an earlier layout
+   * - ``fn_sched``
+     - proved
+     - not listed
+     - proved, on an earlier layout
+   * - ``fn_vqdec``
+     - proved
+     - 6 of 6 proved
+     - proved
+   * - ``fn_dma``
+     - proved
+     - 4 of 4 proved
+     - proved, on an earlier layout
+   * - ``fn_spad``
+     - proved before the crossbar change; the reduced top
+       ``fn_spad_reduced`` proved
+     - not listed
+     - not listed, no layout passes
+   * - ``fn_rot``
+     - not listed
+     - 75 of 75 proved before the reciprocal's radix-4 change, not run since
+     - proved on a layout before the reciprocal's radix-4 change
+   * - ``fn_vec``
+     - not listed
+     - 51 of 53 proved without hints; 53 of 53 with the reciprocal's hints
+       before exp's stage 9 change
+     - not listed, not run on the current layout
+   * - ``fn_tensor``
+     - not listed; proved with the packed stages as hints
+     - 48 of 49 proved on an earlier run
+     - not listed, not run on the current layout
+
+The synthesized rotation, vector and tensor units (230,000 to 520,000 cells)
+are proved part by part in ``make eq``, with ``EQ_BUDGET=600``. The routed
+``fn_rot`` of a layout before the reciprocal change is proved whole in
+4 minutes 50 s. The routed ``fn_vec`` had no answer within 3,000 s and the
+routed ``fn_tensor`` none within 1,800 s on earlier layouts, when the checker
+could read none of the packed synthesis stages as hints. The proof setup now
+reads them (Team tools), and with them the whole synthesized ``fn_tensor`` is
+proved in 447 s (``make eq-fn_tensor``). The routed proofs were not run
+again. The reciprocal's copies in the rotation and vector units prove with
+the stages of the reciprocal synthesized alone as hints (``EQ_HINTS_fn_vec``,
+``EQ_HINTS_fn_rot``).
 
 Synthesis, layout, the equivalence targets and gate-level simulation read the
 ASAP7 platform of the layout flow (cell libraries, RAM macro libraries and
@@ -1523,7 +1567,7 @@ Test (``make gatesim``)       Cycles checked after reset
 ``tb_fn_vqdec_gates``         118,667
 ============================  ==========================
 
-Every row was measured by one run of ``make gatesim`` on the current RTL,
+Every row was measured by one run of ``make gatesim`` on commit 8a6cd4a,
 which passes 5 of 5. The routed netlists are not simulated.
 
 Whole design
@@ -1563,7 +1607,7 @@ Mutants are deliberate test bugs. Each is a one-line fault in the RTL that a
 named test has to catch, and each is applied only to a copy of the tree under
 the build folder, never to ``rtl/``. ``dv/mutants.tsv`` holds one row per
 mutant with its id, unit, file, line, anchor, the old and new text, the test
-and a note, 112 rows in all. The anchor (such as ``1:7413efb2``) is a hash of
+and a note, 114 rows in all. The anchor (such as ``1:7413efb2``) is a hash of
 the line with the fewest non-blank lines on each side that set it apart from
 every other line of the same text. ``scripts/mutants_draw`` writes it, and
 ``scripts/mutants_anchor.py FILE LINE`` prints it for a row set by hand.
@@ -1625,7 +1669,7 @@ for a unit too large for eqy.
    regs    8      0           1       ``tb_fn_regs``, ``tb_fn_regs_sample``
    sched   12     3           0       ``tb_fn_sched``, ``tb_fn_sched_region``
    dma     14     1           1       ``tb_fn_dma``, ``tb_fn_dma_region``
-   spad    5      2           0       ``tb_fn_spad``
+   spad    5      1           0       ``tb_fn_spad``
    tensor  11     3           0       ``tb_fn_tensor``
    vec     11     2           0       ``tb_fn_vec``, ``tb_fn_vec_region``
    spec    27     3           0       ``tb_fn_spec``, ``tb_fn_spec_parallel``,
@@ -1634,18 +1678,16 @@ for a unit too large for eqy.
                                       ``tb_fn_spec_walk``, ``tb_fn_spec_argmax_ranked``,
                                       ``tb_fn_spec_race_tree``
    fault   3      0           0       ``tb_fn_fault``
-   rot     6      1           0       ``tb_fn_rot``
+   rot     8      1           0       ``tb_fn_rot``
    vqdec   7      1           0       ``tb_fn_vqdec``
-   Total   112    17          2
+   Total   114    16          2
    ======  =====  ==========  ======  ===================================================
 
-Every other row, 93 in all, must be killed. M002, M021, M054 and M128 are
+Every other row, 96 in all, must be killed. M002, M021, M054 and M128 are
 proved with eqy, and M018, M026, M037, M038, M046, M060, M068, M089, M092,
 M096 and M118 with SymbiYosys, most of them on the clean tree, because a mutated register
-that loads itself asynchronously reads as a logic loop to the proof flow. M116
-and M117 are proved on the synthesized scratchpad (``make eq-mutant-fn_spad``,
-about a minute each). M116 forms a weight lane's answer bank as bank + 32
-instead of bank - 32, cut to six bits, where the two are the same. M117 runs
+that loads itself asynchronously reads as a logic loop to the proof flow. M117
+is proved on the synthesized scratchpad (``make eq-mutant-fn_spad``). It runs
 the loop over a bank's requests one lane past the last, whose reads of bit 21
 of 21-bit vectors are x in the RTL, and synthesis builds the same netlist as
 for the clean loop. An eqy proof of the whole scratchpad did not serve here,
@@ -1683,7 +1725,15 @@ bank + 32) and M105 (loop one lane too far), both waived, left the table
 although their lines remained. Their ids were used again, M104 for a fault
 written by hand that keeps a read answer valid and M105 for a drawn sampling
 row. The two faults came back as M116 and M117 on their old lines, and both
-are now proved. M053 and M087 were moved by hand to the lines that took over
+were proved. When the crossbar came to gate each bank's read word with a
+one-hot select, M116's line (a weight lane's answer bank) was gone, and its
+id was used again for a fault written by hand on the bank's answer register,
+which drops the mask of read lanes, so that a lane granted a write also
+takes the bank's read word as an answer.
+``tb_fn_spad`` kills it. M129 and M130 were written for the lines of the
+rotation unit's timing change: M129 forms a stage's phase flag from the
+current count instead of the next, and M130 drops the registered carry
+between the two halves of an order-m sum. M053 and M087 were moved by hand to the lines that took over
 their jobs (a DMA beat counts as landed on its write report, a decompressor
 tracker takes its stale bit from the abort of its own cycle), and M033 was
 first drawn on a rotation line that did not build and then reused for a new

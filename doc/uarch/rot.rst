@@ -167,9 +167,9 @@ registers drive all its macro columns, so they load every cycle and have
 nothing in front of them.
 
 Laid out alone (``make pnr-fn_rot``) against the insertion budget of "Layout"
-in Microarchitecture (L\ :sub:`in` = 30 ps, L\ :sub:`out` = 230 ps), the
-current RTL misses hold at BC by 1.5 ps on one path, so the unit does not pass
-sign-off.
+in Microarchitecture (L\ :sub:`in` = 30 ps, L\ :sub:`out` = 230 ps), the RTL
+before the reciprocal's radix-4 change missed hold at BC by 1.5 ps on one
+path, so that layout does not pass sign-off.
 
 .. list-table:: ``make pnr-fn_rot``, routed, 2.6 ns, before the reciprocal's radix-4 change
    :header-rows: 1
@@ -196,9 +196,11 @@ hand met hold (+52.5 ps at BC) but missed setup at WC by 205.5 ps on the
 magnitude register of the tracker, so it was not kept. Its routed netlist was
 proved equal to the RTL in 4 minutes 50 s. Neither run has the reciprocal's
 radix-4 digits, which the rotation unit shares with the vector unit, and no
-layout of the current RTL was made. Synthesized alone (``make synth-fn_rot``)
-before that change, the unit has 238,285 cells and 57.0 ps of slack before
-layout repair.
+layout of the current RTL was made. Synthesized alone on commit 8a6cd4a
+(``make synth-fn_rot``), the unit has 238,713 cells and 54,372 um², and it
+meets the clock with 1.5 ps before layout repair, at the carry-save register
+of an output lane's multiplier, and with 269 ps by synthesis's layout
+estimate.
 
 The part proofs (``make eq-parts-fn_rot EQ_BUDGET=600``) proved all 75 parts
 before the reciprocal change. The reciprocal is now synthesized alone for

@@ -168,8 +168,8 @@ subtraction-based round-robin arbiter of 21 lanes was a carry chain of 1.4 ns
 and the scratchpad still missed by 102 ps on its own; the prefix arbiter and
 the lane regions removed that.
 
-.. list-table:: Scratchpad synthesized alone, slow corner, 2.6 ns
-   (``make synth MAIN_BUILD=fn_spad SYN_UNITS=``)
+.. list-table:: Scratchpad synthesized alone, slow corner, 2.6 ns, on commit
+   8a6cd4a (``make synth MAIN_BUILD=fn_spad SYN_UNITS=``)
    :header-rows: 1
 
    * - Cells
@@ -178,12 +178,12 @@ the lane regions removed that.
      - Worst slack
      - Failing endpoints
      - Layout estimate
-   * - 172,952
-     - 9,374
-     - 640,016
-     - +364 ps
+   * - 185,437
+     - 9,758
+     - 640,911
+     - +274.0 ps
      - 0
-     - 301 ps to spare
+     - 295 ps to spare
 
 Before the stage and the lane regions the scratchpad had 289,336 cells in the
 whole design. Most of that was the answer select of every read lane over 80

@@ -266,7 +266,8 @@ The synthesis, layout and part-by-part proof figures below are of the RTL
 with the drain's value delay as one register. The layout is made against the
 insertion budget of "Layout" in Microarchitecture (L\ :sub:`in` = 30 ps,
 L\ :sub:`out` = 300 ps). ``make pnr-fn_tensor`` took 14 minutes on the
-shared machine without synthesis and 9.0 GB at most.
+shared machine without synthesis and 9.0 GB at most. A later run of the same
+RTL gave the same figures in 27 minutes on two threads and 8.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -304,9 +305,14 @@ shared machine without synthesis and 9.0 GB at most.
        cell (1 s), the array with the cells as boxes (3 s), the drain (3 s)
        and the top (4 s) among them. The weight fetch gave no answer within
        the budget, with the hints of its own synthesis (its search for a
-       relation between the registers used up its share at 501 s), so the
-       unit is not proved. The target took 625 s with its two synthesis runs.
+       relation between the registers used up its share at 501 s), so this
+       run does not prove the unit. The target took 625 s with its two
+       synthesis runs.
      - ``make eq-parts-fn_tensor EQ_BUDGET=600``
+   * - Equivalence of the whole synthesized netlist, with the packed
+       synthesis stages as hints
+     - proved in 447 s
+     - ``make eq-fn_tensor``
    * - Equivalence of the routed netlist with the RTL, 1,800 s
      - no answer within the budget on an earlier layout, so not proved, and
        not run on the layout above

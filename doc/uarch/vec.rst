@@ -288,12 +288,12 @@ and it posts no completion. An abort in the cycle of the completion wins.
 Implementation
 --------------
 
-Synthesized alone at the slow corner (``make synth-fn_vec``), the unit takes
-344,685 cells and 56,005 um². It meets the clock with 20.7 ps to spare and no
-failing endpoint. The latest endpoints are the lane-offset minimum of the
-control (``min_offset_q``, from the step input) and the reciprocal's Y. Exp's
-stage 9 and 10 endpoints have more than 240 ps, and the multiplier inputs
-more than 190 ps.
+Synthesized alone at the slow corner on commit 8a6cd4a (``make
+synth-fn_vec``), the unit takes 344,685 cells and 56,005 um². It meets the
+clock with 20.7 ps to spare and no failing endpoint. The latest endpoints are
+the lane-offset minimum of the control (``min_offset_q``, from the step input)
+and the reciprocal's Y. Exp's stage 9 and 10 endpoints have more than 240 ps,
+and the multiplier inputs more than 190 ps.
 
 The layout below is of this RTL, with the insertion budget of "Layout" in
 Microarchitecture (L\ :sub:`in` = 30 ps, L\ :sub:`out` = 265 ps). It was made

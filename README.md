@@ -67,12 +67,9 @@ as a whole: `fn_fault` and `fn_vqdec` pass the whole check, `fn_spec` and
 `fn_tensor` meet timing and DRC on layouts made before the check read slew,
 load and unrouted nets, `fn_regs`, `fn_sched` and `fn_dma` were not laid out
 again, `fn_vec` has 6 slew faults, `fn_rot` has no layout of its current RTL,
-and the scratchpad does not pass. Every unit's synthesized netlist is proved
-equal to its RTL, whole or part by part, except one part of the tensor engine
-(`fn_tensor_wfetch`) in the part proofs. The routed netlists of `fn_fault`
-and `fn_vqdec` are proved on their layouts of this tree, that of `fn_spec` on
-its layout of this RTL, and those of `fn_regs`, `fn_sched` and `fn_dma` on
-earlier layouts of the same RTL. The whole-design synthesis was not run on this RTL.
+and the scratchpad does not pass. The proofs of the synthesized and routed
+netlists, each with the RTL it was made on, are in the results below.
+The whole design's synthesis meets the clock on commit 8a6cd4a.
 The known issues below give each miss with its reason.
 
 ## Features
@@ -135,9 +132,9 @@ of the requirements.
 | KV capacity 8,192 (KV_CAP_LOG2 13), ring seeded to 8,188 and wrapped, hidden 64, one layer | tokens, tensors and KV rings bit-exact | bit-exact: 6 tokens, 77,187 TB tensor words and all 32,768 ring words equal the model, windows of up to 8,183 positions, 371,297 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_kv8192`) |
 | FFN of 14,336 channels in four 3,584-channel slices, hidden 64, one layer | tokens and tensors bit-exact | bit-exact: 3 tokens and 76,833 TB tensor words equal the model, 234,961 cycles (seed 1) | `make test-long` (`tb_fn_npu_limit_ffn_slices`) |
 | Vector unit table functions against float64, every FP32 input | no looser than before (2^-22 relative) | exp 0.630 ulp, reciprocal 0.566 ulp, reciprocal square root 0.577 ulp, each below 2^-23.8 relative; Python and C models equal bit for bit | `make model-test` (`test_table_functions.py`) |
-| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.9% of branches over the 89 runs of the CI subset (total 99.1% and 98.6%), and every test plan cover point of the subset is hit | `make coverage-ci` |
+| Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.9% of branches over the 90 runs of the CI subset on commit 8a6cd4a (total 98.9% and 98.6%), and every test plan cover point of the subset is hit | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
-| Mutants | every one killed, proved equivalent or waived with a reason | 112 rows: 93 killed, 17 proved equivalent, 2 waived, none open. 11 of them (M118 to M128) are in the tree logic (9 killed, 2 proved), 11 (M105 to M115) in the sampling logic | `make mutants-ci` |
+| Mutants | every one killed, proved equivalent or waived with a reason | 114 rows, counted by the CI run on commit 07ef296, after which the table did not change: 96 killed, 16 proved equivalent, 2 waived, none open. 11 of them (M118 to M128) are in the tree logic (9 killed, 2 proved), 11 (M105 to M115) in the sampling logic | `make mutants-ci` |
 | CI run from a clean clone with an empty HOME | under 60 minutes on this machine | not met on this tree: 63 minutes 30 seconds on commit 07ef296, with the scratchpad layout and proofs sharing the machine, all steps passed (376 of 376 test runs, mutants 96 killed, 16 proved, 2 waived, coverage-ci 776 s). Only documents changed after it | `.ci/run` (`make ci`) |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
 | Restart after a rejection just after a draft program load, adaptive parallel mode, the load completing 5, 77 and 154 cycles before the squash request | within 100 cycles of the last write response | 14 cycles by LAST_RESTART, equal to the testbench's own count, in each placement, and the restarted draft's first read 20 cycles after the last write response (seeds 1 to 3) | `make test` (`tb_fn_npu_load_restart`) |
@@ -160,10 +157,10 @@ of the requirements.
 | Layout of `fn_spad` through its reduced top (80 bank macros), 2.6 ns at WC and BC | no negative slack, no DRC fault, no slew or load fault, earliest clock arrival at BC within L_in to L_out | not met: routed with 0 DRC faults, setup -659.7 ps (WC) and +485.5 ps (BC), hold +66.6 ps and +19.7 ps, 824 and 773 slew faults, earliest BC clock arrival 538.6 ps against L_out 320 ps, 472,050 cells, 268,411 um². Its synthesized netlist is proved equal to its RTL | `make pnr-fn_spad_reduced`, `make eq-fn_spad_reduced` |
 | Equivalence of the synthesized netlists with the RTL | every unit's synthesized netlist proved | whole: `fn_spec` (12.4 minutes) and `fn_tensor` (447 s, with the packed stages as hints) on this RTL, `fn_fault`, `fn_regs`, `fn_sched`, `fn_dma` and `fn_vqdec` on earlier runs of the same RTL, `fn_spad` before the crossbar change. Part by part: `fn_rot` in all 75 parts before the reciprocal change, `fn_vec` in 51 of 53 parts on this RTL without hints and in all 53 with the reciprocal's stages as hints on the RTL before exp's stage 9 change (the reciprocal unchanged since), `fn_dma` and `fn_vqdec` on earlier runs, `fn_tensor` in 48 of its 49 parts on an earlier run | `make eq-UNIT`, `make eq-parts-UNIT` (`EQ_BUDGET=600` for `fn_rot`, `fn_vec`, `fn_tensor`) |
 | Equivalence of the routed netlists with the RTL | the routed netlists of at least the control units proved | `fn_fault` (4 s) and `fn_vqdec` (about 3 minutes with the machine shared) on their layouts of this tree, `fn_spec` (9.9 minutes) on its layout of this RTL, `fn_regs` (86 s), `fn_sched` (35 s) and `fn_dma` (57 s) on earlier layouts of the same RTL. `fn_rot` was proved (4 minutes 50 s) on a layout before the reciprocal change that missed setup. `fn_vec` and `fn_tensor` were not run on their current layouts | `make eq-routed-UNIT` |
-| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on this tree, seed 1: `fn_sched` 64,736 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` |
+| Control units' testbenches on their synthesized netlists, from unknown state | pass, control outputs known after reset | 5 of 5 pass on the netlists synthesized from commit 8a6cd4a, seed 1: `fn_sched` 64,736 cycles checked, `fn_spec` 212,179, `fn_fault` 60,000, `fn_regs` 11,099 and `fn_vqdec` 118,667 | `make gatesim` |
 | Short target-only decode in RTL simulation from an all-unknown start, every assertion on | no assertion fires, tokens equal the model | pass: 2 of 2 tokens, no firing (seed 1) | `make test` (`tb_fn_npu_decode_unknown_start`) |
-| Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,520 cycles to done (RTL 18,520), outputs known over 18,945 cycles (seed 1), on the netlist of `make synth` of this tree | `make gatesim-top` (`tb_fn_npu_gates`) |
-| Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | +110.9 ps, 336,175 cells and 54,863 um² with the region softmax, against the tensor engine's 79,165 um² | `make synth-fn_vec` |
+| Short target-only decode on the whole design's synthesized netlist, from unknown state | pass, tokens equal the model, handshake outputs known after reset | pass: 2 of 2 tokens, 18,520 cycles to done (RTL 18,520), outputs known over 18,945 cycles (seed 1), on the netlist that `make synth` made from commit 8a6cd4a | `make gatesim-top` (`tb_fn_npu_gates`) |
+| Vector unit synthesized alone, ASAP7 slow corner, 2.6 ns | no negative slack, area at most the tensor engine's | met on commit 8a6cd4a: +20.7 ps, 344,685 cells and 56,005 um², against the tensor engine's 79,063 um² (`make synth-fn_tensor`) | `make synth-fn_vec` |
 | Softmax over tree regions, four region slots of one position at two rows per cycle | bit-exact | bit-exact to the C model over 204 commands per seed (seeds 1 to 3), and one verify case of 440 values equal to the Python model | `make test` (`tb_fn_vec_region`) |
 | Draft LM head with four ranks per lane, 4,096 channels back to back, first beat to HANDOFF completion | at most 1% more cycles than a greedy one | 4,100 cycles greedy and 4,129 stochastic, one cycle more than the argmax of one rank (0.02%) | `make test` (`tb_fn_spec_race_lm_head`) |
 | Tree drafts, token stream against target-only decoding (greedy) or sampling (stochastic) with the same seed: chain, wide, deep with side leaves, side nodes with children and random shapes, with the VQ, random and coarse drafts | bit-exact, the three invariant monitors on | bit-exact in every tree run, 6 to 16 tokens a run in 71,023 to 746,192 cycles. The chain shape commits as sequential mode does. `tb_fn_npu_tree_side_vq` sees 4 off-chain acceptances, 3 pending lanes and 3 trimmed trees | `make test` (`tb_fn_npu_tree_*`) |
@@ -171,7 +168,7 @@ of the requirements.
 | Verify of a 7-node tree against an 8-token chain verify, same position | within 1% | 7,680 against 7,691 cycles at position 5 (0.14% fewer) | `make test` (`tb_fn_npu_tree_figure_verify`) |
 | Draft steps of a tree of height h | h | 15 draft steps for 3 trees of height 5, and h for every tree of the other tree runs | `make test` (`tb_fn_npu_tree_figure_height`) |
 | Accepted tokens per verify, 7-node tree against 7-node chain, with the coarse VQ draft | tree above chain, both equal to the model | 0.700 (7 over 10 verifies) for the deep tree against 0.333 (4 over 12) for the chain, both equal to the model's counts | `make test` (`tb_fn_npu_tree_figure_accept`) |
-| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | not shown on this RTL. The last run, before exp's stage 9 change, missed by -32.5 ps over 3 endpoints, all exp's Tj P product in vector lanes 6 and 7 (the 14 endpoints of -56.9 ps before no longer fail), and the synthesis estimate of the layout met with 282 ps. 1,761,622 cells, 941,643 um² with the RAM macros, 11.8 GB | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner, 2.6 ns, every unit in | no negative slack | met on commit 8a6cd4a: +16.0 ps worst slack before layout repair, no failing endpoint, the latest at the FP32 adder's order register in vector lane 6, and the synthesis estimate of the layout met with 278 ps. 1,761,929 cells, 942,203 um² with the RAM macros, 11.0 GB | `make synth` |
 
 ## Known issues
 
@@ -181,7 +178,7 @@ reads.
 
 | Item | Reason |
 |---|---|
-| Whole-design synthesis misses 2.6 ns before layout repair | `make synth` was last run on the RTL before exp's stage 9 change: -32.5 ps over 3 endpoints, all exp's Tj P product in vector lanes 6 and 7 (1,761,622 cells, 941,643 um², 11.8 GB). The planner's gaps, the FWHT phases, the order-m sums, the multiplier operand selects, exp's U C1, rsqrt's Y and the reciprocal's last product, which made up the 14 failing endpoints of -56.9 ps before, no longer fail. Stage 9 is now a carry-save tree (more than 1,100 ps of slack in `make synth-fn_vec`), but the whole design was not synthesized again on this RTL, so `make synth` is not shown to pass ("Timing and area" in Microarchitecture) |
+| Whole-design synthesis meets 2.6 ns by a thin margin | `make synth` on commit 8a6cd4a meets the clock with 16.0 ps before layout repair, but the slack moves by a few tens of picoseconds between runs of nearly the same RTL, because synthesis trades spare time for area, so a small change elsewhere can make it miss again. The synthesis estimate of the layout meets with 278 ps, and no whole-block layout shows the repaired paths ("Timing and area" in Microarchitecture) |
 | `fn_vec` layout past the slew limit | 6 pins at WC, on the layout of this RTL that was made before the flow repaired slew and load after its last hold repair. The repair cleared the same fault in `fn_vqdec`, but `fn_vec` was not laid out again with it |
 | `fn_spad` layout does not pass | three runs on this tree (`make pnr-fn_spad_reduced`, "Layout" in Scratchpad). With answers gated at the banks and ORed by group, wider channels and gaps between macros, the third run routes with 0 DRC faults and no unrouted net, but misses setup at WC by 659.7 ps over 841 endpoints, has 824 (WC) and 773 (BC) pins past the slew limit, and its earliest BC clock arrival (538.6 ps) is past the output insertion of 320 ps. Its routed netlist was not proved |
 | `make eq` fails on `fn_tensor` | the proof setup now hands the checker the packed synthesis stages with the box modules inside, and with them the whole synthesized `fn_tensor` is proved in 447 s (`make eq-fn_tensor`). `make eq` still proves the tensor engine part by part, and that run, with `fn_tensor_wfetch` undecided before, was not repeated ("Equivalence" in Verification) |
@@ -198,6 +195,7 @@ reads.
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator has stopped `tb_fn_dma` with an internal fault and run on far slower, so the run could pass its time-out. It did not recur in about 300 runs under heavy load, CPU quotas and each part of the testbench alone, so the case could not be reduced and the testbench is unchanged (Team tools, `tools/README.rst`) |
 | Restart after a draft load that starts while the token-history port is busy | no test places it. If the history window's first read waits at the load's start for an access that outlasts the load by more than one read latency, the switch's catch-up after a squash can still wait for that read ("Program switch" in Speculation controller) |
 | Token-history bursts name context 0 | the controller's history client carries no context, so every token-history burst names context 0 in its ID, the draft's reads included. The interface specification does not say which context a history burst names. The controller itself assigns history read faults to their reader |
+| CI run over 60 minutes | `.ci/run` from a clean clone took 63 minutes 30 seconds on commit 07ef296, over the target of 60 minutes on this machine, with the scratchpad layout and proofs sharing the machine. Every step passed |
 | `make pnr` not run as a whole | every change of this tree was laid out unit by unit, but plain `make pnr` was not run from a clean checkout after it. Its layouts of `fn_rot`, `fn_vec` and the scratchpad do not pass (rows above), and `fn_regs`, `fn_sched`, `fn_dma`, `fn_spec` and `fn_tensor` were laid out before the sign-off check read slew, load and unrouted nets and before the flow repaired slew and load after hold repair, so `make pnr` is expected to fail |
 | `tb_fn_spec` fails on some seeds outside the list | with history reads failing at random, seed 26 of `tb_fn_spec` and seeds 6 and 37 of `tb_fn_spec_planned_read_abort` meet three failures in a row on one read, which the controller rightly faults, and the testbench, which expects no history read fault in these runs, fails. The listed seeds do not meet it |
 
