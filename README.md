@@ -63,13 +63,13 @@ a negative setup or hold slack at WC or BC, a pin past the library's slew or
 capacitance limit at either corner, a router DRC fault, an unrouted net, or an
 earliest clock arrival at BC outside L_in to L_out ("Layout" in
 Microarchitecture). On this tree `make pnr` does not pass, and it was not run
-as a whole: `fn_fault` and `fn_vqdec` pass the whole check, `fn_spec` and
-`fn_tensor` meet timing and DRC on layouts made before the check read slew,
-load and unrouted nets, `fn_regs`, `fn_sched` and `fn_dma` were not laid out
-again, `fn_vec` has 6 slew faults, `fn_rot` has no layout of its current RTL,
-and the scratchpad does not pass. The proofs of the synthesized and routed
-netlists, each with the RTL it was made on, are in the results below.
-The whole design's synthesis meets the clock on commit 8a6cd4a.
+as a whole: `fn_fault` and `fn_vqdec` pass the whole check, `fn_regs`,
+`fn_sched`, `fn_dma`, `fn_spec` and `fn_tensor` meet timing and DRC on
+layouts made before the check read slew, load and unrouted nets, `fn_vec` has
+6 slew faults, `fn_rot` has no layout of its current RTL, and the scratchpad
+does not pass. The proofs of the synthesized and routed netlists, each with
+the RTL it was made on, are in the results below. The whole design's
+synthesis (`make synth`) meets the clock on commit 8a6cd4a by 16.0 ps.
 The known issues below give each miss with its reason.
 
 ## Features
@@ -135,7 +135,7 @@ of the requirements.
 | Line and branch coverage of the RTL, every unit on its own | at least 90% each | every unit at or above 96.3% of lines and 96.9% of branches over the 90 runs of the CI subset on commit 8a6cd4a (total 98.9% and 98.6%), and every test plan cover point of the subset is hit | `make coverage-ci` |
 | Formal proofs (FIFO, skid, arbiter, counter matrix, AXI IDs, and the squash rules of the scheduler, DMA and decompressor) | every proof decided | 16 of 16 pass, all unbounded: 14 by PDR and the two jobs on read words queued at an abort by k-induction with invariants (depth 8) | `make formal` |
 | Mutants | every one killed, proved equivalent or waived with a reason | 114 rows, counted by the CI run on commit 07ef296, after which the table did not change: 96 killed, 16 proved equivalent, 2 waived, none open. 11 of them (M118 to M128) are in the tree logic (9 killed, 2 proved), 11 (M105 to M115) in the sampling logic | `make mutants-ci` |
-| CI run from a clean clone with an empty HOME | under 60 minutes on this machine | not met on this tree: 63 minutes 30 seconds on commit 07ef296, with the scratchpad layout and proofs sharing the machine, all steps passed (376 of 376 test runs, mutants 96 killed, 16 proved, 2 waived, coverage-ci 776 s). Only documents changed after it | `.ci/run` (`make ci`) |
+| CI run from a clean clone with an empty HOME | under 60 minutes on this machine | met on commit b2489bf: 58 minutes 18 seconds with the machine to itself, every step passed (376 of 376 test runs, mutants 96 killed, 16 proved, 2 waived, coverage-ci 629 s) | `.ci/run` (`make ci`) |
 | Stochastic decoding, token stream against target-only sampling with the same seed and 1/T | bit-exact | bit-exact in target-only, sequential and adaptive parallel modes with both drafts, with random changes of mode, depth and draft model, a draft switch during a verify, AXI errors and retries | `make test` (`tb_fn_npu_stoch_*`) |
 | Restart after a rejection just after a draft program load, adaptive parallel mode, the load completing 5, 77 and 154 cycles before the squash request | within 100 cycles of the last write response | 14 cycles by LAST_RESTART, equal to the testbench's own count, in each placement, and the restarted draft's first read 20 cycles after the last write response (seeds 1 to 3) | `make test` (`tb_fn_npu_load_restart`) |
 | Faults that meet a squash, counted per context | SQUASH_FAULTS equals the faults dropped | 32 failing draft reads over 2 squashes per seed counted for the draft, 0 for the target, both 0 after PERF_CTRL clear (seeds 1 to 3) | `make test` (`tb_fn_npu_squash_fault`) |
@@ -195,7 +195,7 @@ reads.
 | Simulator internal fault in `tb_fn_dma` | now and then the simulator has stopped `tb_fn_dma` with an internal fault and run on far slower, so the run could pass its time-out. It did not recur in about 300 runs under heavy load, CPU quotas and each part of the testbench alone, so the case could not be reduced and the testbench is unchanged (Team tools, `tools/README.rst`) |
 | Restart after a draft load that starts while the token-history port is busy | no test places it. If the history window's first read waits at the load's start for an access that outlasts the load by more than one read latency, the switch's catch-up after a squash can still wait for that read ("Program switch" in Speculation controller) |
 | Token-history bursts name context 0 | the controller's history client carries no context, so every token-history burst names context 0 in its ID, the draft's reads included. The interface specification does not say which context a history burst names. The controller itself assigns history read faults to their reader |
-| CI run over 60 minutes | `.ci/run` from a clean clone took 63 minutes 30 seconds on commit 07ef296, over the target of 60 minutes on this machine, with the scratchpad layout and proofs sharing the machine. Every step passed |
+| CI run close to its 60-minute limit | `.ci/run` took 58 minutes 18 seconds on commit b2489bf with the machine to itself, of which 33 minutes are `make test`. With other jobs on the machine it runs past 60 minutes (63 minutes 30 seconds on commit 07ef296, with a layout and proofs running beside it) |
 | `make pnr` not run as a whole | every change of this tree was laid out unit by unit, but plain `make pnr` was not run from a clean checkout after it. Its layouts of `fn_rot`, `fn_vec` and the scratchpad do not pass (rows above), and `fn_regs`, `fn_sched`, `fn_dma`, `fn_spec` and `fn_tensor` were laid out before the sign-off check read slew, load and unrouted nets and before the flow repaired slew and load after hold repair, so `make pnr` is expected to fail |
 | `tb_fn_spec` fails on some seeds outside the list | with history reads failing at random, seed 26 of `tb_fn_spec` and seeds 6 and 37 of `tb_fn_spec_planned_read_abort` meet three failures in a row on one read, which the controller rightly faults, and the testbench, which expects no history read fault in these runs, fails. The listed seeds do not meet it |
 
